@@ -1,0 +1,398 @@
+Instruction set
+===============
+
+Bometa-DSP issues one bundle per cycle. A bundle is 128 bits and holds four 32-bit syllables. Syllable *i* occupies bits ``32*i+31`` to ``32*i`` and goes to slot *i*. The program counter (PC) counts bundles, is 12 bits wide and wraps modulo 4,096. An all-zero syllable is a NOP in every slot.
+
+Architectural state
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Size
+     - Notes
+   * - ``r0`` to ``r31``
+     - 32 bits each
+     - ``r0`` reads as zero and writes to it are discarded
+   * - ``v0`` to ``v31``
+     - 512 bits each
+     - byte *j* is bits ``8j+7:8j``, lane *i* is bits ``32i+31:32i``
+   * - ``m0`` to ``m7``
+     - 64 bits each
+     - bit *j* belongs to vector byte *j*; ``m0`` reads as all ones and writes to it are discarded
+   * - ``EXEC``
+     - 16 bits
+     - execution mask, one bit per lane, all ones after reset
+   * - loop stack
+     - 2 entries
+     - start PC, end PC and remaining count of each active loop
+   * - CRC contexts
+     - 4 x 16 fields of 64 bits
+     - written by ``cctx``
+   * - data memory
+     - ``DMEM_BYTES`` bytes
+     - little-endian, byte addressed from 0
+   * - doorbells
+     - 32 bits each way
+     - see the interface specification
+
+After either reset the scalar and mask registers are zero (``m0`` still reads as all ones), ``EXEC`` is all ones, no loop is active and the CRC contexts are zero. Vector registers hold unknown values until written.
+
+Every syllable of a bundle reads its registers before any syllable of the bundle writes. All memory accesses of the program are performed in program order, and within a bundle the slot-1 access comes before the slot-3 command, so a CRC issued beside a store sees the stored bytes. The bundle that follows a write of ``EXEC`` is the first to use the new value.
+
+Elements and masks
+------------------
+
+Vector syllables carry an element size ``sz`` (0 = 8 bits, 1 = 16 bits, 2 = 32 bits, 3 is illegal where the size is used) and a mask register ``mk``. Element *e* of size *s* bytes covers bytes ``e*s`` to ``e*s+s-1``. The element is *active* when bit ``e*s`` of ``mk`` is set and lane ``(e*s)/4`` is set in ``EXEC``. A syllable changes only active elements of its destination. Inactive elements, inactive lanes and masked-off bytes keep their value in registers and in memory. Masks written by a compare set or clear every bit of an element.
+
+Syllable fields
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - 31:26
+     - 25:21
+     - 20:16
+     - 15:11
+     - 10:0
+   * - Field
+     - ``op``
+     - ``rd`` / ``vd``
+     - ``ra`` / ``va``
+     - ``rb`` / ``vb``
+     - format specific
+
+Bits that a format does not use are ignored and written as zero by the assembler. A 3-bit mask index in bits 23:21 (destination) or 18:16 and 13:11 (sources) uses the low bits of the 5-bit field. Offsets are two's complement. An unknown ``op``, an unknown function code or an illegal size raises ``ILLEGAL``.
+
+Slot 0: scalar ALU, control and lanes
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - Assembler
+     - Fields
+     - Operation
+   * - 0x01
+     - ``add rd, ra, rb`` and the other functions
+     - ``rd``, ``ra``, ``rb``, ``fn`` in 3:0
+     - ``rd = ra fn rb``
+   * - 0x02
+     - ``addi rd, ra, imm``
+     - ``imm`` in 15:0, sign-extended
+     - ``rd = ra + imm``
+   * - 0x03
+     - ``andi rd, ra, imm``
+     - ``imm`` in 15:0, zero-extended
+     - ``rd = ra & imm``
+   * - 0x04
+     - ``ori rd, ra, imm``
+     - zero-extended
+     - ``rd = ra | imm``
+   * - 0x05
+     - ``xori rd, ra, imm``
+     - zero-extended
+     - ``rd = ra ^ imm``
+   * - 0x06
+     - ``slli rd, ra, sh``
+     - ``sh`` in 4:0
+     - ``rd = ra << sh``
+   * - 0x07
+     - ``srli rd, ra, sh``
+     - ``sh`` in 4:0
+     - logical right shift
+   * - 0x08
+     - ``srai rd, ra, sh``
+     - ``sh`` in 4:0
+     - arithmetic right shift
+   * - 0x09
+     - ``slti rd, ra, imm``
+     - sign-extended
+     - ``rd = (ra < imm)`` signed
+   * - 0x0A
+     - ``sltiu rd, ra, imm``
+     - sign-extended
+     - ``rd = (ra < imm)`` unsigned
+   * - 0x0B
+     - ``lui rd, imm``
+     - ``imm`` in 15:0
+     - ``rd = imm << 16``
+   * - 0x10 to 0x15
+     - ``beq``, ``bne``, ``blt``, ``bge``, ``bltu``, ``bgeu`` ``rs, rt, target``
+     - ``rs`` in 25:21, ``rt`` in 20:16, hint in 15, offset in 14:0
+     - taken when ``rs`` compares true with ``rt``; ``blt`` and ``bge`` are signed
+   * - 0x16
+     - ``bany mk, target``
+     - ``mk`` in 23:21, hint in 15, offset in 14:0
+     - taken when some lane set in ``EXEC`` has bit ``4i`` of ``mk`` set
+   * - 0x17
+     - ``ball mk, target``
+     - as ``bany``
+     - taken when every lane set in ``EXEC`` has bit ``4i`` of ``mk`` set, so also when ``EXEC`` is zero
+   * - 0x18
+     - ``jmp target``
+     - offset in 14:0
+     - always taken
+   * - 0x19
+     - ``jal rd, target``
+     - ``rd``, offset in 14:0
+     - ``rd = PC + 1``, always taken
+   * - 0x1A
+     - ``jr ra``
+     - ``ra``
+     - next PC is ``ra[11:0]``
+   * - 0x1C
+     - ``loop ra, end``
+     - ``ra``, end offset in 11:0
+     - loop set-up, count from ``ra``
+   * - 0x1D
+     - ``loopi count, end``
+     - count in 25:12, end offset in 11:0
+     - loop set-up, count from the immediate
+   * - 0x1E
+     - ``lbrk``
+     - none
+     - pops the innermost loop; no effect when none is active
+   * - 0x20
+     - ``halt``
+     - none
+     - the core halts after this bundle with PC at the next bundle
+   * - 0x21
+     - ``dbrd rd``
+     - ``rd``
+     - ``rd`` = host-to-core doorbell bits
+   * - 0x22
+     - ``dbclr ra``
+     - ``ra``
+     - clears the host-to-core doorbell bits set in ``ra``
+   * - 0x23
+     - ``dbset ra``
+     - ``ra``
+     - sets the core-to-host doorbell bits set in ``ra``
+   * - 0x24
+     - ``exset mk``
+     - ``mk`` in 23:21
+     - ``EXEC[i] = mk[4i]``
+   * - 0x25
+     - ``exget rd``
+     - ``rd``
+     - ``rd = EXEC``, zero-extended
+   * - 0x26
+     - ``exsetr ra``
+     - ``ra``
+     - ``EXEC = ra[15:0]``
+
+ALU function codes are 0 ``add``, 1 ``sub``, 2 ``and``, 3 ``or``, 4 ``xor``, 5 ``sll``, 6 ``srl``, 7 ``sra``, 8 ``slt``, 9 ``sltu``, 10 ``min``, 11 ``max``, 12 ``minu``, 13 ``maxu``. Shifts use ``rb[4:0]``. ``slt`` and ``sltu`` write 0 or 1. Codes 14 and 15 are illegal.
+
+Branch and jump targets are ``PC + offset`` modulo 4,096, where PC is the address of the bundle that holds the branch. The hint bit only affects timing: a branch hinted taken, ``jmp`` and ``jal`` redirect fetch with no lost cycle, and a conditional branch that goes against its hint costs exactly one bundle. ``jr`` and every loop set-up cost one bundle.
+
+Hardware loops
+~~~~~~~~~~~~~~
+
+``loop`` and ``loopi`` at PC *p* with count *c* and end offset *e* define a body from ``p+1`` to ``p+e``. The count of ``loop`` is the unsigned value of ``ra``. An end offset of zero is ``ILLEGAL``.
+
+* With *c* = 0 the body is skipped and execution continues at ``p+e+1``.
+* Otherwise the loop is pushed with start ``p+1``, end ``p+e`` and count *c*, and execution continues at ``p+1``.
+* A set-up while two loops are active raises ``LOOP``. So does a set-up inside a loop whose new end is not before the active loop's end.
+* When a bundle at the innermost loop's end completes and the count is above one, the count is decremented and execution continues at the start. With a count of one the loop is popped and execution continues at the next bundle.
+* A branch, jump or loop set-up in the bundle at an active innermost loop's end raises ``ILLEGAL``. A branch elsewhere may leave the body; the loop stays active until ``lbrk`` pops it or the end is reached again.
+
+Slot 1: load-store
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - Assembler
+     - Fields
+     - Operation
+   * - 0x01 to 0x05
+     - ``lb``, ``lbu``, ``lh``, ``lhu``, ``lw`` ``rd, imm(ra)``
+     - ``rd``, ``ra``, ``imm`` in 15:0
+     - load of 8, 16 or 32 bits at ``ra + imm``; ``lb`` and ``lh`` sign-extend
+   * - 0x06 to 0x08
+     - ``sb``, ``sh``, ``sw`` ``rs, imm(ra)``
+     - ``rs`` in 25:21, ``ra``, ``imm`` in 15:0
+     - store of the low 8, 16 or 32 bits of ``rs``
+   * - 0x09
+     - ``vld vd, imm(ra), mk``
+     - ``vd``, ``ra``, ``mk`` in 15:13, ``imm`` in 12:0
+     - active bytes *j* of ``vd`` are loaded from ``ra + imm + j``
+   * - 0x0A
+     - ``vst vs, imm(ra), mk``
+     - ``vs`` in 25:21, as ``vld``
+     - active bytes *j* of ``vs`` are stored to ``ra + imm + j``
+   * - 0x0B
+     - ``vldg vd, ra, vb, mk``
+     - ``vd``, ``ra``, ``vb``, ``mk`` in 10:8
+     - gather: active lane *i* of ``vd`` is loaded from ``ra + vb.lane[i]``
+   * - 0x0C
+     - ``vsts vs, ra, vb, mk``
+     - ``vs`` in 25:21, as ``vldg``
+     - scatter: active lane *i* of ``vs`` is stored to ``ra + vb.lane[i]``
+
+Addresses are 32-bit sums. Scalar accesses are unmasked. ``vld`` and ``vst`` take bytes at any alignment, and byte *j* is active when bit *j* of ``mk`` and lane ``j/4`` of ``EXEC`` are set. A gather or scatter lane is active when bit ``4i`` of ``mk`` and lane *i* of ``EXEC`` are set, and accesses one 32-bit word. When several active scatter lanes write the same word, the highest lane wins. Opcodes 0x0D to 0x1F are reserved for field extract and insert, packet queue and DMA instructions and raise ``ILLEGAL`` in this release.
+
+Faults of slot 1 are ``MISALIGNED`` for a halfword at an odd address, a word or an active gather or scatter lane at an address that is not a multiple of 4, and ``RANGE`` for any active byte at or beyond ``DMEM_BYTES``. Masked-off bytes and lanes are not checked. A vector access with no active byte performs no access.
+
+Slot 2: vector ALU and permute
+------------------------------
+
+Slot-2 syllables have ``vd`` in 25:21, ``va`` in 20:16, ``vb`` in 15:11, ``mk`` in 10:8, ``sz`` in 7:6 and ``fn`` in 5:0, except where the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - Assembler
+     - Operation on every active element *e*
+   * - 0x01
+     - ``vadd.sz vd, va, vb, mk`` and the other functions
+     - ``vd.e = va.e fn vb.e``
+   * - 0x02
+     - ``vaddi.sz vd, va, imm, mk`` and the other functions
+     - as 0x01 with every element of ``vb`` replaced by the 5-bit ``imm`` in 15:11, zero-extended
+   * - 0x03
+     - ``vcmp.fn.sz md, va, vb, mk``
+     - every bit of element *e* of ``md`` (23:21) is ``va.e fn vb.e``
+   * - 0x04
+     - ``vsel vd, va, vb, mk``
+     - for every byte *j* of a lane set in ``EXEC``: ``vd.j = mk[j] ? va.j : vb.j``
+   * - 0x05
+     - ``vbcst.sz vd, ra, mk``
+     - ``vd.e`` = low bits of scalar ``ra`` (20:16)
+   * - 0x06
+     - ``vshuf.sz vd, va, vb, mk``
+     - ``vd.e = va.(vb.e mod N)``, where N = 64 / s
+   * - 0x07
+     - ``vcomp.sz vd, va, mk``
+     - see below
+   * - 0x08
+     - ``vfsh vd, va, vb, rc, mk``
+     - byte funnel shift by ``rc[5:0]``, with the scalar index ``rc`` in 4:0
+   * - 0x09
+     - ``vfshi vd, va, vb, n, mk``
+     - byte funnel shift by ``n`` in 5:0
+   * - 0x0A
+     - ``viota.sz vd, mk``
+     - ``vd.e = e``
+   * - 0x0B
+     - ``vext rd, va, lane``
+     - scalar ``rd = va.lane[lane]``, lane in 3:0, unmasked
+   * - 0x0C
+     - ``mand``, ``mor``, ``mxor``, ``mandn``, ``mnot`` ``md, ma, mb``
+     - ``md`` in 23:21, ``ma`` in 18:16, ``mb`` in 13:11; for every bit of a lane set in ``EXEC``: ``md = ma fn mb``
+   * - 0x0D
+     - ``msetl md, ra``
+     - for every lane *i* set in ``EXEC``: bits ``4i`` to ``4i+3`` of ``md`` = ``ra[i]``
+   * - 0x0E
+     - ``mgetl rd, ma``
+     - scalar ``rd[i] = ma[4i]`` for *i* < 16, upper bits zero, unmasked
+
+Vector functions are 0 ``add``, 1 ``sub``, 2 ``and``, 3 ``or``, 4 ``xor``, 5 ``andn`` (``va & ~vb``), 6 ``sll``, 7 ``srl``, 8 ``sra``, 9 ``min``, 10 ``max``, 11 ``minu``, 12 ``maxu``. Shifts take the shift amount modulo the element width. Compare functions are 0 ``eq``, 1 ``ne``, 2 ``lt``, 3 ``le``, 4 ``ltu``, 5 ``leu``. Mask functions are 0 ``and``, 1 ``or``, 2 ``xor``, 3 ``andn`` (``ma & ~mb``), 4 ``not`` (of ``ma``).
+
+The byte funnel shift takes the 128-byte value whose bytes 0 to 63 are ``va`` and 64 to 127 are ``vb``, and writes each active byte *j* of ``vd`` with its byte ``j + n``. With ``va`` holding the block at address A and ``vb`` the block at A + 64, ``vfsh`` yields the 64 bytes from A + n, which realigns a packet that starts at any byte.
+
+``vcomp`` collects, in ascending order, the elements of ``va`` whose bit ``e*s`` of ``mk`` is set and whose lane is set in ``EXEC``. Element *i* of ``vd`` receives the *i*-th collected element, or zero past the last one, and only elements whose lane is set in ``EXEC`` are written. ``mk`` selects sources here and does not mask the destination.
+
+Slot 3: CRC and checksum
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - Assembler
+     - Fields
+     - Operation
+   * - 0x01
+     - ``ccrc rd, ra, rb, ctx``, ``csum rd, ra, rb, rc``, ``ccrcsum rd, ra, rb, rc, ctx``, with ``.z`` for the zero option
+     - ``rd``, ``ra`` (start), ``rb`` (length), ``rc`` in 10:6 (seed), ``ctx`` in 5:4, ``mode`` in 3:2, zero option in 1
+     - CRC, checksum or both over ``ra`` to ``ra + rb - 1``
+   * - 0x02
+     - ``cctx ctx, field, ra, rb``
+     - field in 24:21, ``ra``, ``rb``, ``ctx`` in 5:4
+     - context field = ``{rb, ra}``
+   * - 0x03
+     - ``vcupd vd, va, mk``
+     - ``vd``, ``va``, ``mk`` in 10:8
+     - incremental checksum update of 16 lanes
+
+The command ``mode`` is 1 for the CRC, 2 for the checksum and 3 for both. Mode 0 is ``ILLEGAL``. A CRC of width up to 32 is written to ``rd`` zero-extended, and a wider one to ``rd`` (bits 31:0) and ``rd+1`` (bits 63:32). The checksum alone goes to ``rd``. With both, the CRC goes to ``rd`` and the checksum to ``rd+1``, and the context must be 32 bits wide or less. The results are written when the command completes, and a later reader waits for them through the scoreboard.
+
+The checksum treats the region as big-endian 16-bit words counted from its start, pads an odd length with a zero byte, and adds the words and the two halves of the seed ``rc`` with end-around carry. The result is the complement of that sum, zero-extended. With the zero option a result of 0x0000 is returned as 0xFFFF, as UDP requires. Use ``r0`` as the seed for no seed.
+
+The CRC follows the usual parametrized model with the same reflection on input and output. A context holds these fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Name
+     - Contents
+   * - 0
+     - ``CONFIG``
+     - bits 6:0 width *n* (1 to 64), bit 8 reflect
+   * - 1
+     - ``POLY``
+     - the polynomial without its ``x^n`` term, in normal (not reversed) form
+   * - 2
+     - ``INIT``
+     - initial register value
+   * - 3
+     - ``XOROUT``
+     - value XORed onto the final register
+   * - 4 to 15
+     - ``K0`` to ``K11``
+     - fold and reduction constants, defined in the CRC unit specification
+
+The assembler's library computes all sixteen fields from the polynomial, width, reflection, initial value and final XOR.
+
+``vcupd`` updates, for every active lane *i* (lane set in ``EXEC`` and bit ``4i`` of ``mk`` set), the checksum ``HC = vd.lane[i][15:0]`` after a 16-bit field changed from ``m = va.lane[i][15:0]`` to ``m' = va.lane[i][31:16]``: ``HC' = ~(~HC + ~m + m')`` with one's complement addition (RFC 1624, section 3, equation 3). Bits 31:16 of the lane are kept. A 32-bit field is updated with two ``vcupd``.
+
+Slot-3 faults: ``COMMAND`` for a length above 65,535, for both results with a context wider than 32 bits, or for a second result register beyond ``r31``; ``RANGE`` when ``ra + rb`` exceeds ``DMEM_BYTES``. A ``cctx`` waits until no earlier command that uses the context is in flight.
+
+Bundle rules and faults
+-----------------------
+
+Two syllables of one bundle that write the same register (other than ``r0`` and ``m0``) raise ``CONFLICT``. This counts both results of a CRC command. A bundle issues only when none of its source or destination registers is waiting for an earlier result, so programs need no knowledge of latencies.
+
+A fault leaves the whole bundle uncommitted: no register, memory, loop, mask, doorbell or engine state changes. The core records the PC, the cause and the slot, and halts with PC at the faulting bundle. When several syllables fault, the lowest slot is recorded. Within one slot ``ILLEGAL`` comes first, then ``CONFLICT``, then the slot's own checks. A ``CONFLICT`` belongs to the lower of the two slots that write the register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Cause
+     - Raised by
+   * - 1
+     - ``ILLEGAL``
+     - unknown opcode, function or size, reserved opcode, end offset zero, control transfer at a loop end
+   * - 2
+     - ``CONFLICT``
+     - two writes to one register in a bundle
+   * - 3
+     - ``RANGE``
+     - data memory access outside ``DMEM_BYTES``
+   * - 4
+     - ``MISALIGNED``
+     - scalar or lane access off its natural alignment
+   * - 5
+     - ``LOOP``
+     - third nested loop, or an inner loop that does not end before its outer loop
+   * - 6
+     - ``STACK``
+     - reserved for the divergence stack
+   * - 7
+     - ``COMMAND``
+     - bad CRC or checksum command
+
+Doorbells
+---------
+
+``dbset`` takes effect only after every earlier store of the program has been performed in data memory, and at that moment the host port discards its read buffer. A host that reads after the doorbell therefore sees the stored data.

@@ -1,0 +1,1 @@
+rtl/ccu/bmt_ccu.sv

@@ -1,0 +1,1 @@
+rtl/core/bmt_pipe.sv

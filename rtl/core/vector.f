@@ -1,0 +1,2 @@
+rtl/core/bmt_vrf.sv
+rtl/core/bmt_valu.sv

@@ -1,0 +1,1 @@
+rtl/host/bmt_host.sv

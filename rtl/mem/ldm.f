@@ -1,0 +1,1 @@
+rtl/mem/bmt_ldm.sv

@@ -1,0 +1,406 @@
+// Shared core of both builds
+
+module bmt_core
+  import bmt_pkg::*;
+#(
+  parameter int unsigned DMEM_BYTES = 262144,
+  parameter bit          LOOKASIDE  = 1'b0
+) (
+  input  logic                          clk,
+  input  logic                          rst_n,
+
+  // Host slave
+  input  logic [HOST_ID_W-1:0]          host_awid,
+  input  logic [HOST_ADDR_W-1:0]        host_awaddr,
+  input  logic [7:0]                    host_awlen,
+  input  logic [2:0]                    host_awsize,
+  input  logic [1:0]                    host_awburst,
+  input  logic                          host_awvalid,
+  output logic                          host_awready,
+  input  logic [HOST_DATA_W-1:0]        host_wdata,
+  input  logic [HOST_DATA_W/8-1:0]      host_wstrb,
+  input  logic                          host_wlast,
+  input  logic                          host_wvalid,
+  output logic                          host_wready,
+  output logic [HOST_ID_W-1:0]          host_bid,
+  output logic [1:0]                    host_bresp,
+  output logic                          host_bvalid,
+  input  logic                          host_bready,
+  input  logic [HOST_ID_W-1:0]          host_arid,
+  input  logic [HOST_ADDR_W-1:0]        host_araddr,
+  input  logic [7:0]                    host_arlen,
+  input  logic [2:0]                    host_arsize,
+  input  logic [1:0]                    host_arburst,
+  input  logic                          host_arvalid,
+  output logic                          host_arready,
+  output logic [HOST_ID_W-1:0]          host_rid,
+  output logic [HOST_DATA_W-1:0]        host_rdata,
+  output logic [1:0]                    host_rresp,
+  output logic                          host_rlast,
+  output logic                          host_rvalid,
+  input  logic                          host_rready,
+
+  // Memory master
+  output logic [MEM_ID_W-1:0]           mem_awid,
+  output logic [MEM_ADDR_W-1:0]         mem_awaddr,
+  output logic [7:0]                    mem_awlen,
+  output logic [2:0]                    mem_awsize,
+  output logic [1:0]                    mem_awburst,
+  output logic                          mem_awvalid,
+  input  logic                          mem_awready,
+  output logic [MEM_DATA_W-1:0]         mem_wdata,
+  output logic [MEM_DATA_W/8-1:0]       mem_wstrb,
+  output logic                          mem_wlast,
+  output logic                          mem_wvalid,
+  input  logic                          mem_wready,
+  input  logic [MEM_ID_W-1:0]           mem_bid,
+  input  logic [1:0]                    mem_bresp,
+  input  logic                          mem_bvalid,
+  output logic                          mem_bready,
+  output logic [MEM_ID_W-1:0]           mem_arid,
+  output logic [MEM_ADDR_W-1:0]         mem_araddr,
+  output logic [7:0]                    mem_arlen,
+  output logic [2:0]                    mem_arsize,
+  output logic [1:0]                    mem_arburst,
+  output logic                          mem_arvalid,
+  input  logic                          mem_arready,
+  input  logic [MEM_ID_W-1:0]           mem_rid,
+  input  logic [MEM_DATA_W-1:0]         mem_rdata,
+  input  logic [1:0]                    mem_rresp,
+  input  logic                          mem_rlast,
+  input  logic                          mem_rvalid,
+  output logic                          mem_rready,
+
+  // Periphery of the build
+  output logic                          core_rst_n,
+  input  logic                          periph_ldm_ing_valid,
+  input  logic [DMEM_ADDR_W-1:0]        periph_ldm_ing_addr,
+  input  logic [VBYTES-1:0]             periph_ldm_ing_strb,
+  input  logic [VLEN-1:0]               periph_ldm_ing_data,
+  input  logic                          periph_ldm_egr_valid,
+  output logic                          ldm_periph_egr_ready,
+  input  ldm_req_t                      periph_ldm_egr_req,
+  output ldm_rsp_t                      ldm_periph_egr_rsp,
+  input  ring_state_t                   periph_core_ring,
+  input  logic                          periph_core_busy,
+  input  logic                          periph_host_job_done,
+
+  output logic                          irq
+);
+
+  // Host port and run control
+  logic                                 host_pipe_start;
+  logic                                 host_pipe_step;
+  logic                                 host_pipe_stop;
+  logic                                 host_pipe_pc_load;
+  logic [PC_W-1:0]                      host_pipe_pc;
+  logic [1:0]                           host_pipe_bp_en;
+  logic [1:0][PC_W-1:0]                 host_pipe_bp_pc;
+  logic                                 pipe_host_running;
+  logic [PC_W-1:0]                      pipe_host_pc;
+  run_event_t                           pipe_host_event;
+  fault_rec_t                           pipe_host_fault;
+  dbg_req_t                             host_pipe_dbg;
+  dbg_rsp_t                             pipe_host_dbg;
+  imem_req_t                            host_pipe_imem_req;
+  logic                                 pipe_host_imem_ready;
+  logic                                 pipe_host_imem_rvalid;
+  logic [63:0]                          pipe_host_imem_rdata;
+  db_update_t                           pipe_host_db_set;
+  db_update_t                           pipe_host_db_clr;
+  logic [XLEN-1:0]                      host_pipe_db_h2c;
+  logic                                 core_host_busy;
+  logic                                 dma_host_err;
+
+  // Issue to slots
+  lsu_uop_t                             pipe_lsu_uop;
+  valu_uop_t                            pipe_valu_uop;
+  ccu_uop_t                             pipe_ccu_uop;
+  logic                                 pipe_all_commit;
+  logic                                 lsu_pipe_ready;
+  logic                                 ccu_pipe_ready;
+  logic [NUM_CRC_CTX-1:0]               ccu_pipe_ctx_inuse;
+  logic [NUM_CRC_CTX-1:0]               ccu_pipe_ctx_wide;
+  fault_t                               lsu_pipe_fault;
+  fault_t                               ccu_pipe_fault;
+  logic                                 lsu_pipe_store_pending;
+  logic                                 pipe_busy;
+  logic                                 lsu_busy;
+  logic                                 ccu_busy;
+  logic                                 valu_busy;
+  logic                                 ldm_busy;
+
+  // Register files
+  logic [5:0][VREG_IDX_W-1:0]           pipe_vrf_rd_idx;
+  logic [5:0][VLEN-1:0]                 vrf_all_rd_data;
+  logic [5:0][MREG_IDX_W-1:0]           pipe_vrf_mrd_idx;
+  logic [5:0][VBYTES-1:0]               vrf_pipe_mrd_data;
+  dbg_req_t                             pipe_vrf_dbg;
+  logic [63:0]                          vrf_pipe_dbg_rdata;
+  vreg_wr_t                             lsu_vrf_wr;
+  vreg_wr_t                             valu_vrf_wr;
+  vreg_wr_t                             ccu_vrf_wr;
+  mreg_wr_t                             valu_vrf_mwr;
+  sreg_wr_t                             lsu_pipe_sreg_wr;
+  sreg_wr_t                             valu_pipe_sreg_wr;
+  sreg_wr_t [1:0]                       ccu_pipe_sreg_wr;
+
+  // Trace of commits and slot-0 writes, bound by the testbench
+  commit_t                              pipe_trace_commit;
+  sreg_wr_t                             pipe_trace_sreg_wr;
+
+  // Data memory requesters
+  logic [LDM_NUM_REQ-1:0]               all_ldm_req_valid;
+  logic [LDM_NUM_REQ-1:0]               ldm_all_req_ready;
+  ldm_req_t [LDM_NUM_REQ-1:0]           all_ldm_req;
+  ldm_rsp_t [LDM_NUM_REQ-1:0]           ldm_all_rsp;
+
+  // Engine ordering
+  logic                                 lsu_ccu_pending_valid;
+  logic [SEQ_W-1:0]                     lsu_ccu_pending_seq;
+  engine_range_t [3:0]                  ccu_lsu_unread;
+
+  bmt_host #(
+    .DMEM_BYTES (DMEM_BYTES),
+    .LOOKASIDE  (LOOKASIDE)
+  ) u_host (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .host_awid             (host_awid),
+    .host_awaddr           (host_awaddr),
+    .host_awlen            (host_awlen),
+    .host_awsize           (host_awsize),
+    .host_awburst          (host_awburst),
+    .host_awvalid          (host_awvalid),
+    .host_awready          (host_awready),
+    .host_wdata            (host_wdata),
+    .host_wstrb            (host_wstrb),
+    .host_wlast            (host_wlast),
+    .host_wvalid           (host_wvalid),
+    .host_wready           (host_wready),
+    .host_bid              (host_bid),
+    .host_bresp            (host_bresp),
+    .host_bvalid           (host_bvalid),
+    .host_bready           (host_bready),
+    .host_arid             (host_arid),
+    .host_araddr           (host_araddr),
+    .host_arlen            (host_arlen),
+    .host_arsize           (host_arsize),
+    .host_arburst          (host_arburst),
+    .host_arvalid          (host_arvalid),
+    .host_arready          (host_arready),
+    .host_rid              (host_rid),
+    .host_rdata            (host_rdata),
+    .host_rresp            (host_rresp),
+    .host_rlast            (host_rlast),
+    .host_rvalid           (host_rvalid),
+    .host_rready           (host_rready),
+    .host_core_rst_n       (core_rst_n),
+    .host_ldm_req_valid    (all_ldm_req_valid[LDM_REQ_HOST]),
+    .ldm_host_req_ready    (ldm_all_req_ready[LDM_REQ_HOST]),
+    .host_ldm_req          (all_ldm_req[LDM_REQ_HOST]),
+    .ldm_host_rsp          (ldm_all_rsp[LDM_REQ_HOST]),
+    .host_pipe_imem_req    (host_pipe_imem_req),
+    .pipe_host_imem_ready  (pipe_host_imem_ready),
+    .pipe_host_imem_rvalid (pipe_host_imem_rvalid),
+    .pipe_host_imem_rdata  (pipe_host_imem_rdata),
+    .host_pipe_start       (host_pipe_start),
+    .host_pipe_step        (host_pipe_step),
+    .host_pipe_stop        (host_pipe_stop),
+    .host_pipe_pc_load     (host_pipe_pc_load),
+    .host_pipe_pc          (host_pipe_pc),
+    .host_pipe_bp_en       (host_pipe_bp_en),
+    .host_pipe_bp_pc       (host_pipe_bp_pc),
+    .pipe_host_running     (pipe_host_running),
+    .pipe_host_pc          (pipe_host_pc),
+    .pipe_host_event       (pipe_host_event),
+    .pipe_host_fault       (pipe_host_fault),
+    .host_pipe_dbg         (host_pipe_dbg),
+    .pipe_host_dbg         (pipe_host_dbg),
+    .pipe_host_db_set      (pipe_host_db_set),
+    .pipe_host_db_clr      (pipe_host_db_clr),
+    .host_pipe_db_h2c      (host_pipe_db_h2c),
+    .core_host_busy        (core_host_busy),
+    .dma_host_err          (dma_host_err),
+    .job_host_done         (periph_host_job_done),
+    .irq                   (irq)
+  );
+
+  bmt_pipe u_pipe (
+    .clk                    (clk),
+    .rst_n                  (core_rst_n),
+    .host_pipe_start        (host_pipe_start),
+    .host_pipe_step         (host_pipe_step),
+    .host_pipe_stop         (host_pipe_stop),
+    .host_pipe_pc_load      (host_pipe_pc_load),
+    .host_pipe_pc           (host_pipe_pc),
+    .host_pipe_bp_en        (host_pipe_bp_en),
+    .host_pipe_bp_pc        (host_pipe_bp_pc),
+    .pipe_host_running      (pipe_host_running),
+    .pipe_host_pc           (pipe_host_pc),
+    .pipe_host_event        (pipe_host_event),
+    .pipe_host_fault        (pipe_host_fault),
+    .host_pipe_dbg          (host_pipe_dbg),
+    .pipe_host_dbg          (pipe_host_dbg),
+    .host_pipe_imem_req     (host_pipe_imem_req),
+    .pipe_host_imem_ready   (pipe_host_imem_ready),
+    .pipe_host_imem_rvalid  (pipe_host_imem_rvalid),
+    .pipe_host_imem_rdata   (pipe_host_imem_rdata),
+    .pipe_host_db_set       (pipe_host_db_set),
+    .pipe_host_db_clr       (pipe_host_db_clr),
+    .host_pipe_db_h2c       (host_pipe_db_h2c),
+    .pipe_vrf_rd_idx        (pipe_vrf_rd_idx),
+    .pipe_vrf_mrd_idx       (pipe_vrf_mrd_idx),
+    .vrf_pipe_mrd_data      (vrf_pipe_mrd_data),
+    .pipe_vrf_dbg           (pipe_vrf_dbg),
+    .vrf_pipe_dbg_rdata     (vrf_pipe_dbg_rdata),
+    .lsu_vrf_wr             (lsu_vrf_wr),
+    .valu_vrf_wr            (valu_vrf_wr),
+    .ccu_vrf_wr             (ccu_vrf_wr),
+    .valu_vrf_mwr           (valu_vrf_mwr),
+    .lsu_pipe_sreg_wr       (lsu_pipe_sreg_wr),
+    .valu_pipe_sreg_wr      (valu_pipe_sreg_wr),
+    .ccu_pipe_sreg_wr       (ccu_pipe_sreg_wr),
+    .pipe_lsu_uop           (pipe_lsu_uop),
+    .pipe_valu_uop          (pipe_valu_uop),
+    .pipe_ccu_uop           (pipe_ccu_uop),
+    .pipe_all_commit        (pipe_all_commit),
+    .lsu_pipe_ready         (lsu_pipe_ready),
+    .ccu_pipe_ready         (ccu_pipe_ready),
+    .ccu_pipe_ctx_inuse     (ccu_pipe_ctx_inuse),
+    .ccu_pipe_ctx_wide      (ccu_pipe_ctx_wide),
+    .lsu_pipe_fault         (lsu_pipe_fault),
+    .ccu_pipe_fault         (ccu_pipe_fault),
+    .lsu_pipe_store_pending (lsu_pipe_store_pending),
+    .pipe_trace_commit      (pipe_trace_commit),
+    .pipe_trace_sreg_wr     (pipe_trace_sreg_wr),
+    .pipe_busy              (pipe_busy)
+  );
+
+  bmt_vrf u_vrf (
+    .clk                (clk),
+    .rst_n              (core_rst_n),
+    .pipe_vrf_rd_idx    (pipe_vrf_rd_idx),
+    .vrf_all_rd_data    (vrf_all_rd_data),
+    .pipe_vrf_mrd_idx   (pipe_vrf_mrd_idx),
+    .vrf_pipe_mrd_data  (vrf_pipe_mrd_data),
+    .lsu_vrf_wr         (lsu_vrf_wr),
+    .valu_vrf_wr        (valu_vrf_wr),
+    .ccu_vrf_wr         (ccu_vrf_wr),
+    .valu_vrf_mwr       (valu_vrf_mwr),
+    .pipe_vrf_dbg       (pipe_vrf_dbg),
+    .vrf_pipe_dbg_rdata (vrf_pipe_dbg_rdata)
+  );
+
+  bmt_valu u_valu (
+    .clk               (clk),
+    .rst_n             (core_rst_n),
+    .pipe_valu_uop     (pipe_valu_uop),
+    .vrf_valu_va       (vrf_all_rd_data[2]),
+    .vrf_valu_vb       (vrf_all_rd_data[3]),
+    .pipe_all_commit   (pipe_all_commit),
+    .valu_vrf_wr       (valu_vrf_wr),
+    .valu_vrf_mwr      (valu_vrf_mwr),
+    .valu_pipe_sreg_wr (valu_pipe_sreg_wr),
+    .valu_busy         (valu_busy)
+  );
+
+  bmt_lsu #(
+    .DMEM_BYTES (DMEM_BYTES)
+  ) u_lsu (
+    .clk                    (clk),
+    .rst_n                  (core_rst_n),
+    .pipe_lsu_uop           (pipe_lsu_uop),
+    .vrf_lsu_vs             (vrf_all_rd_data[0]),
+    .vrf_lsu_vb             (vrf_all_rd_data[1]),
+    .pipe_all_commit        (pipe_all_commit),
+    .lsu_pipe_ready         (lsu_pipe_ready),
+    .lsu_pipe_fault         (lsu_pipe_fault),
+    .lsu_pipe_store_pending (lsu_pipe_store_pending),
+    .lsu_pipe_sreg_wr       (lsu_pipe_sreg_wr),
+    .lsu_vrf_wr             (lsu_vrf_wr),
+    .lsu_ldm_req_valid      (all_ldm_req_valid[LDM_REQ_LSU]),
+    .ldm_lsu_req_ready      (ldm_all_req_ready[LDM_REQ_LSU]),
+    .lsu_ldm_req            (all_ldm_req[LDM_REQ_LSU]),
+    .ldm_lsu_rsp            (ldm_all_rsp[LDM_REQ_LSU]),
+    .lsu_ccu_pending_valid  (lsu_ccu_pending_valid),
+    .lsu_ccu_pending_seq    (lsu_ccu_pending_seq),
+    .ccu_lsu_unread         (ccu_lsu_unread),
+    .periph_lsu_ring        (periph_core_ring),
+    .lsu_busy               (lsu_busy)
+  );
+
+  bmt_ccu #(
+    .DMEM_BYTES (DMEM_BYTES)
+  ) u_ccu (
+    .clk                   (clk),
+    .rst_n                 (core_rst_n),
+    .pipe_ccu_uop          (pipe_ccu_uop),
+    .vrf_ccu_vd            (vrf_all_rd_data[4]),
+    .vrf_ccu_va            (vrf_all_rd_data[5]),
+    .pipe_all_commit       (pipe_all_commit),
+    .ccu_pipe_ready        (ccu_pipe_ready),
+    .ccu_pipe_ctx_inuse    (ccu_pipe_ctx_inuse),
+    .ccu_pipe_ctx_wide     (ccu_pipe_ctx_wide),
+    .ccu_pipe_fault        (ccu_pipe_fault),
+    .ccu_pipe_sreg_wr      (ccu_pipe_sreg_wr),
+    .ccu_vrf_wr            (ccu_vrf_wr),
+    .ccu_ldm_req_valid     (all_ldm_req_valid[LDM_REQ_CCU]),
+    .ldm_ccu_req_ready     (ldm_all_req_ready[LDM_REQ_CCU]),
+    .ccu_ldm_req           (all_ldm_req[LDM_REQ_CCU]),
+    .ldm_ccu_rsp           (ldm_all_rsp[LDM_REQ_CCU]),
+    .lsu_ccu_pending_valid (lsu_ccu_pending_valid),
+    .lsu_ccu_pending_seq   (lsu_ccu_pending_seq),
+    .ccu_lsu_unread        (ccu_lsu_unread),
+    .periph_ccu_ring       (periph_core_ring),
+    .ccu_busy              (ccu_busy)
+  );
+
+  bmt_ldm #(
+    .DMEM_BYTES (DMEM_BYTES)
+  ) u_ldm (
+    .clk                  (clk),
+    .rst_n                (core_rst_n),
+    .all_ldm_req_valid    (all_ldm_req_valid),
+    .ldm_all_req_ready    (ldm_all_req_ready),
+    .all_ldm_req          (all_ldm_req),
+    .ldm_all_rsp          (ldm_all_rsp),
+    .periph_ldm_ing_valid (periph_ldm_ing_valid),
+    .periph_ldm_ing_addr  (periph_ldm_ing_addr),
+    .periph_ldm_ing_strb  (periph_ldm_ing_strb),
+    .periph_ldm_ing_data  (periph_ldm_ing_data),
+    .ldm_busy             (ldm_busy)
+  );
+
+  // Egress reads through its own window slot
+  assign all_ldm_req_valid[LDM_REQ_EGRESS] = periph_ldm_egr_valid;
+  assign all_ldm_req[LDM_REQ_EGRESS] = periph_ldm_egr_req;
+  assign ldm_periph_egr_ready = ldm_all_req_ready[LDM_REQ_EGRESS];
+  assign ldm_periph_egr_rsp = ldm_all_rsp[LDM_REQ_EGRESS];
+
+  // Table DMA is not built in this release: the master stays idle
+  assign all_ldm_req_valid[LDM_REQ_DMA] = 1'b0;
+  assign all_ldm_req[LDM_REQ_DMA] = '0;
+  assign dma_host_err = 1'b0;
+  assign mem_awid = '0;
+  assign mem_awaddr = '0;
+  assign mem_awlen = '0;
+  assign mem_awsize = '0;
+  assign mem_awburst = '0;
+  assign mem_awvalid = 1'b0;
+  assign mem_wdata = '0;
+  assign mem_wstrb = '0;
+  assign mem_wlast = 1'b0;
+  assign mem_wvalid = 1'b0;
+  assign mem_bready = 1'b1;
+  assign mem_arid = '0;
+  assign mem_araddr = '0;
+  assign mem_arlen = '0;
+  assign mem_arsize = '0;
+  assign mem_arburst = '0;
+  assign mem_arvalid = 1'b0;
+  assign mem_rready = 1'b1;
+
+  assign core_host_busy = pipe_busy | lsu_busy | ccu_busy | valu_busy | ldm_busy | periph_core_busy;
+
+endmodule
