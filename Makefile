@@ -1,0 +1,32 @@
+# Bometa-DSP make targets
+
+SHELL := /bin/bash
+BUILDS := inline lookaside
+BUILD_DIR := build
+JOBS ?= $(shell nproc)
+
+# Flatten a file list whose lines may name further lists with -f
+flat_list = $(shell awk '$$1=="-f"{while((getline l < $$2)>0) print l; next} {print}' $(1))
+
+include tools/tools.mk
+-include dv/model/model.mk
+-include dv/unit/ldm/ldm.mk
+-include dv/unit/ccu/ccu.mk
+-include dv/tb/tb.mk
+
+TEST_SUITES := test-model test-ldm test-ccu test-top
+
+.PHONY: all lint test elab $(addprefix lint-,$(BUILDS))
+
+all: lint elab test
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint: bmt_dsp_$* with Verilator -Wall"
+	verilator --lint-only -Wall lint/verilator.vlt -f rtl/bmt_$*.f --top-module bmt_dsp_$*
+	@echo "lint: bmt_dsp_$* with slang"
+	slang -q -f rtl/bmt_$*.f --top bmt_dsp_$* -Wextra
+
+test:
+	python3 dv/run_suites.py $(TEST_SUITES)
