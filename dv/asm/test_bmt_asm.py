@@ -1,0 +1,318 @@
+#!/usr/bin/env python3
+"""Assembler self-tests"""
+
+import os
+import random
+import subprocess
+import sys
+import tempfile
+import types
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import bmt_asm  # noqa: E402
+
+results = []
+
+
+def check(name, condition, reason):
+    results.append((name, condition, reason))
+    print(f"PASS {name}" if condition else f"FAIL {name}: {reason}", flush=True)
+
+
+def syllable(text, pc=0):
+    bundles = bmt_asm.assemble(f".org {pc}\n{text}\n") if pc else bmt_asm.assemble(text)
+    bundle = bundles[pc]
+    return [(bundle >> (32 * slot)) & 0xFFFFFFFF for slot in range(4)]
+
+
+# Encodings worked out by hand from the field tables
+HAND_ENCODINGS = [
+    ("add r1, r2, r3", 0, 0, 0x04221800),
+    ("maxu r31, r30, r29", 0, 0, 0x07FEE80D),
+    ("beq.t r1, r2, 0", 6, 0, 0x4022FFFA),
+    ("bany m3, 10", 0, 0, 0x5860000A),
+    ("loopi 10, 5", 3, 0, 0x7400A002),
+    ("loop r7, 100", 0, 0, 0x70070064),
+    ("jal r31, 0", 1, 0, 0x67E07FFF),
+    ("halt", 0, 0, 0x80000000),
+    ("jr r5", 0, 0, 0x68050000),
+    ("lui r1, 0x1234", 0, 0, 0x2C201234),
+    ("vld v4, 64(r2), m1", 0, 1, 0x24822040),
+    ("vst v1, -1(r3), m7", 0, 1, 0x2823FFFF),
+    ("vsts v2, r3, v4, m5", 0, 1, 0x30432500),
+    ("sh r6, -2(r7)", 0, 1, 0x1CC7FFFE),
+    ("lw r3, 4(r1)", 0, 1, 0x14610004),
+    ("vadd.8 v1, v2, v3, m1", 0, 2, 0x04221900),
+    ("vsrai.32 v5, v6, 31, m2", 0, 2, 0x08A6FA88),
+    ("vcmp.leu.16 m7, v1, v2, m3", 0, 2, 0x0CE11345),
+    ("vfshi v1, v2, v3, 63", 0, 2, 0x2422183F),
+    ("mandn m1, m2, m3", 0, 2, 0x30221803),
+    ("vext r9, v10, 15", 0, 2, 0x2D2A000F),
+    ("mgetl r1, m7", 0, 2, 0x38270000),
+    ("ccrc r4, r1, r2, ctx1", 0, 3, 0x04811014),
+    ("csum.z r4, r1, r2, r3", 0, 3, 0x048110CA),
+    ("cctx ctx0, 5, r1, r2", 0, 3, 0x08A11000),
+    ("vcupd v1, v2, m1", 0, 3, 0x0C220100),
+    ("ccrcsum.z r30, r1, r2, r31, ctx3", 0, 3, 0x07C117FE),
+]
+
+
+def test_hand_encodings():
+    for text, pc, slot, expected in HAND_ENCODINGS:
+        words = syllable(text, pc)
+        others = [w for i, w in enumerate(words) if i != slot]
+        ok = words[slot] == expected and not any(others)
+        check(f"asm_encode[{text}]", ok, f"got {words}, expected {expected:#010x} in slot {slot}")
+
+
+def test_bundle_routing():
+    bundles = bmt_asm.assemble("csum r4, r1, r2, r3 | vadd.8 v1, v2, v3 | lw r3, 4(r1) | add r1, r2, r3\nnop\n")
+    expected = (0x048110C8 << 96) | (0x04221800 << 64) | (0x14610004 << 32) | 0x04221800
+    check("asm_bundle_routing", bundles == [expected, 0], f"got {[hex(b) for b in bundles]}")
+
+
+def test_labels_and_directives():
+    source = """
+        .equ COUNT, 3
+    top:
+        loopi COUNT, last     ; body of two bundles
+        addi r1, r1, 1
+    last: addi r2, r2, 2
+        .org 8
+        jmp top
+    """
+    bundles = bmt_asm.assemble(source)
+    ok = (len(bundles) == 9 and bundles[0] == 0x74003002 and all(b == 0 for b in bundles[3:8])
+          and bundles[8] == (0x18 << 26) | 0x7FF8)
+    check("asm_labels_org_equ", ok, f"got {[hex(b) for b in bundles]}")
+
+
+def _run_li(syllables):
+    value = 0
+    for text in syllables:
+        word = bmt_asm.encode_syllable(text, {}, 0)[1]
+        op = word >> 26
+        imm = word & 0xFFFF
+        if op == 0x02:
+            value = (bmt_asm._signed(imm, 16)) & 0xFFFFFFFF
+        elif op == 0x04:
+            value = (value if (word >> 16) & 31 else 0) | imm
+        elif op == 0x0B:
+            value = imm << 16
+        else:
+            return None
+    return value
+
+
+def test_li():
+    for value in [0, 1, -1, 0x7FFF, -0x8000, 0x8000, 0xFFFF, 0x10000, 0x12340000,
+                  0x12345678, 0xFFFFFFFF, 0x80000000, -0x80000000]:
+        bundles = bmt_asm.assemble(f"li r7, {value}")
+        syllables = [bmt_asm.disassemble(b) for b in bundles]
+        got = _run_li(syllables)
+        ok = got == value & 0xFFFFFFFF and len(bundles) == (1 if _fits_one(value) else 2)
+        check(f"asm_li[{value:#x}]", ok, f"expanded to {syllables}")
+
+
+def _fits_one(value):
+    value &= 0xFFFFFFFF
+    return value <= 0xFFFF or value >= 0xFFFF8000 or value & 0xFFFF == 0
+
+
+def test_crcctx_expansion():
+    # Stand in for the context library to check the expansion on its own
+    fields = [(0x0123456789ABCDEF * (i + 1)) & (2**64 - 1) for i in range(16)]
+    calls = []
+    stand_in = types.ModuleType("bmt_crcctx")
+
+    def context_fields(width, poly, reflect, init, xorout):
+        calls.append((width, poly, reflect, init, xorout))
+        return list(fields)
+
+    stand_in.context_fields = context_fields
+    saved = sys.modules.get("bmt_crcctx")
+    sys.modules["bmt_crcctx"] = stand_in
+    try:
+        bundles = bmt_asm.assemble("crcctx ctx2, 32, 0x04C11DB7, 0xFFFFFFFF, 0xFFFFFFFF, 1, r5, r6")
+    finally:
+        if saved is None:
+            del sys.modules["bmt_crcctx"]
+        else:
+            sys.modules["bmt_crcctx"] = saved
+    registers = {5: 0, 6: 0}
+    loaded = {}
+    for bundle in bundles:
+        text = bmt_asm.disassemble(bundle)
+        word = bundle & 0xFFFFFFFF
+        rd = (word >> 21) & 31
+        if text.startswith("cctx"):
+            command = bundle >> 96
+            ok_regs = (command >> 16) & 31 == 5 and (command >> 11) & 31 == 6 and (command >> 4) & 3 == 2
+            loaded[(command >> 21) & 15] = (registers[6] << 32) | registers[5] if ok_regs else None
+        else:
+            registers[rd] = _run_li([text]) if word >> 26 != 0x04 else registers[rd] | (word & 0xFFFF)
+    ok = calls and set(calls) == {(32, 0x04C11DB7, True, 0xFFFFFFFF, 0xFFFFFFFF)} and loaded == dict(enumerate(fields))
+    check("asm_crcctx_expansion", ok, f"calls {calls}, loaded {loaded}")
+
+
+def _random_operand_text(rng, fmt, name, pc):
+    r = lambda: f"r{rng.randrange(32)}"
+    v = lambda: f"v{rng.randrange(32)}"
+    m = lambda: f"m{rng.randrange(8)}"
+    size = lambda: rng.choice(["8", "16", "32"])
+    target = lambda: str(rng.randrange(4096))
+    hint = lambda: rng.choice(["", ".t"])
+    forms = {
+        "alu": lambda: f"{name} {r()}, {r()}, {r()}",
+        "imm_signed": lambda: f"{name} {r()}, {r()}, {rng.randrange(-0x8000, 0x8000)}",
+        "imm_unsigned": lambda: f"{name} {r()}, {r()}, {rng.randrange(0x10000)}",
+        "shift": lambda: f"{name} {r()}, {r()}, {rng.randrange(32)}",
+        "lui": lambda: f"lui {r()}, {rng.randrange(0x10000)}",
+        "branch": lambda: f"{name}{hint()} {r()}, {r()}, {target()}",
+        "mask_branch": lambda: f"{name}{hint()} {m()}, {target()}",
+        "jmp": lambda: f"jmp {target()}",
+        "jal": lambda: f"jal {r()}, {target()}",
+        "loop": lambda: f"loop {r()}, {pc + rng.randrange(1, 4096 - pc)}",
+        "loopi": lambda: f"loopi {rng.randrange(0x4000)}, {pc + rng.randrange(1, 4096 - pc)}",
+        "none": lambda: name,
+        "dst": lambda: f"{name} {r()}",
+        "src": lambda: f"{name} {r()}",
+        "exset": lambda: f"exset {m()}",
+        "scalar_mem": lambda: f"{name} {r()}, {rng.randrange(-0x8000, 0x8000)}({r()})",
+        "vector_mem": lambda: f"{name} {v()}, {rng.randrange(-0x1000, 0x1000)}({r()}), {m()}",
+        "lane_mem": lambda: f"{name} {v()}, {r()}, {v()}, {m()}",
+        "vop": lambda: f"{name}.{size()} {v()}, {v()}, {v()}, {m()}",
+        "vopi": lambda: f"{name}.{size()} {v()}, {v()}, {rng.randrange(32)}, {m()}",
+        "vcmp": lambda: f"vcmp.{rng.choice(bmt_asm.COMPARE_FUNCTIONS)}.{size()} {m()}, {v()}, {v()}, {m()}",
+        "vsel": lambda: f"vsel {v()}, {v()}, {v()}, {m()}",
+        "vbcst": lambda: f"vbcst.{size()} {v()}, {r()}, {m()}",
+        "vshuf": lambda: f"vshuf.{size()} {v()}, {v()}, {v()}, {m()}",
+        "vcomp": lambda: f"vcomp.{size()} {v()}, {v()}, {m()}",
+        "vfsh": lambda: f"vfsh {v()}, {v()}, {v()}, {r()}, {m()}",
+        "vfshi": lambda: f"vfshi {v()}, {v()}, {v()}, {rng.randrange(64)}, {m()}",
+        "viota": lambda: f"viota.{size()} {v()}, {m()}",
+        "vext": lambda: f"vext {r()}, {v()}, {rng.randrange(16)}",
+        "mlog": lambda: f"{name} {m()}, {m()}, {m()}",
+        "mnot": lambda: f"mnot {m()}, {m()}",
+        "msetl": lambda: f"msetl {m()}, {r()}",
+        "mgetl": lambda: f"mgetl {r()}, {m()}",
+        "ccrc": lambda: f"ccrc {r()}, {r()}, {r()}, ctx{rng.randrange(4)}",
+        "csum": lambda: f"csum{rng.choice(['', '.z'])} {r()}, {r()}, {r()}, {r()}",
+        "ccrcsum": lambda: f"ccrcsum{rng.choice(['', '.z'])} {r()}, {r()}, {r()}, {r()}, ctx{rng.randrange(4)}",
+        "cctx": lambda: f"cctx ctx{rng.randrange(4)}, {rng.randrange(16)}, {r()}, {r()}",
+        "vcupd": lambda: f"vcupd {v()}, {v()}, {m()}",
+    }
+    return forms[fmt]()
+
+
+def test_round_trip():
+    rng = random.Random(1)
+    by_slot = {slot: [(n, f) for n, (s, _, f, _) in bmt_asm.INSTRUCTIONS.items() if s == slot]
+               for slot in range(4)}
+    failures = []
+    for name, (slot, _, fmt, _) in bmt_asm.INSTRUCTIONS.items():
+        for _ in range(20):
+            pc = rng.randrange(4095)
+            text = _random_operand_text(rng, fmt, name, pc)
+            parts = [text]
+            for other in range(4):
+                if other != slot and rng.random() < 0.5:
+                    other_name, other_fmt = rng.choice(by_slot[other])
+                    parts.append(_random_operand_text(rng, other_fmt, other_name, pc))
+            rng.shuffle(parts)
+            source = " | ".join(parts)
+            first = bmt_asm.assemble(f".org {pc}\n{source}\n")[pc]
+            text_back = bmt_asm.disassemble(first, pc)
+            second = bmt_asm.assemble(f".org {pc}\n{text_back}\n")[pc]
+            if first != second:
+                failures.append(f"{source} -> {text_back}")
+    check("asm_round_trip", not failures, f"{len(failures)} mismatches, first: {failures[:1]}")
+
+
+def test_unknown_encodings():
+    cases = [(0, 0x04000000 | 14), (0, 0x3F << 26), (1, 0x0D << 26), (2, (0x01 << 26) | 13),
+             (2, (0x01 << 26) | (3 << 6)), (2, (0x03 << 26) | 6), (2, (0x0C << 26) | 5),
+             (3, 0x04000000), (3, 0x04 << 26)]
+    failures = []
+    for slot, word in cases:
+        try:
+            bmt_asm.disassemble(word << (32 * slot))
+            failures.append(f"slot {slot} {word:#010x}")
+        except ValueError:
+            pass
+    check("asm_disassemble_rejects_unknown", not failures, f"decoded {failures}")
+
+
+ERROR_CASES = [
+    ("add r1, r2", 1, "expected 3 operands"),
+    ("nop\nbeq r1, r2, nowhere", 2, "undefined symbol"),
+    ("vadd v1, v2, v3", 1, "size suffix"),
+    ("add r1, r2, r3 | sub r4, r5, r6", 1, "slot 0"),
+    ("loopi 3, here\nhere: nop", None, None),
+    ("here: loopi 3, here", 1, "loop end offset"),
+    ("addi r1, r2, 40000", 1, "outside"),
+    ("andi r1, r2, -1", 1, "outside"),
+    ("x: nop\nx: nop", 2, "already defined"),
+    ("li r1, 0x12345678 | lw r2, 0(r3)", 1, "must stand alone"),
+    ("vaddi.8 v1, v2, 32", 1, "outside"),
+    ("jmp 4096", 1, "outside the instruction memory"),
+    ("nop\n.org 0", 2, "behind"),
+    ("add r32, r1, r2", 1, "no register"),
+    ("ccrc.z r1, r2, r3, ctx0", 1, "no suffix"),
+    ("beq.x r1, r2, 0", 1, ".t"),
+    ("vld v1, 4096(r2)", 1, "outside"),
+    ("li r1, N\n.equ N, 0x123456", 2, "changed size"),
+    ("crcctx ctx0, 32, 0x04C11DB7, 0, 0, 1, r5, r5", 1, "scratch"),
+    ("m1: nop", 1, "register name"),
+    ("frob r1", 1, "unknown mnemonic"),
+]
+
+
+def test_errors():
+    for source, line, fragment in ERROR_CASES:
+        name = f"asm_error[{source.splitlines()[-1]}]"
+        try:
+            bmt_asm.assemble(source, "case.s")
+            check(name, line is None, "assembled without an error")
+        except bmt_asm.AsmError as error:
+            ok = line is not None and error.line == line and fragment in error.reason
+            ok = ok and str(error).startswith(f"case.s:{line}: error:")
+            check(name, ok, f"got '{error}'")
+
+
+def test_command_line():
+    script = os.path.join(os.path.dirname(os.path.abspath(__file__)), "bmt_asm.py")
+    with tempfile.TemporaryDirectory() as folder:
+        source = os.path.join(folder, "prog.s")
+        output = os.path.join(folder, "prog.hex")
+        with open(source, "w", encoding="utf-8") as handle:
+            handle.write("add r1, r2, r3\nhalt | lw r3, 4(r1)\n")
+        run = subprocess.run([sys.executable, script, source, "-o", output], capture_output=True, text=True)
+        with open(output, encoding="utf-8") as handle:
+            lines = handle.read().splitlines()
+        ok = run.returncode == 0 and lines == ["00000000000000000000000004221800",
+                                               "00000000000000001461000480000000"]
+        check("asm_command_line", ok, f"rc {run.returncode}, lines {lines}")
+        with open(source, "w", encoding="utf-8") as handle:
+            handle.write("nop\nadd r1\n")
+        run = subprocess.run([sys.executable, script, source, "-o", output], capture_output=True, text=True)
+        ok = run.returncode != 0 and f"{source}:2: error:" in run.stderr
+        check("asm_command_line_error", ok, f"rc {run.returncode}, stderr {run.stderr.strip()}")
+
+
+def main():
+    print("Running assembler self-tests", flush=True)
+    for test in (test_hand_encodings, test_bundle_routing, test_labels_and_directives, test_li,
+                 test_crcctx_expansion, test_round_trip, test_unknown_encodings, test_errors,
+                 test_command_line):
+        try:
+            test()
+        except Exception as error:  # a crash is a failure of that test
+            check(test.__name__, False, f"raised {type(error).__name__}: {error}")
+    failed = sum(1 for _, ok, _ in results if not ok)
+    print(f"assembler: {len(results) - failed} passed, {failed} failed", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
