@@ -16,7 +16,7 @@ include tools/tools.mk
 
 TEST_SUITES := test-model test-ldm test-ccu test-top
 
-.PHONY: all lint test elab $(addprefix lint-,$(BUILDS))
+.PHONY: all lint test elab model $(addprefix lint-,$(BUILDS))
 
 all: lint elab test
 
@@ -30,3 +30,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 test:
 	python3 dv/run_suites.py $(TEST_SUITES)
+
+# Protocol model of the ingress ring, outside CI
+model:
+	model/run.sh
