@@ -250,3 +250,13 @@ Interrupt causes
    * - 5
      - job completion
      - a completion entry is posted (lookaside build)
+
+Ingress ring rules
+------------------
+
+The packet port is not built in this release, and its ports are tied off as the README lists. The following rules of the ring are fixed now, because the load-store unit, the CRC reader and the data memory already follow them.
+
+* Ingress accepts the first beat of a frame only when the free ring space from the frame's start address holds a largest frame (9,216 bytes plus the placement skew). Every frame whose descriptor the program can see is therefore able to finish.
+* Ring space is released in frame order, and only when egress has read the frame and every older load-store read and write and every older CRC and DMA access to the released frames has been performed.
+* A load-store access or a CRC block that touches ring bytes not yet written waits until ingress has written them. Load-store accesses wait before the memory window with younger accesses behind them, while a CRC block waits alone.
+* Until tlast has arrived, a transmit segment that ends at the frame's end less its FCS uses only bytes at least 4 behind the write pointer.

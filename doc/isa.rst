@@ -396,3 +396,8 @@ Doorbells
 ---------
 
 ``dbset`` takes effect only after every earlier store of the program has been performed in data memory, and at that moment the host port discards its read buffer. A host that reads after the doorbell therefore sees the stored data.
+
+Divergence
+----------
+
+Divergent branches and the divergence stack are not built in this release, and their opcodes (slot 0, 0x28 to 0x2F) raise ``ILLEGAL``. Their rules are fixed as follows. A divergent branch names its reconvergence PC, which the assembler places at the immediate post-dominator. A stack entry holds the reconvergence PC, the mask to restore there, and the start PC and mask of the path still to run. The branch runs the taken lanes first, then the other lanes, and at the reconvergence PC pops the entry and restores exactly the mask it pushed. A branch skips the push only when one of its two targets is the reconvergence PC and that PC equals the top entry's, and the leaving lanes are then parked in the top entry's restore mask. After a pop, the new top entry is checked against the same PC. A path with no active lane is skipped. A ninth push and a pop of an empty stack raise ``STACK``.

@@ -1,0 +1,114 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan later added the cases marked R2. Each row gives the failing case, its severity, the fix now in the specification and the test or run that covers it. "Not yet covered" means that no test of the project exercises the case today, usually because the unit is not built in this release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A frame of length 1 to 3 modulo 64 is forwarded cut-through, and bytes of the old FCS leave as payload under the new FCS.
+     - high
+     - Until tlast, a segment that ends at the frame end less its FCS uses only bytes at least 4 behind the write pointer.
+     - not yet covered (packet port not built)
+   * - DR-02
+     - A frame with a bad FCS or an upstream error known only at tlast leaves with a good FCS.
+     - high
+     - Ingress checks the FCS in line, tuser carries an error flag on the last beat, egress inverts the FCS of a bad frame.
+     - not yet covered (packet port not built)
+   * - DR-03
+     - A queued CRC over frame N still has to read it when N's tx descriptor releases its space, and ingress overwrites it.
+     - high
+     - Ring space is released only when every core read older than the releasing descriptor is performed.
+     - not yet covered (packet port not built)
+   * - DR-04
+     - A load waits for ingress while a younger store to the same frame proceeds, or a store to unwritten bytes is later overwritten by ingress.
+     - high
+     - Load-store requests enter the memory window in program order, and a request that touches unwritten ring bytes waits before the window with younger ones behind it.
+     - ordering implemented in the load-store unit; not yet covered by a test (no ingress)
+   * - DR-05
+     - The host writes a program or a job through the posted-write buffer, then writes RUN or a doorbell, and the core reads stale words.
+     - high
+     - Every register write acts, and is answered, only after all earlier aperture writes are performed.
+     - ``make test``, top-level host ordering test
+   * - DR-06
+     - A reset of the block alone in mid-traffic lets the upstream's frame tail, an open AXI burst or old read responses be taken as new.
+     - high
+     - A core reset behind the host port, and trackers on ``rst_n`` for ingress, egress and the memory master.
+     - core reset in mid-program: ``make test``; trackers not yet covered (packet port and DMA not built)
+   * - DR-07
+     - Back-to-back 128-byte frames at line rate with a copied header need more data memory accesses than 4.74 cycles allow.
+     - high
+     - Rewrite in place is the usual transmit form, and the line-rate test uses a forwarding program at Ethernet line rate.
+     - not yet covered (packet port not built)
+   * - DR-08
+     - Byte-wide columns for 256 KB need 512 macros, and the plan gave no count.
+     - high
+     - Byte columns kept for single-cycle unaligned stores, and the count stated (128 macros at the 64 KB layout size).
+     - memory guide; layout run not yet made
+   * - DR-09
+     - The bank arbiter's grant loop is about 23 logic levels, more than 2.5 ns.
+     - high
+     - Fixed window slots ordered by an age matrix, candidate sets and same-word groups computed before the window.
+     - implemented in the data memory; timing not yet measured (``make synth`` not yet run)
+   * - DR-10
+     - With a 4-byte skew, same-offset fields of consecutive frames share sub-banks and each extract takes two cycles.
+     - medium
+     - Frame k starts at a 128-byte boundary plus 64 x ((k / 8) mod 2) + 8 x (k mod 8) bytes.
+     - not yet covered (packet port not built)
+   * - DR-11
+     - A CRC queue of two at 512-byte packets completes one command every 9 cycles, 56.9 bytes per cycle.
+     - medium
+     - The unit tracks at least four commands, and the reducer carries destination tags.
+     - CRC unit testbench throughput report, ``make test``
+   * - DR-12
+     - A per-lane header walk with a divergent back edge pushes on each iteration and overflows the stack at depth one.
+     - medium
+     - A stack entry holds the reconvergence PC, the restore mask and the pending path, and a branch that reconverges at the top entry's PC parks its leaving lanes.
+     - not yet covered (divergence stack not built)
+   * - DR-13
+     - A slot-1 store and a slot-3 CRC over the same bytes in one bundle give a result that depends on the CRC queue.
+     - medium
+     - Within a bundle, slot 1 is older than slot 3.
+     - ``make test``, top-level test of a store and a CRC in one bundle
+   * - DR-14
+     - Halt waits for operations that may wait on ingress or egress, so it can hang.
+     - medium
+     - Halt stops issue and reports halted at once, a busy bit shows work in flight, and a debug read of a pending register waits.
+     - ``make test``, top-level halt-during-work test
+   * - R2-1
+     - ``if (a) { if (b) Y else Z } else X`` joining at R: the inner branch has the same reconvergence PC as the outer entry, is not pushed, and lanes bound for Z resume at R without running Z.
+     - high
+     - A divergent branch skips the push only when one of its two targets is the reconvergence PC. Otherwise it pushes. After a pop the new top entry is checked against the same PC.
+     - not yet covered (divergence stack not built); case in the test plan
+   * - R2-2
+     - The host sets the core reset, writes data, then clears the reset: the data writes wait for the reset to end and the clearing write waits for the data writes, so the block hangs.
+     - high
+     - The core reset clears itself after 16 cycles and leaves the core halted, so waiting host accesses proceed.
+     - ``make test``, top-level core reset test with data writes queued behind it
+   * - R2-3
+     - The ring fills in mid-frame: a frame whose first beat was accepted cannot finish because the space it needs is held by frames that the program releases only after that frame's CRC.
+     - high
+     - Ingress accepts a frame's first beat only when the free ring space at its start holds a largest frame, so every frame with a visible descriptor can finish.
+     - not yet covered (packet port not built); rule in the interface specification
+   * - R2-4
+     - A scatter to a frame that a segment-less descriptor then drops is still in the memory window when the frame's space is released, and lands in the next frame.
+     - high
+     - Ring space is released only when every older load-store read and write, and every older CRC and DMA access to the released frames, has been performed.
+     - not yet covered (packet port not built); rule in the interface specification
+   * - R2-5
+     - Two bit-field inserts into one byte in consecutive bundles both read the old byte, and the first update is lost.
+     - medium
+     - A field insert's write counts as pending from the moment the insert enters the window, and younger accesses to its words wait until that write is granted.
+     - not yet covered (field insert not built); rule in the data memory guide
+   * - R2-6
+     - The host's read buffer has prefetched a result area before the core stores new results and rings the doorbell, and the host reads stale data.
+     - medium
+     - ``dbset`` acts only after every earlier store is performed, and the host port discards its read buffer then.
+     - ``make test``, top-level doorbell-after-store test
