@@ -1,0 +1,138 @@
+#!/usr/bin/env python3
+# Draw mutant lines across the units
+
+import argparse
+import csv
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "mutants" / "table.csv"
+FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
+
+# Units, their file lists and the test that should catch their mutants
+UNITS = {
+    "pipe": ("rtl/core/pipe.f", "test-top"),
+    "vector": ("rtl/core/vector.f", "test-top"),
+    "lsu": ("rtl/core/lsu.f", "test-top"),
+    "ldm": ("rtl/mem/ldm.f", "test-ldm"),
+    "ccu": ("rtl/ccu/ccu.f", "test-ccu"),
+    "host": ("rtl/host/host.f", "test-top"),
+}
+
+# Fixed operator list, tried in this order on each drawn line
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?!=)", ""),
+    ("drop-invert", r"~(?![&|^])", ""),
+    ("plus-to-minus", r"(?<![+'])\+(?![+:=])", "-"),
+    ("minus-to-plus", r"(?<![-'])-(?![-:=>])", "+"),
+    ("bitand-to-bitor", r"(?<![&])&(?![&=])", "|"),
+    ("bitor-to-bitand", r"(?<![|])\|(?![|=])", "&"),
+    ("xor-to-or", r"\^", "|"),
+    ("lt-to-le", r"(?<![<])<(?![<=])", "<="),
+    ("gt-to-ge", r"(?<![>-])>(?![>=])", ">="),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|ready|stall|commit|kill|grant|pending|state|busy|full|empty|enable|_en|req|ack|hit|fault|issue|flush|redirect)\w*",
+    re.IGNORECASE)
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|typedef|input|output|logic|wire|reg|bit|int|genvar|function|endfunction|task|endtask|package|endpackage|assert|assume|cover|property|endproperty|default|end|begin|else\s*$|\)|\(|\.|#)")
+
+
+def unit_files(flist):
+    files = []
+    for line in (ROOT / flist).read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("-") and not line.endswith("_pkg.sv"):
+            files.append(line)
+    return files
+
+
+def candidates():
+    rows = []
+    for unit, (flist, test) in UNITS.items():
+        for path in unit_files(flist):
+            for number, text in enumerate((ROOT / path).read_text().splitlines(), start=1):
+                code = text.split("//")[0]
+                if not code.strip() or SKIP.match(code):
+                    continue
+                for name, pattern, replacement in OPERATORS:
+                    if re.search(pattern, code):
+                        kind = "control" if CONTROL_WORDS.search(code) else "data"
+                        rows.append((unit, kind, path, number, test))
+                        break
+    return rows
+
+
+def shuffled(items, seed):
+    # Shuffle with shuf on a fixed random source so the draw can be repeated
+    source = ROOT / "build" / "mutants" / "random-source"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((str(seed) * 100000).encode())
+    text = "\n".join(f"{i}" for i in range(len(items))) + "\n"
+    out = subprocess.run(["shuf", f"--random-source={source}"], input=text, capture_output=True,
+                         text=True, check=True).stdout
+    return [items[int(i)] for i in out.split()]
+
+
+def mutate(path, number):
+    text = (ROOT / path).read_text().splitlines()[number - 1]
+    code, sep, comment = text.partition("//")
+    for name, pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            new_code = code[:match.start()] + replacement + code[match.end():]
+            return name, text, new_code + sep + comment
+    raise ValueError(f"no operator applies to {path}:{number}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", type=int, default=20261220)
+    args = parser.parse_args()
+
+    existing = []
+    if TABLE.exists():
+        with TABLE.open() as handle:
+            existing = list(csv.DictReader(handle))
+    taken = {(row["file"], int(row["line"])) for row in existing}
+
+    # Draw half control and half data lines, then spread them over the units
+    pool = [row for row in candidates() if (row[2], row[3]) not in taken]
+    drawn = []
+    for kind in ("control", "data"):
+        picks = shuffled([row for row in pool if row[1] == kind], args.seed)
+        per_unit = {}
+        quota = -(-args.count // 2 // len(UNITS))
+        for row in picks:
+            if len([d for d in drawn if d[1] == kind]) == args.count // 2:
+                break
+            if per_unit.get(row[0], 0) < quota:
+                per_unit[row[0]] = per_unit.get(row[0], 0) + 1
+                drawn.append(row)
+
+    next_id = 1 + max((int(row["id"]) for row in existing), default=0)
+    with TABLE.open("a", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        if not existing:
+            writer.writeheader()
+        for unit, kind, path, number, test in drawn:
+            operator, old, new = mutate(path, number)
+            writer.writerow({"id": next_id, "unit": unit, "kind": kind, "file": path, "line": number,
+                             "operator": operator, "old": old, "new": new, "test": test})
+            print(f"drew mutant {next_id}: {unit} {kind} {path}:{number} {operator}")
+            next_id += 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
