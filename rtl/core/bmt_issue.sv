@@ -1,0 +1,511 @@
+// Issue, branch resolve and commit
+
+module bmt_issue
+  import bmt_pkg::*;
+  import bmt_pipe_pkg::*;
+(
+  input  logic                                 clk,
+  input  logic                                 rst_n,
+
+  // Fetch
+  input  logic                                 fetch_issue_valid_if,
+  input  logic [PC_W-1:0]                      fetch_issue_pc_if,
+  input  bundle_t                              fetch_issue_bundle_if,
+  output logic                                 issue_fetch_take_id,
+  output logic                                 issue_fetch_redirect_id,
+  output logic [PC_W-1:0]                      issue_fetch_target_id,
+
+  // Run control
+  input  logic                                 run_issue_running,
+  input  logic                                 run_issue_bp_id,
+  input  logic                                 run_issue_step_q,
+  output logic                                 issue_run_valid_id,
+  output logic [PC_W-1:0]                      issue_run_pc_id,
+  output logic                                 issue_run_issue_id,
+  output logic                                 issue_run_halt_id,
+  output logic [PC_W-1:0]                      issue_run_next_pc_id,
+  output fault_rec_t                           issue_run_fault_ex1,
+  output logic                                 issue_run_commit_ex1,
+  output logic                                 issue_run_halt_ex1,
+  output logic                                 issue_run_step_ex1,
+
+  // Scoreboard
+  output id_dec_t                              issue_sb_dec_id,
+  output logic                                 issue_sb_issue_id,
+  output logic [NUM_SREGS-1:0]                 issue_sb_bypass_id,
+  input  logic                                 sb_issue_hazard_id,
+  input  logic [NUM_SREGS-1:0]                 sb_issue_set_sreg_id,
+  input  logic [NUM_VREGS-1:0]                 sb_issue_set_vreg_id,
+  input  logic [NUM_MREGS-1:0]                 sb_issue_set_mreg_id,
+  output logic [NUM_SREGS-1:0]                 issue_sb_kill_sreg_ex1,
+  output logic [NUM_VREGS-1:0]                 issue_sb_kill_vreg_ex1,
+  output logic [NUM_MREGS-1:0]                 issue_sb_kill_mreg_ex1,
+
+  // Scalar registers and slot-0 ALU
+  output logic [NUM_SRD-1:0][SREG_IDX_W-1:0]   issue_scalar_rd_idx_id,
+  input  logic [NUM_SRD-1:0][XLEN-1:0]         scalar_issue_rd_raw_id,
+  input  logic [NUM_SRD-1:0][XLEN-1:0]         scalar_issue_rd_data_id,
+  output logic                                 issue_scalar_wr_ex1,
+  output logic                                 issue_scalar_commit_ex1,
+  output logic [SREG_IDX_W-1:0]                issue_scalar_rd_ex1,
+  output res_e                                 issue_scalar_res_ex1,
+  output alu_fn_e                              issue_scalar_fn_ex1,
+  output logic [XLEN-1:0]                      issue_scalar_opa_ex1,
+  output logic [XLEN-1:0]                      issue_scalar_opb_ex1,
+
+  // Lane control
+  input  logic [NUM_LANES-1:0]                 lane_issue_exec_id,
+  input  logic [NUM_LANES-1:0]                 lane_issue_mask_lanes_id,
+  input  logic                                 lane_issue_any_id,
+  input  logic                                 lane_issue_all_id,
+  output logic                                 issue_lane_pend_ex1,
+  output logic                                 issue_lane_commit_ex1,
+  output logic [NUM_LANES-1:0]                 issue_lane_exec_ex1,
+
+  // Loop control
+  output logic [PC_W-1:0]                      issue_loop_pc_id,
+  output ctl_e                                 issue_loop_ctl_id,
+  output logic [PC_W-1:0]                      issue_loop_offset_id,
+  output logic [LOOP_CNT_W-1:0]                issue_loop_count_id,
+  output logic                                 issue_loop_issue_id,
+  output logic                                 issue_loop_redirect_id,
+  input  logic                                 loop_issue_at_end_id,
+  input  logic                                 loop_issue_fault_id,
+  input  logic                                 loop_issue_skip_id,
+  input  logic [PC_W-1:0]                      loop_issue_seq_pc_id,
+  input  loop_state_t                          loop_issue_after_id,
+  output logic                                 issue_loop_commit_ex1,
+  output logic                                 issue_loop_kill_ex1,
+  output loop_state_t                          issue_loop_after_ex1,
+
+  // Vector and mask reads
+  output logic [NUM_VRD-1:0][VREG_IDX_W-1:0]   pipe_vrf_rd_idx,
+  output logic [NUM_MRD-1:0][MREG_IDX_W-1:0]   pipe_vrf_mrd_idx,
+  input  logic [NUM_MRD-1:0][VBYTES-1:0]       vrf_pipe_mrd_data,
+
+  // Slot units
+  output lsu_uop_t                             pipe_lsu_uop,
+  output valu_uop_t                            pipe_valu_uop,
+  output ccu_uop_t                             pipe_ccu_uop,
+  output logic                                 pipe_all_commit,
+  input  logic                                 lsu_pipe_ready,
+  input  logic                                 ccu_pipe_ready,
+  input  logic [NUM_CRC_CTX-1:0]               ccu_pipe_ctx_inuse,
+  input  logic [NUM_CRC_CTX-1:0]               ccu_pipe_ctx_wide,
+  input  fault_t                               lsu_pipe_fault,
+  input  fault_t                               ccu_pipe_fault,
+  input  logic                                 lsu_pipe_store_pending,
+
+  // Doorbells and trace
+  output db_update_t                           pipe_host_db_set,
+  output db_update_t                           pipe_host_db_clr,
+  output commit_t                              pipe_trace_commit,
+  output logic                                 issue_all_busy
+);
+
+  logic                  id_valid_q;
+  logic [PC_W-1:0]       id_pc_q;
+  bundle_t               id_bundle_q;
+  // Syllable copies for field slicing, the decoder reads the rest
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SYL_W-1:0]      syl1_id;
+  logic [SYL_W-1:0]      syl2_id;
+  logic [SYL_W-1:0]      syl3_id;
+  /* verilator lint_on UNUSEDSIGNAL */
+  id_dec_t               dec_raw_id;
+  id_dec_t               dec_id;
+  ex1_t                  ex1_q;
+  ex1_t                  ex1_d;
+  logic [SEQ_W-1:0]      seq_q;
+
+  logic                  s3_wide_id;
+  logic                  s3_two_id;
+  logic                  s3_command_id;
+  logic [2:0]            conflict_id;
+  logic                  ctl_at_end_id;
+  fault_t [NUM_SLOTS-1:0] slot_fault_id;
+  logic                  stall_id;
+  logic                  issue_id;
+  logic                  load_id;
+
+  logic [XLEN-1:0]       rt_raw_id;
+  logic [XLEN-1:0]       rs_raw_id;
+  logic                  cond_id;
+  logic                  taken_id;
+  logic                  mispredict_id;
+  logic                  redirect_sel_id;
+  logic [PC_W-1:0]       pc_plus1_id;
+  logic [PC_W-1:0]       target_id;
+  logic [PC_W-1:0]       skip_pc_id;
+  logic [PC_W-1:0]       next_pc_id;
+
+  fault_t [NUM_SLOTS-1:0] slot_fault_ex1;
+  logic                  fault_ex1;
+  logic                  commit_ex1;
+  logic                  kill_ex1;
+
+  // ID register
+  assign load_id = fetch_issue_valid_if && (!id_valid_q || issue_id) && !issue_fetch_redirect_id;
+  assign issue_fetch_take_id = !id_valid_q || issue_id;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_valid_q <= 1'b0;
+    end else if (!run_issue_running) begin
+      id_valid_q <= 1'b0;
+    end else if (load_id) begin
+      id_valid_q <= 1'b1;
+    end else if (issue_id) begin
+      id_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_pc_q <= '0;
+      id_bundle_q <= '0;
+    end else if (load_id) begin
+      id_pc_q <= fetch_issue_pc_if;
+      id_bundle_q <= fetch_issue_bundle_if;
+    end
+  end
+
+  assign syl1_id = id_bundle_q.syl1;
+  assign syl2_id = id_bundle_q.syl2;
+  assign syl3_id = id_bundle_q.syl3;
+
+  bmt_decode u_decode (
+    .id_bundle    (id_bundle_q),
+    .dec_issue_id (dec_raw_id)
+  );
+
+  // Size the CRC result from the context width
+  assign s3_wide_id = ccu_pipe_ctx_wide[dec_raw_id.s3_ctx];
+  assign s3_two_id = dec_raw_id.s3_both || (dec_raw_id.s3_crc && s3_wide_id);
+  assign s3_command_id = dec_raw_id.s3_ccmd
+      && ((dec_raw_id.s3_both && s3_wide_id) || (s3_two_id && syl3_id[25:21] == 5'd31));
+
+  always_comb begin
+    dec_id = dec_raw_id;
+    dec_id.swr_used[SWR_S3_HI] = dec_raw_id.s3_ccmd && s3_two_id && (syl3_id[25:21] != 5'd31);
+  end
+
+  // Find two writes of one register, charged to the lower slot
+  function automatic logic same_reg(input logic used_a, input logic [4:0] idx_a, input logic used_b,
+                                    input logic [4:0] idx_b, input logic zero_ok);
+    return used_a && used_b && (idx_a == idx_b) && (zero_ok || idx_a != '0);
+  endfunction
+
+  assign conflict_id[0] =
+      same_reg(dec_id.swr_used[SWR_S0], dec_id.swr_idx[SWR_S0], dec_id.swr_used[SWR_S1], dec_id.swr_idx[SWR_S1], 1'b0)
+      || same_reg(dec_id.swr_used[SWR_S0], dec_id.swr_idx[SWR_S0], dec_id.swr_used[SWR_S2], dec_id.swr_idx[SWR_S2], 1'b0)
+      || same_reg(dec_id.swr_used[SWR_S0], dec_id.swr_idx[SWR_S0], dec_id.swr_used[SWR_S3], dec_id.swr_idx[SWR_S3], 1'b0)
+      || same_reg(dec_id.swr_used[SWR_S0], dec_id.swr_idx[SWR_S0], dec_id.swr_used[SWR_S3_HI], dec_id.swr_idx[SWR_S3_HI], 1'b0);
+  assign conflict_id[1] =
+      same_reg(dec_id.swr_used[SWR_S1], dec_id.swr_idx[SWR_S1], dec_id.swr_used[SWR_S2], dec_id.swr_idx[SWR_S2], 1'b0)
+      || same_reg(dec_id.swr_used[SWR_S1], dec_id.swr_idx[SWR_S1], dec_id.swr_used[SWR_S3], dec_id.swr_idx[SWR_S3], 1'b0)
+      || same_reg(dec_id.swr_used[SWR_S1], dec_id.swr_idx[SWR_S1], dec_id.swr_used[SWR_S3_HI], dec_id.swr_idx[SWR_S3_HI], 1'b0)
+      || same_reg(dec_id.vwr_used[0], dec_id.vwr_idx[0], dec_id.vwr_used[1], dec_id.vwr_idx[1], 1'b1)
+      || same_reg(dec_id.vwr_used[0], dec_id.vwr_idx[0], dec_id.vwr_used[2], dec_id.vwr_idx[2], 1'b1);
+  assign conflict_id[2] =
+      same_reg(dec_id.swr_used[SWR_S2], dec_id.swr_idx[SWR_S2], dec_id.swr_used[SWR_S3], dec_id.swr_idx[SWR_S3], 1'b0)
+      || same_reg(dec_id.swr_used[SWR_S2], dec_id.swr_idx[SWR_S2], dec_id.swr_used[SWR_S3_HI], dec_id.swr_idx[SWR_S3_HI], 1'b0)
+      || same_reg(dec_id.vwr_used[1], dec_id.vwr_idx[1], dec_id.vwr_used[2], dec_id.vwr_idx[2], 1'b1);
+
+  // Rank faults within each slot
+  assign ctl_at_end_id = loop_issue_at_end_id
+      && (dec_id.s0_ctl inside {CTL_BCOND, CTL_BMASK, CTL_JUMP, CTL_JR, CTL_LOOP, CTL_LOOPI});
+
+  always_comb begin
+    slot_fault_id = '0;
+    if (dec_id.illegal[0] || ctl_at_end_id) begin
+      slot_fault_id[0] = '{valid: 1'b1, cause: FAULT_ILLEGAL};
+    end else if (conflict_id[0]) begin
+      slot_fault_id[0] = '{valid: 1'b1, cause: FAULT_CONFLICT};
+    end else if (loop_issue_fault_id) begin
+      slot_fault_id[0] = '{valid: 1'b1, cause: FAULT_LOOP};
+    end
+    for (int slot = 1; slot < 3; slot++) begin
+      if (dec_id.illegal[slot]) begin
+        slot_fault_id[slot] = '{valid: 1'b1, cause: FAULT_ILLEGAL};
+      end else if (conflict_id[slot]) begin
+        slot_fault_id[slot] = '{valid: 1'b1, cause: FAULT_CONFLICT};
+      end
+    end
+    if (dec_id.illegal[3]) begin
+      slot_fault_id[3] = '{valid: 1'b1, cause: FAULT_ILLEGAL};
+    end else if (s3_command_id) begin
+      slot_fault_id[3] = '{valid: 1'b1, cause: FAULT_COMMAND};
+    end
+  end
+
+  // Hold the whole bundle on any hazard
+  assign stall_id = sb_issue_hazard_id
+      || (dec_id.active[1] && !lsu_pipe_ready)
+      || (dec_id.active[3] && !ccu_pipe_ready)
+      || (dec_id.s3_cctx && ccu_pipe_ctx_inuse[dec_id.s3_ctx])
+      || (dec_id.s3_ccmd && ex1_q.valid && ex1_q.cctx && (ex1_q.cctx_ctx == dec_id.s3_ctx))
+      || (dec_id.s0_dbset && (lsu_pipe_store_pending || (ex1_q.valid && ex1_q.has_store)));
+
+  assign issue_id = id_valid_q && run_issue_running && !run_issue_bp_id && !stall_id;
+
+  // Resolve the branch from unforwarded register values
+  assign rt_raw_id = scalar_issue_rd_raw_id[SRD_S0_A];
+  assign rs_raw_id = scalar_issue_rd_raw_id[SRD_S0_B];
+
+  always_comb begin
+    case (dec_id.s0_cond)
+      3'd0: cond_id = rs_raw_id == rt_raw_id;
+      3'd1: cond_id = rs_raw_id != rt_raw_id;
+      3'd2: cond_id = $signed(rs_raw_id) < $signed(rt_raw_id);
+      3'd3: cond_id = $signed(rs_raw_id) >= $signed(rt_raw_id);
+      3'd4: cond_id = rs_raw_id < rt_raw_id;
+      3'd5: cond_id = rs_raw_id >= rt_raw_id;
+      3'd6: cond_id = lane_issue_any_id;
+      default: cond_id = lane_issue_all_id;
+    endcase
+  end
+
+  assign pc_plus1_id = id_pc_q + PC_W'(1);
+  assign target_id = id_pc_q + dec_id.s0_offset;
+  assign skip_pc_id = target_id + PC_W'(1);
+  assign taken_id = ((dec_id.s0_ctl == CTL_BCOND || dec_id.s0_ctl == CTL_BMASK) && cond_id)
+      || dec_id.s0_ctl == CTL_JUMP;
+  assign mispredict_id = (dec_id.s0_ctl == CTL_BCOND || dec_id.s0_ctl == CTL_BMASK)
+      && (cond_id != dec_id.s0_hint);
+  assign redirect_sel_id = mispredict_id
+      || (dec_id.s0_ctl inside {CTL_JR, CTL_LOOP, CTL_LOOPI, CTL_LBRK});
+
+  assign issue_fetch_redirect_id = issue_id && redirect_sel_id;
+
+  // Pick the redirect target without waiting for the condition
+  always_comb begin
+    case (dec_id.s0_ctl)
+      CTL_JR: issue_fetch_target_id = rt_raw_id[PC_W-1:0];
+      CTL_LOOP, CTL_LOOPI: issue_fetch_target_id = loop_issue_skip_id ? skip_pc_id : pc_plus1_id;
+      CTL_BCOND, CTL_BMASK: issue_fetch_target_id = dec_id.s0_hint ? pc_plus1_id : target_id;
+      default: issue_fetch_target_id = pc_plus1_id;
+    endcase
+  end
+
+  // Architectural next PC of the bundle
+  always_comb begin
+    case (dec_id.s0_ctl)
+      CTL_JUMP: next_pc_id = target_id;
+      CTL_BCOND, CTL_BMASK: next_pc_id = taken_id ? target_id : pc_plus1_id;
+      CTL_JR, CTL_LOOP, CTL_LOOPI, CTL_LBRK: next_pc_id = issue_fetch_target_id;
+      default: next_pc_id = loop_issue_seq_pc_id;
+    endcase
+  end
+
+  // Loop control
+  assign issue_loop_pc_id = id_pc_q;
+  assign issue_loop_ctl_id = dec_id.s0_ctl;
+  assign issue_loop_offset_id = dec_id.s0_offset;
+  assign issue_loop_count_id = (dec_id.s0_ctl == CTL_LOOPI) ? LOOP_CNT_W'(dec_id.s0_loopi_count) : rt_raw_id;
+  assign issue_loop_issue_id = issue_id;
+  assign issue_loop_redirect_id = issue_fetch_redirect_id;
+
+  // Register reads
+  assign issue_scalar_rd_idx_id = dec_id.srd_idx;
+  assign pipe_vrf_rd_idx = dec_id.vrd_idx;
+  assign pipe_vrf_mrd_idx = dec_id.mrd_idx;
+
+  // Scoreboard
+  assign issue_sb_dec_id = dec_id;
+  assign issue_sb_issue_id = issue_id;
+  always_comb begin
+    issue_sb_bypass_id = '0;
+    if (ex1_q.valid && ex1_q.s0_wr) begin
+      issue_sb_bypass_id[ex1_q.s0_rd] = 1'b1;
+    end
+  end
+
+  // Slot-1 micro-op
+  always_comb begin
+    pipe_lsu_uop.valid = issue_id && dec_id.active[1];
+    pipe_lsu_uop.op = op1_e'(syl1_id[31:26]);
+    pipe_lsu_uop.dst = syl1_id[25:21];
+    pipe_lsu_uop.base = scalar_issue_rd_data_id[SRD_S1_BASE];
+    pipe_lsu_uop.offset = dec_id.s1_offset;
+    pipe_lsu_uop.store_data = scalar_issue_rd_data_id[SRD_S1_DATA];
+    pipe_lsu_uop.mask = vrf_pipe_mrd_data[MRD_S1];
+    pipe_lsu_uop.exec = lane_issue_exec_id;
+    pipe_lsu_uop.seq = seq_q;
+  end
+
+  // Slot-2 micro-op
+  always_comb begin
+    pipe_valu_uop.valid = issue_id && dec_id.active[2];
+    pipe_valu_uop.op = op2_e'(syl2_id[31:26]);
+    pipe_valu_uop.fn = syl2_id[5:0];
+    pipe_valu_uop.size = esz_e'(syl2_id[7:6]);
+    pipe_valu_uop.dst = syl2_id[25:21];
+    if (dec_id.mwr_used) begin
+      pipe_valu_uop.dst = {2'd0, syl2_id[23:21]};
+    end
+    pipe_valu_uop.scalar = scalar_issue_rd_data_id[SRD_S2];
+    case (syl2_id[31:26])
+      OP2_VOPI: pipe_valu_uop.imm = {1'b0, syl2_id[15:11]};
+      OP2_VFSHI: pipe_valu_uop.imm = syl2_id[5:0];
+      OP2_VEXT: pipe_valu_uop.imm = {2'd0, syl2_id[3:0]};
+      default: pipe_valu_uop.imm = '0;
+    endcase
+    pipe_valu_uop.mask = vrf_pipe_mrd_data[MRD_S2_K];
+    pipe_valu_uop.mask_a = vrf_pipe_mrd_data[MRD_S2_A];
+    pipe_valu_uop.mask_b = vrf_pipe_mrd_data[MRD_S2_B];
+    pipe_valu_uop.exec = lane_issue_exec_id;
+  end
+
+  // Slot-3 micro-op
+  always_comb begin
+    pipe_ccu_uop.valid = issue_id && dec_id.active[3];
+    pipe_ccu_uop.op = op3_e'(syl3_id[31:26]);
+    pipe_ccu_uop.dst = syl3_id[25:21];
+    pipe_ccu_uop.opnd_a = scalar_issue_rd_data_id[SRD_S3_A];
+    pipe_ccu_uop.opnd_b = scalar_issue_rd_data_id[SRD_S3_B];
+    pipe_ccu_uop.opnd_c = scalar_issue_rd_data_id[SRD_S3_C];
+    pipe_ccu_uop.ctx = syl3_id[5:4];
+    pipe_ccu_uop.mode = ccu_mode_e'(syl3_id[3:2]);
+    pipe_ccu_uop.zero_ffff = syl3_id[1];
+    pipe_ccu_uop.field = {1'b0, syl3_id[24:21]};
+    pipe_ccu_uop.mask = vrf_pipe_mrd_data[MRD_S3];
+    pipe_ccu_uop.exec = lane_issue_exec_id;
+    pipe_ccu_uop.seq = seq_q;
+  end
+
+  // Build the EX1 record
+  always_comb begin
+    ex1_d = '0;
+    ex1_d.valid = issue_id;
+    ex1_d.killed = fault_ex1;
+    ex1_d.pc = id_pc_q;
+    ex1_d.next_pc = next_pc_id;
+    ex1_d.seq = seq_q;
+    ex1_d.step = run_issue_step_q;
+    ex1_d.halt = dec_id.s0_ctl == CTL_HALT;
+    ex1_d.slot_fault = slot_fault_id;
+    ex1_d.has_s1 = dec_id.active[1];
+    ex1_d.has_s3 = dec_id.active[3];
+    ex1_d.has_store = dec_id.s1_store;
+    ex1_d.cctx = dec_id.s3_cctx;
+    ex1_d.cctx_ctx = dec_id.s3_ctx;
+    ex1_d.s0_wr = dec_id.swr_used[SWR_S0] && (dec_id.swr_idx[SWR_S0] != '0);
+    ex1_d.s0_rd = dec_id.swr_idx[SWR_S0];
+    ex1_d.s0_res = dec_id.s0_res;
+    ex1_d.s0_fn = dec_id.s0_fn;
+    if (dec_id.s0_zero_a) begin
+      ex1_d.s0_opa = '0;
+    end else if (dec_id.s0_jal) begin
+      ex1_d.s0_opa = XLEN'(pc_plus1_id);
+    end else if (dec_id.s0_exget) begin
+      ex1_d.s0_opa = XLEN'(lane_issue_exec_id);
+    end else begin
+      ex1_d.s0_opa = scalar_issue_rd_data_id[SRD_S0_A];
+    end
+    ex1_d.s0_opb = dec_id.s0_use_imm ? dec_id.s0_imm : scalar_issue_rd_data_id[SRD_S0_B];
+    ex1_d.exec_wr = dec_id.s0_exset || dec_id.s0_exsetr;
+    ex1_d.exec_value = dec_id.s0_exset ? lane_issue_mask_lanes_id
+                                       : scalar_issue_rd_data_id[SRD_S0_A][NUM_LANES-1:0];
+    ex1_d.db_set = dec_id.s0_dbset;
+    ex1_d.db_clr = dec_id.s0_dbclr;
+    ex1_d.loop_after = loop_issue_after_id;
+    ex1_d.sb_sreg = sb_issue_set_sreg_id;
+    ex1_d.sb_vreg = sb_issue_set_vreg_id;
+    ex1_d.sb_mreg = sb_issue_set_mreg_id;
+  end
+
+  // EX1 holds a bundle for exactly one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ex1_q <= '0;
+    end else if (issue_id || ex1_q.valid) begin
+      ex1_q <= ex1_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_q <= '0;
+    end else if (issue_id) begin
+      seq_q <= seq_q + SEQ_W'(1);
+    end
+  end
+
+  // Merge unit faults behind the ID faults of their slot
+  always_comb begin
+    slot_fault_ex1 = ex1_q.slot_fault;
+    if (!slot_fault_ex1[1].valid && ex1_q.has_s1 && lsu_pipe_fault.valid) begin
+      slot_fault_ex1[1] = lsu_pipe_fault;
+    end
+    if (!slot_fault_ex1[3].valid && ex1_q.has_s3 && ccu_pipe_fault.valid) begin
+      slot_fault_ex1[3] = ccu_pipe_fault;
+    end
+  end
+
+  // Record the lowest faulting slot
+  always_comb begin
+    issue_run_fault_ex1 = '0;
+    issue_run_fault_ex1.pc = ex1_q.pc;
+    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+      if (slot_fault_ex1[slot].valid) begin
+        issue_run_fault_ex1.cause = slot_fault_ex1[slot].cause;
+        issue_run_fault_ex1.slot = 2'(slot);
+      end
+    end
+    issue_run_fault_ex1.valid = ex1_q.valid && !ex1_q.killed
+        && (slot_fault_ex1[0].valid || slot_fault_ex1[1].valid || slot_fault_ex1[2].valid
+            || slot_fault_ex1[3].valid);
+  end
+
+  assign fault_ex1 = issue_run_fault_ex1.valid;
+  assign commit_ex1 = ex1_q.valid && !ex1_q.killed && !fault_ex1;
+  assign kill_ex1 = ex1_q.valid && !commit_ex1;
+  assign pipe_all_commit = commit_ex1;
+
+  assign issue_sb_kill_sreg_ex1 = kill_ex1 ? ex1_q.sb_sreg : '0;
+  assign issue_sb_kill_vreg_ex1 = kill_ex1 ? ex1_q.sb_vreg : '0;
+  assign issue_sb_kill_mreg_ex1 = kill_ex1 ? ex1_q.sb_mreg : '0;
+
+  // Slot 0 in EX1
+  assign issue_scalar_wr_ex1 = ex1_q.valid && ex1_q.s0_wr;
+  assign issue_scalar_commit_ex1 = commit_ex1;
+  assign issue_scalar_rd_ex1 = ex1_q.s0_rd;
+  assign issue_scalar_res_ex1 = ex1_q.s0_res;
+  assign issue_scalar_fn_ex1 = ex1_q.s0_fn;
+  assign issue_scalar_opa_ex1 = ex1_q.s0_opa;
+  assign issue_scalar_opb_ex1 = ex1_q.s0_opb;
+
+  assign issue_lane_pend_ex1 = ex1_q.valid && ex1_q.exec_wr;
+  assign issue_lane_commit_ex1 = commit_ex1 && ex1_q.exec_wr;
+  assign issue_lane_exec_ex1 = ex1_q.exec_value;
+
+  assign issue_loop_commit_ex1 = commit_ex1;
+  assign issue_loop_kill_ex1 = kill_ex1;
+  assign issue_loop_after_ex1 = ex1_q.loop_after;
+
+  // Doorbells at commit
+  assign pipe_host_db_set.valid = commit_ex1 && ex1_q.db_set;
+  assign pipe_host_db_set.bits = ex1_q.s0_opa;
+  assign pipe_host_db_clr.valid = commit_ex1 && ex1_q.db_clr;
+  assign pipe_host_db_clr.bits = ex1_q.s0_opa;
+
+  // Trace and run control
+  assign pipe_trace_commit.valid = commit_ex1;
+  assign pipe_trace_commit.pc = ex1_q.pc;
+  assign pipe_trace_commit.next_pc = ex1_q.next_pc;
+  assign pipe_trace_commit.seq = ex1_q.seq;
+  assign pipe_trace_commit.halt = ex1_q.halt;
+
+  assign issue_run_valid_id = id_valid_q && run_issue_running;
+  assign issue_run_pc_id = id_pc_q;
+  assign issue_run_issue_id = issue_id;
+  assign issue_run_halt_id = dec_id.s0_ctl == CTL_HALT;
+  assign issue_run_next_pc_id = next_pc_id;
+  assign issue_run_commit_ex1 = commit_ex1;
+  assign issue_run_halt_ex1 = ex1_q.halt;
+  assign issue_run_step_ex1 = ex1_q.valid && !ex1_q.killed && ex1_q.step;
+
+  assign issue_all_busy = id_valid_q || ex1_q.valid;
+
+endmodule
