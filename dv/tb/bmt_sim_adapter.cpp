@@ -1,0 +1,139 @@
+// Simulator adapter for the verilated design
+
+#include "bmt_sim_adapter.h"
+
+#include "Vbmt_dsp_inline.h"
+#include "verilated.h"
+
+namespace bmt_tb {
+
+struct SimAdapter::Impl {
+  VerilatedContext context;
+  std::unique_ptr<Vbmt_dsp_inline> top;
+  bool error_seen = false;
+};
+
+SimAdapter::SimAdapter(const std::vector<std::string>& plusargs, uint32_t seed)
+    : impl_(new Impl) {
+  // Random initial state from a fixed seed
+  std::vector<std::string> args = {"bmt_tb", "+verilator+rand+reset+2",
+                                   "+verilator+seed+" + std::to_string(seed)};
+  args.insert(args.end(), plusargs.begin(), plusargs.end());
+  std::vector<const char*> argv;
+  for (const auto& arg : args) argv.push_back(arg.c_str());
+  impl_->context.commandArgs(static_cast<int>(argv.size()), argv.data());
+  impl_->context.fatalOnError(false);
+  impl_->top.reset(new Vbmt_dsp_inline(&impl_->context, "top"));
+  // Start with rst_n high so that the first drive gives a falling edge
+  impl_->top->clk = 0;
+  impl_->top->rst_n = 1;
+  impl_->top->eval();
+}
+
+SimAdapter::~SimAdapter() = default;
+
+template <typename Wide>
+static void copy_wide(Wide& dst, const Wide512& src) {
+  for (unsigned i = 0; i < src.size(); ++i) dst[i] = src[i];
+}
+
+void SimAdapter::drive(const DutInputs& in) {
+  auto* top = impl_->top.get();
+  top->rst_n = in.rst_n;
+  top->host_awid = in.host_awid;
+  top->host_awaddr = in.host_awaddr;
+  top->host_awlen = in.host_awlen;
+  top->host_awsize = in.host_awsize;
+  top->host_awburst = in.host_awburst;
+  top->host_awvalid = in.host_awvalid;
+  top->host_wdata = in.host_wdata;
+  top->host_wstrb = in.host_wstrb;
+  top->host_wlast = in.host_wlast;
+  top->host_wvalid = in.host_wvalid;
+  top->host_bready = in.host_bready;
+  top->host_arid = in.host_arid;
+  top->host_araddr = in.host_araddr;
+  top->host_arlen = in.host_arlen;
+  top->host_arsize = in.host_arsize;
+  top->host_arburst = in.host_arburst;
+  top->host_arvalid = in.host_arvalid;
+  top->host_rready = in.host_rready;
+
+  top->mem_awready = in.mem_awready;
+  top->mem_wready = in.mem_wready;
+  top->mem_bid = in.mem_bid;
+  top->mem_bresp = in.mem_bresp;
+  top->mem_bvalid = in.mem_bvalid;
+  top->mem_arready = in.mem_arready;
+  top->mem_rid = in.mem_rid;
+  copy_wide(top->mem_rdata, in.mem_rdata);
+  top->mem_rresp = in.mem_rresp;
+  top->mem_rlast = in.mem_rlast;
+  top->mem_rvalid = in.mem_rvalid;
+
+  copy_wide(top->rx_tdata, in.rx_tdata);
+  top->rx_tkeep = in.rx_tkeep;
+  top->rx_tlast = in.rx_tlast;
+  top->rx_tuser = in.rx_tuser;
+  top->rx_tvalid = in.rx_tvalid;
+  top->tx_tready = in.tx_tready;
+}
+
+void SimAdapter::settle() {
+  impl_->top->clk = 0;
+  impl_->top->eval();
+  impl_->context.timeInc(1);
+}
+
+void SimAdapter::sample(DutOutputs& out) {
+  auto* top = impl_->top.get();
+  out.host_awready = top->host_awready;
+  out.host_wready = top->host_wready;
+  out.host_bid = top->host_bid;
+  out.host_bresp = top->host_bresp;
+  out.host_bvalid = top->host_bvalid;
+  out.host_arready = top->host_arready;
+  out.host_rid = top->host_rid;
+  out.host_rdata = top->host_rdata;
+  out.host_rresp = top->host_rresp;
+  out.host_rlast = top->host_rlast;
+  out.host_rvalid = top->host_rvalid;
+
+  out.mem_awid = top->mem_awid;
+  out.mem_awaddr = top->mem_awaddr;
+  out.mem_awlen = top->mem_awlen;
+  out.mem_awvalid = top->mem_awvalid;
+  for (unsigned i = 0; i < out.mem_wdata.size(); ++i) out.mem_wdata[i] = top->mem_wdata[i];
+  out.mem_wstrb = top->mem_wstrb;
+  out.mem_wvalid = top->mem_wvalid;
+  out.mem_bready = top->mem_bready;
+  out.mem_arid = top->mem_arid;
+  out.mem_araddr = top->mem_araddr;
+  out.mem_arlen = top->mem_arlen;
+  out.mem_arvalid = top->mem_arvalid;
+  out.mem_rready = top->mem_rready;
+
+  out.rx_tready = top->rx_tready;
+  out.tx_tvalid = top->tx_tvalid;
+  out.tx_tlast = top->tx_tlast;
+  out.irq = top->irq;
+}
+
+void SimAdapter::rise() {
+  impl_->top->clk = 1;
+  impl_->top->eval();
+  impl_->context.timeInc(1);
+}
+
+bool SimAdapter::take_error(std::string& message) {
+  if (impl_->context.gotError() && !impl_->error_seen) {
+    impl_->error_seen = true;
+    message = "design assertion or $error fired (see the log above)";
+    return true;
+  }
+  return false;
+}
+
+void SimAdapter::finish() { impl_->top->final(); }
+
+}  // namespace bmt_tb

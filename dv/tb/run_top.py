@@ -1,0 +1,128 @@
+#!/usr/bin/env python3
+"""Top-level test runner"""
+
+import argparse
+import concurrent.futures
+import os
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+ASSEMBLER = ROOT / "dv" / "asm" / "bmt_asm.py"
+GENERATOR = ROOT / "dv" / "tests" / "gen_random.py"
+CASES = ROOT / "dv" / "tests" / "cases"
+TIMEOUT_SECONDS = 600
+
+
+def read_list(path):
+    """Each line: name kind scenario source [seed]; '-' for no source"""
+    tests = []
+    for number, line in enumerate(Path(path).read_text().splitlines(), start=1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        if len(words) not in (4, 5):
+            raise SystemExit(f"{path}:{number}: expected 'name kind scenario source [seed]'")
+        name, kind, scenario, source = words[:4]
+        seed = int(words[4], 0) if len(words) == 5 else None
+        tests.append({"name": name, "kind": kind, "scenario": scenario, "source": source, "seed": seed})
+    return tests
+
+
+def prepare(test, build, base_seed):
+    """Returns (source, hex) paths, generating and assembling as needed"""
+    source = test["source"]
+    if source == "-":
+        return None, None
+    work = build / "cases"
+    work.mkdir(parents=True, exist_ok=True)
+    if source.startswith("random:"):
+        seed = int(source.split(":", 1)[1], 0)
+        path = work / f"{test['name']}.s"
+        subprocess.run([sys.executable, str(GENERATOR), "--seed", str(seed), "-o", str(path)],
+                       check=True, capture_output=True, text=True)
+    else:
+        path = CASES / source
+    hex_path = work / f"{test['name']}.hex"
+    result = subprocess.run([sys.executable, str(ASSEMBLER), str(path), "-o", str(hex_path)],
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        raise RuntimeError("assembler: " + (result.stderr.strip().splitlines() or ["failed"])[-1])
+    return path, hex_path
+
+
+def run_one(test, binary, build, base_seed):
+    name = f"top.{test['name']}"
+    log_path = build / "logs" / f"{test['name']}.log"
+    log_path.parent.mkdir(parents=True, exist_ok=True)
+    start = time.time()
+    try:
+        source, hex_path = prepare(test, build, base_seed)
+    except (RuntimeError, subprocess.CalledProcessError, OSError) as error:
+        detail = getattr(error, "stderr", "") or str(error)
+        return name, False, f"could not build the program: {detail.strip().splitlines()[-1] if detail.strip() else error}", 0.0
+    seed = test["seed"] if test["seed"] is not None else base_seed
+    command = [str(binary), "--test", name, "--scenario", test["scenario"], "--seed", str(seed)]
+    if hex_path:
+        command += ["--program", str(hex_path), "--source", str(source)]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=TIMEOUT_SECONDS)
+        output = result.stdout + result.stderr
+        code = result.returncode
+    except subprocess.TimeoutExpired as error:
+        output = (error.stdout or b"").decode(errors="replace") if isinstance(error.stdout, bytes) else (error.stdout or "")
+        code = None
+    log_path.write_text(" ".join(command) + "\n" + output)
+    elapsed = time.time() - start
+
+    verdict = [line for line in output.splitlines() if line.startswith(("PASS ", "FAIL "))]
+    if code is None:
+        return name, False, f"wall-clock time-out after {TIMEOUT_SECONDS} s", elapsed
+    if code == 0 and verdict and verdict[-1].startswith("PASS "):
+        return name, True, "", elapsed
+    if verdict and verdict[-1].startswith("FAIL "):
+        reason = verdict[-1].split(": ", 1)[1] if ": " in verdict[-1] else "failed"
+        return name, False, reason, elapsed
+    tail = output.strip().splitlines()[-1] if output.strip() else "no output"
+    return name, False, f"testbench ended with code {code} and no result ({tail})", elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Runs the top-level tests.")
+    parser.add_argument("--bin", required=True)
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--only", nargs="*", help="run only these test names")
+    args = parser.parse_args()
+
+    binary = Path(args.bin).resolve()
+    if not binary.exists():
+        print(f"test-top: testbench {binary} is missing")
+        return 2
+    build = Path(args.build).resolve()
+    tests = read_list(args.list)
+    if args.only:
+        tests = [t for t in tests if t["name"] in args.only]
+    print(f"test-top: {len(tests)} tests on {args.jobs} jobs, logs in {build / 'logs'}", flush=True)
+
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_one, t, binary, build, args.seed): t for t in tests}
+        for future in concurrent.futures.as_completed(futures):
+            name, passed, reason, elapsed = future.result()
+            if passed:
+                print(f"PASS {name}", flush=True)
+            else:
+                failures += 1
+                print(f"FAIL {name}: {reason}", flush=True)
+    print(f"test-top: {len(tests) - failures} passed, {failures} failed", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,35 @@
+# Top-level testbench and tests
+
+TB_DIR := dv/tb
+TB_BUILD := $(BUILD_DIR)/tb
+TB_OBJ := $(TB_BUILD)/obj
+TB_BIN := $(TB_OBJ)/bmt_tb
+TB_SEED ?= 7
+TB_JOBS ?= $(JOBS)
+
+TB_CHECK_LISTS := $(wildcard rtl/check/*_chk.f)
+TB_RTL := $(call flat_list,rtl/bmt_inline.f) $(foreach list,$(TB_CHECK_LISTS),$(call flat_list,$(list)))
+TB_SV := $(TB_DIR)/bmt_trace_probe.sv $(TB_DIR)/bmt_trace_bind.sv
+TB_CPP := bmt_tb_main.cpp bmt_testbench.cpp bmt_scenarios.cpp bmt_lockstep.cpp \
+          bmt_host_driver.cpp bmt_mem_slave.cpp bmt_trace_dpi.cpp bmt_sim_adapter.cpp
+TB_HDRS := $(wildcard $(TB_DIR)/*.h)
+
+# Random initial state comes from the seed given to the simulator at run time
+TB_VFLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
+             --top-module bmt_dsp_inline --Mdir $(TB_OBJ) -o bmt_tb \
+             -CFLAGS "-std=c++17 -O1 -I$(abspath $(TB_DIR)) -I$(abspath $(MODEL_DIR))"
+
+.PHONY: test-top tb-build
+
+$(TB_BIN): $(TB_RTL) $(TB_SV) $(addprefix $(TB_DIR)/,$(TB_CPP)) $(TB_HDRS) $(MODEL_SRCS) $(TB_CHECK_LISTS) rtl/bmt_inline.f
+	@mkdir -p $(TB_OBJ)
+	@echo "test-top: building the testbench"
+	verilator $(TB_VFLAGS) -f rtl/bmt_inline.f $(addprefix -f ,$(TB_CHECK_LISTS)) $(TB_SV) \
+	  $(abspath $(addprefix $(TB_DIR)/,$(TB_CPP))) $(abspath $(MODEL_SRCS)) > $(TB_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(TB_BUILD)/build.log; exit 1; }
+
+tb-build: $(TB_BIN)
+
+test-top: $(TB_BIN)
+	python3 $(TB_DIR)/run_top.py --bin $(TB_BIN) --list dv/tests/test_list.txt --build $(TB_BUILD) \
+	  --jobs $(TB_JOBS) --seed $(TB_SEED)
