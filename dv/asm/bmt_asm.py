@@ -563,7 +563,10 @@ def _context_fields(width, poly, init, xorout, reflect):
         import bmt_crcctx
     except ImportError as error:
         raise OperandError(f"crcctx needs the CRC context library: {error}") from None
-    fields = list(bmt_crcctx.context_fields(width, poly, reflect, init, xorout))
+    try:
+        fields = list(bmt_crcctx.context_fields(width, poly, reflect, init, xorout))
+    except ValueError as error:
+        raise OperandError(f"crcctx: {error}") from None
     if len(fields) != 16 or any(not isinstance(v, int) or not 0 <= v < (1 << 64) for v in fields):
         raise OperandError("the CRC context library did not return 16 fields of 64 bits")
     return fields

@@ -62,7 +62,7 @@ def test_hand_encodings():
         words = syllable(text, pc)
         others = [w for i, w in enumerate(words) if i != slot]
         ok = words[slot] == expected and not any(others)
-        check(f"asm_encode[{text}]", ok, f"got {words}, expected {expected:#010x} in slot {slot}")
+        check(f"asm_encode_{text.split()[0]}", ok, f"got {words}, expected {expected:#010x} in slot {slot}")
 
 
 def test_bundle_routing():
@@ -111,7 +111,7 @@ def test_li():
         syllables = [bmt_asm.disassemble(b) for b in bundles]
         got = _run_li(syllables)
         ok = got == value & 0xFFFFFFFF and len(bundles) == (1 if _fits_one(value) else 2)
-        check(f"asm_li[{value:#x}]", ok, f"expanded to {syllables}")
+        check(f"asm_li_{value}", ok, f"expanded to {syllables}")
 
 
 def _fits_one(value):
@@ -244,33 +244,33 @@ def test_unknown_encodings():
 
 
 ERROR_CASES = [
-    ("add r1, r2", 1, "expected 3 operands"),
-    ("nop\nbeq r1, r2, nowhere", 2, "undefined symbol"),
-    ("vadd v1, v2, v3", 1, "size suffix"),
-    ("add r1, r2, r3 | sub r4, r5, r6", 1, "slot 0"),
-    ("loopi 3, here\nhere: nop", None, None),
-    ("here: loopi 3, here", 1, "loop end offset"),
-    ("addi r1, r2, 40000", 1, "outside"),
-    ("andi r1, r2, -1", 1, "outside"),
-    ("x: nop\nx: nop", 2, "already defined"),
-    ("li r1, 0x12345678 | lw r2, 0(r3)", 1, "must stand alone"),
-    ("vaddi.8 v1, v2, 32", 1, "outside"),
-    ("jmp 4096", 1, "outside the instruction memory"),
-    ("nop\n.org 0", 2, "behind"),
-    ("add r32, r1, r2", 1, "no register"),
-    ("ccrc.z r1, r2, r3, ctx0", 1, "no suffix"),
-    ("beq.x r1, r2, 0", 1, ".t"),
-    ("vld v1, 4096(r2)", 1, "outside"),
-    ("li r1, N\n.equ N, 0x123456", 2, "changed size"),
-    ("crcctx ctx0, 32, 0x04C11DB7, 0, 0, 1, r5, r5", 1, "scratch"),
-    ("m1: nop", 1, "register name"),
-    ("frob r1", 1, "unknown mnemonic"),
+    ("operand_count", "add r1, r2", 1, "expected 3 operands"),
+    ("undefined_label", "nop\nbeq r1, r2, nowhere", 2, "undefined symbol"),
+    ("missing_size", "vadd v1, v2, v3", 1, "size suffix"),
+    ("slot_taken", "add r1, r2, r3 | sub r4, r5, r6", 1, "slot 0"),
+    ("loop_end_next_bundle_accepted", "loopi 3, here\nhere: nop", None, None),
+    ("loop_end_zero", "here: loopi 3, here", 1, "loop end offset"),
+    ("signed_range", "addi r1, r2, 40000", 1, "outside"),
+    ("unsigned_range", "andi r1, r2, -1", 1, "outside"),
+    ("label_twice", "x: nop\nx: nop", 2, "already defined"),
+    ("li_shares_line", "li r1, 0x12345678 | lw r2, 0(r3)", 1, "must stand alone"),
+    ("vector_immediate_range", "vaddi.8 v1, v2, 32", 1, "outside"),
+    ("target_range", "jmp 4096", 1, "outside the instruction memory"),
+    ("org_backwards", "nop\n.org 0", 2, "behind"),
+    ("register_number", "add r32, r1, r2", 1, "no register"),
+    ("ccrc_zero_option", "ccrc.z r1, r2, r3, ctx0", 1, "no suffix"),
+    ("branch_suffix", "beq.x r1, r2, 0", 1, ".t"),
+    ("vector_offset_range", "vld v1, 4096(r2)", 1, "outside"),
+    ("equ_after_use", "li r1, N\n.equ N, 0x123456", 2, "changed size"),
+    ("crcctx_scratch", "crcctx ctx0, 32, 0x04C11DB7, 0, 0, 1, r5, r5", 1, "scratch"),
+    ("register_as_label", "m1: nop", 1, "register name"),
+    ("unknown_mnemonic", "frob r1", 1, "unknown mnemonic"),
 ]
 
 
 def test_errors():
-    for source, line, fragment in ERROR_CASES:
-        name = f"asm_error[{source.splitlines()[-1]}]"
+    for case, source, line, fragment in ERROR_CASES:
+        name = f"asm_error_{case}"
         try:
             bmt_asm.assemble(source, "case.s")
             check(name, line is None, "assembled without an error")

@@ -1,0 +1,84 @@
+// Reference model internals
+
+#pragma once
+
+#include <cstdint>
+
+#include "bmt_model.h"
+
+namespace bmt {
+
+// Syllable fields
+inline unsigned field(uint32_t syllable, unsigned high, unsigned low) {
+  return (syllable >> low) & ((1u << (high - low + 1)) - 1);
+}
+
+inline uint32_t sign_extend(uint32_t value, unsigned bits) {
+  const uint32_t sign = 1u << (bits - 1);
+  value &= (bits == 32) ? ~0u : ((1u << bits) - 1);
+  return (value ^ sign) - sign;
+}
+
+inline bool mask_bit(uint64_t mask, unsigned bit) { return (mask >> bit) & 1u; }
+inline bool exec_bit(uint16_t exec, unsigned lane) { return (exec >> lane) & 1u; }
+
+// Element access in a vector register, little-endian, size in bytes
+uint32_t get_element(const Vec& vec, unsigned element, unsigned size);
+void set_element(Vec& vec, unsigned element, unsigned size, uint32_t value);
+uint32_t get_lane(const Vec& vec, unsigned lane);
+void set_lane(Vec& vec, unsigned lane, uint32_t value);
+
+// Register writes as a step reports them
+inline RegWrite scalar_write(unsigned idx, uint32_t value) {
+  RegWrite write{};
+  write.kind = RegWrite::Kind::kScalar;
+  write.idx = static_cast<uint8_t>(idx);
+  write.scalar = value;
+  return write;
+}
+
+inline RegWrite vector_write(unsigned idx, const Vec& value) {
+  RegWrite write{};
+  write.kind = RegWrite::Kind::kVector;
+  write.idx = static_cast<uint8_t>(idx);
+  write.vec = value;
+  return write;
+}
+
+inline RegWrite mask_write(unsigned idx, uint64_t value) {
+  RegWrite write{};
+  write.kind = RegWrite::Kind::kMask;
+  write.idx = static_cast<uint8_t>(idx);
+  write.mask = value;
+  return write;
+}
+
+// Register values a slot-2 syllable reads
+struct VectorOperands {
+  uint32_t syllable;
+  Vec vd;
+  Vec va;
+  Vec vb;
+  uint64_t md;
+  uint64_t ma;
+  uint64_t mb;
+  uint64_t mk;
+  uint32_t ra;
+  uint32_t rc;
+  uint16_t exec;
+};
+
+// Slot-2 decode: true when the syllable is a known instruction
+bool vector_legal(uint32_t syllable);
+
+// Executes a legal slot-2 syllable and returns its single register write, or
+// false when it writes r0 or m0
+bool vector_execute(const VectorOperands& in, RegWrite* write);
+
+// One's complement sum of 16-bit words with end-around carry
+uint32_t ones_complement_add(uint32_t a, uint32_t b);
+
+// Incremental checksum update of one 16-bit checksum
+uint16_t checksum_update(uint16_t checksum, uint16_t old_field, uint16_t new_field);
+
+}  // namespace bmt

@@ -1,0 +1,27 @@
+# Reference model, its runner and its self-tests
+
+MODEL_DIR := dv/model
+MODEL_BUILD := $(BUILD_DIR)/model
+MODEL_SRCS := $(MODEL_DIR)/bmt_model.cpp $(MODEL_DIR)/bmt_model_vector.cpp $(MODEL_DIR)/bmt_model_crc.cpp
+MODEL_HDRS := $(MODEL_DIR)/bmt_model.h $(MODEL_DIR)/bmt_model_internal.h
+MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(MODEL_DIR)
+
+.PHONY: test-model model-run
+
+$(MODEL_BUILD)/test_model: $(MODEL_DIR)/test_model.cpp $(MODEL_SRCS) $(MODEL_HDRS)
+	@mkdir -p $(MODEL_BUILD)
+	g++ $(MODEL_CXXFLAGS) -o $@ $(MODEL_DIR)/test_model.cpp $(MODEL_SRCS) -lz
+
+$(MODEL_BUILD)/bmt_run: $(MODEL_DIR)/bmt_run.cpp $(MODEL_SRCS) $(MODEL_HDRS)
+	@mkdir -p $(MODEL_BUILD)
+	g++ $(MODEL_CXXFLAGS) -o $@ $(MODEL_DIR)/bmt_run.cpp $(MODEL_SRCS)
+
+model-run: $(MODEL_BUILD)/bmt_run
+
+test-model: $(MODEL_BUILD)/test_model $(MODEL_BUILD)/bmt_run
+	@echo "test-model: assembler self-tests"
+	python3 dv/asm/test_bmt_asm.py
+	@echo "test-model: model self-tests"
+	$(MODEL_BUILD)/test_model
+	@echo "test-model: assembled programs on the runner"
+	python3 $(MODEL_DIR)/test_programs.py $(MODEL_BUILD)/bmt_run

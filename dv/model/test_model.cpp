@@ -1,0 +1,1112 @@
+// Reference model self-tests
+
+#include <zlib.h>
+
+#include <cstdio>
+#include <cstring>
+#include <functional>
+#include <random>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "bmt_model.h"
+
+using bmt::Bundle;
+using bmt::Fault;
+using bmt::Model;
+using bmt::RegWrite;
+using bmt::StepResult;
+using bmt::Vec;
+
+namespace {
+
+// Test registry and checks
+struct TestCase {
+  const char* name;
+  void (*body)();
+};
+
+std::vector<TestCase>& registry() {
+  static std::vector<TestCase> tests;
+  return tests;
+}
+
+struct Registrar {
+  Registrar(const char* name, void (*body)()) { registry().push_back({name, body}); }
+};
+
+#define TEST(name)                                  \
+  void test_##name();                               \
+  const Registrar register_##name(#name, test_##name); \
+  void test_##name()
+
+std::string g_failure;
+unsigned g_checks = 0;
+
+void record(bool ok, const std::string& what, int line) {
+  ++g_checks;
+  if (!ok && g_failure.empty()) g_failure = what + " (line " + std::to_string(line) + ")";
+}
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+#define EXPECT(cond) record((cond), #cond, __LINE__)
+#define EXPECT_EQ(got, want)                                                                      \
+  do {                                                                                            \
+    const uint64_t got_value = static_cast<uint64_t>(got);                                        \
+    const uint64_t want_value = static_cast<uint64_t>(want);                                      \
+    record(got_value == want_value, std::string(#got) + " = " + hex(got_value) + ", expected " +  \
+                                        hex(want_value), __LINE__);                               \
+  } while (0)
+
+// Syllable encoders, written from the field tables
+uint32_t alu(unsigned fn, unsigned rd, unsigned ra, unsigned rb) {
+  return (0x01u << 26) | (rd << 21) | (ra << 16) | (rb << 11) | fn;
+}
+uint32_t imm(unsigned op, unsigned rd, unsigned ra, int32_t value) {
+  return (op << 26) | (rd << 21) | (ra << 16) | (static_cast<uint32_t>(value) & 0xFFFFu);
+}
+uint32_t addi(unsigned rd, unsigned ra, int32_t value) { return imm(0x02, rd, ra, value); }
+uint32_t branch(unsigned op, unsigned rs, unsigned rt, int offset, unsigned hint = 0) {
+  return (op << 26) | (rs << 21) | (rt << 16) | (hint << 15) | (static_cast<uint32_t>(offset) & 0x7FFFu);
+}
+uint32_t mask_branch(unsigned op, unsigned mk, int offset) {
+  return (op << 26) | (mk << 21) | (static_cast<uint32_t>(offset) & 0x7FFFu);
+}
+uint32_t jmp(int offset) { return (0x18u << 26) | (static_cast<uint32_t>(offset) & 0x7FFFu); }
+uint32_t jal(unsigned rd, int offset) { return (0x19u << 26) | (rd << 21) | (static_cast<uint32_t>(offset) & 0x7FFFu); }
+uint32_t jr(unsigned ra) { return (0x1Au << 26) | (ra << 16); }
+uint32_t loop(unsigned ra, unsigned end) { return (0x1Cu << 26) | (ra << 16) | end; }
+uint32_t loopi(unsigned count, unsigned end) { return (0x1Du << 26) | (count << 12) | end; }
+constexpr uint32_t kLbrk = 0x1Eu << 26;
+constexpr uint32_t kHalt = 0x20u << 26;
+uint32_t dbrd(unsigned rd) { return (0x21u << 26) | (rd << 21); }
+uint32_t dbclr(unsigned ra) { return (0x22u << 26) | (ra << 16); }
+uint32_t dbset(unsigned ra) { return (0x23u << 26) | (ra << 16); }
+uint32_t exset(unsigned mk) { return (0x24u << 26) | (mk << 21); }
+uint32_t exget(unsigned rd) { return (0x25u << 26) | (rd << 21); }
+uint32_t exsetr(unsigned ra) { return (0x26u << 26) | (ra << 16); }
+
+uint32_t mem(unsigned op, unsigned rd, unsigned ra, int offset) {
+  return (op << 26) | (rd << 21) | (ra << 16) | (static_cast<uint32_t>(offset) & 0xFFFFu);
+}
+uint32_t vmem(unsigned op, unsigned vd, unsigned ra, int offset, unsigned mk) {
+  return (op << 26) | (vd << 21) | (ra << 16) | (mk << 13) | (static_cast<uint32_t>(offset) & 0x1FFFu);
+}
+uint32_t lanes(unsigned op, unsigned vd, unsigned ra, unsigned vb, unsigned mk) {
+  return (op << 26) | (vd << 21) | (ra << 16) | (vb << 11) | (mk << 8);
+}
+constexpr unsigned kLb = 1, kLbu = 2, kLh = 3, kLhu = 4, kLw = 5, kSb = 6, kSh = 7, kSw = 8;
+constexpr unsigned kVld = 9, kVst = 10, kVldg = 11, kVsts = 12;
+
+uint32_t vec(unsigned op, unsigned vd, unsigned va, unsigned vb, unsigned mk, unsigned size, unsigned fn) {
+  return (op << 26) | (vd << 21) | (va << 16) | (vb << 11) | (mk << 8) | (size << 6) | fn;
+}
+uint32_t mask_op(unsigned md, unsigned ma, unsigned mb, unsigned fn) {
+  return (0x0Cu << 26) | (md << 21) | (ma << 16) | (mb << 11) | fn;
+}
+
+uint32_t command(unsigned rd, unsigned ra, unsigned rb, unsigned rc, unsigned ctx, unsigned mode, unsigned zero) {
+  return (0x01u << 26) | (rd << 21) | (ra << 16) | (rb << 11) | (rc << 6) | (ctx << 4) | (mode << 2) | (zero << 1);
+}
+uint32_t cctx(unsigned ctx, unsigned field, unsigned ra, unsigned rb) {
+  return (0x02u << 26) | (field << 21) | (ra << 16) | (rb << 11) | (ctx << 4);
+}
+uint32_t vcupd(unsigned vd, unsigned va, unsigned mk) { return (0x03u << 26) | (vd << 21) | (va << 16) | (mk << 8); }
+
+Bundle B(uint32_t s0, uint32_t s1 = 0, uint32_t s2 = 0, uint32_t s3 = 0) { return Bundle{s0, s1, s2, s3}; }
+
+// Model with a program loaded at a PC
+struct Core {
+  Model model;
+  explicit Core(uint32_t dmem_bytes = 262144) : model(bmt::Config{dmem_bytes, false}) { model.reset(); }
+
+  void load(const std::vector<Bundle>& program, uint16_t base = 0) {
+    for (size_t index = 0; index < program.size(); ++index) model.write_imem(uint16_t(base + index), program[index]);
+    model.set_pc(base);
+  }
+
+  StepResult one(const Bundle& bundle, uint16_t pc = 0) {
+    model.write_imem(pc, bundle);
+    model.set_pc(pc);
+    return model.step();
+  }
+
+  std::vector<StepResult> run(unsigned limit = 10000) {
+    std::vector<StepResult> results;
+    for (unsigned count = 0; count < limit; ++count) {
+      results.push_back(model.step());
+      if (results.back().halt || results.back().fault != Fault::kNone) break;
+    }
+    return results;
+  }
+
+  void poke(uint32_t addr, const std::vector<uint8_t>& bytes) { model.write_dmem(addr, bytes.data(), bytes.size()); }
+  uint8_t peek(uint32_t addr) const {
+    uint8_t byte = 0;
+    model.read_dmem(addr, &byte, 1);
+    return byte;
+  }
+  uint32_t peek32(uint32_t addr) const {
+    return peek(addr) | (peek(addr + 1) << 8) | (peek(addr + 2) << 16) | (uint32_t(peek(addr + 3)) << 24);
+  }
+};
+
+Vec bytes_of(const std::function<uint8_t(unsigned)>& byte) {
+  Vec value{};
+  for (unsigned index = 0; index < bmt::kVecBytes; ++index) value[index] = byte(index);
+  return value;
+}
+
+uint32_t lane_of(const Vec& value, unsigned lane) {
+  return value[4 * lane] | (value[4 * lane + 1] << 8) | (value[4 * lane + 2] << 16) |
+         (uint32_t(value[4 * lane + 3]) << 24);
+}
+
+void set_lane(Vec& value, unsigned lane, uint32_t word) {
+  for (unsigned byte = 0; byte < 4; ++byte) value[4 * lane + byte] = uint8_t(word >> (8 * byte));
+}
+
+uint32_t element(const Vec& value, unsigned index, unsigned size) {
+  uint32_t result = 0;
+  for (unsigned byte = 0; byte < size; ++byte) result |= uint32_t(value[index * size + byte]) << (8 * byte);
+  return result;
+}
+
+void set_element(Vec& value, unsigned index, unsigned size, uint32_t word) {
+  for (unsigned byte = 0; byte < size; ++byte) value[index * size + byte] = uint8_t(word >> (8 * byte));
+}
+
+void expect_fault(const StepResult& result, Fault fault, unsigned slot, int line) {
+  record(result.fault == fault && result.fault_slot == slot && result.writes.empty() && result.next_pc == result.pc,
+         "fault " + std::to_string(int(result.fault)) + " slot " + std::to_string(result.fault_slot) + ", expected " +
+             std::to_string(int(fault)) + " slot " + std::to_string(slot),
+         line);
+}
+#define EXPECT_FAULT(result, fault, slot) expect_fault((result), (fault), (slot), __LINE__)
+
+const uint8_t kCheckString[] = "123456789";
+
+// CRC and checksum arithmetic
+TEST(crc_bitwise_vs_zlib) {
+  std::mt19937 rng(1);
+  std::vector<uint8_t> data(2048);
+  for (auto& byte : data) byte = uint8_t(rng());
+  for (size_t len = 0; len <= data.size(); len += (len < 130 ? 1 : 37)) {
+    const uint64_t model = bmt::crc_bitwise(32, 0x04C11DB7, true, 0xFFFFFFFF, 0xFFFFFFFF, data.data(), len);
+    const uint64_t reference = crc32(0, data.data(), static_cast<uInt>(len));
+    EXPECT_EQ(model, reference);
+  }
+}
+
+TEST(crc_bitwise_check_values) {
+  auto check = [](unsigned width, uint64_t poly, bool reflect, uint64_t init, uint64_t xorout) {
+    return bmt::crc_bitwise(width, poly, reflect, init, xorout, kCheckString, 9);
+  };
+  EXPECT_EQ(check(32, 0x04C11DB7, true, 0xFFFFFFFF, 0xFFFFFFFF), 0xCBF43926);
+  EXPECT_EQ(check(32, 0x1EDC6F41, true, 0xFFFFFFFF, 0xFFFFFFFF), 0xE3069283);
+  EXPECT_EQ(check(32, 0x04C11DB7, false, 0xFFFFFFFF, 0xFFFFFFFF), 0xFC891918);
+  EXPECT_EQ(check(64, 0xAD93D23594C93659, true, ~0ull, ~0ull), 0xAE8B14860A799888);
+  EXPECT_EQ(check(64, 0x42F0E1EBA9EA3693, false, 0, 0), 0x6C40DF5F0B497347);
+  EXPECT_EQ(check(16, 0x1021, false, 0xFFFF, 0), 0x29B1);
+  EXPECT_EQ(check(7, 0x09, false, 0, 0), 0x75);
+  EXPECT_EQ(check(5, 0x05, true, 0x1F, 0x1F), 0x19);
+}
+
+TEST(inet_checksum_rfc1071) {
+  // Section 3 example: the sum is 0xDDF2
+  const uint8_t example[] = {0x00, 0x01, 0xF2, 0x03, 0xF4, 0xF5, 0xF6, 0xF7};
+  EXPECT_EQ(bmt::inet_checksum(example, 8, 0, false), 0x220D);
+  EXPECT_EQ(bmt::inet_checksum(example, 8, 0x00010002, false), 0x220A);
+  EXPECT_EQ(bmt::inet_checksum(example, 7, 0, false), 0x2304);
+  const uint8_t ipv4[] = {0x45, 0x00, 0x00, 0x73, 0x00, 0x00, 0x40, 0x00, 0x40, 0x11,
+                          0x00, 0x00, 0xC0, 0xA8, 0x00, 0x01, 0xC0, 0xA8, 0x00, 0xC7};
+  EXPECT_EQ(bmt::inet_checksum(ipv4, sizeof ipv4, 0, false), 0xB861);
+  const uint8_t ones[] = {0xFF, 0xFF};
+  EXPECT_EQ(bmt::inet_checksum(ones, 2, 0, false), 0x0000);
+  EXPECT_EQ(bmt::inet_checksum(ones, 2, 0, true), 0xFFFF);
+  EXPECT_EQ(bmt::inet_checksum(ones, 0, 0, false), 0xFFFF);
+}
+
+// Reset and register basics
+TEST(reset_state) {
+  Core core;
+  core.model.set_sreg(3, 7);
+  core.model.set_exec(0x1234);
+  core.model.reset();
+  EXPECT_EQ(core.model.pc(), 0);
+  EXPECT_EQ(core.model.sreg(3), 0);
+  EXPECT_EQ(core.model.exec(), 0xFFFF);
+  EXPECT_EQ(core.model.mreg(0), ~0ull);
+  EXPECT_EQ(core.model.mreg(1), 0);
+  EXPECT_EQ(core.model.loop_depth(), 0);
+  EXPECT_EQ(core.model.crc_ctx(3, 15), 0);
+}
+
+TEST(scalar_alu) {
+  Core core;
+  core.model.set_sreg(1, 0xFFFFFFF0);
+  core.model.set_sreg(2, 0x23);
+  const uint32_t expected[14] = {0x13,       0xFFFFFFCD, 0x20,       0xFFFFFFF3, 0xFFFFFFD3, 0xFFFFFF80, 0x1FFFFFFE,
+                                 0xFFFFFFFE, 1,          0,          0xFFFFFFF0, 0x23,       0x23,       0xFFFFFFF0};
+  for (unsigned fn = 0; fn < 14; ++fn) {
+    const StepResult result = core.one(B(alu(fn, 10 + fn, 1, 2)));
+    EXPECT_EQ(result.writes.size(), 1);
+    EXPECT_EQ(core.model.sreg(10 + fn), expected[fn]);
+  }
+}
+
+TEST(scalar_immediates) {
+  Core core;
+  core.model.set_sreg(1, 0x12345678);
+  core.model.set_sreg(8, 0x80000000);
+  const std::vector<std::pair<uint32_t, uint32_t>> cases = {
+      {addi(2, 1, -1), 0x12345677},        {imm(0x03, 2, 1, 0xF0F0), 0x5070},
+      {imm(0x04, 2, 1, 0x8000), 0x1234D678}, {imm(0x05, 2, 1, 0xFFFF), 0x1234A987},
+      {imm(0x06, 2, 1, 4), 0x23456780},    {imm(0x07, 2, 1, 28), 1},
+      {imm(0x08, 2, 8, 31), 0xFFFFFFFF},   {imm(0x09, 2, 8, -1), 1},
+      {imm(0x09, 2, 1, 0), 0},             {imm(0x0A, 2, 1, -1), 1},
+      {imm(0x0A, 2, 8, 5), 0},             {imm(0x0B, 2, 0, 0xBEEF), 0xBEEF0000},
+  };
+  for (const auto& [syllable, value] : cases) {
+    core.one(B(syllable));
+    EXPECT_EQ(core.model.sreg(2), value);
+  }
+}
+
+TEST(r0_and_m0_writes_discarded) {
+  Core core;
+  StepResult result = core.one(B(addi(0, 0, 5)));
+  EXPECT_EQ(core.model.sreg(0), 0);
+  EXPECT(result.writes.empty());
+  result = core.one(B(0, 0, vec(0x03, 0, 1, 2, 0, 0, 0)));
+  EXPECT(result.writes.empty());
+  EXPECT_EQ(core.model.mreg(0), ~0ull);
+  result = core.one(B(0, 0, vec(0x0E, 0, 0, 0, 0, 0, 0)));
+  EXPECT(result.writes.empty());
+}
+
+TEST(read_before_write) {
+  Core core;
+  core.model.set_sreg(1, 0x11);
+  core.model.set_sreg(2, 0x22);
+  core.model.set_sreg(3, 0x100);
+  core.poke(0x104, {0x44, 0, 0, 0});
+  // Slot 0 writes r1 while slot 1 stores it, and slot 1 loads r2 while slot 0 reads it
+  core.one(B(addi(1, 2, 1), mem(kSw, 1, 3, 0)));
+  EXPECT_EQ(core.peek32(0x100), 0x11);
+  EXPECT_EQ(core.model.sreg(1), 0x23);
+  core.one(B(alu(0, 4, 2, 2), mem(kLw, 2, 3, 4)));
+  EXPECT_EQ(core.model.sreg(4), 0x44);
+  EXPECT_EQ(core.model.sreg(2), 0x44);
+}
+
+// Branches, jumps and loops
+TEST(branches) {
+  Core core;
+  core.model.set_sreg(1, 5);
+  core.model.set_sreg(2, 0xFFFFFFFD);
+  struct Case {
+    uint32_t syllable;
+    bool taken;
+  };
+  const std::vector<Case> cases = {
+      {branch(0x10, 1, 1, 7), true},  {branch(0x10, 1, 2, 7), false}, {branch(0x11, 1, 2, 7), true},
+      {branch(0x11, 2, 2, 7), false}, {branch(0x12, 2, 1, 7), true},  {branch(0x12, 1, 2, 7), false},
+      {branch(0x13, 1, 2, 7), true},  {branch(0x13, 2, 1, 7), false}, {branch(0x14, 1, 2, 7), true},
+      {branch(0x14, 2, 1, 7), false}, {branch(0x15, 2, 1, 7), true},  {branch(0x15, 1, 2, 7), false},
+      {branch(0x13, 1, 1, 7, 1), true}, {branch(0x10, 1, 2, 7, 1), false},
+  };
+  for (const Case& item : cases) {
+    const StepResult result = core.one(B(item.syllable), 100);
+    EXPECT_EQ(result.next_pc, item.taken ? 107 : 101);
+    EXPECT(result.writes.empty());
+  }
+  EXPECT_EQ(core.one(B(branch(0x10, 0, 0, -100)), 100).next_pc, 0);
+  EXPECT_EQ(core.one(B(branch(0x10, 0, 0, -101)), 100).next_pc, 4095);
+  EXPECT_EQ(core.one(B(branch(0x10, 0, 0, 0x3FFF)), 100).next_pc, (100 + 0x3FFF) & 0xFFF);
+}
+
+TEST(lane_branches) {
+  Core core;
+  core.model.set_mreg(1, 1ull << 8);
+  EXPECT_EQ(core.one(B(mask_branch(0x16, 1, 5)), 10).next_pc, 15);
+  core.model.set_exec(0xFFFB);
+  EXPECT_EQ(core.one(B(mask_branch(0x16, 1, 5)), 10).next_pc, 11);
+  core.model.set_exec(0xFFFF);
+  core.model.set_mreg(2, 0x1111111111111111ull);
+  EXPECT_EQ(core.one(B(mask_branch(0x17, 2, 5)), 10).next_pc, 15);
+  core.model.set_mreg(2, 0x1111111111111111ull & ~(1ull << 20));
+  EXPECT_EQ(core.one(B(mask_branch(0x17, 2, 5)), 10).next_pc, 11);
+  core.model.set_exec(0xFFDF);
+  EXPECT_EQ(core.one(B(mask_branch(0x17, 2, 5)), 10).next_pc, 15);
+  core.model.set_exec(0);
+  EXPECT_EQ(core.one(B(mask_branch(0x17, 3, 5)), 10).next_pc, 15);
+  EXPECT_EQ(core.one(B(mask_branch(0x16, 0, 5)), 10).next_pc, 11);
+}
+
+TEST(jumps) {
+  Core core;
+  EXPECT_EQ(core.one(B(jmp(7)), 20).next_pc, 27);
+  StepResult result = core.one(B(jal(31, -2)), 10);
+  EXPECT_EQ(result.next_pc, 8);
+  EXPECT_EQ(core.model.sreg(31), 11);
+  EXPECT_EQ(result.writes.size(), 1);
+  result = core.one(B(jal(5, 0)), 4095);
+  EXPECT_EQ(core.model.sreg(5), 0);
+  core.model.set_sreg(5, 0x12345);
+  EXPECT_EQ(core.one(B(jr(5)), 3).next_pc, 0x345);
+}
+
+TEST(loop_immediate) {
+  Core core;
+  core.load({B(loopi(3, 2)), B(addi(1, 1, 1)), B(addi(2, 2, 2)), B(kHalt)});
+  std::vector<uint16_t> pcs;
+  StepResult first = core.model.step();
+  pcs.push_back(first.pc);
+  EXPECT_EQ(core.model.loop_depth(), 1);
+  EXPECT_EQ(core.model.loop(0).start, 1);
+  EXPECT_EQ(core.model.loop(0).end, 2);
+  EXPECT_EQ(core.model.loop(0).count, 3);
+  for (const StepResult& result : core.run()) pcs.push_back(result.pc);
+  EXPECT(pcs == std::vector<uint16_t>({0, 1, 2, 1, 2, 1, 2, 3}));
+  EXPECT_EQ(core.model.sreg(1), 3);
+  EXPECT_EQ(core.model.sreg(2), 6);
+  EXPECT_EQ(core.model.loop_depth(), 0);
+}
+
+TEST(loop_register_count) {
+  Core core;
+  core.model.set_sreg(5, 0);
+  StepResult result = core.one(B(loop(5, 2)), 40);
+  EXPECT_EQ(result.next_pc, 43);
+  EXPECT_EQ(core.model.loop_depth(), 0);
+  core.model.set_sreg(5, 0xFFFFFFFF);
+  result = core.one(B(loop(5, 2)), 40);
+  EXPECT_EQ(result.next_pc, 41);
+  EXPECT_EQ(core.model.loop(0).count, 0xFFFFFFFF);
+  core.model.reset();
+  core.model.set_sreg(5, 1);
+  core.load({B(loop(5, 1)), B(addi(1, 1, 1)), B(kHalt)});
+  core.run();
+  EXPECT_EQ(core.model.sreg(1), 1);
+  EXPECT_EQ(core.model.pc(), 3);
+}
+
+TEST(loop_nested) {
+  Core core;
+  core.load({B(loopi(2, 4)), B(loopi(3, 2)), B(addi(1, 1, 1)), B(0), B(addi(2, 2, 1)), B(kHalt)});
+  const auto results = core.run();
+  EXPECT(results.back().halt);
+  EXPECT_EQ(core.model.sreg(1), 6);
+  EXPECT_EQ(core.model.sreg(2), 2);
+  EXPECT_EQ(core.model.loop_depth(), 0);
+  EXPECT_EQ(results.size(), 1 + 2 * (1 + 3 * 2 + 1) + 1);
+}
+
+TEST(loop_faults) {
+  Core core;
+  // A third set-up
+  core.load({B(loopi(2, 10)), B(loopi(2, 5)), B(loopi(2, 2))});
+  core.model.step();
+  core.model.step();
+  StepResult result = core.model.step();
+  EXPECT_FAULT(result, Fault::kLoop, 0);
+  EXPECT_EQ(core.model.loop_depth(), 2);
+  EXPECT_EQ(core.model.pc(), 2);
+  core.model.set_sreg(4, 0);
+  core.load({B(loop(4, 1))}, 2);
+  EXPECT_FAULT(core.model.step(), Fault::kLoop, 0);
+
+  // Inner end not before the outer end
+  core.model.reset();
+  core.load({B(loopi(2, 3)), B(loopi(2, 2))});
+  core.model.step();
+  EXPECT_FAULT(core.model.step(), Fault::kLoop, 0);
+  core.model.reset();
+  core.load({B(loopi(2, 3)), B(loopi(2, 1))});
+  core.model.step();
+  EXPECT_EQ(core.model.step().fault, Fault::kNone);
+
+  // End offset zero
+  core.model.reset();
+  EXPECT_FAULT(core.one(B(loopi(2, 0))), Fault::kIllegal, 0);
+  EXPECT_FAULT(core.one(B(loop(1, 0))), Fault::kIllegal, 0);
+}
+
+TEST(loop_end_rules) {
+  Core core;
+  const std::vector<uint32_t> transfers = {branch(0x10, 0, 0, 1), branch(0x11, 0, 0, 1), mask_branch(0x16, 1, 1),
+                                           jmp(1), jal(3, 1), jr(0), loopi(1, 1), loop(0, 1)};
+  for (uint32_t syllable : transfers) {
+    core.model.reset();
+    core.load({B(loopi(2, 1)), B(syllable)});
+    core.model.step();
+    EXPECT_FAULT(core.model.step(), Fault::kIllegal, 0);
+    EXPECT_EQ(core.model.loop(0).count, 2);
+  }
+
+  // A branch elsewhere leaves the body with the loop active
+  core.model.reset();
+  core.load({B(loopi(5, 3)), B(jmp(9)), B(0), B(0)});
+  core.model.step();
+  EXPECT_EQ(core.model.step().next_pc, 10);
+  EXPECT_EQ(core.model.loop_depth(), 1);
+
+  // lbrk pops the innermost loop, also at its end
+  core.load({B(kLbrk)}, 10);
+  EXPECT_EQ(core.model.step().next_pc, 11);
+  EXPECT_EQ(core.model.loop_depth(), 0);
+  EXPECT_EQ(core.one(B(kLbrk), 20).next_pc, 21);
+  core.model.reset();
+  core.load({B(loopi(5, 1)), B(kLbrk), B(kHalt)});
+  core.run();
+  EXPECT_EQ(core.model.pc(), 3);
+  EXPECT_EQ(core.model.loop_depth(), 0);
+
+  // halt at a loop end follows the loop
+  core.model.reset();
+  core.load({B(loopi(2, 1)), B(kHalt)});
+  core.model.step();
+  const StepResult result = core.model.step();
+  EXPECT(result.halt);
+  EXPECT_EQ(result.next_pc, 1);
+}
+
+// Control, doorbells and EXEC
+TEST(halt) {
+  Core core;
+  const StepResult result = core.one(B(kHalt), 7);
+  EXPECT(result.halt);
+  EXPECT_EQ(result.next_pc, 8);
+  EXPECT_EQ(core.model.pc(), 8);
+}
+
+TEST(doorbells) {
+  Core core;
+  core.model.host_set_db_h2c(0xF0);
+  core.one(B(dbrd(1)));
+  EXPECT_EQ(core.model.sreg(1), 0xF0);
+  core.model.set_sreg(2, 0x30);
+  StepResult result = core.one(B(dbclr(2)));
+  EXPECT_EQ(result.db_clr, 0x30);
+  EXPECT_EQ(core.model.db_h2c(), 0xC0);
+  core.model.set_sreg(3, 5);
+  result = core.one(B(dbset(3)));
+  EXPECT_EQ(result.db_set, 5);
+  EXPECT_EQ(core.model.db_c2h(), 5);
+  core.model.host_clear_db_c2h(1);
+  EXPECT_EQ(core.model.db_c2h(), 4);
+}
+
+TEST(exec_mask) {
+  Core core;
+  core.model.set_sreg(1, 0xABCD00FF);
+  core.one(B(exsetr(1)));
+  EXPECT_EQ(core.model.exec(), 0x00FF);
+  core.one(B(exget(2)));
+  EXPECT_EQ(core.model.sreg(2), 0xFF);
+  core.model.set_mreg(1, 0x0101010101010101ull);
+  core.one(B(exset(1)));
+  EXPECT_EQ(core.model.exec(), 0x5555);
+  core.one(B(exset(0)));
+  EXPECT_EQ(core.model.exec(), 0xFFFF);
+
+  // The bundle after the EXEC write is the first to use it
+  core.model.set_sreg(3, 0x77);
+  core.model.set_vreg(4, Vec{});
+  core.load({B(exsetr(0), 0, vec(0x05, 4, 3, 0, 0, 0, 0)), B(0, 0, vec(0x05, 5, 3, 0, 0, 0, 0))});
+  core.model.step();
+  EXPECT_EQ(core.model.vreg(4)[63], 0x77);
+  const StepResult result = core.model.step();
+  EXPECT_EQ(result.writes.size(), 1);
+  EXPECT(core.model.vreg(5) == Vec{});
+}
+
+// Load-store
+TEST(scalar_memory) {
+  Core core;
+  core.poke(0x100, {0x80, 0x81, 0x82, 0x83});
+  core.model.set_sreg(1, 0x104);
+  const std::vector<std::pair<uint32_t, uint32_t>> loads = {
+      {mem(kLb, 2, 1, -4), 0xFFFFFF80}, {mem(kLbu, 2, 1, -4), 0x80},       {mem(kLh, 2, 1, -2), 0xFFFF8382},
+      {mem(kLhu, 2, 1, -4), 0x8180},    {mem(kLw, 2, 1, -4), 0x83828180}, {mem(kLb, 2, 1, -3), 0xFFFFFF81}};
+  for (const auto& [syllable, value] : loads) {
+    const StepResult result = core.one(B(0, syllable));
+    EXPECT_EQ(core.model.sreg(2), value);
+    EXPECT_EQ(result.writes.size(), 1);
+  }
+  core.model.set_sreg(3, 0xA1B2C3D4);
+  EXPECT(core.one(B(0, mem(kSw, 3, 1, 4))).writes.empty());
+  EXPECT_EQ(core.peek32(0x108), 0xA1B2C3D4);
+  core.one(B(0, mem(kSh, 3, 1, 12)));
+  EXPECT_EQ(core.peek32(0x110), 0xC3D4);
+  core.one(B(0, mem(kSb, 3, 1, 17)));
+  EXPECT_EQ(core.peek32(0x114), 0xD400);
+}
+
+TEST(memory_faults) {
+  Core core(65536);
+  core.model.set_sreg(1, 0x101);
+  core.model.set_sreg(2, 0x102);
+  core.model.set_sreg(3, 65536);
+  core.model.set_sreg(4, 0xDEAD);
+  EXPECT_FAULT(core.one(B(0, mem(kLh, 5, 1, 0))), Fault::kMisaligned, 1);
+  EXPECT_FAULT(core.one(B(0, mem(kSw, 4, 2, 0))), Fault::kMisaligned, 1);
+  EXPECT_EQ(core.peek32(0x100), 0);
+  EXPECT_EQ(core.one(B(0, mem(kLw, 5, 3, -4))).fault, Fault::kNone);
+  EXPECT_FAULT(core.one(B(0, mem(kLw, 5, 3, 0))), Fault::kRange, 1);
+  EXPECT_FAULT(core.one(B(0, mem(kSb, 4, 3, 0))), Fault::kRange, 1);
+  EXPECT_EQ(core.one(B(0, mem(kSh, 4, 3, -2))).fault, Fault::kNone);
+  core.model.set_sreg(6, 0xFFFFFFFC);
+  EXPECT_FAULT(core.one(B(0, mem(kLw, 5, 6, 0))), Fault::kRange, 1);
+
+  // Vector bytes beyond the memory are checked only when active
+  core.model.set_sreg(7, 65536 - 32);
+  core.model.set_mreg(1, 0xFFFFFFFFull);
+  EXPECT_EQ(core.one(B(0, vmem(kVld, 1, 7, 0, 1))).fault, Fault::kNone);
+  EXPECT_FAULT(core.one(B(0, vmem(kVst, 1, 7, 0, 0))), Fault::kRange, 1);
+  core.model.set_exec(0x00FF);
+  EXPECT_EQ(core.one(B(0, vmem(kVst, 1, 7, 0, 0))).fault, Fault::kNone);
+  core.model.set_exec(0xFFFF);
+
+  // Gather lanes: alignment and range of active lanes only
+  Vec offsets{};
+  set_lane(offsets, 3, 2);
+  set_lane(offsets, 5, 65536);
+  core.model.set_vreg(2, offsets);
+  core.model.set_sreg(8, 0);
+  core.model.set_mreg(2, 1ull << 12);
+  EXPECT_FAULT(core.one(B(0, lanes(kVldg, 1, 8, 2, 2))), Fault::kMisaligned, 1);
+  core.model.set_mreg(2, 1ull << 20);
+  EXPECT_FAULT(core.one(B(0, lanes(kVsts, 1, 8, 2, 2))), Fault::kRange, 1);
+  core.model.set_mreg(2, 1ull << 21);
+  EXPECT_EQ(core.one(B(0, lanes(kVldg, 1, 8, 2, 2))).fault, Fault::kNone);
+  core.model.set_mreg(2, 1ull << 12);
+  core.model.set_exec(0xFFF7);
+  EXPECT_EQ(core.one(B(0, lanes(kVldg, 1, 8, 2, 2))).fault, Fault::kNone);
+}
+
+TEST(vector_load_store) {
+  Core core;
+  std::vector<uint8_t> block(80);
+  for (unsigned index = 0; index < block.size(); ++index) block[index] = uint8_t(0x40 + index);
+  core.poke(0x200, block);
+  core.model.set_sreg(1, 0x201);
+  core.model.set_vreg(3, bytes_of([](unsigned) { return uint8_t(0xEE); }));
+  core.model.set_mreg(1, 0x00000000FFFF00FFull);
+  core.model.set_exec(0xFFFD);
+  const StepResult result = core.one(B(0, vmem(kVld, 3, 1, 2, 1)));
+  EXPECT_EQ(result.writes.size(), 1);
+  const Vec& loaded = core.model.vreg(3);
+  for (unsigned byte = 0; byte < 64; ++byte) {
+    const bool active = ((0x00000000FFFF00FFull >> byte) & 1) && byte / 4 != 1;
+    EXPECT_EQ(loaded[byte], active ? 0x43 + byte : 0xEE);
+  }
+  EXPECT(result.writes[0].kind == RegWrite::Kind::kVector && result.writes[0].vec == loaded);
+
+  core.model.set_sreg(2, 0x300);
+  core.model.set_vreg(4, bytes_of([](unsigned j) { return uint8_t(j); }));
+  core.model.set_mreg(2, 0xF0F0F0F0F0F0F0F0ull);
+  core.model.set_exec(0x7FFF);
+  core.one(B(0, vmem(kVst, 4, 2, -16, 2)));
+  for (unsigned byte = 0; byte < 64; ++byte) {
+    const bool active = (byte & 4) && byte < 60;
+    EXPECT_EQ(core.peek(0x300 - 16 + byte), active ? byte : 0);
+  }
+}
+
+TEST(vector_access_without_active_byte) {
+  Core core(4096);
+  core.model.set_sreg(1, 0x80000000);
+  core.model.set_vreg(2, bytes_of([](unsigned j) { return uint8_t(3 * j); }));
+  core.model.set_mreg(1, 0);
+  const StepResult result = core.one(B(0, vmem(kVld, 2, 1, 0, 1)));
+  EXPECT_EQ(result.fault, Fault::kNone);
+  EXPECT_EQ(result.writes.size(), 1);
+  EXPECT_EQ(result.writes[0].idx, 2);
+  EXPECT(result.writes[0].vec == core.model.vreg(2));
+  EXPECT_EQ(core.model.vreg(2)[10], 30);
+}
+
+TEST(gather_scatter) {
+  Core core;
+  std::vector<uint8_t> table(64);
+  for (unsigned index = 0; index < 64; ++index) table[index] = uint8_t(index);
+  core.poke(0x400, table);
+  Vec offsets{};
+  for (unsigned lane = 0; lane < 16; ++lane) set_lane(offsets, lane, 4 * (15 - lane));
+  core.model.set_vreg(1, offsets);
+  core.model.set_vreg(2, bytes_of([](unsigned) { return uint8_t(0xAA); }));
+  core.model.set_sreg(1, 0x400);
+  core.model.set_mreg(1, 0x0FFFFFFFFFFFFFF0ull);
+  core.one(B(0, lanes(kVldg, 2, 1, 1, 1)));
+  const Vec& gathered = core.model.vreg(2);
+  EXPECT_EQ(lane_of(gathered, 0), 0xAAAAAAAA);
+  EXPECT_EQ(lane_of(gathered, 1), 0x3B3A3938);
+  EXPECT_EQ(lane_of(gathered, 14), 0x07060504);
+  EXPECT_EQ(lane_of(gathered, 15), 0xAAAAAAAA);
+
+  // The highest active lane wins a shared word
+  Vec same{};
+  Vec data{};
+  for (unsigned lane = 0; lane < 16; ++lane) set_lane(data, lane, 0x1000 + lane);
+  core.model.set_vreg(3, same);
+  core.model.set_vreg(4, data);
+  core.model.set_sreg(2, 0x500);
+  core.model.set_mreg(2, 0x0000111111111111ull);
+  EXPECT(core.one(B(0, lanes(kVsts, 4, 2, 3, 2))).writes.empty());
+  EXPECT_EQ(core.peek32(0x500), 0x100B);
+}
+
+// Vector ALU
+TEST(vector_alu_functions) {
+  Core core;
+  struct Expect {
+    unsigned size;
+    uint32_t a;
+    uint32_t b;
+    uint32_t results[13];
+  };
+  const Expect table[] = {
+      {1, 0xF0, 0x03, {0xF3, 0xED, 0x00, 0xF3, 0xF3, 0xF0, 0x80, 0x1E, 0xFE, 0xF0, 0x03, 0x03, 0xF0}},
+      {2, 0x8001, 0x0011, {0x8012, 0x7FF0, 0x0001, 0x8011, 0x8010, 0x8000, 0x0002, 0x4000, 0xC000, 0x8001, 0x0011,
+                           0x0011, 0x8001}},
+      {4, 0x80000000, 0x21, {0x80000021, 0x7FFFFFDF, 0, 0x80000021, 0x80000021, 0x80000000, 0, 0x40000000,
+                             0xC0000000, 0x80000000, 0x21, 0x21, 0x80000000}},
+  };
+  for (const Expect& item : table) {
+    const unsigned size_code = item.size == 1 ? 0 : item.size == 2 ? 1 : 2;
+    Vec a = bytes_of([](unsigned) { return uint8_t(0); });
+    Vec b = a;
+    set_element(a, 0, item.size, item.a);
+    set_element(b, 0, item.size, item.b);
+    set_element(a, 1, item.size, (1ull << (8 * item.size)) - 1);
+    set_element(b, 1, item.size, 1);
+    core.model.set_vreg(1, a);
+    core.model.set_vreg(2, b);
+    for (unsigned fn = 0; fn < 13; ++fn) {
+      core.model.set_vreg(3, bytes_of([](unsigned) { return uint8_t(0x5A); }));
+      core.one(B(0, 0, vec(0x01, 3, 1, 2, 0, size_code, fn)));
+      const Vec& out = core.model.vreg(3);
+      EXPECT_EQ(element(out, 0, item.size), item.results[fn]);
+      EXPECT_EQ(out[63], 0);
+    }
+    // Carry stays within the element
+    core.one(B(0, 0, vec(0x01, 3, 1, 2, 0, size_code, 0)));
+    EXPECT_EQ(element(core.model.vreg(3), 1, item.size), 0);
+    EXPECT_EQ(element(core.model.vreg(3), 2, item.size), 0);
+  }
+
+  // Immediate form: vb replaced by the 5-bit field
+  core.model.set_vreg(1, bytes_of([](unsigned) { return uint8_t(0xF0); }));
+  core.one(B(0, 0, vec(0x02, 3, 1, 31, 0, 0, 0)));
+  EXPECT_EQ(core.model.vreg(3)[5], 0x0F);
+  core.one(B(0, 0, vec(0x02, 3, 1, 4, 0, 1, 7)));
+  EXPECT_EQ(element(core.model.vreg(3), 3, 2), 0x0F0F);
+}
+
+TEST(vector_masking) {
+  Core core;
+  core.model.set_vreg(1, bytes_of([](unsigned) { return uint8_t(1); }));
+  core.model.set_vreg(2, bytes_of([](unsigned) { return uint8_t(2); }));
+  core.model.set_vreg(3, bytes_of([](unsigned) { return uint8_t(9); }));
+  // 16-bit elements: only bit 2e of the mask counts
+  core.model.set_mreg(1, 0xAAAAAAAAAAAAAAA5ull);
+  core.model.set_exec(0xBFFF);
+  const StepResult result = core.one(B(0, 0, vec(0x01, 3, 1, 2, 1, 1, 0)));
+  const Vec& out = core.model.vreg(3);
+  EXPECT_EQ(element(out, 0, 2), 0x0303);
+  EXPECT_EQ(element(out, 1, 2), 0x0303);
+  EXPECT_EQ(element(out, 2, 2), 0x0909);
+  EXPECT_EQ(element(out, 28, 2), 0x0909);
+  EXPECT_EQ(result.writes.size(), 1);
+  EXPECT(result.writes[0].vec == out);
+}
+
+TEST(vector_compare) {
+  Core core;
+  Vec a{};
+  Vec b{};
+  set_element(a, 0, 2, 0x8000);
+  set_element(b, 0, 2, 0x0001);
+  set_element(a, 1, 2, 0x1234);
+  set_element(b, 1, 2, 0x1234);
+  core.model.set_vreg(1, a);
+  core.model.set_vreg(2, b);
+  const uint64_t expected[6][2] = {{0, 1}, {1, 0}, {1, 0}, {1, 1}, {0, 0}, {0, 1}};
+  for (unsigned fn = 0; fn < 6; ++fn) {
+    core.model.set_mreg(5, 0xF0F0F0F0F0F0F0F0ull);
+    core.model.set_exec(0x7FFF);
+    const StepResult result = core.one(B(0, 0, vec(0x03, 5, 1, 2, 0, 1, fn)));
+    const uint64_t mask = core.model.mreg(5);
+    EXPECT_EQ(mask & 0x3, expected[fn][0] ? 0x3 : 0);
+    EXPECT_EQ((mask >> 2) & 0x3, expected[fn][1] ? 0x3 : 0);
+    EXPECT_EQ((mask >> 4) & 0xFFFFFFFFFFFFFFull, expected[fn][1] ? 0xFFFFFFFFFFFFFFull : 0);
+    EXPECT_EQ(mask >> 60, 0xF);
+    EXPECT(result.writes.size() == 1 && result.writes[0].kind == RegWrite::Kind::kMask && result.writes[0].mask == mask);
+  }
+}
+
+TEST(vector_permute) {
+  Core core;
+  core.model.set_vreg(1, bytes_of([](unsigned j) { return uint8_t(j + 100); }));
+  core.model.set_vreg(2, bytes_of([](unsigned j) { return uint8_t(127 - j); }));
+
+  // vsel picks by mask bit within lanes set in EXEC
+  core.model.set_vreg(3, bytes_of([](unsigned) { return uint8_t(0x33); }));
+  core.model.set_mreg(1, 0xFFull);
+  core.model.set_exec(0x7FFF);
+  core.one(B(0, 0, vec(0x04, 3, 1, 2, 1, 0, 0)));
+  EXPECT_EQ(core.model.vreg(3)[7], 107);
+  EXPECT_EQ(core.model.vreg(3)[8], 119);
+  EXPECT_EQ(core.model.vreg(3)[60], 0x33);
+  core.model.set_exec(0xFFFF);
+
+  // vbcst
+  core.model.set_vreg(3, bytes_of([](unsigned) { return uint8_t(0x33); }));
+  core.model.set_sreg(4, 0x12345678);
+  core.model.set_exec(0xFFFE);
+  core.one(B(0, 0, vec(0x05, 3, 4, 0, 0, 1, 0)));
+  EXPECT_EQ(lane_of(core.model.vreg(3), 0), 0x33333333);
+  EXPECT_EQ(lane_of(core.model.vreg(3), 1), 0x56785678);
+  core.model.set_exec(0xFFFF);
+
+  // vshuf by 8 and 32 bits
+  core.one(B(0, 0, vec(0x06, 3, 1, 2, 0, 0, 0)));
+  EXPECT_EQ(core.model.vreg(3)[0], 100 + 63);
+  EXPECT_EQ(core.model.vreg(3)[63], 100);
+  Vec index{};
+  for (unsigned lane = 0; lane < 16; ++lane) set_lane(index, lane, 17);
+  core.model.set_vreg(5, index);
+  core.one(B(0, 0, vec(0x06, 3, 1, 5, 0, 2, 0)));
+  EXPECT_EQ(lane_of(core.model.vreg(3), 9), lane_of(core.model.vreg(1), 1));
+
+  // viota
+  core.model.set_vreg(3, Vec{});
+  core.model.set_exec(0xFFFE);
+  core.one(B(0, 0, vec(0x0A, 3, 0, 0, 0, 1, 0)));
+  EXPECT_EQ(element(core.model.vreg(3), 1, 2), 0);
+  EXPECT_EQ(element(core.model.vreg(3), 2, 2), 2);
+  EXPECT_EQ(element(core.model.vreg(3), 31, 2), 31);
+  core.model.set_exec(0xFFFF);
+
+  // vext reads any lane, unmasked
+  core.model.set_exec(0);
+  core.one(B(0, 0, vec(0x0B, 6, 1, 0, 0, 0, 7)));
+  EXPECT_EQ(core.model.sreg(6), lane_of(core.model.vreg(1), 7));
+  core.model.set_exec(0xFFFF);
+}
+
+TEST(vector_compress) {
+  Core core;
+  Vec source{};
+  for (unsigned lane = 0; lane < 16; ++lane) set_lane(source, lane, 0x100 + lane);
+  core.model.set_vreg(1, source);
+  core.model.set_vreg(2, bytes_of([](unsigned) { return uint8_t(0x77); }));
+  core.model.set_mreg(1, (1ull << 4) | (1ull << 12) | (1ull << 20) | (1ull << 24));
+  core.model.set_exec(uint16_t(~((1u << 6) | (1u << 14))));
+  core.one(B(0, 0, vec(0x07, 2, 1, 0, 1, 2, 0)));
+  const Vec& out = core.model.vreg(2);
+  EXPECT_EQ(lane_of(out, 0), 0x101);
+  EXPECT_EQ(lane_of(out, 1), 0x103);
+  EXPECT_EQ(lane_of(out, 2), 0x105);
+  EXPECT_EQ(lane_of(out, 3), 0);
+  EXPECT_EQ(lane_of(out, 13), 0);
+  EXPECT_EQ(lane_of(out, 14), 0x77777777);
+}
+
+TEST(vector_funnel_shift) {
+  Core core;
+  core.model.set_vreg(1, bytes_of([](unsigned j) { return uint8_t(j); }));
+  core.model.set_vreg(2, bytes_of([](unsigned j) { return uint8_t(64 + j); }));
+  core.model.set_sreg(9, 70);
+  core.one(B(0, 0, (0x08u << 26) | (3u << 21) | (1u << 16) | (2u << 11) | 9));
+  for (unsigned byte = 0; byte < 64; ++byte) EXPECT_EQ(core.model.vreg(3)[byte], byte + 6);
+  core.model.set_mreg(1, ~1ull);
+  core.one(B(0, 0, vec(0x09, 3, 1, 2, 1, 0, 63)));
+  EXPECT_EQ(core.model.vreg(3)[0], 6);
+  EXPECT_EQ(core.model.vreg(3)[1], 64);
+  EXPECT_EQ(core.model.vreg(3)[63], 126);
+}
+
+TEST(mask_registers) {
+  Core core;
+  core.model.set_mreg(1, 0xF0F0F0F0F0F0F0F0ull);
+  core.model.set_mreg(2, 0xFF00FF00FF00FF00ull);
+  core.model.set_exec(0xFFFE);
+  const uint64_t results[5] = {0xF000F000F000F000ull, 0xFFF0FFF0FFF0FFF0ull, 0x0FF00FF00FF00FF0ull,
+                               0x00F000F000F000F0ull, 0x0F0F0F0F0F0F0F0Full};
+  for (unsigned fn = 0; fn < 5; ++fn) {
+    core.model.set_mreg(3, 0x5);
+    core.one(B(0, 0, mask_op(3, 1, 2, fn)));
+    EXPECT_EQ(core.model.mreg(3), (results[fn] & ~0xFull) | 0x5);
+  }
+  core.model.set_exec(0xFFFF);
+  core.one(B(0, 0, mask_op(3, 1, 0, 0)));
+  EXPECT_EQ(core.model.mreg(3), 0xF0F0F0F0F0F0F0F0ull);
+
+  // msetl and mgetl
+  core.model.set_sreg(1, 0xFFFFA5A5);
+  core.model.set_mreg(4, 0);
+  core.model.set_exec(0x7FFF);
+  core.one(B(0, 0, (0x0Du << 26) | (4u << 21) | (1u << 16)));
+  EXPECT_EQ(core.model.mreg(4), 0x00F00F0FF0F00F0Full);
+  core.model.set_mreg(5, 0x1000000000000011ull);
+  core.one(B(0, 0, (0x0Eu << 26) | (7u << 21) | (5u << 16)));
+  EXPECT_EQ(core.model.sreg(7), 0x8003);
+}
+
+// CRC unit
+void load_context(Core& core, unsigned ctx, unsigned width, bool reflect, uint64_t poly, uint64_t init,
+                  uint64_t xorout) {
+  const uint64_t fields[4] = {width | (reflect ? 0x100u : 0u), poly, init, xorout};
+  for (unsigned index = 0; index < 4; ++index) {
+    core.model.set_sreg(20, uint32_t(fields[index]));
+    core.model.set_sreg(21, uint32_t(fields[index] >> 32));
+    core.one(B(0, 0, 0, cctx(ctx, index, 20, 21)));
+  }
+}
+
+TEST(crc_context_write) {
+  Core core;
+  core.model.set_sreg(1, 0x89ABCDEF);
+  core.model.set_sreg(2, 0x01234567);
+  const StepResult result = core.one(B(0, 0, 0, cctx(2, 13, 1, 2)));
+  EXPECT(result.writes.empty());
+  EXPECT_EQ(core.model.crc_ctx(2, 13), 0x0123456789ABCDEFull);
+  EXPECT_EQ(core.model.crc_ctx(2, 12), 0);
+}
+
+TEST(crc_commands) {
+  Core core;
+  core.poke(0x200, std::vector<uint8_t>(kCheckString, kCheckString + 9));
+  load_context(core, 1, 32, true, 0x04C11DB7, 0xFFFFFFFF, 0xFFFFFFFF);
+  load_context(core, 2, 64, true, 0xAD93D23594C93659ull, ~0ull, ~0ull);
+  core.model.set_sreg(1, 0x200);
+  core.model.set_sreg(2, 9);
+
+  StepResult result = core.one(B(0, 0, 0, command(4, 1, 2, 0, 1, 1, 0)));
+  EXPECT_EQ(core.model.sreg(4), 0xCBF43926);
+  EXPECT_EQ(result.writes.size(), 1);
+
+  core.model.set_sreg(7, 0x5555);
+  result = core.one(B(0, 0, 0, command(6, 1, 2, 0, 2, 1, 0)));
+  EXPECT_EQ(core.model.sreg(6), 0x0A799888);
+  EXPECT_EQ(core.model.sreg(7), 0xAE8B1486);
+  EXPECT(result.writes.size() == 2 && result.writes[0].idx == 6 && result.writes[1].idx == 7);
+
+  // Checksum of "123456789": words 0x3132 0x3334 0x3536 0x3738 0x3900
+  const uint32_t sum = 0x3132 + 0x3334 + 0x3536 + 0x3738 + 0x3900;
+  const uint32_t folded = (sum & 0xFFFF) + (sum >> 16);
+  core.model.set_sreg(3, 0);
+  result = core.one(B(0, 0, 0, command(8, 1, 2, 3, 1, 3, 0)));
+  EXPECT_EQ(core.model.sreg(8), 0xCBF43926);
+  EXPECT_EQ(core.model.sreg(9), ~folded & 0xFFFF);
+  EXPECT_EQ(result.writes.size(), 2);
+  core.model.set_sreg(3, 0x00010001);
+  core.one(B(0, 0, 0, command(10, 1, 2, 3, 0, 2, 0)));
+  EXPECT_EQ(core.model.sreg(10), ~(folded + 2) & 0xFFFF);
+
+  // Zero option
+  core.poke(0x300, {0xFF, 0xFF});
+  core.model.set_sreg(11, 0x300);
+  core.model.set_sreg(12, 2);
+  core.one(B(0, 0, 0, command(13, 11, 12, 0, 0, 2, 0)));
+  EXPECT_EQ(core.model.sreg(13), 0);
+  core.one(B(0, 0, 0, command(13, 11, 12, 0, 0, 2, 1)));
+  EXPECT_EQ(core.model.sreg(13), 0xFFFF);
+
+  // Length zero: initial register through the output step
+  core.model.set_sreg(14, 0);
+  core.one(B(0, 0, 0, command(15, 1, 14, 0, 1, 1, 0)));
+  EXPECT_EQ(core.model.sreg(15), 0);
+}
+
+TEST(crc_sees_store_in_bundle) {
+  Core core;
+  core.poke(0x200, std::vector<uint8_t>(kCheckString, kCheckString + 9));
+  load_context(core, 0, 32, true, 0x04C11DB7, 0xFFFFFFFF, 0xFFFFFFFF);
+  core.model.set_sreg(1, 0x200);
+  core.model.set_sreg(2, 9);
+  core.model.set_sreg(3, '0');
+  core.one(B(0, mem(kSb, 3, 1, 0), 0, command(4, 1, 2, 0, 0, 1, 0)));
+  const uint8_t changed[] = "023456789";
+  EXPECT_EQ(core.model.sreg(4), crc32(0, changed, 9));
+}
+
+TEST(command_faults) {
+  Core core(65536);
+  load_context(core, 0, 32, true, 0x04C11DB7, 0xFFFFFFFF, 0xFFFFFFFF);
+  load_context(core, 1, 64, false, 0x42F0E1EBA9EA3693ull, 0, 0);
+  core.model.set_sreg(1, 0);
+  core.model.set_sreg(2, 65536);
+  core.model.set_sreg(3, 100);
+  core.model.set_sreg(4, 65535);
+  core.model.set_sreg(5, 2);
+  EXPECT_FAULT(core.one(B(0, 0, 0, command(6, 1, 2, 0, 0, 2, 0))), Fault::kCommand, 3);
+  EXPECT_FAULT(core.one(B(0, 0, 0, command(6, 1, 3, 0, 1, 3, 0))), Fault::kCommand, 3);
+  EXPECT_FAULT(core.one(B(0, 0, 0, command(31, 1, 3, 0, 1, 1, 0))), Fault::kCommand, 3);
+  EXPECT_FAULT(core.one(B(0, 0, 0, command(31, 1, 3, 0, 0, 3, 0))), Fault::kCommand, 3);
+  EXPECT_EQ(core.one(B(0, 0, 0, command(31, 1, 3, 0, 0, 1, 0))).fault, Fault::kNone);
+  EXPECT_EQ(core.one(B(0, 0, 0, command(31, 1, 3, 0, 1, 2, 0))).fault, Fault::kNone);
+  EXPECT_FAULT(core.one(B(0, 0, 0, command(6, 5, 4, 0, 0, 1, 0))), Fault::kRange, 3);
+  EXPECT_EQ(core.one(B(0, 0, 0, command(6, 1, 4, 0, 0, 1, 0))).fault, Fault::kNone);
+  core.model.set_sreg(5, 1);
+  EXPECT_EQ(core.one(B(0, 0, 0, command(6, 5, 4, 0, 0, 1, 0))).fault, Fault::kNone);
+  core.model.set_sreg(7, 65536);
+  core.model.set_sreg(8, 0);
+  EXPECT_EQ(core.one(B(0, 0, 0, command(6, 7, 8, 0, 0, 2, 0))).fault, Fault::kNone);
+  EXPECT_FAULT(core.one(B(0, 0, 0, command(6, 1, 3, 0, 0, 0, 0))), Fault::kIllegal, 3);
+}
+
+TEST(vcupd_rfc1624) {
+  Core core;
+  Vec checksums{};
+  Vec fields{};
+  set_lane(checksums, 0, 0xABCDDD2F);
+  set_lane(fields, 0, 0x32855555);
+  set_lane(checksums, 1, 0x00001234);
+  set_lane(fields, 1, 0x56785678);
+  set_lane(checksums, 2, 0x0000DD2F);
+  set_lane(fields, 2, 0x32855555);
+  set_lane(checksums, 3, 0x0000DD2F);
+  set_lane(fields, 3, 0x32855555);
+  core.model.set_vreg(1, checksums);
+  core.model.set_vreg(2, fields);
+  core.model.set_mreg(1, ~(1ull << 8));
+  core.model.set_exec(0xFFF7);
+  const StepResult result = core.one(B(0, 0, 0, vcupd(1, 2, 1)));
+  const Vec& out = core.model.vreg(1);
+  EXPECT_EQ(lane_of(out, 0), 0xABCD0000);
+  EXPECT_EQ(lane_of(out, 1), 0x00001234);
+  EXPECT_EQ(lane_of(out, 2), 0x0000DD2F);
+  EXPECT_EQ(lane_of(out, 3), 0x0000DD2F);
+  EXPECT_EQ(result.writes.size(), 1);
+}
+
+// Bundle rules and fault priority
+TEST(conflicts) {
+  Core core;
+  load_context(core, 0, 32, true, 0x04C11DB7, 0xFFFFFFFF, 0xFFFFFFFF);
+  load_context(core, 1, 64, true, 0xAD93D23594C93659ull, ~0ull, ~0ull);
+  core.model.set_sreg(1, 0x100);
+  core.model.set_sreg(2, 4);
+  EXPECT_FAULT(core.one(B(addi(5, 0, 1), mem(kLw, 5, 1, 0))), Fault::kConflict, 0);
+  EXPECT_FAULT(core.one(B(0, mem(kLw, 5, 1, 0), vec(0x0B, 5, 1, 0, 0, 0, 0))), Fault::kConflict, 1);
+  EXPECT_FAULT(core.one(B(0, mem(kLw, 5, 1, 0), 0, command(5, 1, 2, 0, 0, 2, 0))), Fault::kConflict, 1);
+  EXPECT_FAULT(core.one(B(addi(5, 0, 1), 0, 0, command(4, 1, 2, 0, 1, 1, 0))), Fault::kConflict, 0);
+  EXPECT_EQ(core.one(B(addi(5, 0, 1), 0, 0, command(4, 1, 2, 0, 0, 1, 0))).fault, Fault::kNone);
+  EXPECT_FAULT(core.one(B(0, 0, vec(0x0E, 5, 0, 0, 0, 0, 0), command(4, 1, 2, 0, 0, 3, 0))), Fault::kConflict, 2);
+  EXPECT_EQ(core.one(B(addi(0, 0, 1), mem(kLw, 0, 1, 0), vec(0x0B, 0, 1, 0, 0, 0, 0))).fault, Fault::kNone);
+  EXPECT_FAULT(core.one(B(0, vmem(kVld, 3, 1, 0, 0), vec(0x01, 3, 1, 2, 0, 0, 0))), Fault::kConflict, 1);
+  EXPECT_FAULT(core.one(B(0, 0, vec(0x01, 3, 1, 2, 0, 0, 0), vcupd(3, 1, 0))), Fault::kConflict, 2);
+  EXPECT_EQ(core.one(B(0, vmem(kVld, 3, 1, 0, 0), 0, vcupd(4, 3, 0))).fault, Fault::kNone);
+}
+
+TEST(fault_priority) {
+  Core core;
+  core.model.set_sreg(1, 0x101);
+  core.model.set_sreg(2, 300000);
+  // Lowest slot first
+  EXPECT_FAULT(core.one(B(alu(14, 5, 0, 0), mem(kLh, 6, 1, 0))), Fault::kIllegal, 0);
+  EXPECT_FAULT(core.one(B(0, mem(kLh, 6, 1, 0), vec(0x01, 1, 1, 1, 0, 3, 0))), Fault::kMisaligned, 1);
+  EXPECT_FAULT(core.one(B(0, 0, vec(0x01, 1, 1, 1, 0, 3, 0), command(4, 1, 2, 0, 0, 0, 0))), Fault::kIllegal, 2);
+  // Within a slot: ILLEGAL, then CONFLICT, then the slot's checks
+  EXPECT_FAULT(core.one(B(alu(15, 5, 0, 0), mem(kLw, 5, 1, 0))), Fault::kIllegal, 0);
+  EXPECT_FAULT(core.one(B(0, mem(kLw, 5, 1, 0), 0, command(5, 1, 2, 0, 0, 2, 0))), Fault::kConflict, 1);
+  core.model.set_sreg(3, 70000);
+  EXPECT_FAULT(core.one(B(0, 0, 0, command(5, 1, 3, 0, 0, 2, 0))), Fault::kCommand, 3);
+  // Misalignment is reported ahead of the range check
+  core.model.set_sreg(4, 262143);
+  EXPECT_FAULT(core.one(B(0, mem(kLh, 6, 4, 0))), Fault::kMisaligned, 1);
+}
+
+TEST(fault_is_precise) {
+  Core core;
+  core.model.set_sreg(1, 0x100);
+  core.model.set_sreg(2, 0x55);
+  core.model.set_sreg(3, 0xFFFFFFF0);
+  core.model.host_set_db_h2c(0xFF);
+  core.load({B(loopi(3, 4))});
+  core.model.step();
+  const Bundle bundle = B(exsetr(0), mem(kSw, 2, 1, 0), vec(0x0A, 7, 0, 0, 0, 0, 0), cctx(0, 2, 2, 2));
+  core.load({bundle, B(0, mem(kSw, 2, 3, 0))}, 1);
+  core.model.step();
+  const StepResult result = core.model.step();
+  EXPECT_FAULT(result, Fault::kRange, 1);
+  EXPECT_EQ(core.model.pc(), 2);
+  EXPECT_EQ(core.model.exec(), 0);
+  EXPECT_EQ(core.model.crc_ctx(0, 2), 0x5500000055ull);
+  EXPECT_EQ(core.model.loop(0).count, 3);
+
+  // A faulting bundle changes nothing
+  core.model.set_exec(0xFFFF);
+  core.model.set_sreg(4, 0x1001);
+  const Bundle faulting = B(dbclr(4), mem(kSw, 2, 1, 8), vec(0x0A, 8, 0, 0, 0, 0, 0), cctx(1, 2, 2, 2));
+  const StepResult bad = core.one(B(faulting[0], faulting[1], faulting[2], command(4, 3, 3, 0, 0, 2, 0)), 50);
+  EXPECT_FAULT(bad, Fault::kCommand, 3);
+  EXPECT_EQ(core.model.pc(), 50);
+  EXPECT_EQ(core.peek32(0x108), 0);
+  EXPECT_EQ(core.model.crc_ctx(1, 2), 0);
+  EXPECT_EQ(core.model.db_h2c(), 0xFF);
+  EXPECT_EQ(bad.db_clr, 0);
+  EXPECT(core.model.vreg(8) == Vec{});
+}
+
+TEST(illegal_encodings) {
+  Core core;
+  const std::vector<uint32_t> slot0 = {0x0Cu << 26, 0x0Fu << 26, 0x1Bu << 26, 0x1Fu << 26, 0x27u << 26,
+                                       0x3Fu << 26, alu(14, 1, 1, 1), alu(15, 1, 1, 1)};
+  for (uint32_t syllable : slot0) EXPECT_FAULT(core.one(B(syllable)), Fault::kIllegal, 0);
+  for (unsigned op = 0x0D; op < 0x40; ++op) EXPECT_FAULT(core.one(B(0, op << 26)), Fault::kIllegal, 1);
+  const std::vector<uint32_t> slot2 = {0x0Fu << 26,
+                                       0x3Fu << 26,
+                                       vec(0x01, 1, 1, 1, 0, 0, 13),
+                                       vec(0x02, 1, 1, 1, 0, 0, 63),
+                                       vec(0x03, 1, 1, 1, 0, 0, 6),
+                                       mask_op(1, 1, 1, 5),
+                                       vec(0x01, 1, 1, 1, 0, 3, 0),
+                                       vec(0x02, 1, 1, 1, 0, 3, 0),
+                                       vec(0x03, 1, 1, 1, 0, 3, 0),
+                                       vec(0x05, 1, 1, 1, 0, 3, 0),
+                                       vec(0x06, 1, 1, 1, 0, 3, 0),
+                                       vec(0x07, 1, 1, 1, 0, 3, 0),
+                                       vec(0x0A, 1, 1, 1, 0, 3, 0)};
+  for (uint32_t syllable : slot2) EXPECT_FAULT(core.one(B(0, 0, syllable)), Fault::kIllegal, 2);
+  EXPECT_EQ(core.one(B(0, 0, vec(0x04, 1, 1, 1, 0, 3, 0))).fault, Fault::kNone);
+  EXPECT_EQ(core.one(B(0, 0, vec(0x09, 1, 1, 1, 0, 3, 0))).fault, Fault::kNone);
+  for (unsigned op = 0x04; op < 0x40; ++op) EXPECT_FAULT(core.one(B(0, 0, 0, op << 26)), Fault::kIllegal, 3);
+  EXPECT_EQ(core.one(B(0, 0, 0, 0)).fault, Fault::kNone);
+}
+
+}  // namespace
+
+int main() {
+  std::printf("Running %zu model self-tests\n", registry().size());
+  unsigned failed = 0;
+  for (const TestCase& test : registry()) {
+    g_failure.clear();
+    g_checks = 0;
+    try {
+      test.body();
+    } catch (const std::exception& error) {
+      if (g_failure.empty()) g_failure = std::string("exception: ") + error.what();
+    }
+    if (g_failure.empty() && g_checks == 0) g_failure = "no check was made";
+    if (g_failure.empty()) {
+      std::printf("PASS %s\n", test.name);
+    } else {
+      std::printf("FAIL %s: %s\n", test.name, g_failure.c_str());
+      ++failed;
+    }
+    std::fflush(stdout);
+  }
+  std::printf("model: %zu passed, %u failed\n", registry().size() - failed, failed);
+  return 0;
+}
