@@ -123,7 +123,7 @@ The forms follow the assembler column of the instruction set specification. The 
      - also ``mor`` and ``mxor``
    * - CRC and checksum
      - ``ccrc r4, r1, r2, ctx1``, ``csum r4, r1, r2, r3``, ``csum.z r4, r1, r2, r3``, ``ccrcsum r4, r1, r2, r3, ctx0``
-     - operands are destination, start, length, seed and context; ``.z`` sets the zero option of ``csum`` and ``ccrcsum``
+     - operands are destination, start, length, seed and context; ``.z`` sets the zero option, which affects only the checksum
    * - context and update
      - ``cctx ctx0, 5, r1, r2``, ``vcupd v1, v2, m1``
      - ``cctx`` loads field 0 to 15 with ``{r2, r1}``

@@ -109,7 +109,7 @@ _build_table()
 
 SIZED_FORMATS = {"vop", "vopi", "vcmp", "vbcst", "vshuf", "vcomp", "viota"}
 HINTED_FORMATS = {"branch", "mask_branch"}
-ZERO_OPTION = {"csum", "ccrcsum"}
+ZERO_OPTION = {"ccrc", "csum", "ccrcsum"}
 PSEUDO = {"li", "mov", "crcctx"}
 REGISTER_PATTERN = re.compile(r"^([rvm])(\d+)$")
 SYMBOL_PATTERN = re.compile(r"^[A-Za-z_.][A-Za-z0-9_.]*$")
@@ -785,9 +785,9 @@ REVERSE = _reverse_table()
 
 def disassemble_syllable(slot, syllable, pc=None):
     """Returns the text of one syllable, or None when the encoding is not a known instruction"""
-    if syllable == 0:
-        return ""
     op = syllable >> 26
+    if op == 0:
+        return ""
     rd = (syllable >> 21) & 31
     ra = (syllable >> 16) & 31
     rb = (syllable >> 11) & 31
@@ -803,8 +803,8 @@ def disassemble_syllable(slot, syllable, pc=None):
         zero = ".z" if syllable & 2 else ""
         rc = (syllable >> 6) & 31
         ctx = (syllable >> 4) & 3
-        if mode == 1 and not zero:
-            return f"ccrc r{rd}, r{ra}, r{rb}, ctx{ctx}"
+        if mode == 1:
+            return f"ccrc{zero} r{rd}, r{ra}, r{rb}, ctx{ctx}"
         if mode == 2:
             return f"csum{zero} r{rd}, r{ra}, r{rb}, r{rc}"
         if mode == 3:

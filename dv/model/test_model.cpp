@@ -1064,6 +1064,8 @@ TEST(illegal_encodings) {
   const std::vector<uint32_t> slot0 = {0x0Cu << 26, 0x0Fu << 26, 0x1Bu << 26, 0x1Fu << 26, 0x27u << 26,
                                        0x3Fu << 26, alu(14, 1, 1, 1), alu(15, 1, 1, 1)};
   for (uint32_t syllable : slot0) EXPECT_FAULT(core.one(B(syllable)), Fault::kIllegal, 0);
+  for (unsigned op = 0x28; op <= 0x2F; ++op) EXPECT_FAULT(core.one(B(op << 26)), Fault::kIllegal, 0);
+  EXPECT_EQ(core.one(B(0x035C8437u & 0x03FFFFFFu)).fault, Fault::kNone);
   for (unsigned op = 0x0D; op < 0x40; ++op) EXPECT_FAULT(core.one(B(0, op << 26)), Fault::kIllegal, 1);
   const std::vector<uint32_t> slot2 = {0x0Fu << 26,
                                        0x3Fu << 26,

@@ -2,6 +2,7 @@
 """Assembled programs on the model runner"""
 
 import os
+import random
 import re
 import subprocess
 import sys
@@ -109,10 +110,40 @@ def test_step_limit(runner):
     check("program_step_limit", ok, f"status {status}, lines {lines}")
 
 
+def test_decode_agreement(runner):
+    # Compare the model's ILLEGAL decision with what the assembler can express
+    rng = random.Random(5)
+    cases = []
+    for slot in range(4):
+        for _ in range(120):
+            op = rng.randrange(64) if rng.random() < 0.5 else rng.randrange(16)
+            cases.append((slot, (op << 26) | rng.getrandbits(26)))
+    disagreements = []
+    with tempfile.TemporaryDirectory() as folder:
+        program = os.path.join(folder, "prog.hex")
+        with open(program, "w", encoding="utf-8") as handle:
+            for slot, syllable in cases:
+                handle.write(f"{syllable << (32 * slot):032x}\n")
+        for pc, (slot, syllable) in enumerate(cases):
+            done = subprocess.run([runner, program, "--pc", str(pc), "--max-steps", "1", "--quiet"],
+                                  capture_output=True, text=True, timeout=60)
+            model_illegal = f"fault ILLEGAL slot {slot}" in done.stdout
+            text = bmt_asm.disassemble_syllable(slot, syllable, pc)
+            try:
+                expressible = text is not None and len(bmt_asm.assemble(f".org {pc}\n{text or 'nop'}\n")) == pc + 1
+            except bmt_asm.AsmError:
+                expressible = False
+            if model_illegal == expressible:
+                disagreements.append(f"slot {slot} {syllable:#010x}: model {done.stdout.strip()}, assembler {text}")
+    check("program_decode_agreement", not disagreements,
+          f"{len(disagreements)} of {len(cases)} differ: {disagreements[:4]}")
+
+
 def main():
     runner = sys.argv[1]
     print("Running assembled programs on the model", flush=True)
-    for test in (test_sum_loop, test_checksum_and_crc, test_crcctx_pseudo, test_fault_exit, test_step_limit):
+    for test in (test_sum_loop, test_checksum_and_crc, test_crcctx_pseudo, test_fault_exit, test_step_limit,
+                 test_decode_agreement):
         try:
             test(runner)
         except Exception as error:  # a crash is a failure of that test
