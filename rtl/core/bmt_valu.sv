@@ -3,18 +3,351 @@
 module bmt_valu
   import bmt_pkg::*;
 (
-  input  logic            clk,
-  input  logic            rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  valu_uop_t       pipe_valu_uop,
-  input  logic [VLEN-1:0] vrf_valu_va,
-  input  logic [VLEN-1:0] vrf_valu_vb,
-  input  logic            pipe_all_commit,
+  input valu_uop_t            pipe_valu_uop,
+  input logic      [VLEN-1:0] vrf_valu_va,
+  input logic      [VLEN-1:0] vrf_valu_vb,
+  input logic                 pipe_all_commit,
 
-  output vreg_wr_t        valu_vrf_wr,
-  output mreg_wr_t        valu_vrf_mwr,
-  output sreg_wr_t        valu_pipe_sreg_wr,
-  output logic            valu_busy
+  output vreg_wr_t valu_vrf_wr,
+  output mreg_wr_t valu_vrf_mwr,
+  output sreg_wr_t valu_pipe_sreg_wr,
+  output logic     valu_busy
 );
+
+  localparam int unsigned LANE_BYTES = LANE_W / 8;
+  localparam int unsigned BYTE_IDX_W = $clog2(VBYTES);
+  localparam int unsigned LANE_IDX_W = $clog2(NUM_LANES);
+  localparam int unsigned MASK_PER_LANE = VBYTES / NUM_LANES;
+
+  typedef enum logic [1:0] {
+    WR_NONE   = 2'd0,
+    WR_VECTOR = 2'd1,
+    WR_MASK   = 2'd2,
+    WR_SCALAR = 2'd3
+  } wr_kind_e;
+
+  // Issue stage
+  logic                                       issue_id;
+  logic                                       valid_ex1;
+  valu_uop_t                                  uop_ex1;
+  logic      [    VBYTES-1:0][           7:0] va_ex1;
+  logic      [    VBYTES-1:0][           7:0] vb_ex1;
+
+  // EX1 results
+  logic      [    VBYTES-1:0]                 exec_byte_ex1;
+  logic      [    VBYTES-1:0]                 byte_active_ex1;
+  logic      [    VBYTES-1:0]                 elem_base_ex1;
+  logic      [    VBYTES-1:0]                 elem_active_ex1;
+  logic      [    VBYTES-1:0]                 elem_take_ex1;
+  logic      [    VBYTES-1:0][           7:0] opnd_b_ex1;
+  logic      [ NUM_LANES-1:0][    LANE_W-1:0] arith_result_ex1;
+  logic      [ NUM_LANES-1:0][LANE_BYTES-1:0] arith_cond_ex1;
+  logic      [    VBYTES-1:0][           7:0] select_ex1;
+  logic      [    VBYTES-1:0][           7:0] broadcast_ex1;
+  logic      [    VBYTES-1:0][           7:0] iota_ex1;
+  logic      [    VBYTES-1:0]                 mask_logic_ex1;
+  logic      [    VBYTES-1:0]                 mask_lanes_ex1;
+  logic      [      XLEN-1:0]                 lane_extract_ex1;
+  logic      [      XLEN-1:0]                 mask_gather_ex1;
+  logic      [    VBYTES-1:0][           7:0] xbar_src_ex1;
+  logic      [    VBYTES-1:0][BYTE_IDX_W-1:0] xbar_idx_ex1;
+  logic      [    VBYTES-1:0]                 xbar_hit_ex1;
+  logic                                       xbar_dest_mode_ex1;
+  logic      [BYTE_IDX_W-1:0]                 funnel_amount_ex1;
+  wr_kind_e                                   kind_ex1;
+  logic                                       use_xbar_ex1;
+  logic      [    VBYTES-1:0]                 byte_en_ex1;
+  logic      [      VLEN-1:0]                 result_ex1;
+  logic                                       load_ex1;
+
+  // EX2 stage
+  logic                                       valid_ex2;
+  wr_kind_e                                   kind_ex2;
+  logic      [           4:0]                 dst_ex2;
+  logic                                       use_xbar_ex2;
+  logic                                       xbar_dest_mode_ex2;
+  logic      [    VBYTES-1:0]                 byte_en_ex2;
+  logic      [      VLEN-1:0]                 result_ex2;
+  logic      [    VBYTES-1:0][BYTE_IDX_W-1:0] xbar_idx_ex2;
+  logic      [    VBYTES-1:0]                 xbar_hit_ex2;
+  logic      [      VLEN-1:0]                 xbar_dst_ex2;
+
+  // Capture the micro-op and operands at issue
+  assign issue_id = pipe_valu_uop.valid && (pipe_valu_uop.op != OP2_NOP);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_ex1 <= 1'b0;
+    end else begin
+      valid_ex1 <= issue_id;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uop_ex1 <= '0;
+    end else if (issue_id) begin
+      uop_ex1 <= pipe_valu_uop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_id) begin
+      va_ex1 <= vrf_valu_va;
+      vb_ex1 <= vrf_valu_vb;
+    end
+  end
+
+  // The valid bit of the held micro-op is replaced by valid_ex1
+  logic unused_uop_valid_ex1;
+  assign unused_uop_valid_ex1 = uop_ex1.valid;
+
+  // Expand lane and element masks to bytes
+  always_comb begin
+    for (int unsigned j = 0; j < VBYTES; j++) begin
+      exec_byte_ex1[j]   = uop_ex1.exec[j/LANE_BYTES];
+      byte_active_ex1[j] = uop_ex1.mask[j] & exec_byte_ex1[j];
+      case (uop_ex1.size)
+        ESZ_8: begin
+          elem_base_ex1[j]   = 1'b1;
+          elem_active_ex1[j] = uop_ex1.mask[j] & exec_byte_ex1[j];
+        end
+        ESZ_16: begin
+          elem_base_ex1[j]   = ((j % 2) == 0);
+          elem_active_ex1[j] = uop_ex1.mask[j&~1] & exec_byte_ex1[j];
+        end
+        default: begin
+          elem_base_ex1[j]   = ((j % 4) == 0);
+          elem_active_ex1[j] = uop_ex1.mask[j&~3] & exec_byte_ex1[j];
+        end
+      endcase
+      elem_take_ex1[j] = elem_base_ex1[j] & elem_active_ex1[j];
+    end
+  end
+
+  // Replace vb by the immediate for the immediate forms
+  always_comb begin
+    for (int unsigned j = 0; j < VBYTES; j++) begin
+      if (uop_ex1.op != OP2_VOPI) begin
+        opnd_b_ex1[j] = vb_ex1[j];
+      end else if (elem_base_ex1[j]) begin
+        opnd_b_ex1[j] = {3'b000, uop_ex1.imm[4:0]};
+      end else begin
+        opnd_b_ex1[j] = '0;
+      end
+    end
+  end
+
+  // Lane arithmetic
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_arith
+    bmt_valu_arith u_arith (
+      .opnd_a (va_ex1[LANE_BYTES*lane+:LANE_BYTES]),
+      .opnd_b (opnd_b_ex1[LANE_BYTES*lane+:LANE_BYTES]),
+      .size   (uop_ex1.size),
+      .fn     (uop_ex1.fn),
+      .compare(uop_ex1.op == OP2_VCMP),
+      .result (arith_result_ex1[lane]),
+      .cond   (arith_cond_ex1[lane])
+    );
+  end
+
+  // Byte select, broadcast and element numbers
+  always_comb begin
+    for (int unsigned j = 0; j < VBYTES; j++) begin
+      select_ex1[j] = uop_ex1.mask[j] ? va_ex1[j] : vb_ex1[j];
+      case (uop_ex1.size)
+        ESZ_8: begin
+          broadcast_ex1[j] = uop_ex1.scalar[7:0];
+          iota_ex1[j]      = 8'(j);
+        end
+        ESZ_16: begin
+          broadcast_ex1[j] = uop_ex1.scalar[8*(j%2)+:8];
+          iota_ex1[j]      = elem_base_ex1[j] ? 8'(j / 2) : 8'h00;
+        end
+        default: begin
+          broadcast_ex1[j] = uop_ex1.scalar[8*(j%4)+:8];
+          iota_ex1[j]      = elem_base_ex1[j] ? 8'(j / 4) : 8'h00;
+        end
+      endcase
+    end
+  end
+
+  // Mask logic and lane masks
+  always_comb begin
+    case (uop_ex1.fn)
+      MFN_AND:  mask_logic_ex1 = uop_ex1.mask_a & uop_ex1.mask_b;
+      MFN_OR:   mask_logic_ex1 = uop_ex1.mask_a | uop_ex1.mask_b;
+      MFN_XOR:  mask_logic_ex1 = uop_ex1.mask_a ^ uop_ex1.mask_b;
+      MFN_ANDN: mask_logic_ex1 = uop_ex1.mask_a & ~uop_ex1.mask_b;
+      MFN_NOT:  mask_logic_ex1 = ~uop_ex1.mask_a;
+      default:  mask_logic_ex1 = '0;
+    endcase
+    for (int unsigned i = 0; i < NUM_LANES; i++) begin
+      mask_lanes_ex1[MASK_PER_LANE*i+:MASK_PER_LANE] = {MASK_PER_LANE{uop_ex1.scalar[i]}};
+    end
+  end
+
+  // Scalar results
+  always_comb begin
+    lane_extract_ex1 = va_ex1[LANE_BYTES*uop_ex1.imm[LANE_IDX_W-1:0]+:LANE_BYTES];
+    mask_gather_ex1  = '0;
+    for (int unsigned i = 0; i < NUM_LANES; i++) begin
+      mask_gather_ex1[i] = uop_ex1.mask_a[MASK_PER_LANE*i];
+    end
+  end
+
+  // Permute set-up
+  assign funnel_amount_ex1 = (uop_ex1.op == OP2_VFSHI) ? uop_ex1.imm[BYTE_IDX_W-1:0]
+                                                       : uop_ex1.scalar[BYTE_IDX_W-1:0];
+
+  bmt_valu_permute u_permute (
+    .op            (uop_ex1.op),
+    .size          (uop_ex1.size),
+    .va            (va_ex1),
+    .vb            (vb_ex1),
+    .funnel_amount (funnel_amount_ex1),
+    .take          (elem_take_ex1),
+    .xbar_src      (xbar_src_ex1),
+    .xbar_idx      (xbar_idx_ex1),
+    .xbar_hit      (xbar_hit_ex1),
+    .xbar_dest_mode(xbar_dest_mode_ex1)
+  );
+
+  // Choose the EX1 result and its write enables
+  always_comb begin
+    kind_ex1     = WR_NONE;
+    use_xbar_ex1 = 1'b0;
+    byte_en_ex1  = '0;
+    result_ex1   = '0;
+    case (uop_ex1.op)
+      OP2_VOP, OP2_VOPI: begin
+        kind_ex1    = WR_VECTOR;
+        byte_en_ex1 = elem_active_ex1;
+        result_ex1  = arith_result_ex1;
+      end
+      OP2_VCMP: begin
+        kind_ex1    = WR_MASK;
+        byte_en_ex1 = elem_active_ex1;
+        result_ex1  = VLEN'(arith_cond_ex1);
+      end
+      OP2_VSEL: begin
+        kind_ex1    = WR_VECTOR;
+        byte_en_ex1 = exec_byte_ex1;
+        result_ex1  = select_ex1;
+      end
+      OP2_VBCST: begin
+        kind_ex1    = WR_VECTOR;
+        byte_en_ex1 = elem_active_ex1;
+        result_ex1  = broadcast_ex1;
+      end
+      OP2_VSHUF: begin
+        kind_ex1     = WR_VECTOR;
+        use_xbar_ex1 = 1'b1;
+        byte_en_ex1  = elem_active_ex1;
+        result_ex1   = xbar_src_ex1;
+      end
+      OP2_VCOMP: begin
+        kind_ex1     = WR_VECTOR;
+        use_xbar_ex1 = 1'b1;
+        byte_en_ex1  = exec_byte_ex1;
+        result_ex1   = xbar_src_ex1;
+      end
+      OP2_VFSH, OP2_VFSHI: begin
+        kind_ex1     = WR_VECTOR;
+        use_xbar_ex1 = 1'b1;
+        byte_en_ex1  = byte_active_ex1;
+        result_ex1   = xbar_src_ex1;
+      end
+      OP2_VIOTA: begin
+        kind_ex1    = WR_VECTOR;
+        byte_en_ex1 = elem_active_ex1;
+        result_ex1  = iota_ex1;
+      end
+      OP2_VEXT: begin
+        kind_ex1   = WR_SCALAR;
+        result_ex1 = VLEN'(lane_extract_ex1);
+      end
+      OP2_MLOG: begin
+        kind_ex1    = WR_MASK;
+        byte_en_ex1 = exec_byte_ex1;
+        result_ex1  = VLEN'(mask_logic_ex1);
+      end
+      OP2_MSETL: begin
+        kind_ex1    = WR_MASK;
+        byte_en_ex1 = exec_byte_ex1;
+        result_ex1  = VLEN'(mask_lanes_ex1);
+      end
+      OP2_MGETL: begin
+        kind_ex1   = WR_SCALAR;
+        result_ex1 = VLEN'(mask_gather_ex1);
+      end
+      default: ;
+    endcase
+  end
+
+  // Advance committed micro-ops to EX2
+  assign load_ex1 = valid_ex1 && pipe_all_commit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_ex2 <= 1'b0;
+    end else begin
+      valid_ex2 <= load_ex1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind_ex2           <= WR_NONE;
+      dst_ex2            <= '0;
+      use_xbar_ex2       <= 1'b0;
+      xbar_dest_mode_ex2 <= 1'b0;
+    end else if (load_ex1) begin
+      kind_ex2           <= kind_ex1;
+      dst_ex2            <= uop_ex1.dst;
+      use_xbar_ex2       <= use_xbar_ex1;
+      xbar_dest_mode_ex2 <= xbar_dest_mode_ex1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_ex1) begin
+      byte_en_ex2  <= byte_en_ex1;
+      result_ex2   <= result_ex1;
+      xbar_idx_ex2 <= xbar_idx_ex1;
+      xbar_hit_ex2 <= xbar_hit_ex1;
+    end
+  end
+
+  // Permute crossbar
+  bmt_valu_xbar u_xbar (
+    .src      (result_ex2),
+    .idx      (xbar_idx_ex2),
+    .hit      (xbar_hit_ex2),
+    .dest_mode(xbar_dest_mode_ex2),
+    .dst      (xbar_dst_ex2)
+  );
+
+  // Write back at the end of EX2
+  always_comb begin
+    valu_vrf_wr.valid       = valid_ex2 && (kind_ex2 == WR_VECTOR);
+    valu_vrf_wr.idx         = dst_ex2;
+    valu_vrf_wr.byte_en     = byte_en_ex2;
+    valu_vrf_wr.data        = use_xbar_ex2 ? xbar_dst_ex2 : result_ex2;
+
+    valu_vrf_mwr.valid      = valid_ex2 && (kind_ex2 == WR_MASK);
+    valu_vrf_mwr.idx        = dst_ex2[MREG_IDX_W-1:0];
+    valu_vrf_mwr.bit_en     = byte_en_ex2;
+    valu_vrf_mwr.data       = result_ex2[VBYTES-1:0];
+
+    valu_pipe_sreg_wr.valid = valid_ex2 && (kind_ex2 == WR_SCALAR);
+    valu_pipe_sreg_wr.idx   = dst_ex2;
+    valu_pipe_sreg_wr.data  = result_ex2[XLEN-1:0];
+  end
+
+  assign valu_busy = valid_ex1 || valid_ex2;
 
 endmodule
