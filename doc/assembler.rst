@@ -179,7 +179,38 @@ Directives
 
 A symbol must be defined by ``.equ`` before a line that uses it. Labels can be used before they are defined. ``.raw`` is meant for tests of unknown opcodes and illegal fields, which the instruction forms cannot express.
 
+Running a program on the model
+------------------------------
+
+The reference model's runner executes an assembled program and prints one line per bundle with its PC, the next PC and every register write. Build it with ``make model-run`` and run it on the hex file:
+
+.. code-block:: sh
+
+   build/model/bmt_run prog.hex --dmem data.hex --dump 0x400:64
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Meaning
+   * - ``--dmem FILE``
+     - data memory image of hexadecimal bytes separated by white space, where ``@addr`` sets the address of the next byte
+   * - ``--dmem-bytes N``
+     - data memory size, 262,144 unless given
+   * - ``--max-steps N``
+     - bundle limit, 1,000,000 unless given
+   * - ``--pc N``
+     - first PC
+   * - ``--db-h2c BITS``
+     - host-to-core doorbell bits set before the run
+   * - ``--dump ADDR:LEN``
+     - data memory bytes to print after the run
+   * - ``--quiet``
+     - prints only the final line
+
+A trace line reads ``12 pc 004 next 003 r3=00000002``, where vector writes print 128 digits with byte 63 first. The runner exits with status 0 after a ``halt``, 1 after a fault (``7 pc 010 fault RANGE slot 1``), 2 at the bundle limit and 3 when it cannot read its input.
+
 Self-test
 ---------
 
-``make test-model`` runs ``dv/asm/test_bmt_asm.py`` along with the model's self-tests. It checks encodings worked out by hand from the field tables of the instruction set specification, assembles random syllables of every mnemonic and compares them after a trip through the disassembler, and checks the error messages, the ``li`` and ``crcctx`` expansions and the command line.
+``make test-model`` runs ``dv/asm/test_bmt_asm.py`` along with the model's self-tests. It checks encodings worked out by hand from the field tables of the instruction set specification, assembles random syllables of every mnemonic and compares them after a trip through the disassembler, and checks the error messages, the ``li`` and ``crcctx`` expansions and the command line. It then runs a few assembled programs on the model's runner and checks that random syllables the assembler cannot express are exactly those the model rejects as ``ILLEGAL``.

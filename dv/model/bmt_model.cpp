@@ -148,7 +148,14 @@ Model::Model(const Config& config)
 
 Model::~Model() { delete state_; }
 
-void Model::reset() { *state_ = State{}; }
+// Keep the doorbells, which belong to the host port and survive the core reset
+void Model::reset() {
+  const uint32_t db_h2c = state_->db_h2c;
+  const uint32_t db_c2h = state_->db_c2h;
+  *state_ = State{};
+  state_->db_h2c = db_h2c;
+  state_->db_c2h = db_c2h;
+}
 
 // Memories
 void Model::write_imem(uint16_t pc, const Bundle& bundle) { imem_[pc & kPcMask] = bundle; }

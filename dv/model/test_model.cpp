@@ -238,7 +238,11 @@ TEST(reset_state) {
   Core core;
   core.model.set_sreg(3, 7);
   core.model.set_exec(0x1234);
+  core.model.host_set_db_h2c(0x9);
+  core.one(B(dbset(3)));
   core.model.reset();
+  EXPECT_EQ(core.model.db_h2c(), 0x9);
+  EXPECT_EQ(core.model.db_c2h(), 7);
   EXPECT_EQ(core.model.pc(), 0);
   EXPECT_EQ(core.model.sreg(3), 0);
   EXPECT_EQ(core.model.exec(), 0xFFFF);
