@@ -2,6 +2,7 @@
 
 module bmt_ccu
   import bmt_pkg::*;
+  import bmt_ccu_pkg::*;
 #(
   parameter int unsigned DMEM_BYTES = 262144
 ) (
@@ -32,5 +33,278 @@ module bmt_ccu
 
   output logic                   ccu_busy
 );
+
+  localparam int unsigned SUM_W = XLEN + 1;
+
+  // EX1 operands
+  ccu_uop_t                        uop_ex1;
+  logic [VLEN-1:0]                 vd_ex1;
+  logic [VLEN-1:0]                 va_ex1;
+  logic                            cmd_ex1;
+  logic                            cmd_crc_ex1;
+  logic                            len_bad_ex1;
+  logic                            range_bad_ex1;
+  logic [SUM_W-1:0]                end_ex1;
+  logic                            push_ex1;
+  ccu_cmd_t                        cmd_entry_ex1;
+  logic                            ctx_wr_ex1;
+  logic                            vcupd_ex1;
+  logic [NUM_LANES-1:0]            lane_active_ex1;
+  logic [VLEN-1:0]                 incr_result_ex1;
+  logic [VBYTES-1:0]               incr_byte_en_ex1;
+  logic                            vcupd_valid_ex2;
+  logic [VREG_IDX_W-1:0]           vcupd_idx_ex2;
+  logic [VBYTES-1:0]               vcupd_byte_en_ex2;
+  logic [VLEN-1:0]                 vcupd_data_ex2;
+
+  // Unit wiring
+  ccu_cmd_t [CCU_CMDQ_DEPTH-1:0]   cmdq_rd_entry;
+  logic [CCU_CMDQ_IDX_W:0]         cmdq_rd_wr_ptr;
+  logic [CCU_CMDQ_IDX_W:0]         cmdq_all_count;
+  logic [CCU_CMDQ_DEPTH-1:0]       cmdq_all_valid;
+  logic                            rd_cmdq_advance;
+  logic [CCU_CMDQ_IDX_W-1:0]       rd_cmdq_advance_idx;
+  logic                            rd_cmdq_release;
+  logic [CCU_CMDQ_IDX_W-1:0]       rd_cmdq_release_idx;
+  logic                            rd_cmdq_null_release;
+  logic [CCU_CMDQ_IDX_W-1:0]       rd_cmdq_null_idx;
+  logic                            rd_prep_valid_d1;
+  logic [CCU_BLOCK_W-1:0]          rd_prep_data_d1;
+  ccu_blk_meta_t                   rd_prep_meta_d1;
+  logic                            rd_all_busy;
+  ccu_config_t [NUM_CRC_CTX-1:0]   ctx_all_config;
+  logic [NUM_CRC_CTX-1:0]          ctx_prep_reflect;
+  ccu_kset_t [NUM_CRC_CTX-1:0]     ctx_all_kset;
+  logic                            prep_acc_valid_d2;
+  logic [CCU_BLOCK_W-1:0]          prep_acc_poly_d2;
+  logic [CCU_CRC_W-1:0]            prep_acc_k_high_d2;
+  logic [CCU_CRC_W-1:0]            prep_acc_k_low_d2;
+  ccu_blk_meta_t                   prep_acc_meta_d2;
+  logic [CCU_CSUM_TREE_W-1:0]      prep_acc_csum_sum_d2;
+  logic [CCU_CSUM_TREE_W-1:0]      prep_acc_csum_carry_d2;
+  logic                            acc_red_valid_r1;
+  logic [CCU_BLOCK_W-1:0]          acc_red_high_r1;
+  logic [CCU_BLOCK_W-1:0]          acc_red_low_r1;
+  logic [CCU_FILL_W-2:0]           acc_red_shift_r1;
+  ccu_red_tag_t                    acc_red_tag_r1;
+  logic                            acc_all_busy;
+  logic                            red_ctx_done_valid;
+  logic [CCU_CTX_IDX_W-1:0]        red_ctx_done_idx;
+  logic                            red_all_busy;
+
+  // Capture the issuing micro-op and its vector operands
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uop_ex1 <= '0;
+    end else begin
+      uop_ex1 <= pipe_ccu_uop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_ccu_uop.valid && (pipe_ccu_uop.op == OP3_VCUPD)) begin
+      vd_ex1 <= vrf_ccu_vd;
+      va_ex1 <= vrf_ccu_va;
+    end
+  end
+
+  // Check length and range
+  assign cmd_ex1       = uop_ex1.valid && (uop_ex1.op == OP3_CCMD);
+  assign cmd_crc_ex1   = cmd_ex1 && uop_ex1.mode[0];
+  assign end_ex1       = SUM_W'(uop_ex1.opnd_a) + SUM_W'(uop_ex1.opnd_b);
+  assign len_bad_ex1   = uop_ex1.opnd_b > CCU_MAX_LEN;
+  assign range_bad_ex1 = end_ex1 > SUM_W'(DMEM_BYTES);
+
+  always_comb begin
+    ccu_pipe_fault = '{valid: 1'b0, cause: FAULT_NONE};
+    if (cmd_ex1 && len_bad_ex1) begin
+      ccu_pipe_fault = '{valid: 1'b1, cause: FAULT_COMMAND};
+    end else if (cmd_ex1 && range_bad_ex1) begin
+      ccu_pipe_fault = '{valid: 1'b1, cause: FAULT_RANGE};
+    end
+  end
+
+  // Queue a committed command
+  assign push_ex1 = cmd_ex1 && pipe_all_commit;
+
+  always_comb begin
+    cmd_entry_ex1                = '0;
+    cmd_entry_ex1.info.ctx       = uop_ex1.ctx;
+    cmd_entry_ex1.info.mode      = uop_ex1.mode;
+    cmd_entry_ex1.info.dst       = uop_ex1.dst;
+    cmd_entry_ex1.info.zero_ffff = uop_ex1.zero_ffff;
+    cmd_entry_ex1.info.seed      = uop_ex1.opnd_c;
+    cmd_entry_ex1.info.short_len = uop_ex1.opnd_b < (CCU_CRC_W / 8);
+    cmd_entry_ex1.info.len_low   = uop_ex1.opnd_b[2:0];
+    cmd_entry_ex1.seq            = uop_ex1.seq;
+    cmd_entry_ex1.lo             = uop_ex1.opnd_a[DMEM_ADDR_W-1:0];
+    cmd_entry_ex1.len            = uop_ex1.opnd_b[CCU_LEN_W:0];
+  end
+
+  // Leave room for the command in EX1 and the one issuing now
+  assign ccu_pipe_ready = (cmdq_all_count + (CCU_CMDQ_IDX_W + 1)'(cmd_ex1))
+                          < (CCU_CMDQ_IDX_W + 1)'(CCU_CMDQ_DEPTH);
+
+  bmt_ccu_cmdq u_cmdq (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ex1_cmdq_push       (push_ex1),
+    .ex1_cmdq_cmd        (cmd_entry_ex1),
+    .ex1_cmdq_end        (end_ex1[DMEM_ADDR_W:0]),
+    .rd_cmdq_advance     (rd_cmdq_advance),
+    .rd_cmdq_advance_idx (rd_cmdq_advance_idx),
+    .rd_cmdq_release     (rd_cmdq_release),
+    .rd_cmdq_release_idx (rd_cmdq_release_idx),
+    .rd_cmdq_null_release(rd_cmdq_null_release),
+    .rd_cmdq_null_idx    (rd_cmdq_null_idx),
+    .cmdq_rd_entry       (cmdq_rd_entry),
+    .cmdq_rd_wr_ptr      (cmdq_rd_wr_ptr),
+    .cmdq_all_count      (cmdq_all_count),
+    .cmdq_all_valid      (cmdq_all_valid),
+    .cmdq_lsu_unread     (ccu_lsu_unread)
+  );
+
+  bmt_ccu_reader #(
+    .DMEM_BYTES(DMEM_BYTES)
+  ) u_reader (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .cmdq_rd_entry        (cmdq_rd_entry),
+    .cmdq_rd_wr_ptr       (cmdq_rd_wr_ptr),
+    .rd_cmdq_advance      (rd_cmdq_advance),
+    .rd_cmdq_advance_idx  (rd_cmdq_advance_idx),
+    .rd_cmdq_release      (rd_cmdq_release),
+    .rd_cmdq_release_idx  (rd_cmdq_release_idx),
+    .rd_cmdq_null_release (rd_cmdq_null_release),
+    .rd_cmdq_null_idx     (rd_cmdq_null_idx),
+    .ccu_ldm_req_valid    (ccu_ldm_req_valid),
+    .ldm_ccu_req_ready    (ldm_ccu_req_ready),
+    .ccu_ldm_req          (ccu_ldm_req),
+    .ldm_ccu_rsp          (ldm_ccu_rsp),
+    .lsu_ccu_pending_valid(lsu_ccu_pending_valid),
+    .lsu_ccu_pending_seq  (lsu_ccu_pending_seq),
+    .periph_ccu_ring      (periph_ccu_ring),
+    .rd_prep_valid_d1     (rd_prep_valid_d1),
+    .rd_prep_data_d1      (rd_prep_data_d1),
+    .rd_prep_meta_d1      (rd_prep_meta_d1),
+    .rd_all_busy          (rd_all_busy)
+  );
+
+  // Contexts
+  assign ctx_wr_ex1 = uop_ex1.valid && (uop_ex1.op == OP3_CCTX) && pipe_all_commit;
+
+  bmt_ccu_ctx u_ctx (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ex1_ctx_wr_valid  (ctx_wr_ex1),
+    .ex1_ctx_wr_idx    (uop_ex1.ctx),
+    .ex1_ctx_wr_field  (uop_ex1.field[CCU_FIELD_W-1:0]),
+    .ex1_ctx_wr_data   ({uop_ex1.opnd_b, uop_ex1.opnd_a}),
+    .ex1_ctx_use_valid (cmd_crc_ex1),
+    .ex1_ctx_use_idx   (uop_ex1.ctx),
+    .ex1_ctx_inc_valid (cmd_crc_ex1 && pipe_all_commit),
+    .out_ctx_dec_valid (red_ctx_done_valid),
+    .out_ctx_dec_idx   (red_ctx_done_idx),
+    .ctx_all_config    (ctx_all_config),
+    .ctx_all_kset      (ctx_all_kset),
+    .ctx_pipe_inuse    (ccu_pipe_ctx_inuse),
+    .ctx_pipe_wide     (ccu_pipe_ctx_wide)
+  );
+
+  for (genvar c = 0; c < NUM_CRC_CTX; c++) begin : g_reflect
+    assign ctx_prep_reflect[c] = ctx_all_config[c].reflect;
+  end
+
+  bmt_ccu_prep u_prep (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .rd_prep_valid_d1      (rd_prep_valid_d1),
+    .rd_prep_data_d1       (rd_prep_data_d1),
+    .rd_prep_meta_d1       (rd_prep_meta_d1),
+    .ctx_prep_reflect      (ctx_prep_reflect),
+    .ctx_all_kset          (ctx_all_kset),
+    .prep_acc_valid_d2     (prep_acc_valid_d2),
+    .prep_acc_poly_d2      (prep_acc_poly_d2),
+    .prep_acc_k_high_d2    (prep_acc_k_high_d2),
+    .prep_acc_k_low_d2     (prep_acc_k_low_d2),
+    .prep_acc_meta_d2      (prep_acc_meta_d2),
+    .prep_acc_csum_sum_d2  (prep_acc_csum_sum_d2),
+    .prep_acc_csum_carry_d2(prep_acc_csum_carry_d2)
+  );
+
+  bmt_ccu_accum u_accum (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .prep_acc_valid_d2     (prep_acc_valid_d2),
+    .prep_acc_poly_d2      (prep_acc_poly_d2),
+    .prep_acc_k_high_d2    (prep_acc_k_high_d2),
+    .prep_acc_k_low_d2     (prep_acc_k_low_d2),
+    .prep_acc_meta_d2      (prep_acc_meta_d2),
+    .prep_acc_csum_sum_d2  (prep_acc_csum_sum_d2),
+    .prep_acc_csum_carry_d2(prep_acc_csum_carry_d2),
+    .acc_red_valid_r1      (acc_red_valid_r1),
+    .acc_red_high_r1       (acc_red_high_r1),
+    .acc_red_low_r1        (acc_red_low_r1),
+    .acc_red_shift_r1      (acc_red_shift_r1),
+    .acc_red_tag_r1        (acc_red_tag_r1),
+    .acc_all_busy          (acc_all_busy)
+  );
+
+  bmt_ccu_reduce u_reduce (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .acc_red_valid_r1  (acc_red_valid_r1),
+    .acc_red_high_r1   (acc_red_high_r1),
+    .acc_red_low_r1    (acc_red_low_r1),
+    .acc_red_shift_r1  (acc_red_shift_r1),
+    .acc_red_tag_r1    (acc_red_tag_r1),
+    .ctx_all_config    (ctx_all_config),
+    .ctx_all_kset      (ctx_all_kset),
+    .red_pipe_sreg_wr  (ccu_pipe_sreg_wr),
+    .red_ctx_done_valid(red_ctx_done_valid),
+    .red_ctx_done_idx  (red_ctx_done_idx),
+    .red_all_busy      (red_all_busy)
+  );
+
+  // Update sixteen checksums and write them in the next cycle
+  assign vcupd_ex1 = uop_ex1.valid && (uop_ex1.op == OP3_VCUPD) && pipe_all_commit;
+
+  for (genvar i = 0; i < NUM_LANES; i++) begin : g_lane_active
+    assign lane_active_ex1[i] = uop_ex1.exec[i] && uop_ex1.mask[4*i];
+  end
+
+  bmt_ccu_incr u_incr (
+    .checksum   (vd_ex1),
+    .field      (va_ex1),
+    .lane_active(lane_active_ex1),
+    .result     (incr_result_ex1),
+    .byte_en    (incr_byte_en_ex1)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vcupd_valid_ex2 <= 1'b0;
+    end else begin
+      vcupd_valid_ex2 <= vcupd_ex1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (vcupd_ex1) begin
+      vcupd_idx_ex2     <= uop_ex1.dst;
+      vcupd_byte_en_ex2 <= incr_byte_en_ex1;
+      vcupd_data_ex2    <= incr_result_ex1;
+    end
+  end
+
+  assign ccu_vrf_wr = '{
+    valid:   vcupd_valid_ex2,
+    idx:     vcupd_idx_ex2,
+    byte_en: vcupd_byte_en_ex2,
+    data:    vcupd_data_ex2
+  };
+
+  assign ccu_busy = uop_ex1.valid || (cmdq_all_valid != '0) || rd_all_busy || acc_all_busy
+                    || red_all_busy || ccu_pipe_sreg_wr[0].valid || ccu_vrf_wr.valid;
 
 endmodule

@@ -1,0 +1,1 @@
+rtl/check/bmt_ccu_chk.sv
