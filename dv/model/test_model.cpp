@@ -2,6 +2,7 @@
 
 #include <zlib.h>
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <functional>
@@ -1089,6 +1090,121 @@ TEST(illegal_encodings) {
   EXPECT_EQ(core.one(B(0, 0, vec(0x09, 1, 1, 1, 0, 3, 0))).fault, Fault::kNone);
   for (unsigned op = 0x04; op < 0x40; ++op) EXPECT_FAULT(core.one(B(0, 0, 0, op << 26)), Fault::kIllegal, 3);
   EXPECT_EQ(core.one(B(0, 0, 0, 0)).fault, Fault::kNone);
+}
+
+// Properties over random bundles: precise faults and exact write lists
+struct Snapshot {
+  std::vector<uint32_t> sregs;
+  std::vector<Vec> vregs;
+  std::vector<uint64_t> mregs;
+  std::vector<uint64_t> contexts;
+  std::vector<uint8_t> dmem;
+  uint16_t exec = 0;
+  unsigned loop_depth = 0;
+  std::vector<uint32_t> loops;
+  uint32_t db_h2c = 0;
+  uint32_t db_c2h = 0;
+  uint16_t pc = 0;
+
+  explicit Snapshot(const Model& model, uint32_t dmem_bytes) {
+    for (unsigned idx = 0; idx < 32; ++idx) sregs.push_back(model.sreg(idx));
+    for (unsigned idx = 0; idx < 32; ++idx) vregs.push_back(model.vreg(idx));
+    for (unsigned idx = 0; idx < 8; ++idx) mregs.push_back(model.mreg(idx));
+    for (unsigned ctx = 0; ctx < 4; ++ctx) {
+      for (unsigned index = 0; index < 16; ++index) contexts.push_back(model.crc_ctx(ctx, index));
+    }
+    dmem.resize(dmem_bytes);
+    model.read_dmem(0, dmem.data(), dmem_bytes);
+    exec = model.exec();
+    loop_depth = model.loop_depth();
+    for (unsigned level = 0; level < 2; ++level) {
+      const bmt::LoopEntry entry = model.loop(level);
+      loops.insert(loops.end(), {entry.start, entry.end, entry.count});
+    }
+    db_h2c = model.db_h2c();
+    db_c2h = model.db_c2h();
+    pc = model.pc();
+  }
+
+  bool operator==(const Snapshot& other) const {
+    return sregs == other.sregs && vregs == other.vregs && mregs == other.mregs && contexts == other.contexts &&
+           dmem == other.dmem && exec == other.exec && loop_depth == other.loop_depth && loops == other.loops &&
+           db_h2c == other.db_h2c && db_c2h == other.db_c2h && pc == other.pc;
+  }
+};
+
+TEST(random_bundle_properties) {
+  constexpr uint32_t kSmallMemory = 4096;
+  Core core(kSmallMemory);
+  std::mt19937 rng(11);
+  auto small_op = [&](unsigned limit) { return unsigned(rng() % limit); };
+  unsigned faults = 0;
+  unsigned commits = 0;
+  for (unsigned round = 0; round < 3000; ++round) {
+    // Seed registers so that addresses often fall inside the small memory
+    if (round % 50 == 0) {
+      core.model.reset();
+      for (unsigned idx = 1; idx < 32; ++idx) core.model.set_sreg(idx, rng() % 3 ? rng() % kSmallMemory : rng());
+      for (unsigned idx = 0; idx < 32; ++idx) {
+        Vec value{};
+        for (unsigned lane = 0; lane < 16; ++lane) set_lane(value, lane, rng() % 2 ? rng() % 256 * 4 : rng());
+        core.model.set_vreg(idx, value);
+      }
+      for (unsigned idx = 1; idx < 8; ++idx) core.model.set_mreg(idx, (uint64_t(rng()) << 32) | rng());
+      for (unsigned ctx = 0; ctx < 4; ++ctx) {
+        core.model.set_sreg(20, ctx == 0 ? 0x120 : ctx == 1 ? 0x140 : rng() % 80);
+        core.model.set_sreg(21, 0);
+        core.one(B(0, 0, 0, cctx(ctx, 0, 20, 21)));
+      }
+      core.model.set_exec(uint16_t(rng() % 4 ? 0xFFFF : rng()));
+    }
+    Bundle bundle{};
+    for (unsigned slot = 0; slot < 4; ++slot) {
+      if (rng() % 3 == 0) continue;
+      const unsigned op = slot == 0 ? small_op(0x27) : slot == 1 ? small_op(0x0E) : slot == 2 ? small_op(0x10)
+                                                                                                : small_op(5);
+      bundle[slot] = (op << 26) | (rng() & 0x03FFFFFFu);
+    }
+    const uint16_t pc = uint16_t(rng() % 4096);
+    core.model.write_imem(pc, bundle);
+    core.model.set_pc(pc);
+    const Snapshot before(core.model, kSmallMemory);
+    const StepResult result = core.model.step();
+    const Snapshot after(core.model, kSmallMemory);
+    if (result.fault != Fault::kNone) {
+      ++faults;
+      EXPECT(before == after);
+      EXPECT(result.writes.empty() && result.next_pc == pc && !result.halt && result.db_set == 0);
+      continue;
+    }
+    ++commits;
+    EXPECT_EQ(after.pc, result.next_pc);
+
+    // Every reported write landed, once, and nothing else changed
+    Snapshot expected = before;
+    std::vector<std::string> seen;
+    for (const RegWrite& write : result.writes) {
+      const std::string key = std::to_string(int(write.kind)) + ":" + std::to_string(write.idx);
+      EXPECT(std::find(seen.begin(), seen.end(), key) == seen.end());
+      seen.push_back(key);
+      if (write.kind == RegWrite::Kind::kScalar) {
+        EXPECT(write.idx != 0);
+        expected.sregs[write.idx] = write.scalar;
+      } else if (write.kind == RegWrite::Kind::kVector) {
+        expected.vregs[write.idx] = write.vec;
+      } else {
+        EXPECT(write.idx != 0);
+        expected.mregs[write.idx] = write.mask;
+      }
+    }
+    EXPECT(expected.sregs == after.sregs && expected.vregs == after.vregs && expected.mregs == after.mregs);
+    const unsigned op1 = bundle[1] >> 26;
+    const bool stores = op1 == kSb || op1 == kSh || op1 == kSw || op1 == kVst || op1 == kVsts;
+    if (!stores) EXPECT(before.dmem == after.dmem);
+    if ((bundle[3] >> 26) != 0x02) EXPECT(before.contexts == after.contexts);
+    if (core.model.loop_depth() > 0) core.model.reset();
+  }
+  EXPECT(faults > 300 && commits > 300);
 }
 
 }  // namespace
