@@ -97,6 +97,22 @@ def test_crcctx_pseudo(runner):
     check("program_crcctx_crc32c", status == 0 and registers.get(3) == 0xE3069283,
           f"status {status}, r3 {registers.get(3)}")
 
+    # A 64-bit context needs both halves of every field
+    source = """
+            crcctx ctx1, 64, 0xAD93D23594C93659, 0xFFFFFFFFFFFFFFFF, 0xFFFFFFFFFFFFFFFF, 1, r20, r21
+            li r1, 0x100
+            li r2, 9
+            ccrc r4, r1, r2, ctx1
+            halt
+    """
+    try:
+        status, _, registers = run(runner, source, {0x100: data})
+    except bmt_asm.AsmError as error:
+        check("program_crcctx_crc64_nvme", False, str(error))
+        return
+    crc = (registers.get(5, 0) << 32) | registers.get(4, 0)
+    check("program_crcctx_crc64_nvme", status == 0 and crc == 0xAE8B14860A799888, f"status {status}, crc {crc:#x}")
+
 
 def test_fault_exit(runner):
     status, lines, _ = run(runner, "li r1, 0x102\nnop\nlw r2, 0(r1)\nhalt\n")
