@@ -140,7 +140,7 @@ Slot 0: scalar ALU, control and lanes
    * - 0x19
      - ``jal rd, target``
      - ``rd``, offset in 14:0
-     - ``rd = PC + 1``, always taken
+     - ``rd = (PC + 1) mod 4096``, always taken
    * - 0x1A
      - ``jr ra``
      - ``ra``
@@ -199,7 +199,9 @@ Hardware loops
 * Otherwise the loop is pushed with start ``p+1``, end ``p+e`` and count *c*, and execution continues at ``p+1``.
 * A set-up while two loops are active raises ``LOOP``. So does a set-up inside a loop whose new end is not before the active loop's end.
 * When a bundle at the innermost loop's end completes and the count is above one, the count is decremented and execution continues at the start. With a count of one the loop is popped and execution continues at the next bundle.
-* A branch, jump or loop set-up in the bundle at an active innermost loop's end raises ``ILLEGAL``. A branch elsewhere may leave the body; the loop stays active until ``lbrk`` pops it or the end is reached again.
+* A branch, jump or loop set-up in the bundle at an active innermost loop's end raises ``ILLEGAL``. A branch elsewhere may leave the body. The loop stays active until ``lbrk`` pops it or the end is reached again.
+* The ``LOOP`` checks apply to a set-up with a count of zero as well.
+* The end compare uses the innermost loop as it stands when the bundle issues. An ``lbrk`` in the bundle at that loop's end pops it, and execution continues at the next bundle. A ``halt`` at a loop end still takes the loop back, so the core halts with PC at the loop start while the count allows.
 
 Slot 1: load-store
 ------------------
@@ -355,14 +357,14 @@ The assembler's library computes all sixteen fields from the polynomial, width, 
 
 ``vcupd`` updates, for every active lane *i* (lane set in ``EXEC`` and bit ``4i`` of ``mk`` set), the checksum ``HC = vd.lane[i][15:0]`` after a 16-bit field changed from ``m = va.lane[i][15:0]`` to ``m' = va.lane[i][31:16]``: ``HC' = ~(~HC + ~m + m')`` with one's complement addition (RFC 1624, section 3, equation 3). Bits 31:16 of the lane are kept. A 32-bit field is updated with two ``vcupd``.
 
-Slot-3 faults: ``COMMAND`` for a length above 65,535, for both results with a context wider than 32 bits, or for a second result register beyond ``r31``; ``RANGE`` when ``ra + rb`` exceeds ``DMEM_BYTES``. A ``cctx`` waits until no earlier command that uses the context is in flight.
+Slot-3 faults: ``COMMAND`` for a length above 65,535, for a CRC with a context width of 0 or above 64, for both results with a context wider than 32 bits, or for a second result register beyond ``r31``; ``RANGE`` when ``ra + rb`` exceeds ``DMEM_BYTES``. A ``cctx`` waits until no earlier command that uses the context is in flight.
 
 Bundle rules and faults
 -----------------------
 
 Two syllables of one bundle that write the same register (other than ``r0`` and ``m0``) raise ``CONFLICT``. This counts both results of a CRC command. A bundle issues only when none of its source or destination registers is waiting for an earlier result, so programs need no knowledge of latencies.
 
-A fault leaves the whole bundle uncommitted: no register, memory, loop, mask, doorbell or engine state changes. The core records the PC, the cause and the slot, and halts with PC at the faulting bundle. When several syllables fault, the lowest slot is recorded. Within one slot ``ILLEGAL`` comes first, then ``CONFLICT``, then the slot's own checks. A ``CONFLICT`` belongs to the lower of the two slots that write the register.
+A fault leaves the whole bundle uncommitted: no register, memory, loop, mask, doorbell or engine state changes. The core records the PC, the cause and the slot, and halts with PC at the faulting bundle. When several syllables fault, the lowest slot is recorded. Within one slot ``ILLEGAL`` comes first, then ``CONFLICT``, then the slot's own checks in this order: ``LOOP`` in slot 0, ``MISALIGNED`` before ``RANGE`` in slot 1, and ``COMMAND`` before ``RANGE`` in slot 3. A ``CONFLICT`` belongs to the lower of the two slots that write the register. An illegal syllable writes no register, so it never takes part in a ``CONFLICT``.
 
 .. list-table::
    :header-rows: 1
