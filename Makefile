@@ -26,7 +26,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: bmt_dsp_$* with Verilator -Wall"
 	verilator --lint-only -Wall lint/verilator.vlt -f rtl/bmt_$*.f --top-module bmt_dsp_$*
 	@echo "lint: bmt_dsp_$* with slang"
-	slang -q -f rtl/bmt_$*.f --top bmt_dsp_$* -Wextra
+	slang -q -Werror -f rtl/bmt_$*.f --top bmt_dsp_$*
 
 test:
 	python3 dv/run_suites.py $(TEST_SUITES)
