@@ -1,0 +1,1086 @@
+// Data memory arbiter unit testbench
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vbmt_ldm.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kRequesters = 5;
+constexpr int kLsu = 0;
+constexpr int kCcu = 1;
+constexpr int kEgress = 2;
+constexpr int kDma = 3;
+constexpr int kHost = 4;
+const char* const kRequesterName[kRequesters] = {"lsu", "crc", "egress", "dma", "host"};
+
+constexpr int kLanes = 16;
+constexpr int kBlockBytes = 64;
+constexpr int kSubBanks = 32;
+constexpr int kTags = 16;
+
+// Field positions of the packed request and response structures
+constexpr int kReqBits = 872;
+constexpr int kReqTag = 0;
+constexpr int kReqWdata = 4;
+constexpr int kReqStrb = 516;
+constexpr int kReqLaneWord = 580;
+constexpr int kReqLaneEn = 836;
+constexpr int kReqAddr = 852;
+constexpr int kReqWrite = 870;
+constexpr int kReqKind = 871;
+constexpr int kRspBits = 517;
+constexpr int kRspRdata = 0;
+constexpr int kRspTag = 512;
+constexpr int kRspValid = 516;
+
+#ifndef LDM_DMEM_BYTES
+#define LDM_DMEM_BYTES 65536
+#endif
+constexpr uint32_t kMemBytes = LDM_DMEM_BYTES;
+constexpr uint32_t kMemWords = kMemBytes / 4;
+
+// Bounds from the arbiter rules: seven slots of at most 17 accesses each
+constexpr int kStarveBound = 7 * 17;
+
+template <typename W>
+void put_bits(W& wide, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    const int bit = lsb + i;
+    const uint32_t mask = 1u << (bit & 31);
+    if ((value >> i) & 1) {
+      wide[bit >> 5] |= mask;
+    } else {
+      wide[bit >> 5] &= ~mask;
+    }
+  }
+}
+
+template <typename W>
+uint64_t get_bits(const W& wide, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    const int bit = lsb + i;
+    value |= static_cast<uint64_t>((wide[bit >> 5] >> (bit & 31)) & 1) << i;
+  }
+  return value;
+}
+
+struct Request {
+  int requester = 0;
+  bool lanes = false;
+  bool write = false;
+  uint32_t addr = 0;
+  uint16_t lane_en = 0;
+  uint16_t lane_word[kLanes] = {};
+  bool strb[kBlockBytes] = {};
+  uint8_t wdata[kBlockBytes] = {};
+  int tag = 0;
+  uint8_t expect[kBlockBytes] = {};
+  bool check[kBlockBytes] = {};
+  uint64_t accept_cycle = 0;
+};
+
+// Byte addresses a request touches
+std::vector<uint32_t> touched_bytes(const Request& req) {
+  std::vector<uint32_t> bytes;
+  if (req.lanes) {
+    for (int lane = 0; lane < kLanes; lane++) {
+      if ((req.lane_en >> lane) & 1) {
+        for (int b = 0; b < 4; b++) {
+          bytes.push_back((req.lane_word[lane] % kMemWords) * 4 + b);
+        }
+      }
+    }
+  } else {
+    for (int j = 0; j < kBlockBytes; j++) {
+      if (req.strb[j]) {
+        bytes.push_back((req.addr + j) % kMemBytes);
+      }
+    }
+  }
+  return bytes;
+}
+
+// Plain byte-array memory, applied in window-entry order
+struct Model {
+  std::vector<uint8_t> mem = std::vector<uint8_t>(kMemBytes, 0);
+  std::vector<bool> known = std::vector<bool>(kMemBytes, true);
+
+  void apply(Request& req) {
+    std::fill(std::begin(req.expect), std::end(req.expect), 0);
+    std::fill(std::begin(req.check), std::end(req.check), true);
+    if (req.lanes) {
+      for (int lane = 0; lane < kLanes; lane++) {
+        if (!((req.lane_en >> lane) & 1)) {
+          continue;
+        }
+        const uint32_t base = (req.lane_word[lane] % kMemWords) * 4;
+        for (int b = 0; b < 4; b++) {
+          const int j = lane * 4 + b;
+          if (req.write) {
+            if (req.strb[j]) {
+              mem[base + b] = req.wdata[j];
+              known[base + b] = true;
+            }
+          } else {
+            req.expect[j] = mem[base + b];
+            req.check[j] = known[base + b];
+          }
+        }
+      }
+    } else {
+      for (int j = 0; j < kBlockBytes; j++) {
+        if (!req.strb[j]) {
+          continue;
+        }
+        const uint32_t a = (req.addr + j) % kMemBytes;
+        if (req.write) {
+          mem[a] = req.wdata[j];
+          known[a] = true;
+        } else {
+          req.expect[j] = mem[a];
+          req.check[j] = known[a];
+        }
+      }
+    }
+  }
+};
+
+struct Ingress {
+  uint32_t addr = 0;
+  bool strb[kBlockBytes] = {};
+  uint8_t data[kBlockBytes] = {};
+};
+
+struct Stats {
+  uint64_t accepted[kRequesters] = {};
+  uint64_t responses = 0;
+  uint64_t ingress = 0;
+  uint64_t errors = 0;
+  int max_latency = 0;
+  std::string first_error;
+};
+
+class Bench {
+ public:
+  Bench() : context_(new VerilatedContext), top_(new Vbmt_ldm(context_.get())) {
+    context_->fatalOnError(false);
+    context_->errorLimit(1000000);
+    top_->clk = 0;
+    top_->rst_n = 0;
+    idle_inputs();
+    top_->eval();
+    for (int i = 0; i < 4; i++) {
+      clock();
+    }
+    top_->rst_n = 1;
+    clock();
+  }
+
+  ~Bench() { top_->final(); }
+
+  Model model;
+  Stats stats;
+  uint64_t cycle = 0;
+  std::mt19937_64 rng{1};
+
+  // Per-port state
+  bool presenting[kRequesters] = {};
+  Request current[kRequesters];
+  std::map<int, Request> outstanding[kRequesters];
+  int next_tag[kRequesters] = {};
+  std::deque<Ingress> ingress_recent;
+
+  // Generators set by each test
+  std::function<bool(int, Request&)> generate;
+  std::function<bool(Ingress&)> generate_ingress;
+  std::function<void(const Request&, int)> on_response;
+
+  int assertion_errors() const { return context_->errorCount(); }
+  bool busy() const { return top_->ldm_busy; }
+
+  void error(const std::string& text) {
+    stats.errors++;
+    if (stats.first_error.empty()) {
+      stats.first_error = text;
+    }
+    if (stats.errors <= 5) {
+      std::printf("  error at cycle %llu: %s\n", static_cast<unsigned long long>(cycle), text.c_str());
+    }
+  }
+
+  size_t total_outstanding() const {
+    size_t n = 0;
+    for (int k = 0; k < kRequesters; k++) {
+      n += outstanding[k].size();
+    }
+    return n;
+  }
+
+  bool overlaps_outstanding(uint32_t lo, uint32_t bytes) const {
+    for (int k = 0; k < kRequesters; k++) {
+      for (const auto& entry : outstanding[k]) {
+        for (uint32_t a : touched_bytes(entry.second)) {
+          if (((a + kMemBytes - lo) % kMemBytes) < bytes) {
+            return true;
+          }
+        }
+      }
+    }
+    return false;
+  }
+
+  // One clock cycle: drive, sample the handshakes, apply accepted requests, clock, collect responses
+  void step(bool allow_new = true) {
+    for (int k = 0; k < kRequesters; k++) {
+      if (!presenting[k] && allow_new && generate && outstanding[k].size() < kTags) {
+        Request req;
+        req.requester = k;
+        if (generate(k, req)) {
+          int tag = next_tag[k];
+          while (outstanding[k].count(tag)) {
+            tag = (tag + 1) % kTags;
+          }
+          req.tag = tag;
+          next_tag[k] = (tag + 1) % kTags;
+          current[k] = req;
+          presenting[k] = true;
+        }
+      }
+    }
+    drive_requests();
+
+    Ingress ing;
+    bool ing_valid = false;
+    if (allow_new && generate_ingress && generate_ingress(ing)) {
+      uint32_t span = kBlockBytes;
+      if (!overlaps_outstanding(ing.addr, span)) {
+        ing_valid = true;
+      }
+    }
+    drive_ingress(ing_valid, ing);
+
+    top_->clk = 0;
+    top_->eval();
+    const uint32_t ready = top_->ldm_all_req_ready;
+
+    // Ingress of this cycle is performed before requests accepted in this cycle
+    if (ing_valid) {
+      for (int j = 0; j < kBlockBytes; j++) {
+        if (ing.strb[j]) {
+          const uint32_t a = (ing.addr + j) % kMemBytes;
+          model.mem[a] = ing.data[j];
+          model.known[a] = true;
+        }
+      }
+      stats.ingress++;
+      ingress_recent.push_back(ing);
+      if (ingress_recent.size() > 3) {
+        ingress_recent.pop_front();
+      }
+    } else {
+      ingress_recent.push_back(Ingress{});
+      if (ingress_recent.size() > 3) {
+        ingress_recent.pop_front();
+      }
+    }
+    for (int k = 0; k < kRequesters; k++) {
+      if (presenting[k] && ((ready >> k) & 1)) {
+        Request req = current[k];
+        req.accept_cycle = cycle;
+        model.apply(req);
+        outstanding[k][req.tag] = req;
+        stats.accepted[k]++;
+        presenting[k] = false;
+      }
+    }
+
+    top_->clk = 1;
+    top_->eval();
+    cycle++;
+    collect_responses();
+  }
+
+  bool drain(int limit = 2000) {
+    for (int i = 0; i < limit; i++) {
+      if (total_outstanding() == 0 && !any_presenting()) {
+        for (int j = 0; j < 8; j++) {
+          step(false);
+        }
+        if (busy()) {
+          error("busy stays set with nothing outstanding");
+        }
+        return true;
+      }
+      step(false);
+    }
+    error("outstanding requests never answered");
+    return false;
+  }
+
+  bool any_presenting() const {
+    for (int k = 0; k < kRequesters; k++) {
+      if (presenting[k]) {
+        return true;
+      }
+    }
+    return false;
+  }
+
+  // Core reset in mid-traffic: forget requests in flight and the bytes they may have written
+  void reset_pulse(int cycles) {
+    for (int k = 0; k < kRequesters; k++) {
+      for (auto& entry : outstanding[k]) {
+        if (entry.second.write) {
+          for (uint32_t a : touched_bytes(entry.second)) {
+            model.known[a] = false;
+          }
+        }
+      }
+      outstanding[k].clear();
+      presenting[k] = false;
+    }
+    for (const Ingress& ing : ingress_recent) {
+      for (int j = 0; j < kBlockBytes; j++) {
+        if (ing.strb[j]) {
+          model.known[(ing.addr + j) % kMemBytes] = false;
+        }
+      }
+    }
+    top_->rst_n = 0;
+    idle_inputs();
+    top_->eval();
+    for (int i = 0; i < cycles; i++) {
+      clock();
+      if (top_->ldm_all_req_ready != 0) {
+        error("ready high during reset");
+      }
+    }
+    top_->rst_n = 1;
+    clock();
+  }
+
+  // Read the whole memory back through the CRC port and compare with the model
+  void check_memory() {
+    auto saved = generate;
+    auto saved_ing = generate_ingress;
+    auto saved_rsp = on_response;
+    uint32_t next = 0;
+    generate = [&](int k, Request& req) {
+      if (k != kCcu || next >= kMemBytes) {
+        return false;
+      }
+      req.addr = next;
+      std::fill(std::begin(req.strb), std::end(req.strb), true);
+      next += kBlockBytes;
+      return true;
+    };
+    generate_ingress = nullptr;
+    on_response = nullptr;
+    const uint64_t before = stats.errors;
+    while (next < kMemBytes) {
+      step(true);
+    }
+    drain();
+    if (stats.errors != before) {
+      std::printf("  final memory differs from the model\n");
+    }
+    generate = saved;
+    generate_ingress = saved_ing;
+    on_response = saved_rsp;
+  }
+
+ private:
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vbmt_ldm> top_;
+
+  void clock() {
+    top_->clk = 0;
+    top_->eval();
+    top_->clk = 1;
+    top_->eval();
+    cycle++;
+    collect_responses();
+  }
+
+  void idle_inputs() {
+    top_->all_ldm_req_valid = 0;
+    top_->periph_ldm_ing_valid = 0;
+  }
+
+  void drive_requests() {
+    uint32_t valid = 0;
+    for (int k = 0; k < kRequesters; k++) {
+      if (!presenting[k]) {
+        continue;
+      }
+      valid |= 1u << k;
+      const Request& req = current[k];
+      const int base = k * kReqBits;
+      auto& wide = top_->all_ldm_req;
+      put_bits(wide, base + kReqTag, 4, req.tag);
+      for (int j = 0; j < kBlockBytes; j++) {
+        put_bits(wide, base + kReqWdata + 8 * j, 8, req.wdata[j]);
+        put_bits(wide, base + kReqStrb + j, 1, req.strb[j]);
+      }
+      for (int lane = 0; lane < kLanes; lane++) {
+        put_bits(wide, base + kReqLaneWord + 16 * lane, 16, req.lane_word[lane]);
+      }
+      put_bits(wide, base + kReqLaneEn, 16, req.lane_en);
+      put_bits(wide, base + kReqAddr, 18, req.addr);
+      put_bits(wide, base + kReqWrite, 1, req.write);
+      put_bits(wide, base + kReqKind, 1, req.lanes);
+    }
+    top_->all_ldm_req_valid = valid;
+  }
+
+  void drive_ingress(bool valid, const Ingress& ing) {
+    top_->periph_ldm_ing_valid = valid;
+    top_->periph_ldm_ing_addr = ing.addr;
+    uint64_t strb = 0;
+    for (int j = 0; j < kBlockBytes; j++) {
+      strb |= static_cast<uint64_t>(ing.strb[j]) << j;
+      put_bits(top_->periph_ldm_ing_data, 8 * j, 8, ing.data[j]);
+    }
+    top_->periph_ldm_ing_strb = strb;
+  }
+
+  void collect_responses() {
+    const auto& wide = top_->ldm_all_rsp;
+    for (int k = 0; k < kRequesters; k++) {
+      const int base = k * kRspBits;
+      if (!get_bits(wide, base + kRspValid, 1)) {
+        continue;
+      }
+      const int tag = static_cast<int>(get_bits(wide, base + kRspTag, 4));
+      auto it = outstanding[k].find(tag);
+      if (it == outstanding[k].end()) {
+        error(std::string("response with unknown tag to ") + kRequesterName[k]);
+        continue;
+      }
+      const Request& req = it->second;
+      for (int j = 0; j < kBlockBytes; j++) {
+        const uint8_t got = static_cast<uint8_t>(get_bits(wide, base + kRspRdata + 8 * j, 8));
+        if (req.check[j] && got != req.expect[j]) {
+          char text[160];
+          std::snprintf(text, sizeof(text), "%s %s %s addr 0x%x byte %d: got 0x%02x, expected 0x%02x",
+                        kRequesterName[k], req.lanes ? "lanes" : "block", req.write ? "write" : "read",
+                        req.addr, j, got, req.expect[j]);
+          error(text);
+          break;
+        }
+      }
+      const int latency = static_cast<int>(cycle - req.accept_cycle);
+      stats.max_latency = std::max(stats.max_latency, latency);
+      stats.responses++;
+      if (on_response) {
+        on_response(req, latency);
+      }
+      outstanding[k].erase(it);
+    }
+  }
+};
+
+// Random request shapes
+struct Shapes {
+  std::mt19937_64& rng;
+  uint32_t region_lo;
+  uint32_t region_bytes;
+  double write_share = 0.5;
+  double lane_share = 0.5;
+  double dup_share = 0.3;
+
+  uint32_t uniform(uint32_t n) { return static_cast<uint32_t>(rng() % n); }
+  bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; }
+  uint32_t address() { return (region_lo + uniform(region_bytes)) % kMemBytes; }
+
+  void fill_data(Request& req) {
+    for (int j = 0; j < kBlockBytes; j++) {
+      req.wdata[j] = static_cast<uint8_t>(rng());
+    }
+  }
+
+  void block(Request& req, bool write, int kind_of_strobe) {
+    req.lanes = false;
+    req.write = write;
+    req.addr = address();
+    fill_data(req);
+    switch (kind_of_strobe) {
+      case 0:
+        std::fill(std::begin(req.strb), std::end(req.strb), true);
+        break;
+      case 1: {
+        const int len = 1 + static_cast<int>(uniform(kBlockBytes));
+        for (int j = 0; j < kBlockBytes; j++) {
+          req.strb[j] = j < len;
+        }
+        break;
+      }
+      case 2:
+        for (int j = 0; j < kBlockBytes; j++) {
+          req.strb[j] = chance(0.5);
+        }
+        break;
+      default: {
+        const int len = 1 << uniform(3);
+        for (int j = 0; j < kBlockBytes; j++) {
+          req.strb[j] = j < len;
+        }
+        break;
+      }
+    }
+  }
+
+  void lanes(Request& req, bool write) {
+    req.lanes = true;
+    req.write = write;
+    req.addr = 0;
+    fill_data(req);
+    req.lane_en = chance(0.5) ? 0xffff : static_cast<uint16_t>(rng());
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (lane > 0 && chance(dup_share)) {
+        req.lane_word[lane] = req.lane_word[uniform(lane)];
+      } else {
+        req.lane_word[lane] = static_cast<uint16_t>(address() / 4);
+      }
+      for (int b = 0; b < 4; b++) {
+        req.strb[lane * 4 + b] = write ? chance(0.8) : chance(0.5);
+      }
+    }
+  }
+
+  void host(Request& req) {
+    req.lanes = false;
+    req.write = chance(write_share);
+    req.addr = address() & ~7u;
+    fill_data(req);
+    for (int j = 0; j < kBlockBytes; j++) {
+      req.strb[j] = j < 8 && chance(0.9);
+    }
+  }
+
+  void any(int k, Request& req) {
+    switch (k) {
+      case kLsu:
+        if (chance(lane_share)) {
+          lanes(req, chance(write_share));
+        } else {
+          block(req, chance(write_share), static_cast<int>(uniform(4)));
+        }
+        break;
+      case kCcu:
+        block(req, false, 0);
+        break;
+      case kEgress:
+        block(req, false, 1);
+        break;
+      case kDma:
+        block(req, chance(write_share), 0);
+        break;
+      default:
+        host(req);
+        break;
+    }
+  }
+
+  void ingress(Ingress& ing) {
+    ing.addr = address() & ~3u;
+    for (int j = 0; j < kBlockBytes; j++) {
+      ing.strb[j] = true;
+      ing.data[j] = static_cast<uint8_t>(rng());
+    }
+    if (chance(0.2)) {
+      const int len = 4 * (1 + static_cast<int>(uniform(16)));
+      for (int j = 0; j < kBlockBytes; j++) {
+        ing.strb[j] = j < len;
+      }
+    }
+  }
+};
+
+// Sub-bank load of a lone request: cycles it needs in the window
+int subbank_load(const Request& req) {
+  int load[kSubBanks] = {};
+  if (req.lanes) {
+    std::vector<uint32_t> seen;
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (!((req.lane_en >> lane) & 1)) {
+        continue;
+      }
+      const uint32_t word = req.lane_word[lane] % kMemWords;
+      if (req.write) {
+        bool any = false;
+        for (int b = 0; b < 4; b++) {
+          any = any || req.strb[lane * 4 + b];
+        }
+        if (any) {
+          load[word % kSubBanks]++;
+        }
+      } else if (std::find(seen.begin(), seen.end(), word) == seen.end()) {
+        seen.push_back(word);
+        load[word % kSubBanks]++;
+      }
+    }
+  } else {
+    for (int j = 0; j < kBlockBytes; j++) {
+      if (req.strb[j]) {
+        load[((req.addr + j) % kMemBytes / 4) % kSubBanks] = 1;
+      }
+    }
+  }
+  return std::max(1, *std::max_element(std::begin(load), std::end(load)));
+}
+
+int failures = 0;
+std::string name_suffix;
+
+void report(const std::string& name, bool pass, const std::string& reason) {
+  if (pass) {
+    std::printf("PASS %s%s\n", name.c_str(), name_suffix.c_str());
+  } else {
+    failures++;
+    std::printf("FAIL %s%s: %s\n", name.c_str(), name_suffix.c_str(), reason.c_str());
+  }
+  std::fflush(stdout);
+}
+
+// Common verdict: scoreboard, assertions, drain
+void verdict(const std::string& name, Bench& bench, int assertions_before, bool extra_ok, const std::string& extra) {
+  const int assertions = bench.assertion_errors() - assertions_before;
+  if (bench.stats.errors != 0) {
+    report(name, false, bench.stats.first_error);
+  } else if (assertions != 0) {
+    report(name, false, std::to_string(assertions) + " assertion failures");
+  } else if (!extra_ok) {
+    report(name, false, extra);
+  } else {
+    report(name, true, "");
+  }
+}
+
+void run_mix(const std::string& name, uint64_t seed, uint32_t region_lo, uint32_t region_bytes, int cycles,
+             double ingress_rate, bool bursty) {
+  std::printf("test %s: %d cycles, region 0x%x+%u, ingress %.2f\n", name.c_str(), cycles, region_lo,
+              region_bytes, ingress_rate);
+  Bench bench;
+  bench.rng.seed(seed);
+  const int assertions = bench.assertion_errors();
+  Shapes shapes{bench.rng, region_lo, region_bytes};
+  double rate[kRequesters];
+  for (int k = 0; k < kRequesters; k++) {
+    rate[k] = 0.2 + 0.8 * shapes.chance(0.5);
+  }
+  int burst_left[kRequesters] = {};
+  bool burst_on[kRequesters] = {};
+  bench.generate = [&](int k, Request& req) {
+    if (bursty) {
+      if (burst_left[k] == 0) {
+        burst_on[k] = !burst_on[k];
+        burst_left[k] = 1 + static_cast<int>(shapes.uniform(20));
+      }
+      burst_left[k]--;
+      if (!burst_on[k]) {
+        return false;
+      }
+    } else if (!shapes.chance(rate[k])) {
+      return false;
+    }
+    shapes.any(k, req);
+    return true;
+  };
+  bench.generate_ingress = [&](Ingress& ing) {
+    if (!shapes.chance(ingress_rate)) {
+      return false;
+    }
+    shapes.ingress(ing);
+    return true;
+  };
+  for (int i = 0; i < cycles; i++) {
+    bench.step();
+    if (i % 10000 == 9999) {
+      std::printf("  %d cycles, %llu responses\n", i + 1, static_cast<unsigned long long>(bench.stats.responses));
+      std::fflush(stdout);
+    }
+  }
+  bench.drain();
+  bench.check_memory();
+  uint64_t total = 0;
+  for (int k = 0; k < kRequesters; k++) {
+    total += bench.stats.accepted[k];
+  }
+  std::printf("  %llu requests, %llu ingress writes, max latency %d\n", static_cast<unsigned long long>(total),
+              static_cast<unsigned long long>(bench.stats.ingress), bench.stats.max_latency);
+  bool every_port = true;
+  for (int k = 0; k < kRequesters; k++) {
+    every_port = every_port && bench.stats.accepted[k] > 0;
+  }
+  verdict(name, bench, assertions, every_port, "a port never got a request through");
+}
+
+void test_smoke() {
+  std::printf("test ldm_smoke: directed writes and reads\n");
+  Bench bench;
+  const int assertions = bench.assertion_errors();
+  std::vector<Request> script;
+  Request w;
+  w.requester = kDma;
+  w.write = true;
+  w.addr = 0x103;
+  for (int j = 0; j < kBlockBytes; j++) {
+    w.strb[j] = true;
+    w.wdata[j] = static_cast<uint8_t>(0x40 + j);
+  }
+  Request r = w;
+  r.requester = kCcu;
+  r.write = false;
+  Request g;
+  g.requester = kLsu;
+  g.lanes = true;
+  g.write = false;
+  g.lane_en = 0xffff;
+  for (int lane = 0; lane < kLanes; lane++) {
+    g.lane_word[lane] = static_cast<uint16_t>(0x40 + (lane * 5) % 17);
+  }
+  std::deque<Request> queue[kRequesters];
+  queue[kDma].push_back(w);
+  int phase = 0;
+  bench.generate = [&](int k, Request& req) {
+    if (queue[k].empty()) {
+      return false;
+    }
+    req = queue[k].front();
+    queue[k].pop_front();
+    return true;
+  };
+  auto send_all = [&]() {
+    for (int i = 0; i < 20; i++) {
+      bench.step();
+    }
+    bench.drain();
+  };
+  send_all();
+  queue[kCcu].push_back(r);
+  queue[kLsu].push_back(g);
+  send_all();
+  phase = bench.stats.responses == 3 ? 1 : 0;
+  verdict("ldm_smoke", bench, assertions, phase == 1, "expected three responses");
+}
+
+void test_lane_conflicts() {
+  std::printf("test ldm_lane_conflicts: lone requests, latency against sub-bank load\n");
+  Bench bench;
+  bench.rng.seed(7);
+  const int assertions = bench.assertion_errors();
+  Shapes shapes{bench.rng, 0, kMemBytes};
+  Request pending;
+  bool have = false;
+  int latency = -1;
+  bench.generate = [&](int k, Request& req) {
+    if (k != pending.requester || !have) {
+      return false;
+    }
+    req = pending;
+    have = false;
+    return true;
+  };
+  bench.on_response = [&](const Request&, int cycles) { latency = cycles; };
+  auto run_one = [&](const Request& req) {
+    pending = req;
+    have = true;
+    latency = -1;
+    while (have || bench.any_presenting()) {
+      bench.step();
+    }
+    bench.drain();
+    return latency;
+  };
+
+  // Base latency of a conflict-free block
+  Request block;
+  block.requester = kCcu;
+  std::fill(std::begin(block.strb), std::end(block.strb), true);
+  block.addr = 0x2001;
+  const int base = run_one(block);
+  std::printf("  block read latency %d cycles from acceptance to response\n", base);
+
+  bool ok = base > 0;
+  std::string reason;
+  auto expect = [&](const char* what, const Request& req, int load) {
+    const int got = run_one(req);
+    if (got != base + load - 1) {
+      ok = false;
+      if (reason.empty()) {
+        reason = std::string(what) + ": latency " + std::to_string(got) + ", expected " +
+                 std::to_string(base + load - 1);
+      }
+    }
+  };
+
+  // All 16 lanes in one sub-bank, distinct words
+  Request gather;
+  gather.requester = kLsu;
+  gather.lanes = true;
+  gather.lane_en = 0xffff;
+  for (int lane = 0; lane < kLanes; lane++) {
+    gather.lane_word[lane] = static_cast<uint16_t>(5 + 32 * lane * 3);
+  }
+  expect("16 lanes in one sub-bank", gather, 16);
+  Request scatter = gather;
+  scatter.write = true;
+  for (int j = 0; j < kBlockBytes; j++) {
+    scatter.strb[j] = true;
+    scatter.wdata[j] = static_cast<uint8_t>(j * 3 + 1);
+  }
+  expect("16 lane writes in one sub-bank", scatter, 16);
+
+  // One word named by every lane: one read access, sixteen ordered writes
+  Request same = gather;
+  for (int lane = 0; lane < kLanes; lane++) {
+    same.lane_word[lane] = 77;
+  }
+  expect("16 lanes reading one word", same, 1);
+  Request same_write = same;
+  same_write.write = true;
+  for (int j = 0; j < kBlockBytes; j++) {
+    same_write.strb[j] = shapes.chance(0.4);
+    same_write.wdata[j] = static_cast<uint8_t>(shapes.rng());
+  }
+  expect("16 lanes writing one word", same_write, subbank_load(same_write));
+  expect("read back of one word", same, 1);
+
+  // Random lone gathers and scatters
+  for (int i = 0; i < 400; i++) {
+    Request req;
+    req.requester = kLsu;
+    shapes.lanes(req, shapes.chance(0.5));
+    expect("random lone lane request", req, subbank_load(req));
+  }
+  for (int i = 0; i < 200; i++) {
+    Request req;
+    req.requester = kDma;
+    shapes.block(req, shapes.chance(0.5), static_cast<int>(shapes.uniform(4)));
+    expect("random lone block", req, 1);
+  }
+  verdict("ldm_lane_conflicts", bench, assertions, ok, reason);
+}
+
+void test_starvation() {
+  std::printf("test ldm_starvation: every port always valid, 1 KB region\n");
+  Bench bench;
+  bench.rng.seed(11);
+  const int assertions = bench.assertion_errors();
+  Shapes shapes{bench.rng, 0x800, 1024};
+  shapes.dup_share = 0.0;
+  bench.generate = [&](int k, Request& req) {
+    shapes.any(k, req);
+    return true;
+  };
+  for (int i = 0; i < 20000; i++) {
+    bench.step();
+  }
+  bench.drain();
+  const int bound = kStarveBound + 8;
+  std::printf("  max latency %d cycles, bound %d\n", bench.stats.max_latency, bound);
+  verdict("ldm_starvation", bench, assertions, bench.stats.max_latency <= bound,
+          "latency " + std::to_string(bench.stats.max_latency) + " over bound " + std::to_string(bound));
+}
+
+void test_reset() {
+  std::printf("test ldm_reset_mid_traffic: core reset three times under load\n");
+  Bench bench;
+  bench.rng.seed(13);
+  const int assertions = bench.assertion_errors();
+  Shapes shapes{bench.rng, 0x1000, 4096};
+  bench.generate = [&](int k, Request& req) {
+    if (!shapes.chance(0.7)) {
+      return false;
+    }
+    shapes.any(k, req);
+    return true;
+  };
+  bench.generate_ingress = [&](Ingress& ing) {
+    if (!shapes.chance(0.2)) {
+      return false;
+    }
+    shapes.ingress(ing);
+    return true;
+  };
+  bool ok = true;
+  std::string reason;
+  for (int round = 0; round < 3; round++) {
+    for (int i = 0; i < 3000 + 17 * round; i++) {
+      bench.step();
+    }
+    if (!bench.busy()) {
+      ok = false;
+      reason = "not busy in mid-traffic";
+    }
+    bench.reset_pulse(3);
+    if (bench.busy()) {
+      ok = false;
+      reason = "busy right after reset";
+    }
+  }
+  for (int i = 0; i < 3000; i++) {
+    bench.step();
+  }
+  bench.drain();
+  bench.check_memory();
+  verdict("ldm_reset_mid_traffic", bench, assertions, ok, reason);
+}
+
+void test_gather_rate() {
+  std::printf("test ldm_gather_rate: back-to-back 16-lane gathers to random words\n");
+  Bench bench;
+  bench.rng.seed(17);
+  const int assertions = bench.assertion_errors();
+  Shapes shapes{bench.rng, 0, kMemBytes};
+  constexpr int kGathers = 4000;
+  int issued = 0;
+  uint64_t first = 0;
+  uint64_t last = 0;
+  bench.generate = [&](int k, Request& req) {
+    if (k != kLsu || issued >= kGathers) {
+      return false;
+    }
+    req.lanes = true;
+    req.lane_en = 0xffff;
+    for (int lane = 0; lane < kLanes; lane++) {
+      req.lane_word[lane] = static_cast<uint16_t>(shapes.uniform(kMemWords));
+    }
+    issued++;
+    return true;
+  };
+  while (issued < kGathers || bench.any_presenting()) {
+    const uint64_t before = bench.stats.accepted[kLsu];
+    bench.step();
+    if (bench.stats.accepted[kLsu] != before) {
+      if (before == 0) {
+        first = bench.cycle;
+      }
+      last = bench.cycle;
+    }
+  }
+  bench.drain();
+  const double per_gather = static_cast<double>(last - first) / (kGathers - 1);
+  std::printf("  %.3f cycles per gather (requirement at most 3, architecture budget about 1.4)\n", per_gather);
+  verdict("ldm_gather_rate", bench, assertions, per_gather <= 3.0,
+          "average " + std::to_string(per_gather) + " cycles per gather");
+}
+
+void test_stream_rate(int requester, const char* name) {
+  std::printf("test %s: back-to-back 64-byte reads at random offsets\n", name);
+  Bench bench;
+  bench.rng.seed(19);
+  const int assertions = bench.assertion_errors();
+  Shapes shapes{bench.rng, 0, kMemBytes};
+  constexpr int kBlocks = 4000;
+  int issued = 0;
+  uint64_t first = 0;
+  uint64_t last = 0;
+  bench.generate = [&](int k, Request& req) {
+    if (k != requester || issued >= kBlocks) {
+      return false;
+    }
+    shapes.block(req, false, 0);
+    issued++;
+    return true;
+  };
+  while (issued < kBlocks || bench.any_presenting()) {
+    const uint64_t before = bench.stats.accepted[requester];
+    bench.step();
+    if (bench.stats.accepted[requester] != before) {
+      if (before == 0) {
+        first = bench.cycle;
+      }
+      last = bench.cycle;
+    }
+  }
+  bench.drain();
+  const double per_block = static_cast<double>(last - first) / (kBlocks - 1);
+  std::printf("  %.3f cycles per block\n", per_block);
+  verdict(name, bench, assertions, per_block <= 1.0, "average " + std::to_string(per_block) + " cycles per block");
+}
+
+void test_ingress_stream() {
+  std::printf("test ldm_ingress_stream: a ring write every cycle beside window traffic\n");
+  Bench bench;
+  bench.rng.seed(23);
+  const int assertions = bench.assertion_errors();
+  Shapes shapes{bench.rng, 0, kMemBytes / 2};
+  uint32_t ring = kMemBytes / 2;
+  bench.generate = [&](int k, Request& req) {
+    if (!shapes.chance(0.6)) {
+      return false;
+    }
+    shapes.any(k, req);
+    return true;
+  };
+  bench.generate_ingress = [&](Ingress& ing) {
+    ing.addr = ring;
+    for (int j = 0; j < kBlockBytes; j++) {
+      ing.strb[j] = true;
+      ing.data[j] = static_cast<uint8_t>(shapes.rng());
+    }
+    ring = kMemBytes / 2 + (ring + kBlockBytes + 4 * shapes.uniform(2)) % (kMemBytes / 2);
+    return true;
+  };
+  for (int i = 0; i < 20000; i++) {
+    bench.step();
+  }
+  bench.drain();
+  bench.check_memory();
+  const bool all_taken = bench.stats.ingress == 20000;
+  std::printf("  %llu ingress writes\n", static_cast<unsigned long long>(bench.stats.ingress));
+  verdict("ldm_ingress_stream", bench, assertions, all_taken, "an ingress write was skipped by the testbench");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string only = argc > 1 ? argv[1] : "";
+  if (argc > 2) {
+    name_suffix = std::string("_") + argv[2];
+  }
+  auto want = [&](const char* name) { return only.empty() || only == name; };
+  if (want("smoke")) {
+    test_smoke();
+  }
+  if (want("mix")) {
+    run_mix("ldm_random_mix", 101, 0, kMemBytes, 40000, 0.15, false);
+    run_mix("ldm_random_idle", 102, 0x3000, 8192, 30000, 0.1, true);
+    run_mix("ldm_hotspot_order", 103, 0x1f80, 256, 30000, 0.1, false);
+  }
+  if (want("conflicts")) {
+    test_lane_conflicts();
+  }
+  if (want("starvation")) {
+    test_starvation();
+  }
+  if (want("reset")) {
+    test_reset();
+  }
+  if (want("rate")) {
+    test_gather_rate();
+    test_stream_rate(kCcu, "ldm_crc_stream_rate");
+    test_stream_rate(kLsu, "ldm_lsu_stream_rate");
+  }
+  if (want("ingress")) {
+    test_ingress_stream();
+  }
+  std::printf("ldm unit testbench: %d failed\n", failures);
+  return 0;
+}

@@ -1,0 +1,30 @@
+// Checker binds of the data memory
+
+bind bmt_ldm bmt_ldm_chk u_ldm_chk (
+  .clk                 (clk),
+  .rst_n               (rst_n),
+  .all_ldm_req_valid   (all_ldm_req_valid),
+  .ldm_all_req_ready   (ldm_all_req_ready),
+  .all_ldm_req         (all_ldm_req),
+  .ldm_all_rsp         (ldm_all_rsp),
+  .periph_ldm_ing_valid(periph_ldm_ing_valid),
+  .ing_take            (ing_take),
+  .ing_window_take_q   (ing_window_take_q),
+  .ing_window_words_q  (ing_window_words_q),
+  .window_ram_en_q     (window_ram_en_q),
+  .window_ram_word_q   (window_ram_word_q),
+  .ldm_busy            (ldm_busy)
+);
+
+bind bmt_ldm_window bmt_ldm_window_chk u_window_chk (
+  .clk                (clk),
+  .rst_n              (rst_n),
+  .slot_valid_q       (slot_valid_q),
+  .slot_alloc         (slot_alloc),
+  .slot_done          (slot_done),
+  .slot_grant         (slot_grant),
+  .lane_grant         (lane_grant),
+  .slot_entry_q       (slot_entry_q),
+  .ingress_window_take(ingress_window_take),
+  .older_q            (older_q)
+);

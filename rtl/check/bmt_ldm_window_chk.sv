@@ -1,0 +1,98 @@
+// Window invariants
+
+module bmt_ldm_window_chk
+  import bmt_pkg::*;
+  import bmt_ldm_pkg::*;
+#(
+  parameter int unsigned STARVE_BOUND = WINDOW_SLOTS * BLOCK_WORDS
+) (
+  input logic                                              clk,
+  input logic                                              rst_n,
+  input logic       [ WINDOW_SLOTS-1:0]                    slot_valid_q,
+  input logic       [ WINDOW_SLOTS-1:0]                    slot_alloc,
+  input logic       [ WINDOW_SLOTS-1:0]                    slot_done,
+  input logic       [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] slot_grant,
+  input logic       [   LANE_SLOTS-1:0][    NUM_LANES-1:0] lane_grant,
+  input ldm_entry_t [ WINDOW_SLOTS-1:0]                    slot_entry_q,
+  input logic       [DMEM_SUBBANKS-1:0]                    ingress_window_take,
+  input logic       [ WINDOW_SLOTS-1:0][ WINDOW_SLOTS-1:0] older_q
+);
+
+  localparam int unsigned WAIT_W = $clog2(STARVE_BOUND + 2);
+
+  logic [DMEM_SUBBANKS-1:0][   WINDOW_SLOTS:0]                sb_grants;
+  logic [   LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0][NUM_LANES-1:0] sb_lane_grants;
+  logic [ WINDOW_SLOTS-1:0][       WAIT_W-1:0]                wait_q;
+
+  // Gather the grants of every sub-bank
+  always_comb begin
+    sb_lane_grants = '0;
+    for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+      sb_grants[sb][WINDOW_SLOTS] = ingress_window_take[sb];
+      for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+        sb_grants[sb][slot] = slot_grant[slot][sb];
+      end
+      for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
+        for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+          sb_lane_grants[slot][sb][lane] = lane_grant[slot][lane] && slot_entry_q[slot].lane_hot[lane][sb];
+        end
+      end
+    end
+  end
+
+  // Count cycles in the window that ingress left free
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+        if (slot_alloc[slot]) begin
+          wait_q[slot] <= '0;
+        end else if (slot_valid_q[slot] && !(|ingress_window_take) && wait_q[slot] <= WAIT_W'(STARVE_BOUND)) begin
+          wait_q[slot] <= wait_q[slot] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < WINDOW_SLOTS; slot++) begin : g_slot
+    a_no_double_alloc :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_alloc[slot] |-> !slot_valid_q[slot])
+    else $error("window slot %0d allocated while valid", slot);
+
+    a_starvation :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid_q[slot] |-> wait_q[slot] <= WAIT_W'(STARVE_BOUND))
+    else $error("window slot %0d waited past %0d cycles", slot, STARVE_BOUND);
+
+    a_grant_needs_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) (|slot_grant[slot]) |-> slot_valid_q[slot])
+    else $error("grant to empty slot %0d", slot);
+
+    a_done_needs_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_done[slot] |-> slot_valid_q[slot])
+    else $error("completion of empty slot %0d", slot);
+
+    for (genvar other = 0; other < WINDOW_SLOTS; other++) begin : g_other
+      if (other != slot) begin : g_pair
+        a_age_order :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          (slot_valid_q[slot] && slot_valid_q[other]) |-> (older_q[slot][other] != older_q[other][slot]))
+        else $error("slots %0d and %0d have no age order", slot, other);
+      end
+    end
+  end
+
+  for (genvar sb = 0; sb < DMEM_SUBBANKS; sb++) begin : g_sb
+    a_one_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sb_grants[sb]))
+    else $error("sub-bank %0d granted %b", sb, sb_grants[sb]);
+
+    for (genvar slot = 0; slot < LANE_SLOTS; slot++) begin : g_lane_slot
+      a_one_lane :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sb_lane_grants[slot][sb]))
+      else $error("sub-bank %0d granted lanes %b of slot %0d", sb, sb_lane_grants[slot][sb], slot);
+    end
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/check/bmt_ldm_chk.sv
+rtl/check/bmt_ldm_window_chk.sv
+rtl/check/bmt_ldm_bind.sv

@@ -1,0 +1,100 @@
+// Data memory arbiter types
+
+package bmt_ldm_pkg;
+  import bmt_pkg::*;
+
+  // Sub-banks and words
+  localparam int unsigned SB_W = $clog2(DMEM_SUBBANKS);
+  localparam int unsigned WORD_BYTES = LANE_W / 8;
+  localparam int unsigned ROW_MAX_W = DMEM_WORD_W - SB_W;
+  localparam int unsigned BLOCK_WORDS = VBYTES / WORD_BYTES + 1;
+
+  // Window slots, in requester order
+  localparam int unsigned WINDOW_SLOTS = 7;
+  localparam int unsigned WINDOW_SLOT_W = $clog2(WINDOW_SLOTS);
+  localparam int unsigned LANE_SLOTS = 2;
+  localparam int unsigned REQ_FIRST_SLOT[LDM_NUM_REQ] = '{0, 2, 4, 5, 6};
+  localparam int unsigned REQ_NUM_SLOTS[LDM_NUM_REQ] = '{2, 2, 1, 1, 1};
+
+  // Decoded request, as it enters a window slot
+  typedef struct packed {
+    logic                 write;
+    ldm_kind_e            kind;
+    logic [LDM_TAG_W-1:0] tag;
+    logic [SB_W-1:0]      rotate;
+    logic [1:0]           offset;
+    logic [VBYTES-1:0]    rsp_mask;
+  } ldm_meta_t;
+
+  // One word access; lane requests use the first NUM_LANES entries
+  typedef struct packed {
+    logic [ROW_MAX_W-1:0]  row;
+    logic [WORD_BYTES-1:0] be;
+    logic [LANE_W-1:0]     wdata;
+  } ldm_word_t;
+
+  typedef struct packed {
+    ldm_meta_t                               meta;
+    logic [DMEM_SUBBANKS-1:0]                block_pend;
+    ldm_word_t [DMEM_SUBBANKS-1:0]           words;
+    logic [NUM_LANES-1:0]                    lane_pend;
+    logic [NUM_LANES-1:0][SB_W-1:0]          lane_sb;
+    logic [NUM_LANES-1:0][DMEM_SUBBANKS-1:0] lane_hot;
+    logic [NUM_LANES-1:0][NUM_LANES-1:0]     lane_prior;
+    logic [NUM_LANES-1:0][NUM_LANES-1:0]     lane_same;
+  } ldm_entry_t;
+
+  // Access presented to one sub-bank
+  typedef struct packed {
+    logic                  en;
+    logic                  we;
+    logic [ROW_MAX_W-1:0]  row;
+    logic [WORD_BYTES-1:0] be;
+    logic [LANE_W-1:0]     wdata;
+  } ldm_sb_req_t;
+
+  // Put word k of a block in sub-bank (first word + k) mod 32, in the row that holds it
+  function automatic ldm_word_t [DMEM_SUBBANKS-1:0] place_words(
+    input logic [BLOCK_WORDS*LANE_W-1:0] data, input logic [BLOCK_WORDS*WORD_BYTES-1:0] strb,
+    input logic [DMEM_WORD_W-1:0] first_word);
+    ldm_word_t [DMEM_SUBBANKS-1:0] result;
+    ldm_word_t [DMEM_SUBBANKS-1:0] stage;
+    logic      [    ROW_MAX_W-1:0] row;
+    result = '0;
+    for (int unsigned word = 0; word < BLOCK_WORDS; word++) begin
+      result[word].be = strb[word*WORD_BYTES+:WORD_BYTES];
+      result[word].wdata = data[word*LANE_W+:LANE_W];
+    end
+    for (int unsigned level = 0; level < SB_W; level++) begin
+      stage = result;
+      if (first_word[level]) begin
+        for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+          result[sb] = stage[(sb+DMEM_SUBBANKS-(1<<level))%DMEM_SUBBANKS];
+        end
+      end
+    end
+    row = first_word[DMEM_WORD_W-1:SB_W];
+    for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+      result[sb].row = (SB_W'(sb) < first_word[SB_W-1:0]) ? row + ROW_MAX_W'(1) : row;
+    end
+    return result;
+  endfunction
+
+  // Move word (k + amount) mod 32 to position k
+  function automatic logic [DMEM_SUBBANKS-1:0][LANE_W-1:0] rotate_data_down(
+    input logic [DMEM_SUBBANKS-1:0][LANE_W-1:0] words, input logic [SB_W-1:0] amount);
+    logic [DMEM_SUBBANKS-1:0][LANE_W-1:0] result;
+    logic [DMEM_SUBBANKS-1:0][LANE_W-1:0] stage;
+    result = words;
+    for (int unsigned level = 0; level < SB_W; level++) begin
+      stage = result;
+      if (amount[level]) begin
+        for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+          result[sb] = stage[(sb+(1<<level))%DMEM_SUBBANKS];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+endpackage

@@ -1,0 +1,266 @@
+// Arbiter window with fixed slots and an age matrix
+
+module bmt_ldm_window
+  import bmt_pkg::*;
+  import bmt_ldm_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+
+  // Requests, decoded in the acceptance cycle
+  input  logic       [LDM_NUM_REQ-1:0] all_window_valid,
+  output logic       [LDM_NUM_REQ-1:0] window_all_ready,
+  input  ldm_entry_t [LDM_NUM_REQ-1:0] decode_window_entry,
+
+  // Ingress write of this cycle, in sub-bank order
+  input logic      [DMEM_SUBBANKS-1:0] ingress_window_take,
+  input ldm_word_t [DMEM_SUBBANKS-1:0] ingress_window_words,
+
+  // Sub-bank accesses, registered
+  output logic        [DMEM_SUBBANKS-1:0] window_ram_en_q,
+  output ldm_sb_req_t [DMEM_SUBBANKS-1:0] window_ram_word_q,
+
+  // Grants and completions of this cycle, for the return network
+  output logic      [WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0]           window_return_block_cap,
+  output logic      [  LANE_SLOTS-1:0][    NUM_LANES-1:0]           window_return_lane_cap,
+  output logic      [  LANE_SLOTS-1:0][    NUM_LANES-1:0][SB_W-1:0] window_return_lane_sb,
+  output logic      [WINDOW_SLOTS-1:0]                              window_return_done,
+  output ldm_meta_t [WINDOW_SLOTS-1:0]                              window_return_meta,
+
+  output logic [WINDOW_SLOTS-1:0] window_slot_valid_q
+);
+
+  ldm_entry_t  [ WINDOW_SLOTS-1:0]                    slot_entry_q;
+  logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] block_pend_q;
+  logic        [ WINDOW_SLOTS-1:0][    NUM_LANES-1:0] lane_pend_q;
+  logic        [ WINDOW_SLOTS-1:0]                    slot_valid_q;
+  logic                                               accept_en_q;
+  logic        [ WINDOW_SLOTS-1:0][ WINDOW_SLOTS-1:0] older_q;
+
+  logic        [ WINDOW_SLOTS-1:0]                    slot_alloc;
+  logic        [ WINDOW_SLOTS-1:0][  LDM_NUM_REQ-1:0] slot_alloc_from;
+  logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] lane_cand;
+  logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] slot_cand;
+  logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] slot_grant;
+  logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] block_grant;
+  logic        [   LANE_SLOTS-1:0][    NUM_LANES-1:0] lane_first;
+  logic        [   LANE_SLOTS-1:0][    NUM_LANES-1:0] lane_grant;
+  logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] block_pend_next;
+  logic        [ WINDOW_SLOTS-1:0][    NUM_LANES-1:0] lane_pend_next;
+  logic        [ WINDOW_SLOTS-1:0]                    slot_done;
+  ldm_sb_req_t [DMEM_SUBBANKS-1:0]                    ram_req;
+
+  // Take the lowest free slot of each requester
+  always_comb begin
+    slot_alloc = '0;
+    slot_alloc_from = '0;
+    window_all_ready = '0;
+    for (int unsigned req = 0; req < LDM_NUM_REQ; req++) begin
+      for (int unsigned index = 0; index < REQ_NUM_SLOTS[req]; index++) begin
+        if (accept_en_q && !window_all_ready[req] && !slot_valid_q[REQ_FIRST_SLOT[req]+index]) begin
+          window_all_ready[req] = 1'b1;
+          slot_alloc[REQ_FIRST_SLOT[req]+index] = all_window_valid[req];
+          slot_alloc_from[REQ_FIRST_SLOT[req]+index][req] = all_window_valid[req];
+        end
+      end
+    end
+  end
+
+  // Collect the sub-banks each slot still needs
+  always_comb begin
+    lane_cand = '0;
+    for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
+      for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+        for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+          lane_cand[slot][sb] |= lane_pend_q[slot][lane] & slot_entry_q[slot].lane_hot[lane][sb];
+        end
+      end
+    end
+    for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+      slot_cand[slot] = block_pend_q[slot] | lane_cand[slot];
+    end
+  end
+
+  // Grant every sub-bank to its oldest candidate unless ingress has it
+  always_comb begin
+    for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+      for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+        slot_grant[slot][sb] = slot_cand[slot][sb] && !ingress_window_take[sb];
+        for (int unsigned other = 0; other < WINDOW_SLOTS; other++) begin
+          if (slot_cand[other][sb] && older_q[other][slot]) begin
+            slot_grant[slot][sb] = 1'b0;
+          end
+        end
+      end
+      block_grant[slot] = slot_grant[slot] & block_pend_q[slot];
+    end
+  end
+
+  // Serve the lowest pending lane of a slot in each granted sub-bank
+  always_comb begin
+    for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
+      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+        lane_first[slot][lane] = lane_pend_q[slot][lane]
+            && !(|(lane_pend_q[slot] & slot_entry_q[slot].lane_prior[lane]));
+        lane_grant[slot][lane] = lane_first[slot][lane]
+            && (|(slot_grant[slot] & slot_entry_q[slot].lane_hot[lane]));
+      end
+    end
+  end
+
+  // Clear granted accesses and retire finished slots
+  always_comb begin
+    for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+      block_pend_next[slot] = block_pend_q[slot] & ~block_grant[slot];
+      lane_pend_next[slot]  = lane_pend_q[slot];
+      if (slot < LANE_SLOTS) begin
+        lane_pend_next[slot] = lane_pend_q[slot] & ~lane_grant[slot];
+      end
+      slot_done[slot] = slot_valid_q[slot] && !(|block_pend_next[slot]) && !(|lane_pend_next[slot]);
+    end
+  end
+
+  // Select the access of each sub-bank
+  always_comb begin
+    for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+      ram_req[sb] = '0;
+      if (ingress_window_take[sb]) begin
+        ram_req[sb].en = 1'b1;
+        ram_req[sb].we = 1'b1;
+        ram_req[sb].row = ingress_window_words[sb].row;
+        ram_req[sb].be = ingress_window_words[sb].be;
+        ram_req[sb].wdata = ingress_window_words[sb].wdata;
+      end else begin
+        for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+          if (block_grant[slot][sb]) begin
+            ram_req[sb].en |= 1'b1;
+            ram_req[sb].we |= slot_entry_q[slot].meta.write;
+            ram_req[sb].row |= slot_entry_q[slot].words[sb].row;
+            ram_req[sb].be |= slot_entry_q[slot].words[sb].be;
+            ram_req[sb].wdata |= slot_entry_q[slot].words[sb].wdata;
+          end
+        end
+        for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
+          for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+            if (lane_grant[slot][lane] && slot_entry_q[slot].lane_hot[lane][sb]) begin
+              ram_req[sb].en |= 1'b1;
+              ram_req[sb].we |= slot_entry_q[slot].meta.write;
+              ram_req[sb].row |= slot_entry_q[slot].words[lane].row;
+              ram_req[sb].be |= slot_entry_q[slot].words[lane].be;
+              ram_req[sb].wdata |= slot_entry_q[slot].words[lane].wdata;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Register the sub-bank accesses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_ram_en_q <= '0;
+    end else begin
+      for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+        window_ram_en_q[sb] <= ram_req[sb].en;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+      if (ram_req[sb].en) begin
+        window_ram_word_q[sb] <= ram_req[sb];
+      end
+    end
+  end
+
+  // Accept nothing until the cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_en_q <= 1'b0;
+    end else begin
+      accept_en_q <= 1'b1;
+    end
+  end
+
+  // Slot state and pending accesses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+      block_pend_q <= '0;
+      lane_pend_q  <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+        if (slot_alloc[slot]) begin
+          slot_valid_q[slot] <= 1'b1;
+          block_pend_q[slot] <= '0;
+          lane_pend_q[slot]  <= '0;
+          for (int unsigned req = 0; req < LDM_NUM_REQ; req++) begin
+            if (slot_alloc_from[slot][req]) begin
+              block_pend_q[slot] <= decode_window_entry[req].block_pend;
+              if (slot < LANE_SLOTS) begin
+                lane_pend_q[slot] <= decode_window_entry[req].lane_pend;
+              end
+            end
+          end
+        end else if (slot_valid_q[slot]) begin
+          slot_valid_q[slot] <= !slot_done[slot];
+          block_pend_q[slot] <= block_pend_next[slot];
+          lane_pend_q[slot]  <= lane_pend_next[slot];
+        end
+      end
+    end
+  end
+
+  // Capture the entry of an allocated slot
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+      for (int unsigned req = 0; req < LDM_NUM_REQ; req++) begin
+        if (slot_alloc_from[slot][req]) begin
+          slot_entry_q[slot] <= decode_window_entry[req];
+        end
+      end
+    end
+  end
+
+  // Order a new slot behind every valid slot; lower slots are older within one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+        if (slot_alloc[slot]) begin
+          for (int unsigned other = 0; other < WINDOW_SLOTS; other++) begin
+            older_q[other][slot] <= (slot_valid_q[other] && !slot_done[other])
+                || (slot_alloc[other] && other < slot);
+            older_q[slot][other] <= slot_alloc[other] && slot < other;
+          end
+        end
+      end
+    end
+  end
+
+  // Hand grants and completions to the return network
+  always_comb begin
+    for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+      window_return_block_cap[slot] = slot_entry_q[slot].meta.write ? '0 : block_grant[slot];
+      window_return_meta[slot] = slot_entry_q[slot].meta;
+    end
+    window_return_lane_cap = '0;
+    for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
+      window_return_lane_sb[slot] = slot_entry_q[slot].lane_sb;
+      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+        for (int unsigned leader = 0; leader < NUM_LANES; leader++) begin
+          if (lane_grant[slot][leader] && slot_entry_q[slot].lane_same[leader][lane]
+              && !slot_entry_q[slot].meta.write) begin
+            window_return_lane_cap[slot][lane] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign window_return_done  = slot_done;
+  assign window_slot_valid_q = slot_valid_q;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/mem/macros/fakeram_512x8.sv
