@@ -1,1 +1,5 @@
+rtl/core/bmt_lsu_pkg.sv
+rtl/core/bmt_lsu_agen.sv
+rtl/core/bmt_lsu_queue.sv
+rtl/core/bmt_lsu_return.sv
 rtl/core/bmt_lsu.sv

@@ -1,0 +1,182 @@
+// Load-store unit checker
+
+module bmt_lsu_chk
+  import bmt_pkg::*;
+  import bmt_lsu_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input lsu_uop_t             pipe_lsu_uop,
+    input logic                 pipe_all_commit,
+    input logic                 lsu_pipe_ready,
+    input fault_t               lsu_pipe_fault,
+    input logic                 lsu_pipe_store_pending,
+    input sreg_wr_t             lsu_pipe_sreg_wr,
+    input vreg_wr_t             lsu_vrf_wr,
+    input logic                 lsu_ldm_req_valid,
+    input logic                 ldm_lsu_req_ready,
+    input ldm_req_t             lsu_ldm_req,
+    input ldm_rsp_t             ldm_lsu_rsp,
+    input logic                 lsu_ccu_pending_valid,
+    input logic     [SEQ_W-1:0] lsu_ccu_pending_seq,
+    input logic                 lsu_busy,
+
+    input lsu_uop_t                         uop_ex1,
+    input logic                             access_ex1,
+    input logic                             push_ex1,
+    input lsu_entry_t                       entry_ex1,
+    input logic       [LSU_QUEUE_CNT_W-1:0] queue_count,
+    input logic                             queue_pop,
+    input logic       [   LSU_NUM_TAGS-1:0] tag_busy
+);
+
+  localparam int unsigned ORDER_DEPTH = 32;
+  localparam int unsigned ORDER_PTR_W = $clog2(ORDER_DEPTH);
+
+  logic                              commit_ex1;
+  logic                              load_commit;
+  logic                              request_commit;
+  logic                              request_taken;
+  logic [  NUM_SREGS-1:0]            sreg_owed_q;
+  logic [  NUM_VREGS-1:0]            vreg_owed_q;
+  logic [ORDER_DEPTH-1:0][SEQ_W-1:0] order_seq_q;
+  logic [ORDER_PTR_W-1:0]            order_head_q;
+  logic [ORDER_PTR_W-1:0]            order_tail_q;
+  logic [  ORDER_PTR_W:0]            order_count_q;
+  logic                              commit_seen_q;
+  logic [      SEQ_W-1:0]            commit_seq_q;
+
+  assign commit_ex1 = uop_ex1.valid && pipe_all_commit;
+  assign load_commit = commit_ex1 && access_ex1 && entry_ex1.load;
+  assign request_commit = push_ex1 && !entry_ex1.empty;
+  assign request_taken = lsu_ldm_req_valid && ldm_lsu_req_ready;
+
+  // Registers owed a write event by committed loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sreg_owed_q <= '0;
+      vreg_owed_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_SREGS; r++) begin
+        if (lsu_pipe_sreg_wr.valid && (lsu_pipe_sreg_wr.idx == SREG_IDX_W'(r))) begin
+          sreg_owed_q[r] <= 1'b0;
+        end
+        if (load_commit && entry_ex1.scalar && (entry_ex1.dst == SREG_IDX_W'(r))) begin
+          sreg_owed_q[r] <= 1'b1;
+        end
+      end
+      for (int r = 0; r < NUM_VREGS; r++) begin
+        if (lsu_vrf_wr.valid && (lsu_vrf_wr.idx == VREG_IDX_W'(r))) begin
+          vreg_owed_q[r] <= 1'b0;
+        end
+        if (load_commit && !entry_ex1.scalar && (entry_ex1.dst == VREG_IDX_W'(r))) begin
+          vreg_owed_q[r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Committed requests in program order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_head_q  <= '0;
+      order_tail_q  <= '0;
+      order_count_q <= '0;
+    end else begin
+      if (request_commit) begin
+        order_tail_q <= order_tail_q + ORDER_PTR_W'(1);
+      end
+      if (request_taken) begin
+        order_head_q <= order_head_q + ORDER_PTR_W'(1);
+      end
+      order_count_q <= order_count_q + (ORDER_PTR_W + 1)'(request_commit)
+                     - (ORDER_PTR_W + 1)'(request_taken);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_commit) begin
+      order_seq_q[order_tail_q] <= entry_ex1.seq;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_seen_q <= 1'b0;
+      commit_seq_q  <= '0;
+    end else if (commit_ex1 && access_ex1) begin
+      commit_seen_q <= 1'b1;
+      commit_seq_q  <= uop_ex1.seq;
+    end
+  end
+
+  // Queue bounds
+  a_queue_room_for_ex1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uop_ex1.valid |-> queue_count < LSU_QUEUE_CNT_W'(LSU_QUEUE_DEPTH));
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push_ex1 && !queue_pop |-> queue_count < LSU_QUEUE_CNT_W'(LSU_QUEUE_DEPTH));
+  a_queue_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count != '0);
+  a_issue_only_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_lsu_uop.valid |-> lsu_pipe_ready);
+
+  // Data memory handshake
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lsu_ldm_req_valid && !ldm_lsu_req_ready |=> lsu_ldm_req_valid && $stable(
+      lsu_ldm_req
+  ));
+  a_request_tag_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lsu_ldm_req_valid |-> tag_busy[lsu_ldm_req.tag]);
+  a_response_tag_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ldm_lsu_rsp.valid |-> tag_busy[ldm_lsu_rsp.tag]
+                          && !(lsu_ldm_req_valid && (lsu_ldm_req.tag == ldm_lsu_rsp.tag)));
+
+  // Program-order entry, and no request without a committed access
+  a_request_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) request_taken |-> order_count_q != '0);
+  a_request_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    request_taken |-> lsu_ccu_pending_valid && (lsu_ccu_pending_seq == order_seq_q[order_head_q]));
+  a_commit_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_ex1 && access_ex1 && commit_seen_q |-> seq_older(
+      commit_seq_q, uop_ex1.seq
+  ));
+  a_pending_while_request :
+  assert property (@(posedge clk) disable iff (!rst_n) lsu_ldm_req_valid |-> lsu_ccu_pending_valid);
+
+  // One write event per load
+  a_sreg_write_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lsu_pipe_sreg_wr.valid |-> sreg_owed_q[lsu_pipe_sreg_wr.idx]);
+  a_vreg_write_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lsu_vrf_wr.valid |-> vreg_owed_q[lsu_vrf_wr.idx]);
+  a_sreg_single_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_commit && entry_ex1.scalar |-> !sreg_owed_q[entry_ex1.dst]
+                                        || (lsu_pipe_sreg_wr.valid && lsu_pipe_sreg_wr.idx == entry_ex1.dst));
+  a_vreg_single_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_commit && !entry_ex1.scalar |-> !vreg_owed_q[entry_ex1.dst]
+                                         || (lsu_vrf_wr.valid && lsu_vrf_wr.idx == entry_ex1.dst));
+  a_idle_owes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !lsu_busy |-> (sreg_owed_q == '0) && (vreg_owed_q == '0) && (order_count_q == '0));
+
+  // Faults and store tracking
+  a_fault_in_ex1 :
+  assert property (@(posedge clk) disable iff (!rst_n) lsu_pipe_fault.valid |-> uop_ex1.valid);
+  a_no_commit_on_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) lsu_pipe_fault.valid |-> !pipe_all_commit);
+  a_store_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lsu_ldm_req_valid && lsu_ldm_req.write |-> lsu_pipe_store_pending);
+
+endmodule

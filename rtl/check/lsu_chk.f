@@ -1,0 +1,2 @@
+rtl/check/bmt_lsu_chk.sv
+rtl/check/bmt_lsu_bind.sv

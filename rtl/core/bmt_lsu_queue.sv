@@ -1,0 +1,297 @@
+// Load-store request queue and data memory issue
+
+module bmt_lsu_queue
+  import bmt_pkg::*;
+  import bmt_lsu_pkg::*;
+#(
+    parameter int unsigned DMEM_BYTES = 262144
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Entry from EX1, written whenever EX1 holds an access and kept on commit
+    input logic       write_ex1,
+    input logic       push_ex1,
+    input lsu_entry_t entry_ex1,
+
+    // Ordering against ingress and the CRC reader
+    input ring_state_t         ring,
+    input engine_range_t [3:0] unread,
+
+    // Data memory request
+    output logic     req_valid,
+    input  logic     req_ready,
+    output ldm_req_t req,
+
+    // Tag release by the data memory response
+    input logic                 rsp_valid,
+    input logic [LDM_TAG_W-1:0] rsp_tag,
+
+    // Tag record for write-back, and loads that need no access
+    output logic                          alloc_valid,
+    output logic          [LDM_TAG_W-1:0] alloc_tag,
+    output lsu_tag_info_t                 alloc_info,
+    output logic                          local_valid,
+    output logic          [          4:0] local_dst,
+
+    output logic [LSU_QUEUE_CNT_W-1:0] count,
+    output logic                       pending_valid,
+    output logic [          SEQ_W-1:0] pending_seq,
+    output logic                       busy
+);
+
+  localparam int unsigned ADDR_BITS = $clog2(DMEM_BYTES);
+  localparam int unsigned RING_BITS = ADDR_BITS - 1;
+  localparam logic [LSU_SPAN_W-1:0] RING_BASE = LSU_SPAN_W'(DMEM_BYTES / 2);
+  localparam logic [LSU_SPAN_W-1:0] RING_END = LSU_SPAN_W'(DMEM_BYTES);
+
+  lsu_entry_t [LSU_QUEUE_DEPTH-1:0]                entry_q;
+  logic       [LSU_QUEUE_PTR_W-1:0]                head_ptr_q;
+  logic       [LSU_QUEUE_PTR_W-1:0]                tail_ptr_q;
+  logic       [LSU_QUEUE_CNT_W-1:0]                count_q;
+  lsu_entry_t                                      head;
+  logic                                            head_valid;
+
+  logic       [      RING_BITS-1:0]                ring_write_off;
+  logic       [      RING_BITS-1:0]                ring_free_off;
+  logic                                            ring_none;
+  logic                                            ring_wrap;
+  logic       [     LSU_SPAN_W-1:0]                ring_first_lo;
+  logic       [     LSU_SPAN_W-1:0]                ring_first_hi;
+  logic       [     LSU_SPAN_W-1:0]                ring_second_hi;
+  logic                                            ring_block_hit;
+  logic       [      NUM_LANES-1:0]                ring_lane_hit;
+  logic                                            ring_hit;
+
+  logic       [                3:0]                unread_older;
+  logic       [                3:0]                unread_block_hit;
+  logic       [                3:0][NUM_LANES-1:0] unread_lane_hit;
+  logic                                            unread_hit;
+
+  logic                                            head_wait;
+  logic                                            tag_free;
+  logic       [      LDM_TAG_W-1:0]                free_tag;
+  logic                                            out_free;
+  logic                                            issue;
+  logic                                            retire_local;
+  logic                                            pop;
+
+  logic                                            out_valid_q;
+  ldm_req_t                                        out_req_q;
+  logic       [          SEQ_W-1:0]                out_seq_q;
+  logic       [   LSU_NUM_TAGS-1:0]                tag_busy_q;
+  logic       [   LSU_NUM_TAGS-1:0]                tag_set;
+  logic       [   LSU_NUM_TAGS-1:0]                tag_clear;
+
+  // Bytes j of a 64-byte access at start that fall in [lo, hi)
+  function automatic logic [VBYTES-1:0] bytes_within(input logic [LSU_SPAN_W-1:0] start,
+                                                     input logic [LSU_SPAN_W-1:0] lo,
+                                                     input logic [LSU_SPAN_W-1:0] hi);
+    logic signed [  LSU_SPAN_W+1:0] lo_rel;
+    logic signed [  LSU_SPAN_W+1:0] hi_rel;
+    logic        [LSU_BYTE_IDX_W:0] lo_clamp;
+    logic        [LSU_BYTE_IDX_W:0] hi_clamp;
+    lo_rel = $signed({2'b00, lo}) - $signed({2'b00, start});
+    hi_rel = $signed({2'b00, hi}) - $signed({2'b00, start});
+    if (lo_rel < 0) begin
+      lo_clamp = '0;
+    end else if (lo_rel > (LSU_SPAN_W + 2)'(VBYTES)) begin
+      lo_clamp = (LSU_BYTE_IDX_W + 1)'(VBYTES);
+    end else begin
+      lo_clamp = lo_rel[LSU_BYTE_IDX_W:0];
+    end
+    if (hi_rel < 0) begin
+      hi_clamp = '0;
+    end else if (hi_rel > (LSU_SPAN_W + 2)'(VBYTES)) begin
+      hi_clamp = (LSU_BYTE_IDX_W + 1)'(VBYTES);
+    end else begin
+      hi_clamp = hi_rel[LSU_BYTE_IDX_W:0];
+    end
+    return ({VBYTES{1'b1}} << lo_clamp) & ~({VBYTES{1'b1}} << hi_clamp);
+  endfunction
+
+  // Two half-open byte ranges share a byte
+  function automatic logic spans_overlap(
+      input logic [LSU_SPAN_W-1:0] a_lo, input logic [LSU_SPAN_W-1:0] a_hi,
+      input logic [LSU_SPAN_W-1:0] b_lo, input logic [LSU_SPAN_W-1:0] b_hi);
+    return (a_lo < b_hi) && (b_lo < a_hi);
+  endfunction
+
+  // Storage, written at the tail in EX1 before the commit is known
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < LSU_QUEUE_DEPTH; k++) begin
+      if (write_ex1 && (tail_ptr_q == LSU_QUEUE_PTR_W'(k))) begin
+        entry_q[k] <= entry_ex1;
+      end
+    end
+  end
+
+  assign pop = issue | retire_local;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_ptr_q <= '0;
+      tail_ptr_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (push_ex1) begin
+        tail_ptr_q <= tail_ptr_q + LSU_QUEUE_PTR_W'(1);
+      end
+      if (pop) begin
+        head_ptr_q <= head_ptr_q + LSU_QUEUE_PTR_W'(1);
+      end
+      if (push_ex1 != pop) begin
+        count_q <= push_ex1 ? count_q + LSU_QUEUE_CNT_W'(1) : count_q - LSU_QUEUE_CNT_W'(1);
+      end
+    end
+  end
+
+  assign count = count_q;
+  assign head = entry_q[head_ptr_q];
+  assign head_valid = count_q != '0;
+
+  // Unwritten ring bytes as up to two address ranges
+  assign ring_write_off = ring.wr_ptr[RING_BITS-1:0];
+  assign ring_free_off = ring.free_end[RING_BITS-1:0];
+  assign ring_none = !ring.active || (ring_write_off == ring_free_off);
+  assign ring_wrap = ring_write_off > ring_free_off;
+  assign ring_first_lo = RING_BASE + LSU_SPAN_W'(ring_write_off);
+  assign ring_first_hi = ring_wrap ? RING_END : RING_BASE + LSU_SPAN_W'(ring_free_off);
+  assign ring_second_hi = ring_wrap ? RING_BASE + LSU_SPAN_W'(ring_free_off) : RING_BASE;
+
+  assign ring_block_hit = |(head.strb & (bytes_within(
+      {1'b0, head.addr}, ring_first_lo, ring_first_hi
+  ) | bytes_within(
+      {1'b0, head.addr}, RING_BASE, ring_second_hi
+  )));
+
+  for (genvar i = 0; i < NUM_LANES; i++) begin : g_ring_lane
+    logic [LSU_SPAN_W-1:0] word_lo;
+    logic [LSU_SPAN_W-1:0] word_hi;
+
+    assign word_lo = {1'b0, head.lane_word[i], 2'b00};
+    assign word_hi = word_lo + LSU_SPAN_W'(4);
+    assign ring_lane_hit[i] = head.lane_en[i] && (spans_overlap(
+        word_lo, word_hi, ring_first_lo, ring_first_hi
+    ) || spans_overlap(
+        word_lo, word_hi, RING_BASE, ring_second_hi
+    ));
+  end
+
+  assign ring_hit = !ring_none && ((head.kind == LDM_LANES) ? (ring_lane_hit != '0) : ring_block_hit);
+
+  // Unread ranges of older CRC commands, against stores only
+  for (genvar c = 0; c < 4; c++) begin : g_unread
+    assign unread_older[c] = unread[c].valid && seq_older(unread[c].seq, head.seq);
+    assign unread_block_hit[c] = spans_overlap(
+        head.span_lo, head.span_hi, {1'b0, unread[c].lo}, unread[c].hi
+    );
+
+    for (genvar i = 0; i < NUM_LANES; i++) begin : g_lane
+      logic [LSU_SPAN_W-1:0] word_lo;
+
+      assign word_lo = {1'b0, head.lane_word[i], 2'b00};
+      assign unread_lane_hit[c][i] = head.lane_en[i] && spans_overlap(
+          word_lo, word_lo + LSU_SPAN_W'(4), {1'b0, unread[c].lo}, unread[c].hi
+      );
+    end
+  end
+
+  always_comb begin
+    unread_hit = 1'b0;
+    for (int c = 0; c < 4; c++) begin
+      if (unread_older[c]) begin
+        if (head.kind == LDM_LANES) begin
+          unread_hit |= unread_lane_hit[c] != '0;
+        end else begin
+          unread_hit |= unread_block_hit[c];
+        end
+      end
+    end
+    unread_hit &= head.write;
+  end
+
+  assign head_wait = ring_hit | unread_hit;
+
+  // Lowest free tag
+  always_comb begin
+    free_tag = '0;
+    for (int t = LSU_NUM_TAGS - 1; t >= 0; t--) begin
+      if (!tag_busy_q[t]) begin
+        free_tag = LDM_TAG_W'(t);
+      end
+    end
+  end
+
+  assign tag_free = tag_busy_q != '1;
+
+  // Move the head to the output register, or retire an empty load on the spot.
+  // An empty load yields to a response so that the two never share a write port.
+  assign out_free = !out_valid_q || req_ready;
+  assign issue = head_valid && !head.empty && !head_wait && tag_free && out_free;
+  assign retire_local = head_valid && head.empty && !rsp_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (out_free) begin
+      out_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      out_req_q.kind <= head.kind;
+      out_req_q.write <= head.write;
+      out_req_q.addr <= head.addr;
+      out_req_q.lane_en <= head.lane_en;
+      out_req_q.lane_word <= head.lane_word;
+      out_req_q.strb <= head.strb;
+      out_req_q.wdata <= head.wdata;
+      out_req_q.tag <= free_tag;
+      out_seq_q <= head.seq;
+    end
+  end
+
+  assign req_valid = out_valid_q;
+  assign req = out_req_q;
+
+  // Tags in use from issue to response
+  always_comb begin
+    tag_set   = '0;
+    tag_clear = '0;
+    if (issue) begin
+      tag_set[free_tag] = 1'b1;
+    end
+    if (rsp_valid) begin
+      tag_clear[rsp_tag] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_busy_q <= '0;
+    end else if (issue || rsp_valid) begin
+      tag_busy_q <= (tag_busy_q & ~tag_clear) | tag_set;
+    end
+  end
+
+  // Write-back record and local retire
+  assign alloc_valid = issue;
+  assign alloc_tag = free_tag;
+  assign alloc_info.write = head.write;
+  assign alloc_info.load = head.load;
+  assign alloc_info.scalar = head.scalar;
+  assign alloc_info.op = head.op;
+  assign alloc_info.dst = head.dst;
+  assign alloc_info.byte_en = head.strb;
+  assign local_valid = retire_local;
+  assign local_dst = head.dst;
+
+  // Oldest request not yet taken by the data memory
+  assign pending_valid = out_valid_q || head_valid;
+  assign pending_seq = out_valid_q ? out_seq_q : head.seq;
+
+  assign busy = head_valid || out_valid_q || (tag_busy_q != '0);
+
+endmodule
