@@ -1,0 +1,1 @@
+rtl/check/bmt_pipe_chk.sv
