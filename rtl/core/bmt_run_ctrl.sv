@@ -69,8 +69,8 @@ module bmt_run_ctrl
   end
   assign run_issue_bp_id = run_all_running_q && issue_run_valid_id && !exempt_q && (|bp_match_id);
 
-  // Start, step and stop
-  assign run_fetch_restart = !run_all_running_q && (host_pipe_start || host_pipe_step) && !fault_ex1;
+  // Start, step and stop; a fault in the same cycle still wins through state_d
+  assign run_fetch_restart = !run_all_running_q && (host_pipe_start || host_pipe_step);
   assign stop_now = host_pipe_stop || run_issue_bp_id
       || (issue_run_issue_id && (issue_run_halt_id || state_q == RUN_STEP));
 
