@@ -308,7 +308,7 @@ module bmt_host_chk
   // Debug handshake
   a_dbg_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    host_pipe_dbg.valid && !dbg_done |=> host_pipe_dbg.valid && $stable(
+    host_pipe_dbg.valid && !dbg_done && !core_rst_clear |=> host_pipe_dbg.valid && $stable(
       host_pipe_dbg
   ))
   else $error("host: debug request dropped or changed before done");
@@ -320,6 +320,12 @@ module bmt_host_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (dbg_start_wr || dbg_start_rd) |-> !(dbg_start_wr && dbg_start_rd) && dbg_idle)
   else $error("host: debug access started while another is open");
+
+  // Run and step reach a pipeline with no instruction memory or debug request open
+  a_start_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    host_pipe_start || host_pipe_step |-> !host_pipe_imem_req.valid && !host_pipe_dbg.valid)
+  else $error("host: run or step while a request to the pipeline is open");
 
   // Core reset: its length and a quiet core port while it lasts
   a_core_rst_len :

@@ -89,7 +89,7 @@ module bmt_host
   host_reg_e              awr_all_wr_index;
   logic [HOST_DATA_W-1:0] awr_all_wr_data;
   logic [HOST_STRB_W-1:0] awr_all_wr_strb;
-  logic                   awr_all_reg_pending;
+  logic                   awr_all_dbg_pending;
   logic                   awr_wbuf_valid;
   logic                   wbuf_awr_ready;
   host_wentry_t           awr_wbuf_entry;
@@ -107,6 +107,7 @@ module bmt_host
   logic                   ard_runctl_dbg_start;
   logic                   runctl_ard_dbg_done;
   logic [HOST_DATA_W-1:0] runctl_ard_dbg_rdata;
+  logic                   runctl_ard_dbg_error;
 
   logic         wbuf_mport_valid;
   logic         mport_wbuf_ready;
@@ -177,13 +178,12 @@ module bmt_host
     .runctl_all_running        (runctl_all_running),
     .runctl_all_core_rst_active(runctl_all_core_rst_active),
     .wbuf_all_empty            (wbuf_all_empty),
-    .mport_all_imem_idle       (mport_all_imem_idle),
     .runctl_all_dbg_idle       (runctl_all_dbg_idle),
     .awr_all_wr_valid          (awr_all_wr_valid),
     .awr_all_wr_index          (awr_all_wr_index),
     .awr_all_wr_data           (awr_all_wr_data),
     .awr_all_wr_strb           (awr_all_wr_strb),
-    .awr_all_reg_pending       (awr_all_reg_pending),
+    .awr_all_dbg_pending       (awr_all_dbg_pending),
     .awr_wbuf_valid            (awr_wbuf_valid),
     .wbuf_awr_ready            (wbuf_awr_ready),
     .awr_wbuf_entry            (awr_wbuf_entry),
@@ -212,7 +212,7 @@ module bmt_host
     .runctl_all_running        (runctl_all_running),
     .runctl_all_core_rst_active(runctl_all_core_rst_active),
     .runctl_all_dbg_idle       (runctl_all_dbg_idle),
-    .awr_all_reg_pending       (awr_all_reg_pending),
+    .awr_all_dbg_pending       (awr_all_dbg_pending),
     .ard_regs_rd_index         (ard_regs_rd_index),
     .regs_ard_rd_data          (regs_ard_rd_data),
     .rbuf_ard_valid            (rbuf_ard_valid),
@@ -221,7 +221,8 @@ module bmt_host
     .rbuf_ard_error            (rbuf_ard_error),
     .ard_runctl_dbg_start      (ard_runctl_dbg_start),
     .runctl_ard_dbg_done       (runctl_ard_dbg_done),
-    .runctl_ard_dbg_rdata      (runctl_ard_dbg_rdata)
+    .runctl_ard_dbg_rdata      (runctl_ard_dbg_rdata),
+    .runctl_ard_dbg_error      (runctl_ard_dbg_error)
   );
 
   bmt_host_wbuf u_wbuf (
@@ -246,7 +247,6 @@ module bmt_host
     .runctl_all_running       (runctl_all_running),
     .pipe_host_db_set_valid   (pipe_host_db_set.valid),
     .wbuf_all_empty           (wbuf_all_empty),
-    .awr_all_reg_pending      (awr_all_reg_pending),
     .awr_all_wr_valid         (awr_all_wr_valid),
     .awr_all_wr_index         (awr_all_wr_index),
     .awr_all_wr_data          (awr_all_wr_data),
@@ -340,8 +340,10 @@ module bmt_host
     .ard_runctl_dbg_start      (ard_runctl_dbg_start),
     .runctl_ard_dbg_done       (runctl_ard_dbg_done),
     .runctl_ard_dbg_rdata      (runctl_ard_dbg_rdata),
+    .runctl_ard_dbg_error      (runctl_ard_dbg_error),
     .runctl_all_dbg_idle       (runctl_all_dbg_idle),
     .runctl_all_running        (runctl_all_running),
+    .mport_all_imem_idle       (mport_all_imem_idle),
     .host_core_rst_n           (host_core_rst_n),
     .runctl_all_core_rst_active(runctl_all_core_rst_active),
     .runctl_all_core_rst_clear (runctl_all_core_rst_clear),

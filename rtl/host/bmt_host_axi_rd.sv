@@ -26,7 +26,7 @@ module bmt_host_axi_rd
   input  logic                   runctl_all_running,
   input  logic                   runctl_all_core_rst_active,
   input  logic                   runctl_all_dbg_idle,
-  input  logic                   awr_all_reg_pending,
+  input  logic                   awr_all_dbg_pending,
 
   // Register reads
   output host_reg_e              ard_regs_rd_index,
@@ -41,7 +41,8 @@ module bmt_host_axi_rd
   // Debug reads
   output logic                   ard_runctl_dbg_start,
   input  logic                   runctl_ard_dbg_done,
-  input  logic [HOST_DATA_W-1:0] runctl_ard_dbg_rdata
+  input  logic [HOST_DATA_W-1:0] runctl_ard_dbg_rdata,
+  input  logic                   runctl_ard_dbg_error
 );
 
   logic                   burst_valid;
@@ -103,8 +104,8 @@ module bmt_host_axi_rd
       end
       BEAT_DEBUG: begin
         beat_go = dbg_have_q || (runctl_all_running && !dbg_wait_q);
-        beat_error = !dbg_have_q;
-        beat_data = dbg_have_q ? runctl_ard_dbg_rdata : '0;
+        beat_error = !dbg_have_q || runctl_ard_dbg_error;
+        beat_data = runctl_ard_dbg_rdata;
       end
       default: begin
         beat_go = 1'b1;
@@ -117,10 +118,10 @@ module bmt_host_axi_rd
   assign r_load = burst_valid && beat_go && r_free;
   assign ard_rbuf_ready = burst_valid && (beat_class == BEAT_APERTURE) && r_free;
 
-  // Debug reads give way to a waiting register write
+  // Debug reads give way to a waiting debug write
   assign ard_runctl_dbg_start = burst_valid && (beat_class == BEAT_DEBUG) && !runctl_all_running
                                 && !dbg_wait_q && !dbg_have_q && runctl_all_dbg_idle
-                                && !awr_all_reg_pending && !runctl_all_core_rst_active;
+                                && !awr_all_dbg_pending && !runctl_all_core_rst_active;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

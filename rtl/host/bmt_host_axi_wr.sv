@@ -30,7 +30,6 @@ module bmt_host_axi_wr
   input  logic                   runctl_all_running,
   input  logic                   runctl_all_core_rst_active,
   input  logic                   wbuf_all_empty,
-  input  logic                   mport_all_imem_idle,
   input  logic                   runctl_all_dbg_idle,
 
   // Register writes
@@ -38,7 +37,7 @@ module bmt_host_axi_wr
   output host_reg_e              awr_all_wr_index,
   output logic [HOST_DATA_W-1:0] awr_all_wr_data,
   output logic [HOST_STRB_W-1:0] awr_all_wr_strb,
-  output logic                   awr_all_reg_pending,
+  output logic                   awr_all_dbg_pending,
 
   // Aperture writes
   output logic                   awr_wbuf_valid,
@@ -72,7 +71,6 @@ module bmt_host_axi_wr
   host_beat_e             beat_class;
   host_reg_e              beat_index;
   logic                   last_beat;
-  logic                   quiet;
   logic                   pipe_reg;
   logic                   aperture_error;
   logic                   beat_go;
@@ -104,8 +102,7 @@ module bmt_host_axi_wr
   // Classify the current beat
   assign beat_class = host_beat_class(beat_word, burst_type, 1'b1);
   assign beat_index = host_reg_e'(beat_word[6:3]);
-  assign quiet = wbuf_all_empty && mport_all_imem_idle && runctl_all_dbg_idle;
-  assign pipe_reg = (beat_index == HREG_CTRL) || (beat_index == HREG_PC);
+  assign pipe_reg   = (beat_index == HREG_CTRL) || (beat_index == HREG_PC);
 
   always_comb begin
     if (wptr_q.imem) begin
@@ -126,10 +123,10 @@ module bmt_host_axi_wr
         beat_error = aperture_error;
       end
       BEAT_REG: begin
-        beat_go = quiet && !(pipe_reg && runctl_all_core_rst_active);
+        beat_go = wbuf_all_empty && !(pipe_reg && runctl_all_core_rst_active);
       end
       BEAT_DEBUG: begin
-        beat_go = dbg_done_q || (runctl_all_running && !dbg_wait_q && quiet);
+        beat_go = dbg_done_q || (runctl_all_running && !dbg_wait_q && wbuf_all_empty);
         beat_error = !dbg_done_q;
       end
       default: begin
@@ -142,12 +139,12 @@ module bmt_host_axi_wr
   assign host_wready = host_ready_enable && burst_valid && beat_go && (!last_beat || b_in_ready);
   assign accept = host_wvalid && host_wready;
   assign last_accept = accept && last_beat;
-  assign awr_all_reg_pending = burst_valid
-                               && ((beat_class == BEAT_REG) || (beat_class == BEAT_DEBUG));
+  assign awr_all_dbg_pending = burst_valid && (beat_class == BEAT_DEBUG);
 
   // Start a debug write once the earlier writes are performed
   assign awr_runctl_dbg_start = host_ready_enable && burst_valid && (beat_class == BEAT_DEBUG)
-                                && host_wvalid && !runctl_all_running && quiet && !dbg_wait_q
+                                && host_wvalid && !runctl_all_running && wbuf_all_empty
+                                && runctl_all_dbg_idle && !dbg_wait_q
                                 && !dbg_done_q && !runctl_all_core_rst_active;
   assign awr_runctl_dbg_wdata = host_wdata;
 

@@ -13,7 +13,6 @@ module bmt_host_rbuf
   input  logic                   runctl_all_running,
   input  logic                   pipe_host_db_set_valid,
   input  logic                   wbuf_all_empty,
-  input  logic                   awr_all_reg_pending,
 
   // Register writes
   input  logic                   awr_all_wr_valid,
@@ -94,8 +93,7 @@ module bmt_host_rbuf
 
   // Allocate the tail slot; an out-of-range address fills it with an error at once
   assign clear = runctl_all_core_rst_clear;
-  assign fetch_try = wbuf_all_empty && !clear && (count_q != CNT_W'(RBUF_DEPTH))
-                     && !pend_q[tail_q] && !(fetch_ptr_q.imem && awr_all_reg_pending);
+  assign fetch_try = wbuf_all_empty && !clear && (count_q != CNT_W'(RBUF_DEPTH)) && !pend_q[tail_q];
   assign alloc_error = fetch_try && fetch_error;
   assign rbuf_mport_valid = fetch_try && !fetch_error;
   assign rbuf_mport_ptr = fetch_ptr_q;
@@ -121,7 +119,10 @@ module bmt_host_rbuf
                         && (slot_ptr_q[s] == awr_wbuf_ptr);
     end
   end
-  assign overlap = awr_wbuf_valid && ((|overlap_slot) || (alloc && (fetch_ptr_q == awr_wbuf_ptr)));
+  // Compare against the word that may be requested in this cycle as well. The try is
+  // used rather than the grant to keep the memory's ready out of this path.
+  assign overlap = awr_wbuf_valid
+                   && ((|overlap_slot) || (fetch_try && (fetch_ptr_q == awr_wbuf_ptr)));
 
   // Discard on a doorbell from the core, a pointer load, an overlapping write, or
   // instruction memory opening or closing to the host

@@ -20,6 +20,7 @@ module bmt_runctl
   input  logic                   ard_runctl_dbg_start,
   output logic                   runctl_ard_dbg_done,
   output logic [HOST_DATA_W-1:0] runctl_ard_dbg_rdata,
+  output logic                   runctl_ard_dbg_error,
   output logic                   runctl_all_dbg_idle,
   output logic                   runctl_all_running,
 
@@ -30,6 +31,7 @@ module bmt_runctl
 
   // Register values
   input  logic                   wbuf_all_empty,
+  input  logic                   mport_all_imem_idle,
   input  logic                   regs_runctl_db_pending,
   output logic [HOST_DATA_W-1:0] runctl_regs_status,
   output logic [HOST_DATA_W-1:0] runctl_regs_pc,
@@ -69,6 +71,7 @@ module bmt_runctl
   logic                   halt_write;
   logic                   step_write;
   logic                   start_d;
+  logic                   pipe_quiet;
   logic                   step_d;
   logic                   pc_write;
   logic [HOST_DATA_W-1:0] pc_merged;
@@ -79,10 +82,13 @@ module bmt_runctl
   logic [NUM_IRQ-1:1]     irq_clear;
   logic [NUM_IRQ-1:0]     irq_status;
   logic                   dbg_finish;
+  logic                   dbg_abort;
   logic                   runctl_unused;
 
   logic [RST_CNT_W-1:0]   rst_count_q;
   logic                   core_rst_n_q;
+  logic                   start_req_q;
+  logic                   step_req_q;
   logic                   start_q;
   logic                   step_q;
   logic                   stop_q;
@@ -103,6 +109,7 @@ module bmt_runctl
   logic                   dbg_wr_done_q;
   logic                   dbg_rd_done_q;
   logic [HOST_DATA_W-1:0] dbg_rdata_q;
+  logic                   dbg_rd_error_q;
 
   // Decode CTRL; a core reset overrides the other bits of the same write
   assign ctrl_write = awr_all_wr_valid && (awr_all_wr_index == HREG_CTRL) && awr_all_wr_strb[0];
@@ -110,8 +117,9 @@ module bmt_runctl
   assign run_write = ctrl_write && awr_all_wr_data[CTRL_RUN] && !core_rst_start;
   assign halt_write = ctrl_write && awr_all_wr_data[CTRL_HALT] && !core_rst_start;
   assign step_write = ctrl_write && awr_all_wr_data[CTRL_STEP] && !core_rst_start;
-  assign start_d = run_write && !halt_write && !runctl_all_running;
-  assign step_d = step_write && !run_write && !halt_write && !runctl_all_running;
+  assign pipe_quiet = mport_all_imem_idle && runctl_all_dbg_idle;
+  assign start_d = start_req_q && pipe_quiet && !runctl_all_core_rst_clear;
+  assign step_d = step_req_q && pipe_quiet && !runctl_all_core_rst_clear;
 
   // Merge partial writes
   assign pc_write = awr_all_wr_valid && (awr_all_wr_index == HREG_PC) && !runctl_all_running;
@@ -140,6 +148,24 @@ module bmt_runctl
   assign runctl_all_core_rst_active = !core_rst_n_q;
   assign runctl_all_core_rst_clear = core_rst_start || !core_rst_n_q;
 
+  // Hold RUN and STEP until the instruction memory port and the debug access are idle,
+  // as the pipeline serves neither once it runs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_req_q <= 1'b0;
+      step_req_q  <= 1'b0;
+    end else if (core_rst_start || halt_write) begin
+      start_req_q <= 1'b0;
+      step_req_q  <= 1'b0;
+    end else if ((run_write || step_write) && !runctl_all_running) begin
+      start_req_q <= run_write;
+      step_req_q  <= !run_write;
+    end else if (start_d || step_d) begin
+      start_req_q <= 1'b0;
+      step_req_q  <= 1'b0;
+    end
+  end
+
   // Pulse run-control commands
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,10 +185,10 @@ module bmt_runctl
     end
   end
 
-  // Count the core as running from the start pulse on. The pipeline shows running one
-  // cycle after the pulse, and an instruction memory or debug request let through in
-  // that cycle would wait until the next halt.
-  assign runctl_all_running = pipe_host_running || start_q || step_q;
+  // Count the core as running from the RUN or STEP write on. The pipeline shows running
+  // one cycle after the pulse, and an instruction memory or debug request let through
+  // before that would wait until the next halt.
+  assign runctl_all_running = pipe_host_running || start_req_q || step_req_q || start_q || step_q;
 
   assign host_pipe_start = start_q;
   assign host_pipe_step = step_q;
@@ -253,8 +279,10 @@ module bmt_runctl
     end
   end
 
-  // Debug access; valid stays up until the pipeline reports done
+  // Debug access; valid stays up until the pipeline reports done. A core reset ends an
+  // open read with an error, as the pipeline forgets the request.
   assign dbg_finish = dbg_q.valid && pipe_host_dbg.done;
+  assign dbg_abort  = dbg_q.valid && !pipe_host_dbg.done && core_rst_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,6 +290,7 @@ module bmt_runctl
       dbg_wr_done_q <= 1'b0;
       dbg_rd_done_q <= 1'b0;
       dbg_rdata_q <= '0;
+      dbg_rd_error_q <= 1'b0;
     end else begin
       if (awr_runctl_dbg_start || ard_runctl_dbg_start) begin
         dbg_q.valid <= 1'b1;
@@ -270,13 +299,14 @@ module bmt_runctl
         dbg_q.idx   <= dbg_index_q;
         dbg_q.word  <= dbg_word_q;
         dbg_q.wdata <= awr_runctl_dbg_start ? awr_runctl_dbg_wdata : '0;
-      end else if (dbg_finish) begin
+      end else if (dbg_finish || dbg_abort) begin
         dbg_q.valid <= 1'b0;
       end
-      dbg_wr_done_q <= dbg_finish && dbg_q.write;
-      dbg_rd_done_q <= dbg_finish && !dbg_q.write;
-      if (dbg_finish && !dbg_q.write) begin
-        dbg_rdata_q <= pipe_host_dbg.rdata;
+      dbg_wr_done_q <= (dbg_finish || dbg_abort) && dbg_q.write;
+      dbg_rd_done_q <= (dbg_finish || dbg_abort) && !dbg_q.write;
+      if ((dbg_finish || dbg_abort) && !dbg_q.write) begin
+        dbg_rdata_q <= dbg_abort ? '0 : pipe_host_dbg.rdata;
+        dbg_rd_error_q <= dbg_abort;
       end
     end
   end
@@ -285,6 +315,7 @@ module bmt_runctl
   assign runctl_awr_dbg_done = dbg_wr_done_q;
   assign runctl_ard_dbg_done = dbg_rd_done_q;
   assign runctl_ard_dbg_rdata = dbg_rdata_q;
+  assign runctl_ard_dbg_error = dbg_rd_error_q;
   assign runctl_all_dbg_idle = !dbg_q.valid && !dbg_wr_done_q && !dbg_rd_done_q;
 
   // Register read values
