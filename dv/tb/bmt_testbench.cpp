@@ -5,6 +5,8 @@
 #include <algorithm>
 #include <cstdio>
 #include <fstream>
+#include <iostream>
+#include <iterator>
 #include <sstream>
 
 namespace bmt_tb {
@@ -190,6 +192,7 @@ void Testbench::tick(unsigned cycles) {
 
     std::string message;
     if (sim_->take_error(message)) fail(message + " at cycle " + std::to_string(cycle_));
+    note_measures(trace_events());
     lockstep.consume(trace_events(), cycle_);
 
     // End a run on halt, fault, breakpoint or step
@@ -316,6 +319,7 @@ void Testbench::load_dmem(uint32_t addr, const std::vector<uint8_t>& bytes) {
 }
 
 std::vector<uint8_t> Testbench::fill_bytes(const Program::Region& region) {
+  if (region.fill.rfind("file:", 0) == 0) return file_bytes(region);
   std::vector<uint8_t> bytes(region.len);
   for (size_t index = 0; index < bytes.size(); ++index) {
     if (region.fill == "zero") {
@@ -331,10 +335,58 @@ std::vector<uint8_t> Testbench::fill_bytes(const Program::Region& region) {
   return bytes;
 }
 
+// Bytes of a data region from a file named relative to the test source
+std::vector<uint8_t> Testbench::file_bytes(const Program::Region& region) {
+  std::string path = region.fill.substr(5);
+  auto slash = options.source.find_last_of('/');
+  if (!path.empty() && path[0] != '/' && slash != std::string::npos) {
+    path = options.source.substr(0, slash + 1) + path;
+  }
+  std::ifstream file(path, std::ios::binary);
+  check(file.good(), "testbench: cannot open data file " + path);
+  std::vector<uint8_t> bytes((std::istreambuf_iterator<char>(file)), std::istreambuf_iterator<char>());
+  check(bytes.size() == region.len, "testbench: data file " + path + " holds " + std::to_string(bytes.size()) +
+                                        " bytes, the region at " + hex(region.addr) + " is " +
+                                        std::to_string(region.len));
+  return bytes;
+}
+
+void Testbench::arm_measures(const Program& program) {
+  measures_.clear();
+  for (auto it = program.directives.equal_range("measure"); it.first != it.second; ++it.first) {
+    const auto& args = it.first->second;
+    check(args.size() == 3, "testbench: ;! measure needs a name, a start PC and an end PC");
+    Measure measure;
+    measure.name = args[0];
+    measure.start_pc = static_cast<uint16_t>(parse_number(args[1]));
+    measure.end_pc = static_cast<uint16_t>(parse_number(args[2]));
+    measures_.push_back(measure);
+  }
+}
+
+// Print a count each time the end PC commits after the start PC
+void Testbench::note_measures(const std::vector<TraceEvent>& events) {
+  if (measures_.empty()) return;
+  for (const auto& event : events) {
+    if (event.kind != TraceEvent::Kind::kCommit) continue;
+    for (auto& measure : measures_) {
+      if (event.a == measure.start_pc) {
+        measure.started = true;
+        measure.start_cycle = cycle_;
+      } else if (event.a == measure.end_pc && measure.started) {
+        measure.started = false;
+        std::cout << "  measure " << measure.name << ": " << (cycle_ - measure.start_cycle)
+                  << " cycles from PC " << measure.start_pc << " to PC " << measure.end_pc << std::endl;
+      }
+    }
+  }
+}
+
 void Testbench::setup(const Program& program) {
   expect_reg(reg::kStatus, status::kHalted, status::kHalted, "after reset the core is halted");
   load_imem(program.bundles);
   for (const auto& region : program.data) load_dmem(region.addr, fill_bytes(region));
+  arm_measures(program);
   reg_write(reg::kPc, 0);
 }
 

@@ -117,6 +117,11 @@ class Testbench {
   void load_dmem(uint32_t addr, const std::vector<uint8_t>& bytes);
   void setup(const Program& program);
   std::vector<uint8_t> fill_bytes(const Program::Region& region);
+  std::vector<uint8_t> file_bytes(const Program::Region& region);
+
+  // Cycles between commits of two PCs, from ";! measure NAME START_PC END_PC"
+  void arm_measures(const Program& program);
+  void note_measures(const std::vector<TraceEvent>& events);
 
   // Run control
   void run();
@@ -141,7 +146,16 @@ class Testbench {
   uint64_t watchdog;
 
  private:
+  struct Measure {
+    std::string name;
+    uint16_t start_pc = 0;
+    uint16_t end_pc = 0;
+    bool started = false;
+    uint64_t start_cycle = 0;
+  };
+
   void check_quiet();
+  std::vector<Measure> measures_;
 
   std::unique_ptr<SimAdapter> sim_;
   DutInputs in_;
