@@ -1,0 +1,167 @@
+#!/usr/bin/env python3
+"""CRC and checksum test runner"""
+
+import argparse
+import concurrent.futures
+import json
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parent.parent.parent
+ASSEMBLER = ROOT / "dv" / "asm" / "bmt_asm.py"
+GENERATOR = HERE / "gen_crc.py"
+TIMEOUT_SECONDS = 900
+RUN_SEED = 5
+
+# First target of the requirements: bytes per cycle of the CRC-32C and checksum loop
+TARGET_BYTES_PER_CYCLE = 60.0
+
+MEASURE = re.compile(r"^\s*measure (\S+): (\d+) cycles from PC (\d+) to PC (\d+)")
+HALT_AT = re.compile(r"program expected to end on halt, it ended at PC (\d+)")
+
+
+def assemble(source):
+    hex_path = Path(source).with_suffix(".hex")
+    result = subprocess.run([sys.executable, str(ASSEMBLER), source, "-o", str(hex_path)],
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        lines = result.stderr.strip().splitlines() or ["failed"]
+        raise RuntimeError("assembler: " + lines[-1])
+    return hex_path, sum(1 for line in hex_path.read_text().splitlines() if line.strip())
+
+
+def run_one(run, binary, logs):
+    """Returns the run with passed, reason, measures and seconds filled in"""
+    start = time.time()
+    run["measures"] = []
+    try:
+        hex_path, bundles = assemble(run["source"])
+    except (RuntimeError, OSError) as error:
+        run.update(passed=False, reason=f"could not build the program: {error}", seconds=0.0)
+        return run
+    command = [str(binary), "--test", f"crc.{run['name']}", "--program", str(hex_path), "--source",
+               run["source"], "--seed", str(RUN_SEED)]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=TIMEOUT_SECONDS)
+        output, code = result.stdout + result.stderr, result.returncode
+    except subprocess.TimeoutExpired as error:
+        output = error.stdout.decode(errors="replace") if isinstance(error.stdout, bytes) else (error.stdout or "")
+        code = None
+    (logs / f"{run['name']}.log").write_text(" ".join(command) + "\n" + output)
+    run["seconds"] = time.time() - start
+
+    for line in output.splitlines():
+        match = MEASURE.match(line)
+        if match:
+            run["measures"].append(int(match.group(2)))
+    verdict = [line for line in output.splitlines() if line.startswith(("PASS ", "FAIL "))]
+    if code is None:
+        run.update(passed=False, reason=f"wall-clock time-out after {TIMEOUT_SECONDS} s")
+    elif code == 0 and verdict and verdict[-1].startswith("PASS "):
+        run.update(passed=True, reason="")
+    elif verdict and verdict[-1].startswith("FAIL "):
+        reason = verdict[-1].split(": ", 1)[1] if ": " in verdict[-1] else "failed"
+
+        # The last bundle is the self-check's illegal syllable
+        match = HALT_AT.search(reason)
+        if match and int(match.group(1)) == bundles - 1:
+            reference = run["meta"].get("reference", "the expected values")
+            reason = f"design and model agree but differ from {reference} (self-check fault at PC {bundles - 1})"
+        run.update(passed=False, reason=reason)
+    else:
+        tail = output.strip().splitlines()[-1] if output.strip() else "no output"
+        run.update(passed=False, reason=f"testbench ended with code {code} and no result ({tail})")
+    return run
+
+
+def rate_figures(test, run):
+    """Returns (lines to print, reason the target is missed or the figures are incomplete)"""
+    sections = run["meta"]["sections"]
+    lines = []
+    if len(run["measures"]) != len(sections):
+        return lines, f"{len(run['measures'])} cycle counts printed for {len(sections)} sections"
+    worst = None
+    for section, cycles in zip(sections, run["measures"]):
+        rate = section["bytes"] / cycles
+        lines.append(f"rate {test['name']} length {section['label']}: {section['packets']} packets, "
+                     f"{section['bytes']} bytes in {cycles} cycles, {rate:.2f} bytes per cycle")
+        worst = rate if worst is None else min(worst, rate)
+    if test["kind"] == "rate" and worst < TARGET_BYTES_PER_CYCLE:
+        return lines, f"{worst:.2f} bytes per cycle, below the target of {TARGET_BYTES_PER_CYCLE:.0f}"
+    return lines, ""
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Runs the CRC and checksum tests.")
+    parser.add_argument("--bin", required=True)
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--only", nargs="*", help="run only these test names")
+    args = parser.parse_args()
+
+    binary = Path(args.bin).resolve()
+    if not binary.exists():
+        print(f"test-crc: testbench {binary} is missing")
+        return 2
+    build = Path(args.build).resolve()
+    cases = build / "cases"
+    logs = build / "logs"
+    logs.mkdir(parents=True, exist_ok=True)
+
+    # Generate every source and data file
+    command = [sys.executable, str(GENERATOR), "--list", args.list, "--out", str(cases)]
+    if args.only:
+        command += ["--only"] + args.only
+    if subprocess.run(command).returncode != 0:
+        print("test-crc: the generator failed")
+        return 2
+    tests = json.loads((cases / "manifest.json").read_text())
+    runs = [dict(run, test=test["name"]) for test in tests for run in test["runs"]]
+    print(f"test-crc: {len(tests)} tests in {len(runs)} runs on {args.jobs} jobs, logs in {logs}", flush=True)
+
+    # Longest runs first
+    order = sorted(runs, key=lambda run: 0 if "_sweep" in run["test"] else 1)
+    done = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_one, run, binary, logs) for run in order]
+        for future in concurrent.futures.as_completed(futures):
+            run = future.result()
+            done[run["name"]] = run
+            state = "passed" if run["passed"] else "failed: " + run["reason"]
+            print(f"test-crc: run {run['name']} {state} ({run['seconds']:.0f} s)", flush=True)
+
+    # One result per test, rate figures beside it
+    failures = 0
+    figures = []
+    for test in tests:
+        test_runs = [done[run["name"]] for run in test["runs"]]
+        failed = [run for run in test_runs if not run["passed"]]
+        reason = ""
+        if failed:
+            first = failed[0]
+            reason = f"{len(failed)} of {len(test_runs)} runs failed, first {first['name']}: {first['reason']}"
+        if test["kind"] in ("rate", "rate_sweep"):
+            lines, missed = rate_figures(test, test_runs[0])
+            figures += lines
+            if missed:
+                reason = missed if not reason else f"{reason}; {missed}"
+        if reason:
+            failures += 1
+            print(f"FAIL crc.{test['name']}: {reason}", flush=True)
+        else:
+            print(f"PASS crc.{test['name']}", flush=True)
+    for line in figures:
+        print(f"test-crc: {line}", flush=True)
+    print(f"test-crc: target {TARGET_BYTES_PER_CYCLE:.0f} bytes per cycle for the rate tests", flush=True)
+    print(f"test-crc: {len(tests) - failures} passed, {failures} failed", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
