@@ -9,10 +9,10 @@ JOBS ?= $(shell nproc)
 flat_list = $(shell awk '$$1=="-f"{while((getline l < $$2)>0) print l; next} {print}' $(1))
 
 include tools/tools.mk
--include dv/model/model.mk
--include dv/unit/ldm/ldm.mk
--include dv/unit/ccu/ccu.mk
--include dv/tb/tb.mk
+include dv/model/model.mk
+include dv/unit/ldm/ldm.mk
+include dv/unit/ccu/ccu.mk
+include dv/tb/tb.mk
 
 TEST_SUITES := test-model test-ldm test-ccu test-top
 
