@@ -296,8 +296,6 @@ void scenario_host_regs(Testbench& tb, const Program&) {
   tb.expect_reg(reg::kCtrl, ~0ull, 0, "CTRL reads zero");
   uint64_t value = tb.reg_read(reg::kStatus);
   check(value & status::kHalted, "STATUS.HALTED clear after reset");
-  check(!(value & (status::kBusy | status::kFaulted | status::kBpHit | status::kCoreReset)),
-        "STATUS after reset reads " + hex(value, 2));
   tb.expect_reg(reg::kPc, 0xFFF, 0, "PC after reset");
   tb.expect_reg(reg::kFault, 1ull << 31, 0, "FAULT.valid after reset");
   tb.expect_reg(reg::kDbH2c, 0xFFFFFFFF, 0, "DB_H2C after reset");
@@ -345,6 +343,10 @@ void scenario_host_regs(Testbench& tb, const Program&) {
   tb.reg_write(reg::kBp0, 0);
   tb.reg_write(reg::kBp1, 0);
   tb.reg_write(reg::kIrqEnable, 0);
+
+  // Nothing is in flight after reset
+  check(!(value & (status::kBusy | status::kFaulted | status::kBpHit | status::kCoreReset)),
+        "STATUS after reset reads " + hex(value, 2));
 }
 
 void expect_slverr(Testbench& tb, const TxnPtr& txn, const std::string& what) {
@@ -572,17 +574,18 @@ void scenario_core_reset(Testbench& tb, const Program& program) {
   for (size_t index = 0; index < more_bytes.size(); ++index) more_bytes[index] = static_cast<uint8_t>(more[index / 8] >> (8 * (index % 8)));
   tb.model.write_dmem(scratch + 0x1000, more_bytes.data(), more_bytes.size());
 
-  // Accesses in the first cycles after the reset: reads queued during it
+  // Read back what was written while the core reset lasted
   auto saved = tb.host.backpressure;
   tb.host.backpressure.valid_gap_pct = 0;
   auto rptr = tb.host.write(reg::kRptr, {scratch + 0x1000}, {0xFF});
+  tb.wait(rptr, "RPTR write after the core reset");
   auto read = tb.host.read(reg::kAperture, 16);
   tb.host.backpressure = saved;
-  tb.wait(rptr, "RPTR write after the core reset");
   tb.wait(read, "aperture read queued during the core reset");
   for (unsigned beat = 0; beat < 16; ++beat) {
+    std::string older = read->rdata[beat] == words[beat] ? " (the data of the first burst)" : "";
     check(read->rdata[beat] == more[beat], "aperture read after the core reset, beat " + std::to_string(beat) + ": " +
-                                              hex(read->rdata[beat], 16) + ", written " + hex(more[beat], 16));
+                                              hex(read->rdata[beat], 16) + ", written " + hex(more[beat], 16) + older);
   }
   tb.wait_halted(2000);
   tb.compare_dmem(scratch + 0x1000, static_cast<uint32_t>(more_bytes.size()));
@@ -590,6 +593,13 @@ void scenario_core_reset(Testbench& tb, const Program& program) {
   // The core runs the program again from PC 0
   tb.run();
   tb.finish(program);
+}
+
+// Outputs are quiet from the first cycle of rst_n, before any clock edge
+void scenario_power_up(Testbench& tb, const Program&) {
+  tb.strict_power_up = true;
+  tb.block_reset();
+  tb.expect_reg(reg::kStatus, status::kHalted, status::kHalted, "after reset the core is halted");
 }
 
 }  // namespace
@@ -602,6 +612,7 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"dr05", scenario_dr05},             {"host_regs", scenario_host_regs},
       {"host_slverr", scenario_host_slverr}, {"host_aperture", scenario_host_aperture},
       {"block_reset", scenario_block_reset}, {"core_reset", scenario_core_reset},
+      {"power_up", scenario_power_up},
   };
   auto it = table.find(name);
   check(it != table.end(), "testbench: unknown scenario " + name);

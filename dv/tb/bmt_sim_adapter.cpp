@@ -125,10 +125,13 @@ void SimAdapter::rise() {
   impl_->context.timeInc(1);
 }
 
+// Report the first error once, and let simulation go on so that the
+// lockstep checker can show what the design did next
 bool SimAdapter::take_error(std::string& message) {
   if (impl_->context.gotError() && !impl_->error_seen) {
     impl_->error_seen = true;
-    message = "design assertion or $error fired (see the log above)";
+    impl_->context.gotFinish(false);
+    message = "design assertion or $error fired (see the log)";
     return true;
   }
   return false;

@@ -1,5 +1,6 @@
 // Top-level testbench entry
 
+#include <cstdlib>
 #include <cstring>
 #include <iostream>
 #include <string>
@@ -77,6 +78,9 @@ int main(int argc, char** argv) {
       result = failure.what();
     }
     cycles = tb.cycle();
+    if (!tb.first_error.empty()) {
+      result = result.empty() ? tb.first_error : tb.first_error + ", then " + result;
+    }
     std::cout << "  " << tb.lockstep.commits << " bundles committed, " << tb.lockstep.faults << " faults, "
               << tb.lockstep.writes_checked << " register writes checked, " << cycles << " cycles" << std::endl;
   } catch (const TestFailure& failure) {

@@ -180,8 +180,11 @@ void Testbench::tick(unsigned cycles) {
     sim_->settle();
     sim_->sample(out);
 
+    // Before the first clock edges in reset the state is the random initial
+    // one; only the power-up test holds the design to quiet outputs there.
+    bool power_up = cycle_ < kPowerUpCycles && !strict_power_up;
     bool quiet = !rst_n_ || since_release_ < 2;
-    if (quiet) check_quiet();
+    if (quiet && !power_up) check_quiet();
     if (rst_n_) host.update(out, cycle_);
     mem.update(out, cycle_);
     streams.update(out, cycle_);
@@ -191,7 +194,14 @@ void Testbench::tick(unsigned cycles) {
     if (rst_n_ && since_release_ < 1000) ++since_release_;
 
     std::string message;
-    if (sim_->take_error(message)) fail(message + " at cycle " + std::to_string(cycle_));
+    if (sim_->take_error(message) && first_error.empty()) {
+      first_error = message + " at cycle " + std::to_string(cycle_);
+      std::cout << "  " << first_error << std::endl;
+    }
+    if (power_up) {
+      check(!rst_n_, "testbench: rst_n released during power-up");
+      trace_events().clear();
+    }
     note_measures(trace_events());
     lockstep.consume(trace_events(), cycle_);
 

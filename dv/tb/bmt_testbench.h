@@ -55,6 +55,7 @@ constexpr uint64_t kWbufEmpty = 1u << 5;
 
 constexpr uint64_t kImemSelect = 1ull << 32;
 constexpr uint32_t kDmemBytes = 262144;
+constexpr uint64_t kPowerUpCycles = 2;
 
 struct Options {
   std::string test = "top";
@@ -144,6 +145,8 @@ class Testbench {
   Options options;
   DutOutputs out;
   uint64_t watchdog;
+  bool strict_power_up = false;
+  std::string first_error;  // first design assertion, reported with the result
 
  private:
   struct Measure {

@@ -17,18 +17,21 @@ TIMEOUT_SECONDS = 600
 
 
 def read_list(path):
-    """Each line: name kind scenario source [seed]; '-' for no source"""
+    """Each line: name kind scenario source [seed] [bp=LEVEL]; '-' for no source"""
     tests = []
     for number, line in enumerate(Path(path).read_text().splitlines(), start=1):
         line = line.split("#", 1)[0].strip()
         if not line:
             continue
         words = line.split()
-        if len(words) not in (4, 5):
-            raise SystemExit(f"{path}:{number}: expected 'name kind scenario source [seed]'")
+        options = {w.split("=", 1)[0]: w.split("=", 1)[1] for w in words[4:] if "=" in w}
+        words = [w for w in words if "=" not in w]
+        if len(words) not in (4, 5) or set(options) - {"bp"}:
+            raise SystemExit(f"{path}:{number}: expected 'name kind scenario source [seed] [bp=LEVEL]'")
         name, kind, scenario, source = words[:4]
         seed = int(words[4], 0) if len(words) == 5 else None
-        tests.append({"name": name, "kind": kind, "scenario": scenario, "source": source, "seed": seed})
+        tests.append({"name": name, "kind": kind, "scenario": scenario, "source": source, "seed": seed,
+                      "backpressure": options.get("bp")})
     return tests
 
 
@@ -39,11 +42,13 @@ def prepare(test, build, base_seed):
         return None, None
     work = build / "cases"
     work.mkdir(parents=True, exist_ok=True)
-    if source.startswith("random:"):
-        seed = int(source.split(":", 1)[1], 0)
+    if source.startswith(("random:", "random-crc:")):
+        kind, seed = source.split(":", 1)
         path = work / f"{test['name']}.s"
-        subprocess.run([sys.executable, str(GENERATOR), "--seed", str(seed), "-o", str(path)],
-                       check=True, capture_output=True, text=True)
+        command = [sys.executable, str(GENERATOR), "--seed", str(int(seed, 0)), "-o", str(path)]
+        if kind == "random":
+            command.append("--no-crc")
+        subprocess.run(command, check=True, capture_output=True, text=True)
     else:
         path = CASES / source
     hex_path = work / f"{test['name']}.hex"
@@ -68,6 +73,8 @@ def run_one(test, binary, build, base_seed):
     command = [str(binary), "--test", name, "--scenario", test["scenario"], "--seed", str(seed)]
     if hex_path:
         command += ["--program", str(hex_path), "--source", str(source)]
+    if test["backpressure"] is not None:
+        command += ["--backpressure", test["backpressure"]]
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=TIMEOUT_SECONDS)
         output = result.stdout + result.stderr
@@ -85,7 +92,7 @@ def run_one(test, binary, build, base_seed):
         return name, True, "", elapsed
     if verdict and verdict[-1].startswith("FAIL "):
         reason = verdict[-1].split(": ", 1)[1] if ": " in verdict[-1] else "failed"
-        return name, False, reason, elapsed
+        return name, False, reason[:400], elapsed
     tail = output.strip().splitlines()[-1] if output.strip() else "no output"
     return name, False, f"testbench ended with code {code} and no result ({tail})", elapsed
 

@@ -1,0 +1,269 @@
+#!/usr/bin/env python3
+"""Constrained-random program generator"""
+
+import argparse
+import random
+import sys
+
+LOAD_BASE = 0x0000      # random data, read only
+STORE_BASE = 0x8000     # zeroed, written and checked
+REGION = 0x1000
+SIZES = ["8", "16", "32"]
+VECTOR_FUNCTIONS = ["add", "sub", "and", "or", "xor", "andn", "sll", "srl", "sra",
+                    "min", "max", "minu", "maxu"]
+COMPARES = ["eq", "ne", "lt", "le", "ltu", "leu"]
+ALU = ["add", "sub", "and", "or", "xor", "sll", "srl", "sra", "slt", "sltu",
+       "min", "max", "minu", "maxu"]
+BRANCHES = ["beq", "bne", "blt", "bge", "bltu", "bgeu"]
+
+# r1 and r2 hold the region bases, r3 and r4 the command lengths and r5 the
+# EXEC value; only their set-up writes them
+SCALARS = list(range(6, 32))
+
+
+class Generator:
+    def __init__(self, seed, crc):
+        self.rng = random.Random(seed)
+        self.crc = crc
+        self.lines = []
+        self.labels = 0
+
+    def scalar(self):
+        return self.rng.choice(SCALARS)
+
+    def vector(self):
+        return self.rng.randrange(32)
+
+    def mask(self):
+        return self.rng.randrange(8)
+
+    def label(self):
+        self.labels += 1
+        return f"l{self.labels}"
+
+    # One syllable per slot, destinations kept apart to avoid CONFLICT
+    def slot0(self, used):
+        choice = self.rng.random()
+        rd = self.scalar()
+        if rd in used:
+            return None
+        used.add(rd)
+        ra, rb = self.rng.randrange(32), self.rng.randrange(32)
+        if choice < 0.45:
+            return f"{self.rng.choice(ALU)} r{rd}, r{ra}, r{rb}"
+        if choice < 0.75:
+            op = self.rng.choice(["addi", "slti", "sltiu"])
+            if op == "addi" or self.rng.random() < 0.5:
+                return f"{op} r{rd}, r{ra}, {self.rng.randint(-32768, 32767)}"
+            return f"{op} r{rd}, r{ra}, {self.rng.randint(-5, 5)}"
+        if choice < 0.85:
+            op = self.rng.choice(["andi", "ori", "xori"])
+            return f"{op} r{rd}, r{ra}, {self.rng.randint(0, 0xFFFF)}"
+        if choice < 0.95:
+            op = self.rng.choice(["slli", "srli", "srai"])
+            return f"{op} r{rd}, r{ra}, {self.rng.randint(0, 31)}"
+        return f"lui r{rd}, {self.rng.randint(0, 0xFFFF)}"
+
+    def slot1(self, used, vused):
+        choice = self.rng.random()
+        if choice < 0.3:
+            rd = self.scalar()
+            if rd in used:
+                return None
+            used.add(rd)
+            op, align = self.rng.choice([("lb", 1), ("lbu", 1), ("lh", 2), ("lhu", 2), ("lw", 4)])
+            base = self.rng.choice([1, 2])
+            offset = self.rng.randrange(0, REGION - 4, align)
+            return f"{op} r{rd}, {offset}(r{base})"
+        if choice < 0.5:
+            op, align = self.rng.choice([("sb", 1), ("sh", 2), ("sw", 4)])
+            offset = self.rng.randrange(0, REGION - 4, align)
+            return f"{op} r{self.rng.randrange(32)}, {offset}(r2)"
+        if choice < 0.7:
+            vd = self.vector()
+            if vd in vused or vd == 31:
+                return None
+            vused.add(vd)
+            base = self.rng.choice([1, 2])
+            return f"vld v{vd}, {self.rng.randint(0, REGION - 64)}(r{base}), m{self.mask()}"
+        if choice < 0.85:
+            return f"vst v{self.vector()}, {self.rng.randint(0, REGION - 64)}(r2), m{self.mask()}"
+        if choice < 0.93:
+            vd = self.vector()
+            if vd in vused or vd == 31:
+                return None
+            vused.add(vd)
+            return f"vldg v{vd}, r{self.rng.choice([1, 2])}, v31, m{self.mask()}"
+        return f"vsts v{self.vector()}, r2, v31, m{self.mask()}"
+
+    def slot2(self, used, vused, mused):
+        choice = self.rng.random()
+        vd, va, vb, mk = self.vector(), self.vector(), self.vector(), self.mask()
+        size = self.rng.choice(SIZES)
+        if choice < 0.12:
+            md = self.rng.randrange(1, 8)
+            if md in mused:
+                return None
+            mused.add(md)
+            if self.rng.random() < 0.8:
+                return f"vcmp.{self.rng.choice(COMPARES)}.{size} m{md}, v{va}, v{vb}, m{mk}"
+            op = self.rng.choice(["mand", "mor", "mxor", "mandn"])
+            return f"{op} m{md}, m{self.mask()}, m{self.mask()}"
+        if choice < 0.16:
+            rd = self.scalar()
+            if rd in used:
+                return None
+            used.add(rd)
+            if self.rng.random() < 0.5:
+                return f"vext r{rd}, v{va}, {self.rng.randrange(16)}"
+            return f"mgetl r{rd}, m{mk}"
+        # Keep v31 as the gather index: only the index set-up writes it
+        if vd in vused or vd == 31:
+            return None
+        vused.add(vd)
+        if choice < 0.5:
+            return f"v{self.rng.choice(VECTOR_FUNCTIONS)}.{size} v{vd}, v{va}, v{vb}, m{mk}"
+        if choice < 0.62:
+            return f"v{self.rng.choice(VECTOR_FUNCTIONS)}i.{size} v{vd}, v{va}, {self.rng.randrange(32)}, m{mk}"
+        if choice < 0.68:
+            return f"vsel v{vd}, v{va}, v{vb}, m{mk}"
+        if choice < 0.74:
+            return f"vbcst.{size} v{vd}, r{self.rng.randrange(32)}, m{mk}"
+        if choice < 0.8:
+            return f"vshuf.{size} v{vd}, v{va}, v{vb}, m{mk}"
+        if choice < 0.86:
+            return f"vcomp.{size} v{vd}, v{va}, m{mk}"
+        if choice < 0.92:
+            return f"vfshi v{vd}, v{va}, v{vb}, {self.rng.randrange(64)}, m{mk}"
+        if choice < 0.96:
+            return f"vfsh v{vd}, v{va}, v{vb}, r{self.rng.randrange(32)}, m{mk}"
+        return f"viota.{size} v{vd}, m{mk}"
+
+    def slot3(self, used, vused):
+        if self.crc and self.rng.random() < 0.3:
+            rd = self.scalar()
+            if rd in used:
+                return None
+            used.add(rd)
+            # Start and length come from r1 plus small constants set up front
+            mode = self.rng.random()
+            if mode < 0.4:
+                return f"ccrc r{rd}, r1, r{self.rng.choice([3, 4])}, ctx{self.rng.randrange(2)}"
+            if mode < 0.8:
+                return f"csum r{rd}, r1, r{self.rng.choice([3, 4])}, r{self.rng.randrange(32)}"
+            return None
+        vd = self.vector()
+        if vd in vused or vd == 31:
+            return None
+        vused.add(vd)
+        return f"vcupd v{vd}, v{self.vector()}, m{self.mask()}"
+
+    def bundle(self):
+        used, vused, mused = set(), set(), set()
+        parts = []
+        for slot in range(4):
+            if self.rng.random() < 0.35:
+                continue
+            if slot == 0:
+                text = self.slot0(used)
+            elif slot == 1:
+                text = self.slot1(used, vused)
+            elif slot == 2:
+                text = self.slot2(used, vused, mused)
+            else:
+                text = self.slot3(used, vused)
+            if text:
+                parts.append(text)
+        return " | ".join(parts) if parts else "nop"
+
+    def emit(self, text):
+        self.lines.append("        " + text)
+
+    def prologue(self):
+        self.emit(f"li r1, {LOAD_BASE:#x}")
+        self.emit(f"li r2, {STORE_BASE:#x}")
+        # Every vector and mask register is written before any use
+        for vd in range(32):
+            self.emit(f"vld v{vd}, {64 * vd}(r1)")
+        for md in range(1, 8):
+            self.emit(f"vcmp.{self.rng.choice(COMPARES)}.{self.rng.choice(SIZES)} m{md}, v{md}, v{md + 8}")
+        # Gather index: words 0 to 31 apart by 128 bytes, within one region
+        self.emit("vandi.32 v31, v30, 31")
+        self.emit("vslli.32 v31, v31, 7")
+        if self.crc:
+            self.emit("crcctx ctx0, 32, 0x04C11DB7, 0xFFFFFFFF, 0xFFFFFFFF, 1, r20, r21")
+            self.emit("crcctx ctx1, 16, 0x1021, 0xFFFF, 0, 0, r20, r21")
+        self.emit(f"li r3, {self.rng.randint(0, 600)}")
+        self.emit(f"li r4, {self.rng.randint(0, 600)}")
+
+    def block(self, count):
+        index = 0
+        while index < count:
+            choice = self.rng.random()
+            if choice < 0.08:
+                # Forward branch over a few bundles, either hint
+                target = self.label()
+                hint = ".t" if self.rng.random() < 0.5 else ""
+                op = self.rng.choice(BRANCHES)
+                self.emit(f"{op}{hint} r{self.rng.randrange(32)}, r{self.rng.randrange(32)}, {target}")
+                for _ in range(self.rng.randint(1, 3)):
+                    self.emit(self.bundle())
+                self.lines.append(f"{target}:")
+                index += 4
+            elif choice < 0.12:
+                # A short loop; the end bundle holds no control transfer
+                end = self.label()
+                self.emit(f"loopi {self.rng.randint(0, 4)}, {end}")
+                body = self.rng.randint(1, 5)
+                for _ in range(body - 1):
+                    self.emit(self.bundle())
+                self.lines.append(f"{end}: {self.bundle()}")
+                index += body + 1
+            elif choice < 0.14:
+                self.emit(f"li r5, {self.rng.randint(1, 0xFFFF)}")
+                self.emit("exsetr r5")
+                index += 2
+            elif choice < 0.15:
+                self.emit("li r5, 0xFFFF")
+                self.emit("exsetr r5")
+                index += 2
+            elif choice < 0.16:
+                self.emit(f"exset m{self.mask()}")
+                index += 1
+            elif choice < 0.17:
+                self.emit(f"dbset r{self.rng.randrange(32)}")
+                index += 1
+            else:
+                self.emit(self.bundle())
+                index += 1
+
+    def program(self, seed, count):
+        header = [f"; Random program, seed {seed}, written by gen_random.py",
+                  f";! data {LOAD_BASE:#x} {2 * REGION} random",
+                  f";! data {STORE_BASE:#x} {REGION} zero",
+                  f";! check {STORE_BASE:#x} {REGION}",
+                  ";! expect halt"]
+        self.prologue()
+        self.block(count)
+        self.emit("halt")
+        return "\n".join(header + self.lines) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Writes a constrained-random test program.")
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--bundles", type=int, default=500)
+    parser.add_argument("--no-crc", action="store_true", help="leave out CRC and checksum commands")
+    parser.add_argument("-o", "--output")
+    args = parser.parse_args()
+    text = Generator(args.seed, not args.no_crc).program(args.seed, args.bundles)
+    if args.output:
+        with open(args.output, "w", encoding="utf-8") as output:
+            output.write(text)
+    else:
+        sys.stdout.write(text)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
