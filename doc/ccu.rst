@@ -1,9 +1,166 @@
 CRC and checksum unit
 =====================
 
-The CRC and checksum unit executes the slot-3 instructions ``ccrc``, ``csum``, ``ccrcsum``, ``cctx`` and ``vcupd``. A CRC or checksum command reads its region of data memory as a stream of 64-byte blocks, one block per cycle, and computes a CRC of any width from 1 to 64 bits, the Internet checksum, or both in the same pass. Results return to the scalar registers through the scoreboard, so a program never needs to know the unit's latency.
+The CRC and checksum unit executes the slot-3 instructions ``ccrc``, ``csum``, ``ccrcsum``, ``cctx`` and ``vcupd``. A CRC or checksum command reads its region of data memory as a stream of 64-byte blocks, one block per cycle, and computes a CRC of any width from 1 to 64 bits, the Internet checksum, or both in the same pass. Results return to the scalar registers through the scoreboard, so your program never needs to know the unit's latency.
 
-The unit is ``bmt_ccu``. It is built from a command queue, a stream reader with a reorder buffer, a fold stage, a reduction pipeline, a checksum path beside the fold and the context registers.
+The unit is ``bmt_ccu``. It is built from a command queue, a stream reader with a reorder buffer, a preparation stage, the fold accumulator with the checksum accumulator beside it, a reduction pipeline and the context registers. ``vcupd`` has a short path of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``bmt_ccu``
+     - EX1 register, fault checks, commit, ``vcupd`` write, busy
+   * - ``bmt_ccu_cmdq``
+     - four-entry command queue and the unread ranges
+   * - ``bmt_ccu_reader``
+     - block generation, ordering and ring checks, block request, reorder buffer
+   * - ``bmt_ccu_prep``
+     - byte masking, reflection, initial value, checksum tree
+   * - ``bmt_ccu_accum``
+     - fold accumulator and checksum accumulator
+   * - ``bmt_ccu_reduce``
+     - tail fold, 512 to 128 bits, Barrett reduction, result formatting
+   * - ``bmt_ccu_ctx``
+     - context registers and their use counts
+   * - ``bmt_ccu_fold``, ``bmt_ccu_clmul``
+     - fold of four 128-bit lanes, 64 x 64 carry-less multiplier
+   * - ``bmt_ccu_csum_tree``, ``bmt_ccu_incr``
+     - carry-save tree over 32 words, incremental checksum update
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``pipe_ccu_uop``
+     - in
+     - slot-3 micro-op, valid in the ID cycle the bundle issues
+   * - ``vrf_ccu_vd``, ``vrf_ccu_va``
+     - in
+     - ``vcupd`` operands, read with the micro-op
+   * - ``pipe_all_commit``
+     - in
+     - the bundle in EX1 commits
+   * - ``ccu_pipe_ready``
+     - out
+     - a command may issue now
+   * - ``ccu_pipe_ctx_inuse``
+     - out
+     - a queued or running CRC command uses the context
+   * - ``ccu_pipe_ctx_wide``
+     - out
+     - the context is wider than 32 bits
+   * - ``ccu_pipe_fault``
+     - out
+     - ``COMMAND`` or ``RANGE`` of the command in EX1
+   * - ``ccu_pipe_sreg_wr[1:0]``
+     - out
+     - result writes to ``rd`` and ``rd+1``
+   * - ``ccu_vrf_wr``
+     - out
+     - ``vcupd`` result write
+   * - ``ccu_ldm_req_valid``, ``ccu_ldm_req``, ``ldm_ccu_req_ready``
+     - out, out, in
+     - block reads to data memory
+   * - ``ldm_ccu_rsp``
+     - in
+     - block data with the request's tag
+   * - ``lsu_ccu_pending_valid``, ``lsu_ccu_pending_seq``
+     - in
+     - oldest load-store access not yet in the memory window
+   * - ``ccu_lsu_unread[3:0]``
+     - out
+     - unread byte range of every queued command
+   * - ``periph_ccu_ring``
+     - in
+     - ingress ring write pointer and free end
+   * - ``ccu_busy``
+     - out
+     - a command, block, result or vector update is in flight
+
+Command flow
+------------
+
+The unit registers the micro-op, and for ``vcupd`` both vector operands, at the end of the ID cycle. In the following cycle, EX1, it reports a fault for a ``ccmd`` whose length is above 65,535 (``COMMAND``) or whose start plus length is above ``DMEM_BYTES`` (``RANGE``). ``COMMAND`` takes precedence. The sum is formed on 33 bits, so a start near 2^32 cannot wrap into range. The pipeline raises the other slot-3 faults itself, using ``ccu_pipe_ctx_wide`` for a ``ccrcsum`` on a wide context.
+
+Nothing changes in the unit unless ``pipe_all_commit`` is set in EX1. On commit a ``ccmd`` enters the command queue, a ``cctx`` writes its field, and a ``vcupd`` computes and writes its result in the next cycle. EX1 never stalls.
+
+``ccu_pipe_ready`` is set while the queue has room for the command in EX1 and for one more, that is while the number of queued commands plus one for a command in EX1 is below four. A ``ccmd`` must issue only with ``ccu_pipe_ready`` set. ``cctx`` and ``vcupd`` do not need it.
+
+``ccu_pipe_ctx_inuse[c]`` is set from the EX1 cycle of a CRC command on context *c* (before it is known to commit) until its results have been written. A use count per context is incremented on commit and decremented with the result write. The pipeline holds a ``cctx`` to context *c* in ID while the bit is set, so a context never changes under a command that uses it. A checksum-only command does not use its context.
+
+Results
+~~~~~~~
+
+Every command writes its results in one cycle, through ``ccu_pipe_sreg_wr[0]`` for ``rd`` and ``ccu_pipe_sreg_wr[1]`` for ``rd+1``. Each destination register receives exactly one write event. Commands complete in the order they were issued.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - ``rd``
+     - ``rd+1``
+   * - CRC, width up to 32
+     - CRC, zero-extended
+     - not written
+   * - CRC, width above 32
+     - CRC bits 31:0
+     - CRC bits 63:32
+   * - checksum
+     - checksum, zero-extended
+     - not written
+   * - both
+     - CRC, zero-extended
+     - checksum, zero-extended
+
+A write to ``r0`` is presented like any other and discarded by the register file.
+
+Command tracking
+~~~~~~~~~~~~~~~~
+
+A command is tracked in three places on its way through the unit:
+
+* The command queue holds up to four commands from commit until the memory has accepted the last block read of the command. Each entry drives one ``ccu_lsu_unread`` range.
+* The reorder buffer holds up to 16 blocks between request and fold, each with a copy of its command's destination, mode, context, seed and option.
+* The reduction pipeline holds one command per stage, six stages and the result register, each with its own destination tag.
+
+A command leaves the queue as soon as its reads are issued, so the queue never waits for a result, and back-to-back short commands stream without a gap. With a memory latency of five cycles, up to about twelve commands can be in flight at once.
+
+Stream reader
+-------------
+
+The reader issues block reads in command order at ``start``, ``start + 64``, ``start + 128`` and so on, ``ceil(length / 64)`` blocks per command. Because every block starts at a multiple of 64 bytes from the region's start, byte *j* of block *i* is region byte ``64i + j`` for any start offset, and only the last block can be partial. A command of length zero reads nothing. It passes through the reorder buffer as an empty block so that its result stays in order.
+
+A block goes through three registers before it reaches memory:
+
+#. Generation takes the next block of the oldest command that still has blocks to issue and computes its fill (the number of region bytes in it, 64 except in the last block) and the address of its last region byte.
+#. The check stage holds the block until its reads are allowed, the reorder buffer has a free entry and the request register is free. It allocates the reorder entry, whose index is the request tag.
+#. The request register drives ``ccu_ldm_req`` (kind ``LDM_BLOCK``, read, ``addr``, ``tag``) and holds it stable until ``ldm_ccu_req_ready``.
+
+One block per cycle moves through the three registers when the memory is always ready.
+
+Ordering with the load-store unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A command with sequence number *s* may issue a block read only while ``!lsu_ccu_pending_valid || seq_older(s, lsu_ccu_pending_seq)``. Every older load-store access, including a slot-1 access in the same bundle, has then entered the memory window, so the read sees the stored bytes. The check stage tests the condition for every block.
+
+``ccu_lsu_unread[k]`` reports queue entry *k*. ``lo`` is the address of the first block that the memory has not yet accepted and ``hi`` is ``start + length``. The range is valid while the entry is occupied and the command is not empty. The load-store unit holds a younger write that overlaps ``[lo, hi)`` until the unit has read those bytes.
+
+Ingress ring
+~~~~~~~~~~~~
+
+While ``periph_ccu_ring.active`` is set, the check stage holds a block whose region bytes reach ring bytes not yet written. The ring is the top half of data memory. Bytes from ``wr_ptr`` forward up to ``free_end`` (excluded), circularly within the ring, are not yet written, and equal pointers mean that every byte is written. With offsets taken modulo the ring size from ``wr_ptr``, a block waits when its first ring byte has an offset below ``free_end - wr_ptr`` or when its bytes wrap past ``wr_ptr``. Bytes below the ring base and bytes past the region's end are not checked. Only the waiting block and the blocks behind it wait, outside the memory window. ``DMEM_BYTES`` must be a power of two for this check.
+
+Reorder buffer
+~~~~~~~~~~~~~~
+
+The memory may return the responses of the unit's requests in any order. A response writes the entry named by its tag and marks it filled. The oldest entry moves to the preparation stage as soon as it is filled, one per cycle, so the fold sees blocks in request order. Sixteen entries allow sixteen reads in flight, which keeps one block per cycle for a memory latency up to about twelve cycles.
 
 CRC arithmetic
 --------------
@@ -19,7 +176,7 @@ Let *n* be the width from ``CONFIG`` and ``P(x) = x^n + POLY(x)``, where bit *i*
 
 which is ``x^64`` plus ``POLY`` shifted left by ``64 - n`` bits. The message of *L* bytes becomes the polynomial ``M(x)`` of degree below ``8L`` in which byte 0 is most significant and, within a byte, bit 7 comes first. For a reflected context every byte is bit-reversed before it enters the fold, so bit 0 comes first.
 
-The CRC of the parametrized model is the register value after the message, ``R = (INIT * x^(8L) + M * x^n) mod P``, reflected over *n* bits when the context is reflected, and XORed with ``XOROUT``. Scaled to the internal domain this is
+The CRC of the parametrized model is the register value after the message, ``R = (INIT * x^(8L) + M * x^n) mod P``, reflected over *n* bits when the context is reflected, and XORed with ``XOROUT``. ``INIT`` is the register value before the first bit, in the unreflected register. Scaled to the internal domain this is
 
 ``R * x^(64-n) = (INIT' * x^(8L) + M * x^64) mod P'``, with ``INIT' = INIT * x^(64-n)``.
 
@@ -28,7 +185,7 @@ The unit therefore XORs the 64-bit ``INIT'`` onto the first eight message bytes,
 Context fields
 ~~~~~~~~~~~~~~
 
-All constants are remainders of degree below 64 and are held with the coefficient of ``x^i`` in bit *i*. The reflection of the context changes only ``K11``; the fold works in the normal bit order for every context.
+All constants are remainders of degree below 64 and are held with the coefficient of ``x^i`` in bit *i*. The reflection of the context changes only ``K11``, because the fold works in the normal bit order for every context.
 
 .. list-table::
    :header-rows: 1
@@ -84,7 +241,7 @@ All constants are remainders of degree below 64 and are held with the coefficien
    * - 11
      - ``K7``
      - ``x^128 mod P'``
-     - 512 to 128 bits, lane 1 low, and 128 to 64 bits
+     - 512 to 128 bits, lane 1 low, and the product by ``x^64``
    * - 12
      - ``K8``
      - ``floor(x^128 / P') - x^64``
@@ -102,21 +259,141 @@ All constants are remainders of degree below 64 and are held with the coefficien
      - ``XOROUT * x^(64-n)``, or for a reflected context ``XOROUT`` bit-reversed over 64 bits
      - final XOR
 
-Fields 1 to 3 are part of the architectural context and are written by ``cctx`` like the others, but the unit takes everything it needs from ``CONFIG`` and ``K0`` to ``K11``. The assembler's library (``bmt_crcctx``) computes all sixteen fields with carry-less polynomial arithmetic. Running the library as a script checks its folded arithmetic against a bitwise CRC and against the catalogue check values of CRC-32, CRC-32C, CRC-64/NVME, CRC-64/ECMA-182, CRC-64/WE and four narrower CRCs.
+Fields 1 to 3 belong to the architectural context and are written by ``cctx`` like the others, but the unit takes everything it needs from ``CONFIG`` and ``K0`` to ``K11`` and does not store them. The assembler's library (``bmt_crcctx``) computes all sixteen fields with carry-less polynomial arithmetic. Running the library as a script checks its folded arithmetic against a bitwise CRC and against the catalogue check values of CRC-32, CRC-32C, CRC-64/NVME, CRC-64/ECMA-182, CRC-64/WE and four narrower CRCs.
 
 A context that was never loaded is all zeros after reset. Its width of zero is not a valid CRC, and a command that uses it returns an unspecified value without a fault.
 
-Fold and reduction
-~~~~~~~~~~~~~~~~~~
+Preparation
+~~~~~~~~~~~
+
+The preparation stage zeroes the bytes of a block past its fill, bit-reverses every byte for a reflected context, XORs ``K10`` onto bytes 0 to 7 of the first block (only those inside the region), and places byte 0 in bits 511:504 of the block polynomial. It also selects ``K0`` and ``K1`` of the block's context into registers, so the fold reads its constants from flops.
+
+Fold
+~~~~
 
 The 512-bit accumulator ``A`` is four 128-bit lanes, lane *j* holding the coefficients of ``x^(128j)`` to ``x^(128j+127)``. A lane with 64-bit halves ``H`` and ``L`` stands for ``H * x^64 + L``, so one fold step computes for every lane
 
 ``lane' = H * K0 + L * K1``
 
-which is congruent to ``lane * x^512`` modulo ``P'``, and XORs the next block onto the result. A full block of 64 bytes is ``A' = fold(A) + B``. The first block of a command starts from a zero accumulator.
+which is congruent to ``lane * x^512`` modulo ``P'``. The eight products use eight 64 x 64 carry-less multipliers. A full block of 64 bytes gives ``A' = fold(A) + B``, and the first block of a command starts from a zero accumulator, so the next command follows with no gap.
 
-A command whose last block holds only *t* bytes (1 to 63) passes the accumulator and the block to the reduction pipeline unfolded. The pipeline shifts the accumulator and the *t* tail bytes together as one ``512 + 8t``-bit value, which is ``H' * x^512 + L'`` with ``H'`` the top ``8t`` bits of the accumulator, and applies one ordinary fold to ``H'``. Only the fixed distances ``x^576`` and ``x^512`` are needed for any tail length.
+The feedback loop runs from the accumulator flops through the first-block clear, the partial-product AND, the 64-input XOR tree of the multiplier (six levels), and two XOR levels that add the other product and the block, back to the flops. Each accumulator bit drives 64 AND gates, which costs a buffer tree of two or three levels. About twelve gate levels fit comfortably in 2.5 ns. Everything else (byte masking and reflection, constant selection, the tail shift, the reduction) sits in other stages. This estimate was not checked by synthesis at the slow corner.
 
-The pipeline then folds lanes 3, 2 and 1 onto lane 0 with ``K2`` to ``K7``, giving a 128-bit value ``Y``. It multiplies by ``x^64`` modulo ``P'`` in the form ``Z = Y_high * K7 + Y_low * x^64`` and reduces ``Z`` by Barrett: ``q = Z_high + (Z_high * K8) / x^64`` and ``R' = Z_low + (q * K9) mod x^64``. The reduction is exact because ``Z`` has degree below 128.
+Tail and reduction
+~~~~~~~~~~~~~~~~~~
 
-The last step adds the short-message part of ``INIT'`` and ``K11`` to ``R'``. A reflected context then bit-reverses all 64 bits, which places the reflected *n*-bit CRC in the low bits. A normal context shifts right by ``64 - n`` bits.
+When a command's last block holds only *t* bytes (1 to 63), the fold stage does not fold it. It passes the accumulator and the block to the reduction pipeline, which shifts the accumulator and the *t* tail bytes together as one ``512 + 8t``-bit value. That value is ``H' * x^512 + L'``, with ``H'`` the top ``8t`` bits of the accumulator, and one ordinary fold of ``H'`` with ``K0`` and ``K1`` onto ``L'`` gives a 512-bit value congruent to the whole message. Only the fixed distances ``x^576`` and ``x^512`` are needed for any tail length. A full last block is folded in the fold stage and passes with a shift of zero.
+
+The reduction pipeline has its own 17 multipliers and six stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+     - Multipliers
+   * - 1
+     - shift accumulator and tail together, add the seed halves to the checksum
+     - none
+   * - 2
+     - fold the shifted-out bits with ``K0``, ``K1``, fold the checksum sum to 17 bits
+     - 8
+   * - 3
+     - fold lanes 3, 2 and 1 onto lane 0 with ``K2`` to ``K7``, giving 128 bits ``Y``, add the end-around carry
+     - 6
+   * - 4
+     - ``Z = Y_high * K7 + Y_low * x^64``, the product by ``x^64`` modulo ``P'``
+     - 1
+   * - 5
+     - Barrett quotient ``q = Z_high + (Z_high * K8) / x^64``
+     - 1
+   * - 6
+     - remainder ``R' = Z_low + (q * K9) mod x^64``, plus the short-message part of ``INIT'`` and ``K11``
+     - 1
+
+The Barrett step is exact because ``Z`` has degree below 128. The result register then bit-reverses all 64 bits for a reflected context, which places the reflected *n*-bit CRC in the low bits, or shifts right by ``64 - n`` bits for a normal context. Each stage reads the constants of its command's context by the context number that travels with the command.
+
+Checksum
+--------
+
+Beside the fold, a carry-save tree adds the 32 big-endian 16-bit words of each block (bytes ``2w`` and ``2w+1``, masked bytes counted as zero, so an odd length is padded with a zero byte). The fold stage adds the tree's two outputs to a 32-bit running sum of the command, which cannot overflow for 65,535 bytes. Because blocks start at the region's start, words are always counted from the start of the region, and a region that starts on an odd address needs no byte swap.
+
+The reduction pipeline adds both 16-bit halves of the seed, folds the sum twice with end-around carry, and complements it. With the zero option a result of 0x0000 is returned as 0xFFFF.
+
+Incremental update
+------------------
+
+``vcupd`` computes, for every lane, ``~(~HC + ~m + m')`` with a three-input 18-bit add and two end-around folds, where ``HC`` is bits 15:0 of the ``vd`` lane, ``m`` bits 15:0 and ``m'`` bits 31:16 of the ``va`` lane. The write in the cycle after EX1 enables bytes 0 and 1 of every active lane (lane *i* active when ``exec[i]`` and ``mask[4i]`` are set), so bits 31:16 and inactive lanes keep their value. The write is presented once even when no lane is active.
+
+Latency and throughput
+----------------------
+
+The figures below were measured by ``make test-ccu`` with a memory that accepts every request and returns each block five cycles after it accepts it. Latency counts from the ID cycle of the command to the cycle of its result write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Length in bytes
+     - Latency in cycles
+   * - 0
+     - 14
+   * - 1 to 64
+     - 20
+   * - 65 to 128
+     - 21
+   * - 512
+     - 27
+   * - 1,500
+     - 43
+
+In general a command of *b* blocks takes ``14 + b`` cycles plus the memory latency, while a command of length zero takes 14 cycles.
+
+Back-to-back CRC-32C and checksum commands (mode both) stream one block per cycle. The rates below count every byte of the run over the cycles from the first issue to the last result write, so they include one latency. The target is 60 bytes per cycle at 512, 1,500, 4,096 and 9,216 bytes and for a uniform mix.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Length in bytes
+     - Bytes per cycle
+     - One block per cycle
+   * - 512
+     - 63.66
+     - 64.00
+   * - 1,500
+     - 62.18
+     - 62.50
+   * - 4,096
+     - 63.66
+     - 64.00
+   * - 9,216
+     - 63.66
+     - 64.00
+   * - uniform 512 to 9,216
+     - 63.34
+     - 63.59
+   * - 513
+     - 56.73
+     - 57.00
+   * - 520
+     - 57.50
+     - 57.78
+   * - 528
+     - 58.38
+     - 58.67
+   * - 544
+     - 60.14
+     - 60.44
+   * - 576
+     - 63.66
+     - 64.00
+
+A command pays for its partly filled last block, so a stream of one length just above a multiple of 64 bytes stays below 60 bytes per cycle even at one block per cycle.
+
+Verification
+------------
+
+The unit testbench (``make test-ccu``) drives the unit alone. Its expected values come from a byte-wise CRC of the parametrized model, checked against Python's ``zlib.crc32`` for CRC-32, and from a plain checksum, both written for the testbench. It covers CRC-32, CRC-32C, reflected CRC-64 (NVMe), two non-reflected 64-bit CRCs, random polynomials of width 1 to 64 with random initial value, final XOR and reflection, lengths 0 to 2,048 and up to 9,216 and 65,535 at every start offset, back-to-back short commands, random memory stalls with responses out of order and up to 60 cycles late, a full queue, checksums with odd start and length, seeds and the zero option, ``vcupd``, faults and killed bundles, held load-store accesses and an ingress ring that fills while commands wait. The testbench also checks every block address, the load-store ordering of every read, the ring check and the exact unread ranges in every cycle.
+
+The bound checker ``bmt_ccu_chk`` asserts that the command queue never overflows or underflows, that a waiting request stays stable, that no read issues before the load-store condition holds, that every response matches an outstanding tag, that every command produces its result events exactly once, and that every fold step gives the same bitwise remainder as the two blocks it combines.
+
+``make formal-ccu`` proves with SymbiYosys that one fold step equals the bitwise CRC for every accumulator, block and polynomial at two small sizes of the same RTL module (``HALF_W`` of 4 with two lanes, and 3 with four lanes). The property has no state, so the proof by induction at depth 1 is complete for those sizes.

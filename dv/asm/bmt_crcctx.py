@@ -206,4 +206,8 @@ def self_test():
 
 
 if __name__ == "__main__":
-    sys.exit(1 if self_test() else 0)
+    try:
+        sys.exit(1 if self_test() else 0)
+    except Exception as error:  # report a crash as a failed check
+        print(f"FAIL crcctx_self_test: {type(error).__name__}: {error}")
+        sys.exit(2)

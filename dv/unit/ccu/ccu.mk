@@ -6,7 +6,7 @@ CCU_SOURCES := $(call flat_list,rtl/common/common.f) $(call flat_list,rtl/ccu/cc
 CCU_SIM := $(CCU_BUILD)/obj/Vbmt_ccu
 CCU_TESTS ?=
 
-.PHONY: test-ccu formal-ccu
+.PHONY: test-ccu
 
 $(CCU_SIM): $(CCU_SOURCES) dv/unit/ccu/tb_ccu.cpp
 	@echo "test-ccu: building the unit simulation"

@@ -92,7 +92,7 @@ class Test:
     def __init__(self, name, seed, **knobs):
         self.name = name
         self.rng = random.Random(seed)
-        self.knobs = dict(stall=0, lat_min=3, lat_max=3, lsu=0, ring=0, gap=0, rate=0, kill=0,
+        self.knobs = dict(stall=0, lat_min=3, lat_max=3, lsu=0, ring=0, gap=0, rate=0, serial=0,
                           watchdog=2000000)
         self.knobs.update(knobs)
         self.memory = bytearray(self.rng.getrandbits(8) for _ in range(DMEM_BYTES))
@@ -308,7 +308,7 @@ def build_tests():
         test.vcupd(3, 0xFFFF, (1 << 64) - 1, vd, va)
     tests.append(test)
 
-    test = Test("ccu_faults", 113, kill=200)
+    test = Test("ccu_faults", 113)
     test.load_context(0, CRC32)
     for _ in range(100):
         kind = test.rng.randrange(4)
@@ -350,6 +350,14 @@ def build_tests():
     test.shadow_note = True
     tests.append((test, shadow))
 
+    test = Test("ccu_latency", 116, serial=1, lat_min=5, lat_max=5)
+    test.load_context(0, CRC32C)
+    test.load_context(1, CRC64_NVME)
+    for length in (0, 1, 8, 64, 65, 128, 512, 1500):
+        for ctx in (0, 1):
+            test.command(MODE_CRC, 2, test.rng.randint(0, DMEM_BYTES - length), length, ctx=ctx)
+    tests.append(test)
+
     return tests
 
 
@@ -367,6 +375,14 @@ def build_rate_tests():
             start = rng.randint(0, DMEM_BYTES - length)
             test.command(MODE_BOTH, 1 + 2 * (number % 15), start, length, seed=rng.getrandbits(32))
         tests.append(test)
+
+    test = Test("ccu_rate_mix", 230, rate=1, lat_min=5, lat_max=5, target=60)
+    test.load_context(0, CRC32C)
+    for number in range(60):
+        length = test.rng.randint(512, 9216)
+        test.command(MODE_BOTH, 1 + 2 * (number % 15), test.rng.randint(0, DMEM_BYTES - length), length,
+                     seed=test.rng.getrandbits(32))
+    tests.append(test)
     return tests
 
 

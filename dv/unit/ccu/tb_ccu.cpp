@@ -182,8 +182,10 @@ class Bench {
   bool ring_on_ = false;
   uint64_t ring_wr_ = 0, ring_free_end_ = 0, ring_step_ = 0, ring_period_ = 1;
 
-  // Rate measurement
+  // Rate and latency measurement
   uint64_t first_issue_ = 0, last_result_ = 0, total_bytes_ = 0;
+  std::map<const Op*, uint64_t> issue_cycle_;
+  std::map<uint64_t, std::pair<uint64_t, uint64_t>> latency_by_length_;
   bool issued_any_ = false;
 };
 
@@ -421,6 +423,14 @@ void Bench::check_outputs() {
         fail(text);
       }
       last_result_ = cycle_;
+      uint64_t latency = cycle_ - issue_cycle_[op];
+      auto it = latency_by_length_.find(op->length);
+      if (it == latency_by_length_.end()) {
+        latency_by_length_[op->length] = {latency, latency};
+      } else {
+        it->second.first = std::min(it->second.first, latency);
+        it->second.second = std::max(it->second.second, latency);
+      }
     }
   }
 
@@ -504,12 +514,15 @@ int Bench::run() {
     }
 
     // ID: present the next uop when the unit can take it
+    bool ex1_busy = ex1_op_ != nullptr;
     ex1_op_ = nullptr;
     drive_idle_uop();
-    if (next < ops_.size() && !chance(knobs_["gap"])) {
+    bool serial_wait = knobs_["serial"] && (!expect_results_.empty() || ex1_busy || dut_->ccu_busy);
+    if (next < ops_.size() && !serial_wait && !chance(knobs_["gap"])) {
       if (try_issue(ops_[next])) {
         ex1_op_ = &ops_[next];
         ex1_seq_ = seq_;
+        issue_cycle_[ex1_op_] = cycle_;
         if (ops_[next].kind == kOpCcmd) {
           if (!issued_any_) first_issue_ = cycle_;
           issued_any_ = true;
@@ -551,13 +564,23 @@ int Bench::run() {
     double cycles = double(last_result_ - first_issue_ + 1);
     double got = total_bytes_ / cycles;
     long length = commands_.empty() ? 0 : long(commands_.front().length);
-    double block_bound = 64.0 * length / (64.0 * ((length + 63) / 64));
+    uint64_t blocks = 0;
+    for (auto& c : commands_) blocks += c.blocks;
+    double block_bound = blocks ? double(total_bytes_) / double(blocks) : 0.0;
+    bool mixed = false;
+    for (auto& c : commands_) mixed |= long(c.length) != length;
     long target = knobs_["target"];
-    std::printf("  rate: length %ld, %zu commands, %.0f cycles, %.2f bytes per cycle (block bound %.2f%s)\n", length,
+    std::printf("  rate: length %s, %zu commands, %.0f cycles, %.2f bytes per cycle (block bound %.2f%s)\n",
+                mixed ? "mixed" : std::to_string(length).c_str(),
                 commands_.size(), cycles, got, block_bound,
                 target ? (", target " + std::to_string(target)).c_str() : "");
     if (target && got < target) fail("below the target rate");
     if (got < 0.97 * block_bound) fail("more than 3 percent below one block per cycle");
+  }
+  if (knobs_["serial"]) {
+    for (auto& [length, range] : latency_by_length_)
+      std::printf("  latency: length %llu, %llu to %llu cycles from issue to result write\n",
+                  (unsigned long long)length, (unsigned long long)range.first, (unsigned long long)range.second);
   }
   if (errors_ == 0) {
     std::printf("PASS %s\n", name_.c_str());
