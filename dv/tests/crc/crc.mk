@@ -4,12 +4,12 @@ CRC_BUILD := $(BUILD_DIR)/crc
 CRC_LIST := dv/tests/crc/crc_list.txt
 CRC_JOBS ?= $(JOBS)
 
-ifeq ($(TB_BIN),)
-$(error dv/tests/crc/crc.mk needs the testbench make include dv/tb/tb.mk first)
+ifeq ($(and $(TB_BIN),$(MODEL_BUILD)),)
+$(error dv/tests/crc/crc.mk needs the make includes of the model and the testbench first)
 endif
 
 .PHONY: test-crc
 
-test-crc: $(TB_BIN)
+test-crc: $(TB_BIN) $(MODEL_BUILD)/bmt_run
 	@echo "test-crc: CRC sweeps, scapy checksums, incremental updates and the CRC-32C and checksum rate"
-	python3 dv/tests/crc/run_crc.py --bin $(TB_BIN) --list $(CRC_LIST) --build $(CRC_BUILD) --jobs $(CRC_JOBS)
+	python3 dv/tests/crc/run_crc.py --bin $(TB_BIN) --model $(MODEL_BUILD)/bmt_run --list $(CRC_LIST) --build $(CRC_BUILD) --jobs $(CRC_JOBS)

@@ -21,6 +21,7 @@ RUN_SEED = 5
 # First target of the requirements: bytes per cycle of the CRC-32C and checksum loop
 TARGET_BYTES_PER_CYCLE = 60.0
 
+DATA = re.compile(r"^;! data (\S+) (\S+) (\S+)")
 MEASURE = re.compile(r"^\s*measure (\S+): (\d+) cycles from PC (\d+) to PC (\d+)")
 HALT_AT = re.compile(r"program expected to end on halt, it ended at PC (\d+)")
 
@@ -35,15 +36,61 @@ def assemble(source):
     return hex_path, sum(1 for line in hex_path.read_text().splitlines() if line.strip())
 
 
-def run_one(run, binary, logs):
+def model_image(source):
+    """Data directives of a source as a memory image for the model's runner"""
+    lines = []
+    for line in Path(source).read_text().splitlines():
+        match = DATA.match(line)
+        if not match:
+            continue
+        addr, length, fill = int(match.group(1), 0), int(match.group(2), 0), match.group(3)
+        if fill.startswith("file:"):
+            data = (Path(source).parent / fill[5:]).read_bytes()
+        elif fill == "zero":
+            data = bytes(length)
+        else:
+            raise RuntimeError(f"fill {fill} has no fixed contents")
+        lines.append(f"@{addr:x}")
+        lines += [" ".join(f"{byte:02x}" for byte in data[index:index + 32]) for index in range(0, len(data), 32)]
+    path = Path(source).with_suffix(".dmem")
+    path.write_text("\n".join(lines) + "\n")
+    return path
+
+
+def run_model(run, hex_path, bundles, model, logs):
+    """Runs the program on the reference model alone, where the self-check compares it with zlib or scapy"""
+    try:
+        image = model_image(run["source"])
+    except (RuntimeError, OSError) as error:
+        return False, f"no data image for the model: {error}"
+    command = [str(model), str(hex_path), "--dmem", str(image), "--quiet", "--max-steps", "20000000"]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=TIMEOUT_SECONDS)
+    except subprocess.TimeoutExpired:
+        return False, f"the model's runner did not end within {TIMEOUT_SECONDS} s"
+    output = (result.stdout + result.stderr).strip()
+    (logs / f"{run['name']}.model.log").write_text(" ".join(command) + "\n" + output + "\n")
+    last = output.splitlines()[-1] if output else "no output"
+    if result.returncode == 0:
+        return True, ""
+    fault = re.search(r"pc ([0-9a-f]+) fault", last)
+    if result.returncode == 1 and fault and int(fault.group(1), 16) == bundles - 1:
+        reference = run["meta"].get("reference", "the expected values")
+        return False, f"the model differs from {reference} (self-check fault at PC {bundles - 1})"
+    return False, f"the model's runner ended with code {result.returncode} ({last})"
+
+
+def run_one(run, binary, model, logs):
     """Returns the run with passed, reason, measures and seconds filled in"""
     start = time.time()
     run["measures"] = []
     try:
         hex_path, bundles = assemble(run["source"])
     except (RuntimeError, OSError) as error:
-        run.update(passed=False, reason=f"could not build the program: {error}", seconds=0.0)
+        reason = f"could not build the program: {error}"
+        run.update(passed=False, reason=reason, model_passed=False, model_reason=reason, seconds=0.0)
         return run
+    run["model_passed"], run["model_reason"] = run_model(run, hex_path, bundles, model, logs)
     command = [str(binary), "--test", f"crc.{run['name']}", "--program", str(hex_path), "--source",
                run["source"], "--seed", str(RUN_SEED)]
     try:
@@ -99,6 +146,7 @@ def rate_figures(test, run):
 def main():
     parser = argparse.ArgumentParser(description="Runs the CRC and checksum tests.")
     parser.add_argument("--bin", required=True)
+    parser.add_argument("--model", required=True, help="the reference model's runner")
     parser.add_argument("--list", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
@@ -108,6 +156,10 @@ def main():
     binary = Path(args.bin).resolve()
     if not binary.exists():
         print(f"test-crc: testbench {binary} is missing")
+        return 2
+    model = Path(args.model).resolve()
+    if not model.exists():
+        print(f"test-crc: model runner {model} is missing")
         return 2
     build = Path(args.build).resolve()
     cases = build / "cases"
@@ -129,16 +181,28 @@ def main():
     order = sorted(runs, key=lambda run: 0 if "_sweep" in run["test"] else 1)
     done = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, run, binary, logs) for run in order]
+        futures = [pool.submit(run_one, run, binary, model, logs) for run in order]
         for future in concurrent.futures.as_completed(futures):
             run = future.result()
             done[run["name"]] = run
             state = "passed" if run["passed"] else "failed: " + run["reason"]
-            print(f"test-crc: run {run['name']} {state} ({run['seconds']:.0f} s)", flush=True)
+            model_state = "passed" if run["model_passed"] else "failed"
+            print(f"test-crc: run {run['name']} {state}, on the model alone {model_state} "
+                  f"({run['seconds']:.0f} s)", flush=True)
 
-    # One result per test, rate figures beside it
+    # Tests with a self-check also run on the model alone, then every test on the design
     failures = 0
     figures = []
+    checked = [test for test in tests if "reference" in test["runs"][0]["meta"]]
+    for test in checked:
+        test_runs = [done[run["name"]] for run in test["runs"]]
+        failed = [run for run in test_runs if not run["model_passed"]]
+        if failed:
+            failures += 1
+            print(f"FAIL crc.model.{test['name']}: {len(failed)} of {len(test_runs)} runs failed, "
+                  f"first {failed[0]['name']}: {failed[0]['model_reason']}", flush=True)
+        else:
+            print(f"PASS crc.model.{test['name']}", flush=True)
     for test in tests:
         test_runs = [done[run["name"]] for run in test["runs"]]
         failed = [run for run in test_runs if not run["passed"]]
@@ -159,7 +223,7 @@ def main():
     for line in figures:
         print(f"test-crc: {line}", flush=True)
     print(f"test-crc: target {TARGET_BYTES_PER_CYCLE:.0f} bytes per cycle for the rate tests", flush=True)
-    print(f"test-crc: {len(tests) - failures} passed, {failures} failed", flush=True)
+    print(f"test-crc: {len(checked) + len(tests) - failures} passed, {failures} failed", flush=True)
     return 0
 
 
