@@ -230,6 +230,18 @@ class Placer:
         return addr
 
 
+def place_tables(image, placer, tables):
+    """Places the case tables after the regions; returns their addresses and the result address"""
+    addr = (placer.next + 63) & ~63
+    addrs = {}
+    for label, entries in tables.items():
+        image.put(addr, bytes(entries))
+        addrs[label] = addr
+        addr += len(entries)
+    image.bytes = image.bytes[:addr - DATA_BASE]
+    return addrs, (addr + 127) & ~63
+
+
 def csum_cases(sc, rng, kind):
     """Returns a list of (region bytes, seed, expected, zero option, odd start)"""
     cases = []
@@ -295,28 +307,19 @@ def gen_csum(name, kind, seed, out):
     plain = [case for case in cases if not case[3]]
     zero = [case for case in cases if case[3]]
 
-    table_bytes = 16 * len(cases)
     image = Image(0x30000)
     placer = Placer(image, DATA_BASE)
-    tables = {}
+    entries = {}
+    counts = {"plain": len(plain), "zero": len(zero)}
     for label, group in (("plain", plain), ("zero", zero)):
-        entries = bytearray()
+        entries[label] = bytearray()
         for region, seed_value, expected, _, odd in group:
             alignment = rng.randrange(64)
             if odd is True and alignment % 2 == 0:
                 alignment += 1
             addr = placer.place(region, alignment)
-            entries += struct.pack("<IIII", addr, len(region), seed_value, expected)
-        tables[label] = (entries, len(group))
-    table_addr = (placer.next + 63) & ~63
-    result_addr = table_addr + table_bytes + 64
-    for label in ("plain", "zero"):
-        entries, _ = tables[label]
-        image.put(table_addr, entries)
-        tables[label] = (table_addr, tables[label][1])
-        table_addr += len(entries)
-    end = result_addr + 4 * len(cases) + 64
-    image.bytes = image.bytes[:end - DATA_BASE]
+            entries[label] += struct.pack("<IIII", addr, len(region), seed_value, expected)
+    addrs, result_addr = place_tables(image, placer, entries)
     data_file = out / f"{name}.bin"
     image_size = image.write(data_file)
 
@@ -326,10 +329,9 @@ def gen_csum(name, kind, seed, out):
     ])
     lines.append(f"        li r2, {result_addr:#x}")
     for label, suffix in (("plain", ""), ("zero", ".z")):
-        addr, count = tables[label]
         lines += [
-            f"        li r1, {addr:#x}",
-            f"        li r3, {count}",
+            f"        li r1, {addrs[label]:#x}",
+            f"        li r3, {counts[label]}",
             f"        loop r3, {label}_end",
             "        lw r4, 0(r1)",
             "        lw r5, 4(r1)",
@@ -362,15 +364,8 @@ def gen_chain(name, seed, out):
         groups[label] += struct.pack("<IIIIIxxxxxxxxxxxx", pseudo_addr, len(pseudo), segment_addr, len(segment),
                                      expected)
         counts[label] += 1
-    table_addr = (placer.next + 63) & ~63
-    addrs = {}
-    for label in ("plain", "zero"):
-        image.put(table_addr, groups[label])
-        addrs[label] = table_addr
-        table_addr += len(groups[label])
-    result_addr = (table_addr + 127) & ~63
+    addrs, result_addr = place_tables(image, placer, groups)
     total = counts["plain"] + counts["zero"]
-    image.bytes = image.bytes[:result_addr + 4 * total + 64 - DATA_BASE]
     data_file = out / f"{name}.bin"
     image_size = image.write(data_file)
 
