@@ -3,7 +3,7 @@ Pipeline
 
 The pipeline of Bometa-DSP fetches one bundle per cycle, decodes all four syllables together, checks the whole bundle against the scoreboard and issues it to the four slots in one cycle. Slot 0 (scalar ALU, branches, loop set-up and lane control) executes inside the pipeline. Slots 1, 2 and 3 receive a micro-op and run in their own units. A bundle commits at the end of its first execute stage, and nothing of it changes architectural state before then.
 
-The pipeline is ``bmt_pipe``. It contains fetch (``bmt_fetch``), decode and issue (``bmt_decode``, ``bmt_issue``), the scoreboard (``bmt_scoreboard``), the scalar registers and slot-0 ALU (``bmt_scalar``), lane control (``bmt_lane_ctrl``), loop control (``bmt_loop_ctrl``), run control (``bmt_run_ctrl``) and host debug access (``bmt_debug``).
+The pipeline is ``bmt_pipe``. It contains fetch (``bmt_fetch``), decode and issue (``bmt_decode``, ``bmt_issue``), the scoreboard (``bmt_scoreboard``), the scalar registers and slot-0 ALU (``bmt_scalar``), lane control (``bmt_lane_ctrl``), loop control (``bmt_loop_ctrl``), run control (``bmt_pipe_run``) and host debug access (``bmt_debug``).
 
 Stages
 ------
@@ -16,9 +16,9 @@ Stages
    * - F
      - The address of the next fetch is chosen: a restart, a redirect from ID, or the prediction made in IF.
    * - IF
-     - Instruction memory returns the bundle. Syllable 0 is predecoded: ``jmp``, ``jal`` and a branch hinted taken send the next fetch to the target, and a bundle at the innermost loop end sends it to the loop start while the count is above one.
+     - Instruction memory returns the bundle. Syllable 0 is predecoded: ``jmp``, ``jal`` and a branch hinted taken send the next fetch to the target, and a bundle at the innermost loop end sends it to the loop start while the count is above one. All four syllables are decoded, and the decode enters ID with the bundle.
    * - ID
-     - All four syllables are decoded and checked for legality. The scoreboard is checked, the scalar, vector and mask registers are read, the branch condition is evaluated, and the breakpoints are compared. When everything is ready the bundle issues and the slot micro-ops are presented to the units.
+     - The decode is completed with the checks that need the loop state or the CRC contexts. The scoreboard is checked, the scalar, vector and mask registers are read, the branch condition is evaluated, and the breakpoints are compared. When everything is ready the bundle issues and the slot micro-ops are presented to the units.
    * - EX1
      - Slot 0 executes and the other slots run their first stage. Every fault of the bundle is known in this stage. The bundle commits at its end, or is killed whole.
    * - later
@@ -54,7 +54,7 @@ A branch condition is computed from register values without forwarding. A branch
 Hardware loops
 --------------
 
-The loop state (depth, and start, end and remaining count of up to two loops) is kept in three copies. Fetch keeps a speculative copy that the IF predecode uses and updates at each loop end it passes. Issue keeps a copy that includes every issued bundle, and the architectural copy is updated at commit. A set-up takes effect in ID and refetches the next bundle, so fetch always sees the new loop. On a redirect the fetch copy is reloaded from the issue copy, and on a kill both are reloaded from the architectural copy.
+The loop state (depth, and start, end and remaining count of up to two loops) is kept in two copies. Fetch keeps a speculative copy that the IF predecode uses and updates at each loop end it passes. The architectural copy is updated at commit. ID works on the state after the bundle in EX1, which EX1 carries with it, or on the architectural copy when EX1 is empty. A set-up takes effect in ID and refetches the next bundle, so fetch always sees the new loop. On a redirect the fetch copy is reloaded with the state after the redirecting bundle, and while the core is halted it follows the architectural copy.
 
 A set-up raises ``LOOP`` while two loops are active, or while one loop is active and the new end is not below the active end. The ends are compared as unsigned bundle addresses, and both checks apply whatever the count. A branch, jump or set-up in the bundle at the innermost loop end raises ``ILLEGAL``. An ``lbrk`` at the loop end pops the loop, and execution continues at the next bundle. A ``halt`` at the loop end leaves the PC at the bundle that the loop would execute next.
 
@@ -167,4 +167,4 @@ Every committed bundle is reported with its PC, the PC of the bundle after it, i
 Timing
 ------
 
-Two paths set the cycle time of the pipeline. The IF path runs from the instruction memory output through the syllable-0 predecode and a 12-bit target add to the next memory address. The ID path runs from the register read through the branch compare to the redirect of the memory address. Neither passes through forwarding, and the loop-end compare in IF uses only flops.
+Two paths set the cycle time of the pipeline. The IF path runs from the instruction memory output through the syllable-0 predecode and a 12-bit target add to the next memory address. The ID path runs from the branch operand read through the compare to the redirect of the memory address. To keep the ID path short, the branch and loop targets are added in IF, and the branch operands are read through one-hot register selects that are decoded in IF. Neither path passes through forwarding, and the loop-end compare in IF uses only flops.

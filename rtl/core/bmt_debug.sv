@@ -18,7 +18,7 @@ module bmt_debug
   input  logic [NUM_MREGS-1:0]  sb_debug_mreg,
 
   // Architectural state
-  output logic                  debug_scalar_active,
+  output logic [SREG_IDX_W-1:0] debug_scalar_idx,
   input  logic [XLEN-1:0]       scalar_debug_rdata,
   input  logic [NUM_LANES-1:0]  lane_debug_exec,
   input  loop_state_t           loop_debug_state,
@@ -57,6 +57,15 @@ module bmt_debug
   assign access = (state_q == DBG_WAIT) && host_pipe_dbg.valid && !run_debug_running
       && !issue_debug_busy_ex1 && !pending;
   assign write = access && host_pipe_dbg.write;
+
+  // Hold the register index in a flop, so the host port does not reach the read ports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      debug_scalar_idx <= '0;
+    end else if (state_q == DBG_IDLE) begin
+      debug_scalar_idx <= host_pipe_dbg.idx;
+    end
+  end
 
   // Go back to idle after done, the host drops valid in that cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -111,7 +120,6 @@ module bmt_debug
     pipe_vrf_dbg.valid = access && (host_pipe_dbg.cls == DBG_VECTOR || host_pipe_dbg.cls == DBG_MASK);
   end
 
-  assign debug_scalar_active = state_q == DBG_WAIT;
   assign debug_scalar_wr.valid = write && host_pipe_dbg.cls == DBG_SCALAR && host_pipe_dbg.idx != '0;
   assign debug_scalar_wr.idx = host_pipe_dbg.idx;
   assign debug_scalar_wr.data = host_pipe_dbg.wdata[XLEN-1:0];

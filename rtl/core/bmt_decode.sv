@@ -85,7 +85,6 @@ module bmt_decode
     dec_issue_id.vrd_idx[4] = syl3[25:21];
     dec_issue_id.vrd_idx[5] = syl3[20:16];
     dec_issue_id.s0_hint = syl0[15];
-    dec_issue_id.s0_offset = syl0[PC_W-1:0];
     dec_issue_id.s0_loopi_count = syl0[25:12];
     dec_issue_id.s0_cond = op0[2:0];
     dec_issue_id.s0_fn = ALU_OR;

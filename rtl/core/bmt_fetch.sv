@@ -18,6 +18,9 @@ module bmt_fetch
   input  logic [PC_W-1:0]   issue_fetch_target_id,
   output logic              fetch_issue_valid_if,
   output logic [PC_W-1:0]   fetch_issue_pc_if,
+  output logic [PC_W-1:0]   fetch_issue_next_if,
+  output logic [PC_W-1:0]   fetch_issue_target_if,
+  output logic [PC_W-1:0]   fetch_issue_skip_if,
   output bundle_t           fetch_issue_bundle_if,
 
   // Loop copy restore
@@ -41,6 +44,7 @@ module bmt_fetch
   logic [5:0]             op0_if;
   logic                   jump_if;
   logic [PC_W-1:0]        target_if;
+  logic [PC_W-1:0]        next_if;
   logic                   loop_end_if;
   logic                   loop_wrap_if;
   logic [PC_W-1:0]        pred_pc_if;
@@ -60,13 +64,14 @@ module bmt_fetch
   assign jump_if = (op0_if == OP0_JMP) || (op0_if == OP0_JAL)
       || ((op0_if[5:3] == 3'b010) && imem_rdata[15]);
   assign target_if = if_pc_q + imem_rdata[PC_W-1:0];
+  assign next_if = if_pc_q + PC_W'(1);
 
   // Compare against the innermost loop end
   assign loop_end_if = (spec_q.depth != '0) && (if_pc_q == spec_q.inner.last);
   assign loop_wrap_if = loop_end_if && (|spec_q.inner.count[LOOP_CNT_W-1:1]);
 
   // Keep the late predecode select last
-  assign pred_pc_if = jump_if ? target_if : (loop_wrap_if ? spec_q.inner.start : if_pc_q + PC_W'(1));
+  assign pred_pc_if = jump_if ? target_if : (loop_wrap_if ? spec_q.inner.start : next_if);
 
   // Choose the next read
   assign advance_if = run_fetch_running && if_valid_q && issue_fetch_take_id;
@@ -151,6 +156,9 @@ module bmt_fetch
 
   assign fetch_issue_valid_if = if_valid_q && run_fetch_running;
   assign fetch_issue_pc_if = if_pc_q;
+  assign fetch_issue_next_if = next_if;
+  assign fetch_issue_target_if = target_if;
+  assign fetch_issue_skip_if = target_if + PC_W'(1);
   assign fetch_issue_bundle_if = imem_rdata;
 
 endmodule

@@ -10,6 +10,9 @@ module bmt_issue
   // Fetch
   input  logic                                 fetch_issue_valid_if,
   input  logic [PC_W-1:0]                      fetch_issue_pc_if,
+  input  logic [PC_W-1:0]                      fetch_issue_next_if,
+  input  logic [PC_W-1:0]                      fetch_issue_target_if,
+  input  logic [PC_W-1:0]                      fetch_issue_skip_if,
   input  bundle_t                              fetch_issue_bundle_if,
   output logic                                 issue_fetch_take_id,
   output logic                                 issue_fetch_redirect_id,
@@ -43,8 +46,11 @@ module bmt_issue
 
   // Scalar registers and slot-0 ALU
   output logic [NUM_SRD-1:0][SREG_IDX_W-1:0]   issue_scalar_rd_idx_id,
-  input  logic [NUM_SRD-1:0][XLEN-1:0]         scalar_issue_rd_raw_id,
   input  logic [NUM_SRD-1:0][XLEN-1:0]         scalar_issue_rd_data_id,
+  output logic [NUM_SREGS-1:0]                 issue_scalar_rs_sel_id,
+  output logic [NUM_SREGS-1:0]                 issue_scalar_rt_sel_id,
+  input  logic [XLEN-1:0]                      scalar_issue_rs_id,
+  input  logic [XLEN-1:0]                      scalar_issue_rt_id,
   output logic                                 issue_scalar_wr_ex1,
   output logic                                 issue_scalar_commit_ex1,
   output logic [SREG_IDX_W-1:0]                issue_scalar_rd_ex1,
@@ -64,18 +70,18 @@ module bmt_issue
 
   // Loop control
   output logic [PC_W-1:0]                      issue_loop_pc_id,
+  output logic [PC_W-1:0]                      issue_loop_next_id,
+  output logic [PC_W-1:0]                      issue_loop_last_id,
   output ctl_e                                 issue_loop_ctl_id,
-  output logic [PC_W-1:0]                      issue_loop_offset_id,
   output logic [LOOP_CNT_W-1:0]                issue_loop_count_id,
-  output logic                                 issue_loop_issue_id,
   output logic                                 issue_loop_redirect_id,
   input  logic                                 loop_issue_at_end_id,
   input  logic                                 loop_issue_fault_id,
   input  logic                                 loop_issue_skip_id,
   input  logic [PC_W-1:0]                      loop_issue_seq_pc_id,
   input  loop_state_t                          loop_issue_after_id,
+  output logic                                 issue_loop_valid_ex1,
   output logic                                 issue_loop_commit_ex1,
-  output logic                                 issue_loop_kill_ex1,
   output loop_state_t                          issue_loop_after_ex1,
 
   // Vector and mask reads
@@ -105,15 +111,16 @@ module bmt_issue
 
   logic                  id_valid_q;
   logic [PC_W-1:0]       id_pc_q;
-  bundle_t               id_bundle_q;
-  // Syllable copies for field slicing, the decoder reads the rest
+  // Syllables for field slicing, the decoder reads the rest
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SYL_W-1:0]      syl1_id;
   logic [SYL_W-1:0]      syl2_id;
   logic [SYL_W-1:0]      syl3_id;
   /* verilator lint_on UNUSEDSIGNAL */
+  id_dec_t               dec_if;
   id_dec_t               dec_raw_id;
   id_dec_t               dec_id;
+  logic                  ex1_valid_q;
   ex1_t                  ex1_q;
   ex1_t                  ex1_d;
   logic [SEQ_W-1:0]      seq_q;
@@ -160,24 +167,37 @@ module bmt_issue
     end
   end
 
+  // Decode in IF and register the result with the adds made there, so ID starts from flops
+  bmt_decode u_decode (
+    .id_bundle    (fetch_issue_bundle_if),
+    .dec_issue_id (dec_if)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       id_pc_q <= '0;
-      id_bundle_q <= '0;
+      pc_plus1_id <= '0;
+      target_id <= '0;
+      skip_pc_id <= '0;
+      issue_scalar_rs_sel_id <= '0;
+      issue_scalar_rt_sel_id <= '0;
+      syl1_id <= '0;
+      syl2_id <= '0;
+      syl3_id <= '0;
+      dec_raw_id <= '0;
     end else if (load_id) begin
       id_pc_q <= fetch_issue_pc_if;
-      id_bundle_q <= fetch_issue_bundle_if;
+      pc_plus1_id <= fetch_issue_next_if;
+      target_id <= fetch_issue_target_if;
+      skip_pc_id <= fetch_issue_skip_if;
+      issue_scalar_rs_sel_id <= SREG_ONE_HOT0 << fetch_issue_bundle_if.syl0.rd;
+      issue_scalar_rt_sel_id <= SREG_ONE_HOT0 << fetch_issue_bundle_if.syl0.ra;
+      syl1_id <= fetch_issue_bundle_if.syl1;
+      syl2_id <= fetch_issue_bundle_if.syl2;
+      syl3_id <= fetch_issue_bundle_if.syl3;
+      dec_raw_id <= dec_if;
     end
   end
-
-  assign syl1_id = id_bundle_q.syl1;
-  assign syl2_id = id_bundle_q.syl2;
-  assign syl3_id = id_bundle_q.syl3;
-
-  bmt_decode u_decode (
-    .id_bundle    (id_bundle_q),
-    .dec_issue_id (dec_raw_id)
-  );
 
   // Size the CRC result from the context width
   assign s3_wide_id = ccu_pipe_ctx_wide[dec_raw_id.s3_ctx];
@@ -244,14 +264,14 @@ module bmt_issue
       || (dec_id.active[1] && !lsu_pipe_ready)
       || (dec_id.active[3] && !ccu_pipe_ready)
       || (dec_id.s3_cctx && ccu_pipe_ctx_inuse[dec_id.s3_ctx])
-      || (dec_id.s3_ccmd && ex1_q.valid && ex1_q.cctx && (ex1_q.cctx_ctx == dec_id.s3_ctx))
-      || (dec_id.s0_dbset && (lsu_pipe_store_pending || (ex1_q.valid && ex1_q.has_store)));
+      || (dec_id.s3_ccmd && ex1_valid_q && ex1_q.cctx && (ex1_q.cctx_ctx == dec_id.s3_ctx))
+      || (dec_id.s0_dbset && (lsu_pipe_store_pending || (ex1_valid_q && ex1_q.has_store)));
 
   assign issue_id = id_valid_q && run_issue_running && !run_issue_bp_id && !stall_id;
 
   // Resolve the branch from unforwarded register values
-  assign rt_raw_id = scalar_issue_rd_raw_id[SRD_S0_A];
-  assign rs_raw_id = scalar_issue_rd_raw_id[SRD_S0_B];
+  assign rt_raw_id = scalar_issue_rt_id;
+  assign rs_raw_id = scalar_issue_rs_id;
 
   always_comb begin
     case (dec_id.s0_cond)
@@ -266,9 +286,6 @@ module bmt_issue
     endcase
   end
 
-  assign pc_plus1_id = id_pc_q + PC_W'(1);
-  assign target_id = id_pc_q + dec_id.s0_offset;
-  assign skip_pc_id = target_id + PC_W'(1);
   assign taken_id = ((dec_id.s0_ctl == CTL_BCOND || dec_id.s0_ctl == CTL_BMASK) && cond_id)
       || dec_id.s0_ctl == CTL_JUMP;
   assign mispredict_id = (dec_id.s0_ctl == CTL_BCOND || dec_id.s0_ctl == CTL_BMASK)
@@ -298,12 +315,12 @@ module bmt_issue
     endcase
   end
 
-  // Loop control
+  // Loop control, the adds were made in IF
   assign issue_loop_pc_id = id_pc_q;
+  assign issue_loop_next_id = pc_plus1_id;
+  assign issue_loop_last_id = target_id;
   assign issue_loop_ctl_id = dec_id.s0_ctl;
-  assign issue_loop_offset_id = dec_id.s0_offset;
   assign issue_loop_count_id = (dec_id.s0_ctl == CTL_LOOPI) ? LOOP_CNT_W'(dec_id.s0_loopi_count) : rt_raw_id;
-  assign issue_loop_issue_id = issue_id;
   assign issue_loop_redirect_id = issue_fetch_redirect_id;
 
   // Register reads
@@ -316,7 +333,7 @@ module bmt_issue
   assign issue_sb_issue_id = issue_id;
   always_comb begin
     issue_sb_bypass_id = '0;
-    if (ex1_q.valid && ex1_q.s0_wr) begin
+    if (ex1_valid_q && ex1_q.s0_wr) begin
       issue_sb_bypass_id[ex1_q.s0_rd] = 1'b1;
     end
   end
@@ -377,7 +394,6 @@ module bmt_issue
   // Build the EX1 record
   always_comb begin
     ex1_d = '0;
-    ex1_d.valid = issue_id;
     ex1_d.killed = fault_ex1;
     ex1_d.pc = id_pc_q;
     ex1_d.next_pc = next_pc_id;
@@ -415,11 +431,20 @@ module bmt_issue
     ex1_d.sb_mreg = sb_issue_set_mreg_id;
   end
 
-  // EX1 holds a bundle for exactly one cycle
+  // EX1 holds a bundle for exactly one cycle; the record follows ID so that only the valid bit
+  // waits for the issue decision
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ex1_valid_q <= 1'b0;
+    end else begin
+      ex1_valid_q <= issue_id;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ex1_q <= '0;
-    end else if (issue_id || ex1_q.valid) begin
+    end else if (id_valid_q) begin
       ex1_q <= ex1_d;
     end
   end
@@ -453,14 +478,14 @@ module bmt_issue
         issue_run_fault_ex1.slot = 2'(slot);
       end
     end
-    issue_run_fault_ex1.valid = ex1_q.valid && !ex1_q.killed
+    issue_run_fault_ex1.valid = ex1_valid_q && !ex1_q.killed
         && (slot_fault_ex1[0].valid || slot_fault_ex1[1].valid || slot_fault_ex1[2].valid
             || slot_fault_ex1[3].valid);
   end
 
   assign fault_ex1 = issue_run_fault_ex1.valid;
-  assign commit_ex1 = ex1_q.valid && !ex1_q.killed && !fault_ex1;
-  assign kill_ex1 = ex1_q.valid && !commit_ex1;
+  assign commit_ex1 = ex1_valid_q && !ex1_q.killed && !fault_ex1;
+  assign kill_ex1 = ex1_valid_q && !commit_ex1;
   assign pipe_all_commit = commit_ex1;
 
   assign issue_sb_kill_sreg_ex1 = kill_ex1 ? ex1_q.sb_sreg : '0;
@@ -468,7 +493,7 @@ module bmt_issue
   assign issue_sb_kill_mreg_ex1 = kill_ex1 ? ex1_q.sb_mreg : '0;
 
   // Slot 0 in EX1
-  assign issue_scalar_wr_ex1 = ex1_q.valid && ex1_q.s0_wr;
+  assign issue_scalar_wr_ex1 = ex1_valid_q && ex1_q.s0_wr;
   assign issue_scalar_commit_ex1 = commit_ex1;
   assign issue_scalar_rd_ex1 = ex1_q.s0_rd;
   assign issue_scalar_res_ex1 = ex1_q.s0_res;
@@ -476,12 +501,12 @@ module bmt_issue
   assign issue_scalar_opa_ex1 = ex1_q.s0_opa;
   assign issue_scalar_opb_ex1 = ex1_q.s0_opb;
 
-  assign issue_lane_pend_ex1 = ex1_q.valid && ex1_q.exec_wr;
+  assign issue_lane_pend_ex1 = ex1_valid_q && ex1_q.exec_wr;
   assign issue_lane_commit_ex1 = commit_ex1 && ex1_q.exec_wr;
   assign issue_lane_exec_ex1 = ex1_q.exec_value;
 
+  assign issue_loop_valid_ex1 = ex1_valid_q && !ex1_q.killed;
   assign issue_loop_commit_ex1 = commit_ex1;
-  assign issue_loop_kill_ex1 = kill_ex1;
   assign issue_loop_after_ex1 = ex1_q.loop_after;
 
   // Doorbells at commit
@@ -504,8 +529,8 @@ module bmt_issue
   assign issue_run_next_pc_id = next_pc_id;
   assign issue_run_commit_ex1 = commit_ex1;
   assign issue_run_halt_ex1 = ex1_q.halt;
-  assign issue_run_step_ex1 = ex1_q.valid && !ex1_q.killed && ex1_q.step;
+  assign issue_run_step_ex1 = ex1_valid_q && !ex1_q.killed && ex1_q.step;
 
-  assign issue_all_busy = id_valid_q || ex1_q.valid;
+  assign issue_all_busy = id_valid_q || ex1_valid_q;
 
 endmodule

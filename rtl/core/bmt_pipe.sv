@@ -74,6 +74,9 @@ module bmt_pipe
   // Issue stage
   logic                                fetch_issue_valid_if;
   logic [PC_W-1:0]                     fetch_issue_pc_if;
+  logic [PC_W-1:0]                     fetch_issue_next_if;
+  logic [PC_W-1:0]                     fetch_issue_target_if;
+  logic [PC_W-1:0]                     fetch_issue_skip_if;
   bundle_t                             fetch_issue_bundle_if;
   logic                                issue_fetch_take_id;
   logic                                issue_fetch_redirect_id;
@@ -113,8 +116,10 @@ module bmt_pipe
 
   // Scalar registers
   logic [NUM_SRD-1:0][SREG_IDX_W-1:0]  issue_scalar_rd_idx_id;
-  logic [NUM_SRD-1:0][SREG_IDX_W-1:0]  scalar_rd_idx_id;
-  logic [NUM_SRD-1:0][XLEN-1:0]        scalar_issue_rd_raw_id;
+  logic [NUM_SREGS-1:0]                issue_scalar_rs_sel_id;
+  logic [NUM_SREGS-1:0]                issue_scalar_rt_sel_id;
+  logic [XLEN-1:0]                     scalar_issue_rs_id;
+  logic [XLEN-1:0]                     scalar_issue_rt_id;
   logic [NUM_SRD-1:0][XLEN-1:0]        scalar_issue_rd_data_id;
   logic                                issue_scalar_wr_ex1;
   logic                                issue_scalar_commit_ex1;
@@ -137,25 +142,26 @@ module bmt_pipe
 
   // Loop control
   logic [PC_W-1:0]                     issue_loop_pc_id;
+  logic [PC_W-1:0]                     issue_loop_next_id;
+  logic [PC_W-1:0]                     issue_loop_last_id;
   ctl_e                                issue_loop_ctl_id;
-  logic [PC_W-1:0]                     issue_loop_offset_id;
   logic [LOOP_CNT_W-1:0]               issue_loop_count_id;
-  logic                                issue_loop_issue_id;
   logic                                issue_loop_redirect_id;
   logic                                loop_issue_at_end_id;
   logic                                loop_issue_fault_id;
   logic                                loop_issue_skip_id;
   logic [PC_W-1:0]                     loop_issue_seq_pc_id;
   loop_state_t                         loop_issue_after_id;
+  logic                                issue_loop_valid_ex1;
   logic                                issue_loop_commit_ex1;
-  logic                                issue_loop_kill_ex1;
   loop_state_t                         issue_loop_after_ex1;
   logic                                loop_fetch_restore;
   loop_state_t                         loop_fetch_state;
-  loop_state_t                         loop_all_arch_q;
+  loop_state_t                         loop_all_arch;
 
   // Debug access
-  logic                                debug_scalar_active;
+  logic [SREG_IDX_W-1:0]               debug_scalar_idx;
+  logic [XLEN-1:0]                     scalar_debug_rdata;
   sreg_wr_t                            debug_scalar_wr;
   logic                                debug_lane_wr;
   logic                                debug_run_pc_wr;
@@ -171,6 +177,9 @@ module bmt_pipe
     .issue_fetch_target_id   (issue_fetch_target_id),
     .fetch_issue_valid_if    (fetch_issue_valid_if),
     .fetch_issue_pc_if       (fetch_issue_pc_if),
+    .fetch_issue_next_if     (fetch_issue_next_if),
+    .fetch_issue_target_if   (fetch_issue_target_if),
+    .fetch_issue_skip_if     (fetch_issue_skip_if),
     .fetch_issue_bundle_if   (fetch_issue_bundle_if),
     .loop_fetch_restore      (loop_fetch_restore),
     .loop_fetch_state        (loop_fetch_state),
@@ -185,6 +194,9 @@ module bmt_pipe
     .rst_n                    (rst_n),
     .fetch_issue_valid_if     (fetch_issue_valid_if),
     .fetch_issue_pc_if        (fetch_issue_pc_if),
+    .fetch_issue_next_if      (fetch_issue_next_if),
+    .fetch_issue_target_if    (fetch_issue_target_if),
+    .fetch_issue_skip_if      (fetch_issue_skip_if),
     .fetch_issue_bundle_if    (fetch_issue_bundle_if),
     .issue_fetch_take_id      (issue_fetch_take_id),
     .issue_fetch_redirect_id  (issue_fetch_redirect_id),
@@ -212,7 +224,10 @@ module bmt_pipe
     .issue_sb_kill_vreg_ex1   (issue_sb_kill_vreg_ex1),
     .issue_sb_kill_mreg_ex1   (issue_sb_kill_mreg_ex1),
     .issue_scalar_rd_idx_id   (issue_scalar_rd_idx_id),
-    .scalar_issue_rd_raw_id   (scalar_issue_rd_raw_id),
+    .issue_scalar_rs_sel_id   (issue_scalar_rs_sel_id),
+    .issue_scalar_rt_sel_id   (issue_scalar_rt_sel_id),
+    .scalar_issue_rs_id       (scalar_issue_rs_id),
+    .scalar_issue_rt_id       (scalar_issue_rt_id),
     .scalar_issue_rd_data_id  (scalar_issue_rd_data_id),
     .issue_scalar_wr_ex1      (issue_scalar_wr_ex1),
     .issue_scalar_commit_ex1  (issue_scalar_commit_ex1),
@@ -229,18 +244,18 @@ module bmt_pipe
     .issue_lane_commit_ex1    (issue_lane_commit_ex1),
     .issue_lane_exec_ex1      (issue_lane_exec_ex1),
     .issue_loop_pc_id         (issue_loop_pc_id),
+    .issue_loop_next_id       (issue_loop_next_id),
+    .issue_loop_last_id       (issue_loop_last_id),
     .issue_loop_ctl_id        (issue_loop_ctl_id),
-    .issue_loop_offset_id     (issue_loop_offset_id),
     .issue_loop_count_id      (issue_loop_count_id),
-    .issue_loop_issue_id      (issue_loop_issue_id),
     .issue_loop_redirect_id   (issue_loop_redirect_id),
     .loop_issue_at_end_id     (loop_issue_at_end_id),
     .loop_issue_fault_id      (loop_issue_fault_id),
     .loop_issue_skip_id       (loop_issue_skip_id),
     .loop_issue_seq_pc_id     (loop_issue_seq_pc_id),
     .loop_issue_after_id      (loop_issue_after_id),
+    .issue_loop_valid_ex1     (issue_loop_valid_ex1),
     .issue_loop_commit_ex1    (issue_loop_commit_ex1),
-    .issue_loop_kill_ex1      (issue_loop_kill_ex1),
     .issue_loop_after_ex1     (issue_loop_after_ex1),
     .pipe_vrf_rd_idx          (pipe_vrf_rd_idx),
     .pipe_vrf_mrd_idx         (pipe_vrf_mrd_idx),
@@ -288,20 +303,15 @@ module bmt_pipe
     .sb_all_mreg_q          (sb_all_mreg_q)
   );
 
-  // Share the slot-3 seed port with debug reads while halted
-  always_comb begin
-    scalar_rd_idx_id = issue_scalar_rd_idx_id;
-    if (debug_scalar_active) begin
-      scalar_rd_idx_id[SRD_S3_C] = host_pipe_dbg.idx;
-    end
-  end
-
   bmt_scalar u_scalar (
     .clk                     (clk),
     .rst_n                   (rst_n),
-    .issue_scalar_rd_idx_id  (scalar_rd_idx_id),
-    .scalar_issue_rd_raw_id  (scalar_issue_rd_raw_id),
+    .issue_scalar_rd_idx_id  (issue_scalar_rd_idx_id),
     .scalar_issue_rd_data_id (scalar_issue_rd_data_id),
+    .issue_scalar_rs_sel_id  (issue_scalar_rs_sel_id),
+    .issue_scalar_rt_sel_id  (issue_scalar_rt_sel_id),
+    .scalar_issue_rs_id      (scalar_issue_rs_id),
+    .scalar_issue_rt_id      (scalar_issue_rt_id),
     .issue_scalar_wr_ex1     (issue_scalar_wr_ex1),
     .issue_scalar_commit_ex1 (issue_scalar_commit_ex1),
     .issue_scalar_rd_ex1     (issue_scalar_rd_ex1),
@@ -314,6 +324,8 @@ module bmt_pipe
     .lsu_pipe_sreg_wr        (lsu_pipe_sreg_wr),
     .valu_pipe_sreg_wr       (valu_pipe_sreg_wr),
     .ccu_pipe_sreg_wr        (ccu_pipe_sreg_wr),
+    .debug_scalar_idx        (debug_scalar_idx),
+    .scalar_debug_rdata      (scalar_debug_rdata),
     .debug_scalar_wr         (debug_scalar_wr)
   );
 
@@ -337,26 +349,26 @@ module bmt_pipe
     .clk                    (clk),
     .rst_n                  (rst_n),
     .issue_loop_pc_id       (issue_loop_pc_id),
+    .issue_loop_next_id     (issue_loop_next_id),
+    .issue_loop_last_id     (issue_loop_last_id),
     .issue_loop_ctl_id      (issue_loop_ctl_id),
-    .issue_loop_offset_id   (issue_loop_offset_id),
     .issue_loop_count_id    (issue_loop_count_id),
-    .issue_loop_issue_id    (issue_loop_issue_id),
     .issue_loop_redirect_id (issue_loop_redirect_id),
     .loop_issue_at_end_id   (loop_issue_at_end_id),
     .loop_issue_fault_id    (loop_issue_fault_id),
     .loop_issue_skip_id     (loop_issue_skip_id),
     .loop_issue_seq_pc_id   (loop_issue_seq_pc_id),
     .loop_issue_after_id    (loop_issue_after_id),
+    .issue_loop_valid_ex1   (issue_loop_valid_ex1),
     .issue_loop_commit_ex1  (issue_loop_commit_ex1),
-    .issue_loop_kill_ex1    (issue_loop_kill_ex1),
     .issue_loop_after_ex1   (issue_loop_after_ex1),
     .run_loop_running       (run_all_running_q),
     .loop_fetch_restore     (loop_fetch_restore),
     .loop_fetch_state       (loop_fetch_state),
-    .loop_all_arch_q        (loop_all_arch_q)
+    .loop_all_arch          (loop_all_arch)
   );
 
-  bmt_run_ctrl u_run_ctrl (
+  bmt_pipe_run u_pipe_run (
     .clk                  (clk),
     .rst_n                (rst_n),
     .host_pipe_start      (host_pipe_start),
@@ -398,10 +410,10 @@ module bmt_pipe
     .sb_debug_sreg        (sb_all_sreg_q),
     .sb_debug_vreg        (sb_all_vreg_q),
     .sb_debug_mreg        (sb_all_mreg_q),
-    .debug_scalar_active  (debug_scalar_active),
-    .scalar_debug_rdata   (scalar_issue_rd_raw_id[SRD_S3_C]),
+    .debug_scalar_idx     (debug_scalar_idx),
+    .scalar_debug_rdata   (scalar_debug_rdata),
     .lane_debug_exec      (lane_all_exec_q),
-    .loop_debug_state     (loop_all_arch_q),
+    .loop_debug_state     (loop_all_arch),
     .run_debug_pc         (run_fetch_pc_q),
     .pipe_vrf_dbg         (pipe_vrf_dbg),
     .vrf_pipe_dbg_rdata   (vrf_pipe_dbg_rdata),

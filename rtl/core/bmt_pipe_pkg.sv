@@ -10,6 +10,7 @@ package bmt_pipe_pkg;
   localparam int unsigned NUM_MRD = 6;
   localparam int unsigned LOOP_CNT_W = XLEN;
   localparam int unsigned LOOPI_CNT_W = 14;
+  localparam logic [NUM_SREGS-1:0] SREG_ONE_HOT0 = 1;
 
   // Scalar read ports in ID
   localparam int unsigned SRD_S0_A = 0;
@@ -88,7 +89,6 @@ package bmt_pipe_pkg;
     ctl_e                                   s0_ctl;
     logic [2:0]                             s0_cond;
     logic                                   s0_hint;
-    logic [PC_W-1:0]                        s0_offset;
     logic [LOOPI_CNT_W-1:0]                 s0_loopi_count;
     alu_fn_e                                s0_fn;
     logic                                   s0_use_imm;
@@ -113,7 +113,6 @@ package bmt_pipe_pkg;
 
   // Bundle held in EX1
   typedef struct packed {
-    logic                          valid;
     logic                          killed;
     logic [PC_W-1:0]               pc;
     logic [PC_W-1:0]               next_pc;

@@ -9,8 +9,13 @@ module bmt_scalar
 
   // Reads in ID
   input  logic [NUM_SRD-1:0][SREG_IDX_W-1:0]   issue_scalar_rd_idx_id,
-  output logic [NUM_SRD-1:0][XLEN-1:0]         scalar_issue_rd_raw_id,
   output logic [NUM_SRD-1:0][XLEN-1:0]         scalar_issue_rd_data_id,
+
+  // Branch operands through one-hot selects decoded in IF
+  input  logic [NUM_SREGS-1:0]                 issue_scalar_rs_sel_id,
+  input  logic [NUM_SREGS-1:0]                 issue_scalar_rt_sel_id,
+  output logic [XLEN-1:0]                      scalar_issue_rs_id,
+  output logic [XLEN-1:0]                      scalar_issue_rt_id,
 
   // Slot-0 operation in EX1
   input  logic                                 issue_scalar_wr_ex1,
@@ -28,19 +33,22 @@ module bmt_scalar
   input  sreg_wr_t                             valu_pipe_sreg_wr,
   input  sreg_wr_t [1:0]                       ccu_pipe_sreg_wr,
 
-  // Debug write while halted
+  // Debug access while halted
+  input  logic [SREG_IDX_W-1:0]                debug_scalar_idx,
+  output logic [XLEN-1:0]                      scalar_debug_rdata,
   input  sreg_wr_t                             debug_scalar_wr
 );
 
   localparam int unsigned SHAMT_W = $clog2(XLEN);
 
-  logic [NUM_SREGS-1:1][XLEN-1:0] regs_q;
+  logic [XLEN-1:0]                regs_q[NUM_SREGS];
   logic [XLEN-1:0]                alu_result_ex1;
   logic [XLEN-1:0]                result_ex1;
   logic [SHAMT_W-1:0]             shamt_ex1;
   logic                           lt_signed_ex1;
   logic                           lt_unsigned_ex1;
   logic                           bypass_valid_ex1;
+  logic [NUM_SRD-1:0][XLEN-1:0]   read_id;
   sreg_wr_t [NUM_SWR:0]           wr_ports;
 
   // Slot-0 ALU
@@ -80,18 +88,26 @@ module bmt_scalar
 
   always_comb begin
     for (int port = 0; port < NUM_SRD; port++) begin
-      if (issue_scalar_rd_idx_id[port] == '0) begin
-        scalar_issue_rd_raw_id[port] = '0;
-      end else begin
-        scalar_issue_rd_raw_id[port] = regs_q[issue_scalar_rd_idx_id[port]];
-      end
+      read_id[port] = regs_q[issue_scalar_rd_idx_id[port]];
       if (bypass_valid_ex1 && (issue_scalar_rd_idx_id[port] == issue_scalar_rd_ex1)) begin
         scalar_issue_rd_data_id[port] = result_ex1;
       end else begin
-        scalar_issue_rd_data_id[port] = scalar_issue_rd_raw_id[port];
+        scalar_issue_rd_data_id[port] = read_id[port];
       end
     end
   end
+
+  // Read branch operands as an AND-OR over the registers
+  always_comb begin
+    scalar_issue_rs_id = '0;
+    scalar_issue_rt_id = '0;
+    for (int index = 1; index < NUM_SREGS; index++) begin
+      scalar_issue_rs_id = scalar_issue_rs_id | ({XLEN{issue_scalar_rs_sel_id[index]}} & regs_q[index]);
+      scalar_issue_rt_id = scalar_issue_rt_id | ({XLEN{issue_scalar_rt_sel_id[index]}} & regs_q[index]);
+    end
+  end
+
+  assign scalar_debug_rdata = regs_q[debug_scalar_idx];
 
   // Write ports never meet on one register, the scoreboard keeps one writer
   assign wr_ports = {
@@ -102,6 +118,9 @@ module bmt_scalar
     lsu_pipe_sreg_wr,
     scalar_all_wr_ex1
   };
+
+  // Hold r0 at zero
+  assign regs_q[0] = '0;
 
   for (genvar index = 1; index < NUM_SREGS; index++) begin : g_reg
     logic            wr_en;

@@ -6,6 +6,6 @@ rtl/core/bmt_lane_ctrl.sv
 rtl/core/bmt_loop_ctrl.sv
 rtl/core/bmt_fetch.sv
 rtl/core/bmt_issue.sv
-rtl/core/bmt_run_ctrl.sv
+rtl/core/bmt_pipe_run.sv
 rtl/core/bmt_debug.sv
 rtl/core/bmt_pipe.sv

@@ -1,6 +1,6 @@
-// Run control
+// Pipeline run state
 
-module bmt_run_ctrl
+module bmt_pipe_run
   import bmt_pkg::*;
 (
   input  logic                 clk,
