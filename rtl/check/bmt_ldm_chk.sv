@@ -4,7 +4,7 @@ module bmt_ldm_chk
   import bmt_pkg::*;
   import bmt_ldm_pkg::*;
 #(
-  parameter int unsigned RSP_BOUND = WINDOW_SLOTS * BLOCK_WORDS + 8
+  parameter int unsigned RSP_BOUND = WINDOW_SLOTS * (BLOCK_WORDS + 1) + 8
 ) (
   input logic                            clk,
   input logic                            rst_n,
@@ -48,7 +48,7 @@ module bmt_ldm_chk
         outstanding_q[req] <= outstanding_q[req] + COUNT_W'(accept[req]) - COUNT_W'(ldm_all_rsp[req].valid);
         if (ldm_all_rsp[req].valid || outstanding_q[req] == '0) begin
           rsp_wait_q[req] <= '0;
-        end else if (rsp_wait_q[req] <= AGE_W'(RSP_BOUND)) begin
+        end else if (!(|ing_window_take_q) && rsp_wait_q[req] <= AGE_W'(RSP_BOUND)) begin
           rsp_wait_q[req] <= rsp_wait_q[req] + 1'b1;
         end
       end

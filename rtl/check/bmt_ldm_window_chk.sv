@@ -4,7 +4,7 @@ module bmt_ldm_window_chk
   import bmt_pkg::*;
   import bmt_ldm_pkg::*;
 #(
-  parameter int unsigned STARVE_BOUND = WINDOW_SLOTS * BLOCK_WORDS
+  parameter int unsigned STARVE_BOUND = WINDOW_SLOTS * (BLOCK_WORDS + 1)
 ) (
   input logic                                              clk,
   input logic                                              rst_n,
@@ -81,6 +81,14 @@ module bmt_ldm_window_chk
         else $error("slots %0d and %0d have no age order", slot, other);
       end
     end
+  end
+
+  for (genvar req = 0; req < LDM_NUM_REQ; req++) begin : g_req
+    a_one_retire :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      slot_done[REQ_FIRST_SLOT[req]+:REQ_NUM_SLOTS[req]]
+    ))
+    else $error("requester %0d retired two slots in one cycle", req);
   end
 
   for (genvar sb = 0; sb < DMEM_SUBBANKS; sb++) begin : g_sb

@@ -15,6 +15,7 @@ module bmt_ldm_decode
   logic      [   DMEM_WORD_W-1:0] block_word;
   logic      [STREAM_BYTES*8-1:0] stream_data;
   logic      [  STREAM_BYTES-1:0] stream_strb;
+  logic      [        VBYTES-1:0] block_strb;
   ldm_word_t [ DMEM_SUBBANKS-1:0] block_words;
   logic      [ DMEM_SUBBANKS-1:0] block_pend;
   logic      [        VBYTES-1:0] lane_byte_en;
@@ -24,7 +25,9 @@ module bmt_ldm_decode
 
   // Shift the block to word alignment
   assign stream_data = {{(STREAM_BYTES - VBYTES) * 8{1'b0}}, req.wdata} << (8 * req.addr[1:0]);
-  assign stream_strb = {{(STREAM_BYTES - VBYTES) {1'b0}}, req.strb} << req.addr[1:0];
+  // Read all 64 bytes for a block read without strobes
+  assign block_strb  = (!req.write && req.strb == '0) ? '1 : req.strb;
+  assign stream_strb = {{(STREAM_BYTES - VBYTES) {1'b0}}, block_strb} << req.addr[1:0];
 
   // Place the words in their sub-banks
   assign block_words = place_words(stream_data, stream_strb, block_word);
@@ -80,7 +83,7 @@ module bmt_ldm_decode
         end
       end
     end else begin
-      entry.meta.rsp_mask = req.write ? '0 : req.strb;
+      entry.meta.rsp_mask = req.write ? '0 : block_strb;
       entry.words = block_words;
       entry.block_pend = block_pend;
     end

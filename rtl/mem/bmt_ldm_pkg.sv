@@ -10,11 +10,11 @@ package bmt_ldm_pkg;
   localparam int unsigned BLOCK_WORDS = VBYTES / WORD_BYTES + 1;
 
   // Window slots, in requester order
-  localparam int unsigned WINDOW_SLOTS = 7;
+  localparam int unsigned WINDOW_SLOTS = 8;
   localparam int unsigned WINDOW_SLOT_W = $clog2(WINDOW_SLOTS);
-  localparam int unsigned LANE_SLOTS = 2;
-  localparam int unsigned REQ_FIRST_SLOT[LDM_NUM_REQ] = '{0, 2, 4, 5, 6};
-  localparam int unsigned REQ_NUM_SLOTS[LDM_NUM_REQ] = '{2, 2, 1, 1, 1};
+  localparam int unsigned LANE_SLOTS = 3;
+  localparam int unsigned REQ_FIRST_SLOT[LDM_NUM_REQ] = '{0, 3, 5, 6, 7};
+  localparam int unsigned REQ_NUM_SLOTS[LDM_NUM_REQ] = '{3, 2, 1, 1, 1};
 
   // Decoded request, as it enters a window slot
   typedef struct packed {

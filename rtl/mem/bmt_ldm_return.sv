@@ -34,8 +34,6 @@ module bmt_ldm_return
   // Completion pipeline
   logic      [ DONE_STAGES-1:0][  WINDOW_SLOTS-1:0]                              done_q;
   ldm_meta_t [ DONE_STAGES-1:0][  WINDOW_SLOTS-1:0]                              meta_q;
-  logic      [WINDOW_SLOTS-1:0]                                                  deferred_q;
-  logic      [WINDOW_SLOTS-1:0]                                                  slot_send;
 
   // Response assembly
   logic      [ LDM_NUM_REQ-1:0]                                                  req_send;
@@ -88,10 +86,8 @@ module bmt_ldm_return
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_q <= '0;
-      deferred_q <= '0;
     end else begin
       done_q <= {done_q[DONE_STAGES-2:0], window_return_done};
-      deferred_q <= done_q[DONE_STAGES-1] & ~slot_send;
     end
   end
 
@@ -108,27 +104,15 @@ module bmt_ldm_return
     end
   end
 
-  // Pick one finished slot per requester; a deferred slot goes first
+  // Send the finished slot of each requester; the window retires at most one per cycle
   always_comb begin
-    slot_send = '0;
-    req_send  = '0;
-    req_slot  = '0;
+    req_send = '0;
+    req_slot = '0;
     for (int unsigned req = 0; req < LDM_NUM_REQ; req++) begin
       for (int unsigned index = 0; index < REQ_NUM_SLOTS[req]; index++) begin
-        if (!req_send[req] && deferred_q[REQ_FIRST_SLOT[req]+index]) begin
+        if (done_q[DONE_STAGES-1][REQ_FIRST_SLOT[req]+index]) begin
           req_send[req] = 1'b1;
           req_slot[req] = WINDOW_SLOT_W'(REQ_FIRST_SLOT[req] + index);
-        end
-      end
-      for (int unsigned index = 0; index < REQ_NUM_SLOTS[req]; index++) begin
-        if (!req_send[req] && done_q[DONE_STAGES-1][REQ_FIRST_SLOT[req]+index]) begin
-          req_send[req] = 1'b1;
-          req_slot[req] = WINDOW_SLOT_W'(REQ_FIRST_SLOT[req] + index);
-        end
-      end
-      for (int unsigned index = 0; index < REQ_NUM_SLOTS[req]; index++) begin
-        if (req_send[req] && req_slot[req] == WINDOW_SLOT_W'(REQ_FIRST_SLOT[req] + index)) begin
-          slot_send[REQ_FIRST_SLOT[req]+index] = 1'b1;
         end
       end
     end
@@ -199,6 +183,6 @@ module bmt_ldm_return
     end
   end
 
-  assign return_busy = (|done_q) || (|deferred_q);
+  assign return_busy = |done_q;
 
 endmodule

@@ -47,6 +47,7 @@ module bmt_ldm_window
   logic        [   LANE_SLOTS-1:0][    NUM_LANES-1:0] lane_grant;
   logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] block_pend_next;
   logic        [ WINDOW_SLOTS-1:0][    NUM_LANES-1:0] lane_pend_next;
+  logic        [ WINDOW_SLOTS-1:0]                    slot_finish;
   logic        [ WINDOW_SLOTS-1:0]                    slot_done;
   ldm_sb_req_t [DMEM_SUBBANKS-1:0]                    ram_req;
 
@@ -116,7 +117,22 @@ module bmt_ldm_window
       if (slot < LANE_SLOTS) begin
         lane_pend_next[slot] = lane_pend_q[slot] & ~lane_grant[slot];
       end
-      slot_done[slot] = slot_valid_q[slot] && !(|block_pend_next[slot]) && !(|lane_pend_next[slot]);
+      slot_finish[slot] = slot_valid_q[slot] && !(|block_pend_next[slot]) && !(|lane_pend_next[slot]);
+    end
+  end
+
+  // Retire one slot per requester per cycle, the oldest first, so that responses never collide
+  always_comb begin
+    for (int unsigned req = 0; req < LDM_NUM_REQ; req++) begin
+      for (int unsigned index = 0; index < REQ_NUM_SLOTS[req]; index++) begin
+        slot_done[REQ_FIRST_SLOT[req]+index] = slot_finish[REQ_FIRST_SLOT[req]+index];
+        for (int unsigned other = 0; other < REQ_NUM_SLOTS[req]; other++) begin
+          if (slot_finish[REQ_FIRST_SLOT[req]+other]
+              && older_q[REQ_FIRST_SLOT[req]+other][REQ_FIRST_SLOT[req]+index]) begin
+            slot_done[REQ_FIRST_SLOT[req]+index] = 1'b0;
+          end
+        end
+      end
     end
   end
 

@@ -51,8 +51,8 @@ constexpr int kRspValid = 516;
 constexpr uint32_t kMemBytes = LDM_DMEM_BYTES;
 constexpr uint32_t kMemWords = kMemBytes / 4;
 
-// Bounds from the arbiter rules: seven slots of at most 17 accesses each
-constexpr int kStarveBound = 7 * 17;
+// Bound from the arbiter rules: eight slots of at most 17 accesses and one retire cycle each
+constexpr int kStarveBound = 8 * 18;
 
 template <typename W>
 void put_bits(W& wide, int lsb, int width, uint64_t value) {
@@ -104,8 +104,9 @@ std::vector<uint32_t> touched_bytes(const Request& req) {
       }
     }
   } else {
+    const bool read_all = !req.write && std::none_of(std::begin(req.strb), std::end(req.strb), [](bool b) { return b; });
     for (int j = 0; j < kBlockBytes; j++) {
-      if (req.strb[j]) {
+      if (req.strb[j] || read_all) {
         bytes.push_back((req.addr + j) % kMemBytes);
       }
     }
@@ -141,8 +142,10 @@ struct Model {
         }
       }
     } else {
+      // A block read without strobes reads all 64 bytes
+      const bool read_all = !req.write && std::none_of(std::begin(req.strb), std::end(req.strb), [](bool b) { return b; });
       for (int j = 0; j < kBlockBytes; j++) {
-        if (!req.strb[j]) {
+        if (!req.strb[j] && !read_all) {
           continue;
         }
         const uint32_t a = (req.addr + j) % kMemBytes;
@@ -533,6 +536,9 @@ struct Shapes {
           req.strb[j] = chance(0.5);
         }
         break;
+      case 4:
+        std::fill(std::begin(req.strb), std::end(req.strb), false);
+        break;
       default: {
         const int len = 1 << uniform(3);
         for (int j = 0; j < kBlockBytes; j++) {
@@ -577,11 +583,11 @@ struct Shapes {
         if (chance(lane_share)) {
           lanes(req, chance(write_share));
         } else {
-          block(req, chance(write_share), static_cast<int>(uniform(4)));
+          block(req, chance(write_share), static_cast<int>(uniform(5)));
         }
         break;
       case kCcu:
-        block(req, false, 0);
+        block(req, false, chance(0.5) ? 0 : 4);
         break;
       case kEgress:
         block(req, false, 1);
@@ -634,10 +640,8 @@ int subbank_load(const Request& req) {
       }
     }
   } else {
-    for (int j = 0; j < kBlockBytes; j++) {
-      if (req.strb[j]) {
-        load[((req.addr + j) % kMemBytes / 4) % kSubBanks] = 1;
-      }
+    for (uint32_t a : touched_bytes(req)) {
+      load[(a / 4) % kSubBanks] = 1;
     }
   }
   return std::max(1, *std::max_element(std::begin(load), std::end(load)));
@@ -870,7 +874,7 @@ void test_lane_conflicts() {
   for (int i = 0; i < 200; i++) {
     Request req;
     req.requester = kDma;
-    shapes.block(req, shapes.chance(0.5), static_cast<int>(shapes.uniform(4)));
+    shapes.block(req, shapes.chance(0.5), static_cast<int>(shapes.uniform(5)));
     expect("random lone block", req, 1);
   }
   verdict("ldm_lane_conflicts", bench, assertions, ok, reason);
@@ -1019,8 +1023,8 @@ void test_ingress_stream() {
   Bench bench;
   bench.rng.seed(23);
   const int assertions = bench.assertion_errors();
-  Shapes shapes{bench.rng, 0, kMemBytes / 2};
-  uint32_t ring = kMemBytes / 2;
+  Shapes shapes{bench.rng, 0, kMemBytes / 2 - 2 * kBlockBytes};
+  uint32_t ring = 0;
   bench.generate = [&](int k, Request& req) {
     if (!shapes.chance(0.6)) {
       return false;
@@ -1029,12 +1033,12 @@ void test_ingress_stream() {
     return true;
   };
   bench.generate_ingress = [&](Ingress& ing) {
-    ing.addr = ring;
+    ing.addr = kMemBytes / 2 + ring;
     for (int j = 0; j < kBlockBytes; j++) {
       ing.strb[j] = true;
       ing.data[j] = static_cast<uint8_t>(shapes.rng());
     }
-    ring = kMemBytes / 2 + (ring + kBlockBytes + 4 * shapes.uniform(2)) % (kMemBytes / 2);
+    ring = (ring + kBlockBytes + 4 * shapes.uniform(2)) % (kMemBytes / 2 - kBlockBytes);
     return true;
   };
   for (int i = 0; i < 20000; i++) {
