@@ -530,6 +530,7 @@ void scenario_core_reset(Testbench& tb, const Program& program) {
   const uint32_t scratch = 0x30000;
   std::vector<uint64_t> words(96);
   for (auto& word : words) word = tb.rng.next();
+  uint64_t stalls = tb.host.wready_low_cycles;
   auto wptr = tb.host.write(reg::kWptr, {scratch}, {0xFF});
   auto bursts = tb.aperture_write_start(words);
   uint64_t seen_reset = 0;
@@ -540,6 +541,8 @@ void scenario_core_reset(Testbench& tb, const Program& program) {
     tb.wait(txn, "aperture write across the core reset");
     check(txn->all_okay(), "aperture write across the core reset got SLVERR");
   }
+  // Eight posted entries cannot hold 96 beats while the reset holds the memory
+  check(tb.host.wready_low_cycles > stalls, "wready never went low with the write buffer full during the core reset");
   std::vector<uint8_t> bytes(8 * words.size());
   for (size_t index = 0; index < bytes.size(); ++index) bytes[index] = static_cast<uint8_t>(words[index / 8] >> (8 * (index % 8)));
   tb.model.write_dmem(scratch, bytes.data(), bytes.size());
