@@ -61,7 +61,6 @@ module bmt_valu
   logic                                       use_xbar_ex1;
   logic      [    VBYTES-1:0]                 byte_en_ex1;
   logic      [      VLEN-1:0]                 result_ex1;
-  logic                                       load_ex1;
 
   // EX2 stage
   logic                                       valid_ex2;
@@ -289,13 +288,14 @@ module bmt_valu
   end
 
   // Advance committed micro-ops to EX2
-  assign load_ex1 = valid_ex1 && pipe_all_commit;
-
+  // The EX2 payload loads on valid_ex1 alone and only valid_ex2 waits for the
+  // commit. The commit arrives late in EX1 and would otherwise fan out to
+  // every payload enable.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_ex2 <= 1'b0;
     end else begin
-      valid_ex2 <= load_ex1;
+      valid_ex2 <= valid_ex1 && pipe_all_commit;
     end
   end
 
@@ -305,7 +305,7 @@ module bmt_valu
       dst_ex2            <= '0;
       use_xbar_ex2       <= 1'b0;
       xbar_dest_mode_ex2 <= 1'b0;
-    end else if (load_ex1) begin
+    end else if (valid_ex1) begin
       kind_ex2           <= kind_ex1;
       dst_ex2            <= uop_ex1.dst;
       use_xbar_ex2       <= use_xbar_ex1;
@@ -314,7 +314,7 @@ module bmt_valu
   end
 
   always_ff @(posedge clk) begin
-    if (load_ex1) begin
+    if (valid_ex1) begin
       byte_en_ex2  <= byte_en_ex1;
       result_ex2   <= result_ex1;
       xbar_idx_ex2 <= xbar_idx_ex1;
