@@ -130,7 +130,7 @@ A command is tracked in three places on its way through the unit:
 * The reorder buffer holds up to 16 blocks between request and fold, each with a copy of its command's destination, mode, context, seed and option.
 * The reduction pipeline holds one command per stage, six stages and the result register, each with its own destination tag.
 
-A command leaves the queue as soon as its reads are issued, so the queue never waits for a result, and back-to-back short commands stream without a gap. With a memory latency of five cycles, up to about twelve commands can be in flight at once.
+A command leaves the queue as soon as its reads are issued, so the queue never waits for a result, and back-to-back short commands stream without a gap.
 
 Stream reader
 -------------
@@ -160,7 +160,7 @@ While ``periph_ccu_ring.active`` is set, the check stage holds a block whose reg
 Reorder buffer
 ~~~~~~~~~~~~~~
 
-The memory may return the responses of the unit's requests in any order. A response writes the entry named by its tag and marks it filled. The oldest entry moves to the preparation stage as soon as it is filled, one per cycle, so the fold sees blocks in request order. Sixteen entries allow sixteen reads in flight, which keeps one block per cycle for a memory latency up to about twelve cycles.
+The memory may return the responses of the unit's requests in any order. A response writes the entry named by its tag and marks it filled. The oldest entry moves to the preparation stage as soon as it is filled, one per cycle, so the fold sees blocks in request order. An entry is held from the check stage until the cycle after its block leaves, that is for the memory latency plus three cycles. Sixteen entries therefore keep one block per cycle for a memory latency (from acceptance to response) of up to 13 cycles. Beyond that the rate falls to 16 blocks per latency plus three cycles.
 
 CRC arithmetic
 --------------

@@ -97,7 +97,8 @@ module bmt_ccu_accum
     if (emit) begin
       acc_red_high_r1  <= block_whole ? '0 : acc_feed;
       acc_red_low_r1   <= block_whole ? acc_next : prep_acc_poly_d2;
-      acc_red_shift_r1 <= block_whole ? '0 : SHIFT_W'(CCU_FILL_W'(CCU_BLOCK_BYTES) - prep_acc_meta_d2.fill);
+      acc_red_shift_r1 <= block_whole ? '0
+                          : SHIFT_W'(CCU_FILL_W'(CCU_BLOCK_BYTES) - prep_acc_meta_d2.fill);
       acc_red_tag_r1   <= '{info: prep_acc_meta_d2.info, csum: csum_next};
     end
   end

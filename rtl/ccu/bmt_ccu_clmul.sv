@@ -10,7 +10,7 @@ module bmt_ccu_clmul #(
 
   localparam int unsigned PROD_W = 2 * WIDTH - 1;
 
-  // Sum the shifted partial products; each output bit is an AND-XOR tree
+  // Sum the shifted partial products
   always_comb begin
     product = '0;
     for (int unsigned j = 0; j < WIDTH; j++) begin

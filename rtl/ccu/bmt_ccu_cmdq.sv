@@ -45,7 +45,8 @@ module bmt_ccu_cmdq
     if (!rst_n) begin
       count_q <= '0;
     end else if (ex1_cmdq_push || (release_count != '0)) begin
-      count_q <= count_q + (CCU_CMDQ_IDX_W + 1)'(ex1_cmdq_push) - (CCU_CMDQ_IDX_W + 1)'(release_count);
+      count_q <= count_q + (CCU_CMDQ_IDX_W + 1)'(ex1_cmdq_push)
+                 - (CCU_CMDQ_IDX_W + 1)'(release_count);
     end
   end
 
@@ -68,7 +69,7 @@ module bmt_ccu_cmdq
       end
     end
 
-    // Hold the command; the low bound moves as blocks are accepted
+    // Hold the command and move its low bound as blocks are accepted
     always_ff @(posedge clk) begin
       if (push_here) begin
         cmdq_rd_entry[e] <= ex1_cmdq_cmd;

@@ -29,9 +29,11 @@ module bmt_ccu_incr
     // Add ~HC, ~m and m' with end-around carry, then complement
     assign old_sum_inv   = ~old_sum;
     assign old_field_inv = ~old_field;
-    assign raw_sum       = (HALF_W + 2)'(old_sum_inv) + (HALF_W + 2)'(old_field_inv) + (HALF_W + 2)'(new_field);
-    assign fold_once  = (HALF_W + 1)'(raw_sum[HALF_W-1:0]) + (HALF_W + 1)'(raw_sum[HALF_W+1:HALF_W]);
-    assign fold_twice = fold_once[HALF_W-1:0] + HALF_W'(fold_once[HALF_W]);
+    assign raw_sum       = (HALF_W + 2)'(old_sum_inv) + (HALF_W + 2)'(old_field_inv)
+                           + (HALF_W + 2)'(new_field);
+    assign fold_once     = (HALF_W + 1)'(raw_sum[HALF_W-1:0])
+                           + (HALF_W + 1)'(raw_sum[HALF_W+1:HALF_W]);
+    assign fold_twice    = fold_once[HALF_W-1:0] + HALF_W'(fold_once[HALF_W]);
 
     assign result[i*LANE_W+:HALF_W]        = ~fold_twice;
     assign result[i*LANE_W+HALF_W+:HALF_W] = checksum[i*LANE_W+HALF_W+:HALF_W];

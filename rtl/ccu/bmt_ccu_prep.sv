@@ -27,6 +27,7 @@ module bmt_ccu_prep
   logic                                      reflect;
   ccu_kset_t                                 kset;
   logic [CCU_BLOCK_BYTES-1:0][7:0]           data_byte;
+  logic [CCU_BLOCK_BYTES-1:0]                byte_valid;
   logic [CCU_BLOCK_BYTES-1:0][7:0]           masked_byte;
   logic [CCU_BLOCK_BYTES-1:0][7:0]           crc_byte;
   logic [CCU_BLOCK_BYTES-1:0][7:0]           reversed_byte;
@@ -48,11 +49,12 @@ module bmt_ccu_prep
   always_comb begin
     for (int unsigned j = 0; j < CCU_BLOCK_BYTES; j++) begin
       // Zero the bytes past the region
-      masked_byte[j] = (CCU_FILL_W'(j) < rd_prep_meta_d1.fill) ? data_byte[j] : 8'h00;
+      byte_valid[j]  = CCU_FILL_W'(j) < rd_prep_meta_d1.fill;
+      masked_byte[j] = byte_valid[j] ? data_byte[j] : 8'h00;
 
       // Reflect the input bits, then add the initial accumulator
       crc_byte[j] = reflect ? reversed_byte[j] : masked_byte[j];
-      if (rd_prep_meta_d1.first && (j < INIT_BYTES) && (CCU_FILL_W'(j) < rd_prep_meta_d1.fill)) begin
+      if (rd_prep_meta_d1.first && (j < INIT_BYTES) && byte_valid[j]) begin
         crc_byte[j] = crc_byte[j] ^ kset[K_INIT][CCU_CRC_W-1-8*j-:8];
       end
 

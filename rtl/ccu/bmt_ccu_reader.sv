@@ -78,6 +78,7 @@ module bmt_ccu_reader
   logic                        chk_null_move;
 
   // Ring offsets
+  logic [RING_W-1:0]           ring_start_low;
   logic [RING_W-1:0]           ring_start_off;
   logic [RING_W-1:0]           ring_end_off;
   logic [RING_W-1:0]           ring_unwritten;
@@ -156,16 +157,19 @@ module bmt_ccu_reader
   end
 
   // Wait for every older load-store access to enter the memory window
-  assign chk_order_ok = chk_null_q || !lsu_ccu_pending_valid || seq_older(chk_seq_q, lsu_ccu_pending_seq);
+  assign chk_order_ok = chk_null_q || !lsu_ccu_pending_valid
+                        || seq_older(chk_seq_q, lsu_ccu_pending_seq);
 
-  // Hold a block that reaches ring bytes ingress has not written yet; a block
-  // that starts below the ring is checked from the ring base, offset zero
-  assign ring_start_off  = (chk_addr_q[RING_W] ? chk_addr_q[RING_W-1:0] : '0) - RING_W'(periph_ccu_ring.wr_ptr);
+  // Hold a block that reaches ring bytes ingress has not written yet. A block
+  // that starts below the ring is checked from the ring base, offset zero.
+  assign ring_start_low  = chk_addr_q[RING_W] ? chk_addr_q[RING_W-1:0] : '0;
+  assign ring_start_off  = ring_start_low - RING_W'(periph_ccu_ring.wr_ptr);
   assign ring_end_off    = RING_W'(chk_end_last_q) - RING_W'(periph_ccu_ring.wr_ptr);
   assign ring_unwritten  = RING_W'(periph_ccu_ring.free_end) - RING_W'(periph_ccu_ring.wr_ptr);
   assign chk_ring_wait   = periph_ccu_ring.active && !chk_null_q && chk_end_last_q[RING_W]
                            && (ring_unwritten != '0)
-                           && ((ring_start_off < ring_unwritten) || (ring_end_off < ring_start_off));
+                           && ((ring_start_off < ring_unwritten)
+                               || (ring_end_off < ring_start_off));
 
   assign rob_count     = rob_wr_q - rob_rd_q;
   assign rob_room      = rob_count < (ROB_IDX_W + 1)'(CCU_ROB_DEPTH);
@@ -287,6 +291,7 @@ module bmt_ccu_reader
     end
   end
 
-  assign rd_all_busy = gen_valid || chk_valid_q || req_valid_q || (rob_count != '0) || rd_prep_valid_d1;
+  assign rd_all_busy = gen_valid || chk_valid_q || req_valid_q || (rob_count != '0)
+                       || rd_prep_valid_d1;
 
 endmodule

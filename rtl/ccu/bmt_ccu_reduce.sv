@@ -29,25 +29,25 @@ module bmt_ccu_reduce
     K_LANE1_LOW, K_LANE1_HIGH, K_LANE2_LOW, K_LANE2_HIGH, K_LANE3_LOW, K_LANE3_HIGH
   };
 
-  // Stage valids, stage 2 in bit 0
+  // Stage valids, shifted tail in bit 0
   localparam int unsigned STAGES = 6;
   logic [STAGES-1:0]      stage_valid_q;
 
-  // Stage 2: shifted tail
+  // Shifted tail
   logic                   shift_valid_r2;
   logic [CCU_BLOCK_W-1:0] shift_high_r2;
   logic [CCU_BLOCK_W-1:0] shift_low_r2;
   ccu_red_tag_t           shift_tag_r2;
   logic [2*CCU_BLOCK_W-1:0] joined;
 
-  // Stage 3: tail folded
+  // Tail folded
   logic                   tail_valid_r3;
   logic [CCU_BLOCK_W-1:0] tail_acc_r3;
   ccu_red_tag_t           tail_tag_r3;
   logic [CCU_BLOCK_W-1:0] tail_acc;
   ccu_kset_t              kset_r2;
 
-  // Stage 4: 128 bits
+  // Lanes folded to 128 bits
   logic                   lane_valid_r4;
   logic [RED_LANE_W-1:0]      lane_sum_r4;
   ccu_red_tag_t           lane_tag_r4;
@@ -55,14 +55,14 @@ module bmt_ccu_reduce
   logic [5:0][PROD_W-1:0] lane_prod;
   logic [RED_LANE_W-1:0]      lane_sum;
 
-  // Stage 5: times x^64
+  // Product by x^64
   logic                   wide_valid_r5;
   logic [RED_LANE_W-1:0]      wide_r5;
   ccu_red_tag_t           wide_tag_r5;
   ccu_kset_t              kset_r4;
   logic [PROD_W-1:0]      wide_prod;
 
-  // Stage 6: Barrett quotient
+  // Barrett quotient
   logic                   quot_valid_r6;
   logic [W-1:0]           quot_r6;
   logic [W-1:0]           quot_low_r6;
@@ -73,7 +73,7 @@ module bmt_ccu_reduce
   logic [PROD_W-1:0]      quot_prod;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Stage 7: remainder in the internal domain
+  // Remainder in the internal domain
   logic                   rem_valid_r7;
   logic [W-1:0]           rem_r7;
   ccu_red_tag_t           rem_tag_r7;
@@ -175,7 +175,7 @@ module bmt_ccu_reduce
     end
   end
 
-  // Multiply by x^64: the high half moves by x^128
+  // Multiply by x^64, moving the high half by x^128
   assign kset_r4 = ctx_all_kset[lane_tag_r4.info.ctx];
 
   bmt_ccu_clmul #(

@@ -72,7 +72,8 @@ module bmt_ccu_chk
   end
 
   for (genvar t = 0; t < CCU_ROB_DEPTH; t++) begin : g_alloc
-    assign rob_allocated[t] = LDM_TAG_W'(LDM_TAG_W'(t) - rob_rd[LDM_TAG_W-1:0]) < LDM_TAG_W'(rob_wr - rob_rd)
+    assign rob_allocated[t] = (LDM_TAG_W'(LDM_TAG_W'(t) - rob_rd[LDM_TAG_W-1:0])
+                               < LDM_TAG_W'(rob_wr - rob_rd))
                               || ((rob_wr - rob_rd) == (LDM_TAG_W + 1)'(CCU_ROB_DEPTH));
   end
 

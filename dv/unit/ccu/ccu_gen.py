@@ -271,7 +271,7 @@ def build_tests():
     crc_stream(test, 200, [CRC32, CRC64_NVME, CRC64_ECMA, CRC32C], modes=(MODE_CRC, MODE_BOTH, MODE_CSUM))
     tests.append(test)
 
-    test = Test("ccu_queue_full", 110, stall=850, lat_min=20, lat_max=60)
+    test = Test("ccu_queue_full", 110, stall=850, lat_min=20, lat_max=60, expect_full=1)
     crc_stream(test, 120, [CRC32C, CRC16_CCITT], modes=(MODE_CRC, MODE_CSUM), long_share=0.0)
     tests.append(test)
 

@@ -182,6 +182,9 @@ class Bench {
   bool ring_on_ = false;
   uint64_t ring_wr_ = 0, ring_free_end_ = 0, ring_step_ = 0, ring_period_ = 1;
 
+  // Evidence that a test reached its condition
+  uint64_t ready_low_cycles_ = 0, reordered_ = 0;
+
   // Rate and latency measurement
   uint64_t first_issue_ = 0, last_result_ = 0, total_bytes_ = 0;
   std::map<const Op*, uint64_t> issue_cycle_;
@@ -292,6 +295,7 @@ void Bench::memory_inputs() {
     if (pending_[i].due <= cycle_) due.push_back(i);
   if (!due.empty()) {
     size_t pick = due[rng_() % due.size()];
+    if (pick != 0) reordered_++;
     Pending p = pending_[pick];
     pending_.erase(pending_.begin() + pick);
     set_bits(dut_->ldm_ccu_rsp, kRspValid, 1, 1);
@@ -487,6 +491,7 @@ int Bench::run() {
     memory_inputs();
     dut_->eval();
     check_unread();
+    if (!dut_->ccu_pipe_ready) ready_low_cycles_++;
 
     // EX1: faults and commit
     dut_->pipe_all_commit = 1;
@@ -556,6 +561,8 @@ int Bench::run() {
     if (c.accepted != c.blocks) fail("command read a different number of blocks");
   if (!pending_.empty()) fail("responses left undelivered");
 
+  if (knobs_["expect_full"] && ready_low_cycles_ == 0) fail("the command queue never filled");
+  if (knobs_["lat_max"] > knobs_["lat_min"] && reordered_ == 0) fail("no response was returned out of order");
   int assertion_errors = context_->errorCount() - start_errors;
   if (assertion_errors) fail(std::to_string(assertion_errors) + " assertion failures");
 
