@@ -1,21 +1,21 @@
 // Fold step against the bitwise CRC, at a small size
 
 module bmt_ccu_fold_prop #(
-  parameter int unsigned HALF_W = 8,
-  parameter int unsigned NUM_LANES = 2
+    parameter int unsigned HALF_W = 8,
+    parameter int unsigned NUM_LANES = 2
 ) (
-  input logic [2*HALF_W*NUM_LANES-1:0]    acc,
-  input logic [2*HALF_W*NUM_LANES-1:0]    block,
-  input logic [HALF_W-1:0]                poly
+    input logic [2*HALF_W*NUM_LANES-1:0] acc,
+    input logic [2*HALF_W*NUM_LANES-1:0] block,
+    input logic [            HALF_W-1:0] poly
 );
 
   localparam int unsigned BLOCK_W = 2 * HALF_W * NUM_LANES;
 
-  logic [HALF_W-1:0]  k_high;
-  logic [HALF_W-1:0]  k_low;
+  logic [ HALF_W-1:0] k_high;
+  logic [ HALF_W-1:0] k_low;
   logic [BLOCK_W-1:0] result;
-  logic [HALF_W-1:0]  crc_two_blocks;
-  logic [HALF_W-1:0]  crc_folded;
+  logic [ HALF_W-1:0] crc_two_blocks;
+  logic [ HALF_W-1:0] crc_folded;
 
   // x^power modulo x^HALF_W + poly, by repeated multiplication by x
   function automatic logic [HALF_W-1:0] xpow(input int unsigned power, input logic [HALF_W-1:0] p);
@@ -52,21 +52,21 @@ module bmt_ccu_fold_prop #(
   assign k_low  = xpow(BLOCK_W, poly);
 
   bmt_ccu_fold #(
-    .HALF_W   (HALF_W),
-    .NUM_LANES(NUM_LANES)
+      .HALF_W   (HALF_W),
+      .NUM_LANES(NUM_LANES)
   ) u_fold (
-    .acc   (acc),
-    .block (block),
-    .k_high(k_high),
-    .k_low (k_low),
-    .result(result)
+      .acc   (acc),
+      .block (block),
+      .k_high(k_high),
+      .k_low (k_low),
+      .result(result)
   );
 
   assign crc_two_blocks = bitwise_crc({acc, block}, poly);
   assign crc_folded     = bitwise_crc({{BLOCK_W{1'b0}}, result}, poly);
 
   always_comb begin
-    fold_equals_bitwise: assert (crc_folded == crc_two_blocks);
+    fold_equals_bitwise : assert (crc_folded == crc_two_blocks);
   end
 
 endmodule

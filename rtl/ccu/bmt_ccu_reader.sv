@@ -4,34 +4,34 @@ module bmt_ccu_reader
   import bmt_pkg::*;
   import bmt_ccu_pkg::*;
 #(
-  parameter int unsigned DMEM_BYTES = 262144
+    parameter int unsigned DMEM_BYTES = 262144
 ) (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  ccu_cmd_t [CCU_CMDQ_DEPTH-1:0]        cmdq_rd_entry,
-  input  logic [CCU_CMDQ_IDX_W:0]              cmdq_rd_wr_ptr,
-  output logic                                 rd_cmdq_advance,
-  output logic [CCU_CMDQ_IDX_W-1:0]            rd_cmdq_advance_idx,
-  output logic                                 rd_cmdq_release,
-  output logic [CCU_CMDQ_IDX_W-1:0]            rd_cmdq_release_idx,
-  output logic                                 rd_cmdq_null_release,
-  output logic [CCU_CMDQ_IDX_W-1:0]            rd_cmdq_null_idx,
+    input  ccu_cmd_t [CCU_CMDQ_DEPTH-1:0] cmdq_rd_entry,
+    input  logic     [  CCU_CMDQ_IDX_W:0] cmdq_rd_wr_ptr,
+    output logic                          rd_cmdq_advance,
+    output logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_advance_idx,
+    output logic                          rd_cmdq_release,
+    output logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_release_idx,
+    output logic                          rd_cmdq_null_release,
+    output logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_null_idx,
 
-  output logic                                 ccu_ldm_req_valid,
-  input  logic                                 ldm_ccu_req_ready,
-  output ldm_req_t                             ccu_ldm_req,
-  input  ldm_rsp_t                             ldm_ccu_rsp,
+    output logic     ccu_ldm_req_valid,
+    input  logic     ldm_ccu_req_ready,
+    output ldm_req_t ccu_ldm_req,
+    input  ldm_rsp_t ldm_ccu_rsp,
 
-  input  logic                                 lsu_ccu_pending_valid,
-  input  logic [SEQ_W-1:0]                     lsu_ccu_pending_seq,
-  input  ring_state_t                          periph_ccu_ring,
+    input logic                    lsu_ccu_pending_valid,
+    input logic        [SEQ_W-1:0] lsu_ccu_pending_seq,
+    input ring_state_t             periph_ccu_ring,
 
-  output logic                                 rd_prep_valid_d1,
-  output logic [CCU_BLOCK_W-1:0]               rd_prep_data_d1,
-  output ccu_blk_meta_t                        rd_prep_meta_d1,
+    output logic                            rd_prep_valid_d1,
+    output logic          [CCU_BLOCK_W-1:0] rd_prep_data_d1,
+    output ccu_blk_meta_t                   rd_prep_meta_d1,
 
-  output logic                                 rd_all_busy
+    output logic rd_all_busy
 );
 
   localparam int unsigned RING_BASE = DMEM_BYTES / 2;
@@ -44,63 +44,63 @@ module bmt_ccu_reader
   end
 
   // Block generation state
-  logic [CCU_CMDQ_IDX_W:0] cand_ptr_q;
-  logic                    cand_fresh_q;
-  logic [ADDR_W-1:0]       cand_addr_q;
-  logic [CCU_LEN_W:0]      cand_rem_q;
+  logic          [  CCU_CMDQ_IDX_W:0]                  cand_ptr_q;
+  logic                                                cand_fresh_q;
+  logic          [        ADDR_W-1:0]                  cand_addr_q;
+  logic          [       CCU_LEN_W:0]                  cand_rem_q;
 
-  ccu_cmd_t                gen_cmd;
-  logic                    gen_valid;
-  logic [ADDR_W-1:0]       gen_addr;
-  logic [CCU_LEN_W:0]      gen_rem;
-  logic                    gen_last;
-  logic                    gen_null;
-  logic [CCU_FILL_W-1:0]   gen_fill;
-  logic [ADDR_W-1:0]       gen_end_last;
-  logic                    gen_move;
+  ccu_cmd_t                                            gen_cmd;
+  logic                                                gen_valid;
+  logic          [        ADDR_W-1:0]                  gen_addr;
+  logic          [       CCU_LEN_W:0]                  gen_rem;
+  logic                                                gen_last;
+  logic                                                gen_null;
+  logic          [    CCU_FILL_W-1:0]                  gen_fill;
+  logic          [        ADDR_W-1:0]                  gen_end_last;
+  logic                                                gen_move;
 
   // Check stage
-  logic                        chk_valid_q;
-  logic [CCU_CMDQ_IDX_W-1:0]   chk_idx_q;
-  logic [ADDR_W-1:0]           chk_addr_q;
-  logic [ADDR_W-1:0]           chk_end_last_q;
-  logic [CCU_FILL_W-1:0]       chk_fill_q;
-  logic                        chk_first_q;
-  logic                        chk_last_q;
-  logic                        chk_null_q;
-  logic [SEQ_W-1:0]            chk_seq_q;
-  ccu_info_t                   chk_info_q;
+  logic                                                chk_valid_q;
+  logic          [CCU_CMDQ_IDX_W-1:0]                  chk_idx_q;
+  logic          [        ADDR_W-1:0]                  chk_addr_q;
+  logic          [        ADDR_W-1:0]                  chk_end_last_q;
+  logic          [    CCU_FILL_W-1:0]                  chk_fill_q;
+  logic                                                chk_first_q;
+  logic                                                chk_last_q;
+  logic                                                chk_null_q;
+  logic          [         SEQ_W-1:0]                  chk_seq_q;
+  ccu_info_t                                           chk_info_q;
 
-  logic                        chk_order_ok;
-  logic                        chk_ring_wait;
-  logic                        chk_move;
-  logic                        chk_req_load;
-  logic                        chk_null_move;
+  logic                                                chk_order_ok;
+  logic                                                chk_ring_wait;
+  logic                                                chk_move;
+  logic                                                chk_req_load;
+  logic                                                chk_null_move;
 
   // Ring offsets
-  logic [RING_W-1:0]           ring_start_low;
-  logic [RING_W-1:0]           ring_start_off;
-  logic [RING_W-1:0]           ring_end_off;
-  logic [RING_W-1:0]           ring_unwritten;
+  logic          [        RING_W-1:0]                  ring_start_low;
+  logic          [        RING_W-1:0]                  ring_start_off;
+  logic          [        RING_W-1:0]                  ring_end_off;
+  logic          [        RING_W-1:0]                  ring_unwritten;
 
   // Request stage
-  logic                        req_valid_q;
-  logic [ADDR_W-1:0]           req_addr_q;
-  logic [LDM_TAG_W-1:0]        req_tag_q;
-  logic [CCU_CMDQ_IDX_W-1:0]   req_idx_q;
-  logic                        req_last_q;
-  logic                        req_accept;
-  logic                        req_free;
+  logic                                                req_valid_q;
+  logic          [        ADDR_W-1:0]                  req_addr_q;
+  logic          [     LDM_TAG_W-1:0]                  req_tag_q;
+  logic          [CCU_CMDQ_IDX_W-1:0]                  req_idx_q;
+  logic                                                req_last_q;
+  logic                                                req_accept;
+  logic                                                req_free;
 
   // Reorder buffer
-  logic [ROB_IDX_W:0]                       rob_wr_q;
-  logic [ROB_IDX_W:0]                       rob_rd_q;
-  logic [ROB_IDX_W:0]                       rob_count;
-  logic [CCU_ROB_DEPTH-1:0]                 rob_valid_q;
-  logic [CCU_ROB_DEPTH-1:0][CCU_BLOCK_W-1:0] rob_data_q;
-  ccu_blk_meta_t [CCU_ROB_DEPTH-1:0]        rob_meta_q;
-  logic                                     rob_room;
-  logic                                     rob_pop;
+  logic          [       ROB_IDX_W:0]                  rob_wr_q;
+  logic          [       ROB_IDX_W:0]                  rob_rd_q;
+  logic          [       ROB_IDX_W:0]                  rob_count;
+  logic          [ CCU_ROB_DEPTH-1:0]                  rob_valid_q;
+  logic          [ CCU_ROB_DEPTH-1:0][CCU_BLOCK_W-1:0] rob_data_q;
+  ccu_blk_meta_t [ CCU_ROB_DEPTH-1:0]                  rob_meta_q;
+  logic                                                rob_room;
+  logic                                                rob_pop;
 
   // Generate the next block of the oldest command not fully generated
   assign gen_cmd      = cmdq_rd_entry[cand_ptr_q[CCU_CMDQ_IDX_W-1:0]];
@@ -157,26 +157,27 @@ module bmt_ccu_reader
   end
 
   // Wait for every older load-store access to enter the memory window
-  assign chk_order_ok = chk_null_q || !lsu_ccu_pending_valid
-                        || seq_older(chk_seq_q, lsu_ccu_pending_seq);
+  assign chk_order_ok = chk_null_q || !lsu_ccu_pending_valid || seq_older(
+      chk_seq_q, lsu_ccu_pending_seq
+  );
 
   // Hold a block that reaches ring bytes ingress has not written yet. A block
   // that starts below the ring is checked from the ring base, offset zero.
-  assign ring_start_low  = chk_addr_q[RING_W] ? chk_addr_q[RING_W-1:0] : '0;
-  assign ring_start_off  = ring_start_low - RING_W'(periph_ccu_ring.wr_ptr);
-  assign ring_end_off    = RING_W'(chk_end_last_q) - RING_W'(periph_ccu_ring.wr_ptr);
-  assign ring_unwritten  = RING_W'(periph_ccu_ring.free_end) - RING_W'(periph_ccu_ring.wr_ptr);
+  assign ring_start_low = chk_addr_q[RING_W] ? chk_addr_q[RING_W-1:0] : '0;
+  assign ring_start_off = ring_start_low - RING_W'(periph_ccu_ring.wr_ptr);
+  assign ring_end_off = RING_W'(chk_end_last_q) - RING_W'(periph_ccu_ring.wr_ptr);
+  assign ring_unwritten = RING_W'(periph_ccu_ring.free_end) - RING_W'(periph_ccu_ring.wr_ptr);
   assign chk_ring_wait   = periph_ccu_ring.active && !chk_null_q && chk_end_last_q[RING_W]
                            && (ring_unwritten != '0)
                            && ((ring_start_off < ring_unwritten)
                                || (ring_end_off < ring_start_off));
 
-  assign rob_count     = rob_wr_q - rob_rd_q;
-  assign rob_room      = rob_count < (ROB_IDX_W + 1)'(CCU_ROB_DEPTH);
-  assign req_accept    = req_valid_q && ldm_ccu_req_ready;
-  assign req_free      = !req_valid_q || ldm_ccu_req_ready;
-  assign chk_move      = chk_valid_q && chk_order_ok && !chk_ring_wait && rob_room && req_free;
-  assign chk_req_load  = chk_move && !chk_null_q;
+  assign rob_count = rob_wr_q - rob_rd_q;
+  assign rob_room = rob_count < (ROB_IDX_W + 1)'(CCU_ROB_DEPTH);
+  assign req_accept = req_valid_q && ldm_ccu_req_ready;
+  assign req_free = !req_valid_q || ldm_ccu_req_ready;
+  assign chk_move = chk_valid_q && chk_order_ok && !chk_ring_wait && rob_room && req_free;
+  assign chk_req_load = chk_move && !chk_null_q;
   assign chk_null_move = chk_move && chk_null_q;
 
   // Present the block read, stable until accepted
@@ -210,7 +211,7 @@ module bmt_ccu_reader
     ccu_ldm_req.tag   = req_tag_q;
   end
 
-  assign ccu_ldm_req_valid = req_valid_q;
+  assign ccu_ldm_req_valid    = req_valid_q;
 
   // Move the unread bound and release the command after its last block
   assign rd_cmdq_advance      = req_accept;
@@ -232,10 +233,10 @@ module bmt_ccu_reader
   always_ff @(posedge clk) begin
     if (chk_move) begin
       rob_meta_q[rob_wr_q[ROB_IDX_W-1:0]] <= '{
-        info:  chk_info_q,
-        first: chk_first_q,
-        last:  chk_last_q,
-        fill:  chk_fill_q
+          info: chk_info_q,
+          first: chk_first_q,
+          last: chk_last_q,
+          fill: chk_fill_q
       };
     end
   end

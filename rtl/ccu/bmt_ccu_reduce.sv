@@ -4,21 +4,21 @@ module bmt_ccu_reduce
   import bmt_pkg::*;
   import bmt_ccu_pkg::*;
 (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                                 acc_red_valid_r1,
-  input  logic [CCU_BLOCK_W-1:0]               acc_red_high_r1,
-  input  logic [CCU_BLOCK_W-1:0]               acc_red_low_r1,
-  input  logic [CCU_FILL_W-2:0]                acc_red_shift_r1,
-  input  ccu_red_tag_t                         acc_red_tag_r1,
-  input  ccu_config_t [NUM_CRC_CTX-1:0]        ctx_all_config,
-  input  ccu_kset_t [NUM_CRC_CTX-1:0]          ctx_all_kset,
+    input logic                           acc_red_valid_r1,
+    input logic         [CCU_BLOCK_W-1:0] acc_red_high_r1,
+    input logic         [CCU_BLOCK_W-1:0] acc_red_low_r1,
+    input logic         [ CCU_FILL_W-2:0] acc_red_shift_r1,
+    input ccu_red_tag_t                   acc_red_tag_r1,
+    input ccu_config_t  [NUM_CRC_CTX-1:0] ctx_all_config,
+    input ccu_kset_t    [NUM_CRC_CTX-1:0] ctx_all_kset,
 
-  output sreg_wr_t [1:0]                       red_pipe_sreg_wr,
-  output logic                                 red_ctx_done_valid,
-  output logic [CCU_CTX_IDX_W-1:0]             red_ctx_done_idx,
-  output logic                                 red_all_busy
+    output sreg_wr_t [              1:0] red_pipe_sreg_wr,
+    output logic                         red_ctx_done_valid,
+    output logic     [CCU_CTX_IDX_W-1:0] red_ctx_done_idx,
+    output logic                         red_all_busy
 );
 
   localparam int unsigned W = CCU_CRC_W;
@@ -26,70 +26,75 @@ module bmt_ccu_reduce
   localparam int unsigned RED_LANE_W = CCU_LANE_W;
   localparam int unsigned NARROW_MAX = 32;
   localparam int unsigned LANE_K[6] = '{
-    K_LANE1_LOW, K_LANE1_HIGH, K_LANE2_LOW, K_LANE2_HIGH, K_LANE3_LOW, K_LANE3_HIGH
+      K_LANE1_LOW,
+      K_LANE1_HIGH,
+      K_LANE2_LOW,
+      K_LANE2_HIGH,
+      K_LANE3_LOW,
+      K_LANE3_HIGH
   };
 
   // Stage valids, shifted tail in bit 0
   localparam int unsigned STAGES = 6;
-  logic [STAGES-1:0]      stage_valid_q;
+  logic         [       STAGES-1:0]             stage_valid_q;
 
   // Shifted tail
-  logic                   shift_valid_r2;
-  logic [CCU_BLOCK_W-1:0] shift_high_r2;
-  logic [CCU_BLOCK_W-1:0] shift_low_r2;
-  ccu_red_tag_t           shift_tag_r2;
-  logic [2*CCU_BLOCK_W-1:0] joined;
+  logic                                         shift_valid_r2;
+  logic         [  CCU_BLOCK_W-1:0]             shift_high_r2;
+  logic         [  CCU_BLOCK_W-1:0]             shift_low_r2;
+  ccu_red_tag_t                                 shift_tag_r2;
+  logic         [2*CCU_BLOCK_W-1:0]             joined;
 
   // Tail folded
-  logic                   tail_valid_r3;
-  logic [CCU_BLOCK_W-1:0] tail_acc_r3;
-  ccu_red_tag_t           tail_tag_r3;
-  logic [CCU_BLOCK_W-1:0] tail_acc;
-  ccu_kset_t              kset_r2;
+  logic                                         tail_valid_r3;
+  logic         [  CCU_BLOCK_W-1:0]             tail_acc_r3;
+  ccu_red_tag_t                                 tail_tag_r3;
+  logic         [  CCU_BLOCK_W-1:0]             tail_acc;
+  ccu_kset_t                                    kset_r2;
 
   // Lanes folded to 128 bits
-  logic                   lane_valid_r4;
-  logic [RED_LANE_W-1:0]      lane_sum_r4;
-  ccu_red_tag_t           lane_tag_r4;
-  ccu_kset_t              kset_r3;
-  logic [5:0][PROD_W-1:0] lane_prod;
-  logic [RED_LANE_W-1:0]      lane_sum;
+  logic                                         lane_valid_r4;
+  logic         [   RED_LANE_W-1:0]             lane_sum_r4;
+  ccu_red_tag_t                                 lane_tag_r4;
+  ccu_kset_t                                    kset_r3;
+  logic         [              5:0][PROD_W-1:0] lane_prod;
+  logic         [   RED_LANE_W-1:0]             lane_sum;
 
   // Product by x^64
-  logic                   wide_valid_r5;
-  logic [RED_LANE_W-1:0]      wide_r5;
-  ccu_red_tag_t           wide_tag_r5;
-  ccu_kset_t              kset_r4;
-  logic [PROD_W-1:0]      wide_prod;
+  logic                                         wide_valid_r5;
+  logic         [   RED_LANE_W-1:0]             wide_r5;
+  ccu_red_tag_t                                 wide_tag_r5;
+  ccu_kset_t                                    kset_r4;
+  logic         [       PROD_W-1:0]             wide_prod;
 
   // Barrett quotient
-  logic                   quot_valid_r6;
-  logic [W-1:0]           quot_r6;
-  logic [W-1:0]           quot_low_r6;
-  ccu_red_tag_t           quot_tag_r6;
-  ccu_kset_t              kset_r5;
+  logic                                         quot_valid_r6;
+  logic         [            W-1:0]             quot_r6;
+  logic         [            W-1:0]             quot_low_r6;
+  ccu_red_tag_t                                 quot_tag_r6;
+  ccu_kset_t                                    kset_r5;
   // Only the high half of this product is used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [PROD_W-1:0]      quot_prod;
+  logic         [       PROD_W-1:0]             quot_prod;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Remainder in the internal domain
-  logic                   rem_valid_r7;
-  logic [W-1:0]           rem_r7;
-  ccu_red_tag_t           rem_tag_r7;
-  ccu_kset_t              kset_r6;
+  logic                                         rem_valid_r7;
+  logic         [            W-1:0]             rem_r7;
+  ccu_red_tag_t                                 rem_tag_r7;
+  ccu_kset_t                                    kset_r6;
   // Only the low half of this product is used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [PROD_W-1:0]      rem_prod;
+  logic         [       PROD_W-1:0]             rem_prod;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [W-1:0]           init_short;
+  logic         [            W-1:0]             init_short;
 
   // Output stage
-  ccu_config_t            cfg_r7;
-  logic [W-1:0]           rem_reversed;
-  logic [W-1:0]           crc_value;
-  logic [CCU_CSUM_W-1:0]  csum_value;
-  sreg_wr_t [1:0]         result_wr;
+  ccu_config_t                                  cfg_r7;
+  logic         [            W-1:0]             rem_reversed;
+  logic         [            W-1:0]             crc_value;
+  logic         [   CCU_CSUM_W-1:0]             csum_value;
+  sreg_wr_t     [              1:0]             result_wr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,20 +105,20 @@ module bmt_ccu_reduce
   end
 
   assign shift_valid_r2 = stage_valid_q[0];
-  assign tail_valid_r3  = stage_valid_q[1];
-  assign lane_valid_r4  = stage_valid_q[2];
-  assign wide_valid_r5  = stage_valid_q[3];
-  assign quot_valid_r6  = stage_valid_q[4];
-  assign rem_valid_r7   = stage_valid_q[5];
+  assign tail_valid_r3 = stage_valid_q[1];
+  assign lane_valid_r4 = stage_valid_q[2];
+  assign wide_valid_r5 = stage_valid_q[3];
+  assign quot_valid_r6 = stage_valid_q[4];
+  assign rem_valid_r7 = stage_valid_q[5];
 
   // Join the accumulator and the tail bytes and shift them together
   assign joined = {acc_red_high_r1, acc_red_low_r1} >> (8 * acc_red_shift_r1);
 
   always_ff @(posedge clk) begin
     if (acc_red_valid_r1) begin
-      shift_high_r2          <= joined[2*CCU_BLOCK_W-1:CCU_BLOCK_W];
-      shift_low_r2           <= joined[CCU_BLOCK_W-1:0];
-      shift_tag_r2           <= acc_red_tag_r1;
+      shift_high_r2 <= joined[2*CCU_BLOCK_W-1:CCU_BLOCK_W];
+      shift_low_r2 <= joined[CCU_BLOCK_W-1:0];
+      shift_tag_r2 <= acc_red_tag_r1;
       // Add both seed halves to the sum
       shift_tag_r2.csum      <= acc_red_tag_r1.csum
                                 + CCU_CSUM_ACC_W'(acc_red_tag_r1.info.seed[XLEN-1:CCU_CSUM_W])
@@ -125,20 +130,20 @@ module bmt_ccu_reduce
   assign kset_r2 = ctx_all_kset[shift_tag_r2.info.ctx];
 
   bmt_ccu_fold #(
-    .HALF_W   (W),
-    .NUM_LANES(CCU_NUM_LANES)
+      .HALF_W   (W),
+      .NUM_LANES(CCU_NUM_LANES)
   ) u_tail_fold (
-    .acc   (shift_high_r2),
-    .block (shift_low_r2),
-    .k_high(kset_r2[K_FOLD_HIGH]),
-    .k_low (kset_r2[K_FOLD_LOW]),
-    .result(tail_acc)
+      .acc   (shift_high_r2),
+      .block (shift_low_r2),
+      .k_high(kset_r2[K_FOLD_HIGH]),
+      .k_low (kset_r2[K_FOLD_LOW]),
+      .result(tail_acc)
   );
 
   always_ff @(posedge clk) begin
     if (shift_valid_r2) begin
-      tail_acc_r3      <= tail_acc;
-      tail_tag_r3      <= shift_tag_r2;
+      tail_acc_r3 <= tail_acc;
+      tail_tag_r3 <= shift_tag_r2;
       // Fold the sum to 17 bits
       tail_tag_r3.csum <= CCU_CSUM_ACC_W'(shift_tag_r2.csum[CCU_CSUM_W-1:0])
                           + CCU_CSUM_ACC_W'(shift_tag_r2.csum[CCU_CSUM_ACC_W-1:CCU_CSUM_W]);
@@ -150,11 +155,11 @@ module bmt_ccu_reduce
 
   for (genvar p = 0; p < 6; p++) begin : g_lane_mul
     bmt_ccu_clmul #(
-      .WIDTH(W)
+        .WIDTH(W)
     ) u_mul (
-      .a      (tail_acc_r3[RED_LANE_W+p*W+:W]),
-      .b      (kset_r3[LANE_K[p]]),
-      .product(lane_prod[p])
+        .a      (tail_acc_r3[RED_LANE_W+p*W+:W]),
+        .b      (kset_r3[LANE_K[p]]),
+        .product(lane_prod[p])
     );
   end
 
@@ -167,8 +172,8 @@ module bmt_ccu_reduce
 
   always_ff @(posedge clk) begin
     if (tail_valid_r3) begin
-      lane_sum_r4      <= lane_sum;
-      lane_tag_r4      <= tail_tag_r3;
+      lane_sum_r4 <= lane_sum;
+      lane_tag_r4 <= tail_tag_r3;
       // Add the end-around carry
       lane_tag_r4.csum <= CCU_CSUM_ACC_W'(tail_tag_r3.csum[CCU_CSUM_W-1:0])
                           + CCU_CSUM_ACC_W'(tail_tag_r3.csum[CCU_CSUM_W]);
@@ -179,11 +184,11 @@ module bmt_ccu_reduce
   assign kset_r4 = ctx_all_kset[lane_tag_r4.info.ctx];
 
   bmt_ccu_clmul #(
-    .WIDTH(W)
+      .WIDTH(W)
   ) u_wide_mul (
-    .a      (lane_sum_r4[RED_LANE_W-1:W]),
-    .b      (kset_r4[K_LANE1_LOW]),
-    .product(wide_prod)
+      .a      (lane_sum_r4[RED_LANE_W-1:W]),
+      .b      (kset_r4[K_LANE1_LOW]),
+      .product(wide_prod)
   );
 
   always_ff @(posedge clk) begin
@@ -197,11 +202,11 @@ module bmt_ccu_reduce
   assign kset_r5 = ctx_all_kset[wide_tag_r5.info.ctx];
 
   bmt_ccu_clmul #(
-    .WIDTH(W)
+      .WIDTH(W)
   ) u_quot_mul (
-    .a      (wide_r5[RED_LANE_W-1:W]),
-    .b      (kset_r5[K_BARRETT_MU]),
-    .product(quot_prod)
+      .a      (wide_r5[RED_LANE_W-1:W]),
+      .b      (kset_r5[K_BARRETT_MU]),
+      .product(quot_prod)
   );
 
   always_ff @(posedge clk) begin
@@ -216,11 +221,11 @@ module bmt_ccu_reduce
   assign kset_r6 = ctx_all_kset[quot_tag_r6.info.ctx];
 
   bmt_ccu_clmul #(
-    .WIDTH(W)
+      .WIDTH(W)
   ) u_rem_mul (
-    .a      (quot_r6),
-    .b      (kset_r6[K_BARRETT_POLY]),
-    .product(rem_prod)
+      .a      (quot_r6),
+      .b      (kset_r6[K_BARRETT_POLY]),
+      .product(rem_prod)
   );
 
   assign init_short = quot_tag_r6.info.short_len
@@ -235,12 +240,12 @@ module bmt_ccu_reduce
   end
 
   // Align the CRC for output and finish the checksum
-  assign cfg_r7       = ctx_all_config[rem_tag_r7.info.ctx];
+  assign cfg_r7 = ctx_all_config[rem_tag_r7.info.ctx];
   for (genvar b = 0; b < W; b++) begin : g_reverse
     assign rem_reversed[b] = rem_r7[W-1-b];
   end
 
-  assign crc_value    = cfg_r7.reflect ? rem_reversed : (rem_r7 >> (6'(W) - cfg_r7.width[5:0]));
+  assign crc_value = cfg_r7.reflect ? rem_reversed : (rem_r7 >> (6'(W) - cfg_r7.width[5:0]));
 
   always_comb begin
     csum_value = ~rem_tag_r7.csum[CCU_CSUM_W-1:0];
