@@ -90,7 +90,7 @@ module bmt_vrf_chk
   assert property (@(posedge clk) disable iff (!rst_n) valu_vrf_mwr.valid |-> !$isunknown(valu_vrf_mwr.idx))
   else $error("vector ALU mask write with an unknown index");
 
-  // m0 reads as all ones
+  // Check that m0 reads as all ones
   for (genvar p = 0; p < 6; p++) begin : g_mask_read
     a_m0_ones :
     assert property (

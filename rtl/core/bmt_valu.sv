@@ -100,7 +100,7 @@ module bmt_valu
     end
   end
 
-  // The valid bit of the held micro-op is replaced by valid_ex1
+  // Drop the held valid bit, which valid_ex1 replaces
   logic unused_uop_valid_ex1;
   assign unused_uop_valid_ex1 = uop_ex1.valid;
 
@@ -140,7 +140,7 @@ module bmt_valu
     end
   end
 
-  // Lane arithmetic
+  // Compute lane arithmetic
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_arith
     bmt_valu_arith u_arith (
       .opnd_a (va_ex1[LANE_BYTES*lane+:LANE_BYTES]),
@@ -153,7 +153,7 @@ module bmt_valu
     );
   end
 
-  // Byte select, broadcast and element numbers
+  // Build byte selects, broadcasts and element numbers
   always_comb begin
     for (int unsigned j = 0; j < VBYTES; j++) begin
       select_ex1[j] = uop_ex1.mask[j] ? va_ex1[j] : vb_ex1[j];
@@ -174,7 +174,7 @@ module bmt_valu
     end
   end
 
-  // Mask logic and lane masks
+  // Combine masks and spread lane bits
   always_comb begin
     case (uop_ex1.fn)
       MFN_AND:  mask_logic_ex1 = uop_ex1.mask_a & uop_ex1.mask_b;
@@ -189,7 +189,7 @@ module bmt_valu
     end
   end
 
-  // Scalar results
+  // Extract scalar results
   always_comb begin
     lane_extract_ex1 = va_ex1[LANE_BYTES*uop_ex1.imm[LANE_IDX_W-1:0]+:LANE_BYTES];
     mask_gather_ex1  = '0;
@@ -198,7 +198,7 @@ module bmt_valu
     end
   end
 
-  // Permute set-up
+  // Set up the permute crossbar
   assign funnel_amount_ex1 = (uop_ex1.op == OP2_VFSHI) ? uop_ex1.imm[BYTE_IDX_W-1:0]
                                                        : uop_ex1.scalar[BYTE_IDX_W-1:0];
 
@@ -322,7 +322,7 @@ module bmt_valu
     end
   end
 
-  // Permute crossbar
+  // Route permuted bytes
   bmt_valu_xbar u_xbar (
     .src      (result_ex2),
     .idx      (xbar_idx_ex2),

@@ -23,7 +23,7 @@ module bmt_valu_permute
   logic [VBYTES-1:0][BYTE_IDX_W-1:0] compress_idx;
   logic [VBYTES-1:0]                 compress_hit;
 
-  // Source byte of every shuffle destination byte
+  // Find the source of every shuffle destination byte
   always_comb begin
     for (int unsigned d = 0; d < VBYTES; d++) begin
       case (size)

@@ -47,7 +47,7 @@ module bmt_vrf
   assign dbg_mask_wr   = pipe_vrf_dbg.valid && pipe_vrf_dbg.write && (pipe_vrf_dbg.cls == DBG_MASK);
   assign dbg_mask_idx  = pipe_vrf_dbg.idx[MREG_IDX_W-1:0];
 
-  // Lane banks
+  // Build the lane banks
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     logic [BANK_RD-1:0][VREG_IDX_W-1:0] bank_rd_idx;
     logic [BANK_RD-1:0][    LANE_W-1:0] bank_rd_data;
@@ -104,7 +104,7 @@ module bmt_vrf
   // Group debug lanes into words
   assign dbg_vector_words = lane_dbg_rdata;
 
-  // Mask registers
+  // Hold the mask registers
   // m0 has no storage: it reads as all ones and its writes are dropped.
   logic [NUM_MREGS-1:1][VBYTES-1:0] mreg;
   logic [NUM_MREGS-1:1]             mreg_we;
@@ -139,7 +139,7 @@ module bmt_vrf
     end
   end
 
-  // Mask reads
+  // Read the mask registers
   always_comb begin
     mreg_value[0] = '1;
     for (int unsigned m = 1; m < NUM_MREGS; m++) begin
@@ -150,7 +150,7 @@ module bmt_vrf
     end
   end
 
-  // Debug read
+  // Select the debug read data
   always_comb begin
     case (pipe_vrf_dbg.cls)
       DBG_VECTOR: vrf_pipe_dbg_rdata = dbg_vector_words[pipe_vrf_dbg.word];

@@ -51,7 +51,7 @@ module bmt_vrf_bank
     end
   end
 
-  // Read ports
+  // Read every port
   always_comb begin
     for (int unsigned p = 0; p < NUM_RD; p++) begin
       rd_data[p] = entry[rd_idx[p]];
