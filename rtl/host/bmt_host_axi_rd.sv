@@ -67,21 +67,21 @@ module bmt_host_axi_rd
 
   // Queue read bursts
   bmt_host_burst u_ar (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .host_ready_enable(host_ready_enable),
-    .ax_id            (host_arid),
-    .ax_addr          (host_araddr),
-    .ax_len           (host_arlen),
-    .ax_burst         (host_arburst),
-    .ax_valid         (host_arvalid),
-    .ax_ready         (host_arready),
-    .beat_done        (r_load),
-    .burst_valid      (burst_valid),
-    .burst_id         (burst_id),
-    .burst_type       (burst_type),
-    .beat_word        (beat_word),
-    .last_beat        (last_beat)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .host_ready_enable (host_ready_enable),
+    .ax_id             (host_arid),
+    .ax_addr           (host_araddr),
+    .ax_len            (host_arlen),
+    .ax_burst          (host_arburst),
+    .ax_valid          (host_arvalid),
+    .ax_ready          (host_arready),
+    .beat_done         (r_load),
+    .burst_valid       (burst_valid),
+    .burst_id          (burst_id),
+    .burst_type        (burst_type),
+    .beat_word         (beat_word),
+    .last_beat         (last_beat)
   );
 
   // Classify the current beat and pick its data
@@ -114,7 +114,7 @@ module bmt_host_axi_rd
     endcase
   end
 
-  assign r_free = !rvalid_q || host_rready;
+  assign r_free = !host_rvalid || host_rready;
   assign r_load = burst_valid && beat_go && r_free;
   assign ard_rbuf_ready = burst_valid && (beat_class == BEAT_APERTURE) && r_free;
 
@@ -164,7 +164,7 @@ module bmt_host_axi_rd
     end
   end
 
-  assign host_rvalid = rvalid_q;
+  assign host_rvalid = rvalid_q && host_ready_enable;
   assign host_rid = rid_q;
   assign host_rdata = rdata_q;
   assign host_rresp = rresp_q;

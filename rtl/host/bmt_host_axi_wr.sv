@@ -48,6 +48,7 @@ module bmt_host_axi_wr
   // Debug writes
   output logic                   awr_runctl_dbg_start,
   output logic [HOST_DATA_W-1:0] awr_runctl_dbg_wdata,
+  output logic [HOST_STRB_W-1:0] awr_runctl_dbg_strb,
   input  logic                   runctl_awr_dbg_done
 );
 
@@ -82,21 +83,21 @@ module bmt_host_axi_wr
 
   // Queue write bursts
   bmt_host_burst u_aw (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .host_ready_enable(host_ready_enable),
-    .ax_id            (host_awid),
-    .ax_addr          (host_awaddr),
-    .ax_len           (host_awlen),
-    .ax_burst         (host_awburst),
-    .ax_valid         (host_awvalid),
-    .ax_ready         (host_awready),
-    .beat_done        (accept),
-    .burst_valid      (burst_valid),
-    .burst_id         (burst_id),
-    .burst_type       (burst_type),
-    .beat_word        (beat_word),
-    .last_beat        (last_beat)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .host_ready_enable (host_ready_enable),
+    .ax_id             (host_awid),
+    .ax_addr           (host_awaddr),
+    .ax_len            (host_awlen),
+    .ax_burst          (host_awburst),
+    .ax_valid          (host_awvalid),
+    .ax_ready          (host_awready),
+    .beat_done         (accept),
+    .burst_valid       (burst_valid),
+    .burst_id          (burst_id),
+    .burst_type        (burst_type),
+    .beat_word         (beat_word),
+    .last_beat         (last_beat)
   );
 
   // Classify the current beat
@@ -147,6 +148,7 @@ module bmt_host_axi_wr
                                 && runctl_all_dbg_idle && !dbg_wait_q
                                 && !dbg_done_q && !runctl_all_core_rst_active;
   assign awr_runctl_dbg_wdata = host_wdata;
+  assign awr_runctl_dbg_strb = host_wstrb;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,21 +211,21 @@ module bmt_host_axi_wr
   assign b_in.resp = (burst_error_q || beat_error) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
 
   bmt_host_fifo #(
-    .WIDTH(BRESP_W),
-    .DEPTH(2)
+    .WIDTH (BRESP_W),
+    .DEPTH (2)
   ) u_b_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .flush    (1'b0),
-    .in_valid (b_in_valid),
-    .in_ready (b_in_ready),
-    .in_data  (b_in),
-    .out_valid(b_out_valid),
-    .out_ready(host_bready),
-    .out_data (b_out)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (1'b0),
+    .in_valid  (b_in_valid),
+    .in_ready  (b_in_ready),
+    .in_data   (b_in),
+    .out_valid (b_out_valid),
+    .out_ready (host_bready && host_ready_enable),
+    .out_data  (b_out)
   );
 
-  assign host_bvalid = b_out_valid;
+  assign host_bvalid = b_out_valid && host_ready_enable;
   assign host_bid = b_out.id;
   assign host_bresp = b_out.resp;
 

@@ -46,18 +46,18 @@ module bmt_host_burst
   assign ax_in.burst = ax_burst;
 
   bmt_host_fifo #(
-    .WIDTH(BURST_W),
-    .DEPTH(2)
+    .WIDTH (BURST_W),
+    .DEPTH (2)
   ) u_ax_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .flush    (1'b0),
-    .in_valid (ax_valid && host_ready_enable),
-    .in_ready (ax_in_ready),
-    .in_data  (ax_in),
-    .out_valid(ax_out_valid),
-    .out_ready(ax_out_ready),
-    .out_data (ax_out)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (1'b0),
+    .in_valid  (ax_valid && host_ready_enable),
+    .in_ready  (ax_in_ready),
+    .in_data   (ax_in),
+    .out_valid (ax_out_valid),
+    .out_ready (ax_out_ready),
+    .out_data  (ax_out)
   );
 
   assign ax_ready = ax_in_ready && host_ready_enable;

@@ -181,18 +181,18 @@ module bmt_host_mport
   assign imem_read_accept = imem_valid_q && !imem_write_q && pipe_host_imem_ready && !clear;
 
   bmt_host_fifo #(
-    .WIDTH(RBUF_IDX_W),
-    .DEPTH(RBUF_DEPTH)
+    .WIDTH (RBUF_IDX_W),
+    .DEPTH (RBUF_DEPTH)
   ) u_slot_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .flush    (clear),
-    .in_valid (imem_read_accept),
-    .in_ready (slot_fifo_in_ready),
-    .in_data  (imem_slot_q),
-    .out_valid(slot_fifo_out_valid),
-    .out_ready(pipe_host_imem_rvalid),
-    .out_data (slot_fifo_out_data)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (clear),
+    .in_valid  (imem_read_accept),
+    .in_ready  (slot_fifo_in_ready),
+    .in_data   (imem_slot_q),
+    .out_valid (slot_fifo_out_valid),
+    .out_ready (pipe_host_imem_rvalid),
+    .out_data  (slot_fifo_out_data)
   );
 
   assign mport_rbuf_imem_valid = pipe_host_imem_rvalid && slot_fifo_out_valid && !clear;

@@ -61,6 +61,7 @@ module bmt_host_rbuf
   host_ptr_t                              rptr_q;
   host_ptr_t                              fetch_ptr_q;
   logic                                   running_q;
+  logic                                   armed_q;
 
   logic                   fetch_error;
   logic                   fetch_try;
@@ -91,9 +92,12 @@ module bmt_host_rbuf
     end
   end
 
-  // Allocate the tail slot; an out-of-range address fills it with an error at once
+  // Allocate the tail slot; an out-of-range address fills it with an error at once.
+  // Prefetching waits for a pointer load or a first read after either reset, so that
+  // the host's own traffic does not show as BUSY when nobody reads.
   assign clear = runctl_all_core_rst_clear;
-  assign fetch_try = wbuf_all_empty && !clear && (count_q != CNT_W'(RBUF_DEPTH)) && !pend_q[tail_q];
+  assign fetch_try = armed_q && wbuf_all_empty && !clear && (count_q != CNT_W'(RBUF_DEPTH))
+                     && !pend_q[tail_q];
   assign alloc_error = fetch_try && fetch_error;
   assign rbuf_mport_valid = fetch_try && !fetch_error;
   assign rbuf_mport_ptr = fetch_ptr_q;
@@ -161,8 +165,10 @@ module bmt_host_rbuf
       rptr_q <= '0;
       fetch_ptr_q <= '0;
       running_q <= 1'b0;
+      armed_q <= 1'b0;
     end else begin
       running_q <= runctl_all_running;
+      armed_q <= !clear && (armed_q || rptr_write || ard_rbuf_ready);
       rptr_q <= rptr_next;
       head_q <= head_next;
       if (flush) begin

@@ -16,6 +16,7 @@ module bmt_runctl
   // Debug accesses of the two AXI sides
   input  logic                   awr_runctl_dbg_start,
   input  logic [HOST_DATA_W-1:0] awr_runctl_dbg_wdata,
+  input  logic [HOST_STRB_W-1:0] awr_runctl_dbg_strb,
   output logic                   runctl_awr_dbg_done,
   input  logic                   ard_runctl_dbg_start,
   output logic                   runctl_ard_dbg_done,
@@ -110,6 +111,9 @@ module bmt_runctl
   logic                   dbg_rd_done_q;
   logic [HOST_DATA_W-1:0] dbg_rdata_q;
   logic                   dbg_rd_error_q;
+  logic                   dbg_merge_q;
+  logic                   dbg_relaunch_q;
+  logic [HOST_STRB_W-1:0] dbg_strb_q;
 
   // Decode CTRL; a core reset overrides the other bits of the same write
   assign ctrl_write = awr_all_wr_valid && (awr_all_wr_index == HREG_CTRL) && awr_all_wr_strb[0];
@@ -144,7 +148,7 @@ module bmt_runctl
     end
   end
 
-  assign host_core_rst_n = core_rst_n_q;
+  assign host_core_rst_n = core_rst_n_q && rst_n;
   assign runctl_all_core_rst_active = !core_rst_n_q;
   assign runctl_all_core_rst_clear = core_rst_start || !core_rst_n_q;
 
@@ -280,7 +284,8 @@ module bmt_runctl
   end
 
   // Debug access; valid stays up until the pipeline reports done. A core reset ends an
-  // open read with an error, as the pipeline forgets the request.
+  // open read with an error, as the pipeline forgets the request. A write with some
+  // strobes off reads the register first and writes it back merged.
   assign dbg_finish = dbg_q.valid && pipe_host_dbg.done;
   assign dbg_abort  = dbg_q.valid && !pipe_host_dbg.done && core_rst_start;
 
@@ -291,20 +296,33 @@ module bmt_runctl
       dbg_rd_done_q <= 1'b0;
       dbg_rdata_q <= '0;
       dbg_rd_error_q <= 1'b0;
+      dbg_merge_q <= 1'b0;
+      dbg_relaunch_q <= 1'b0;
+      dbg_strb_q <= '0;
     end else begin
       if (awr_runctl_dbg_start || ard_runctl_dbg_start) begin
         dbg_q.valid <= 1'b1;
-        dbg_q.write <= awr_runctl_dbg_start;
+        dbg_q.write <= awr_runctl_dbg_start && (&awr_runctl_dbg_strb);
         dbg_q.cls   <= dbg_class_q;
         dbg_q.idx   <= dbg_index_q;
         dbg_q.word  <= dbg_word_q;
         dbg_q.wdata <= awr_runctl_dbg_start ? awr_runctl_dbg_wdata : '0;
+        dbg_merge_q <= awr_runctl_dbg_start && !(&awr_runctl_dbg_strb);
+        dbg_strb_q  <= awr_runctl_dbg_strb;
+      end else if (dbg_relaunch_q) begin
+        dbg_q.valid <= 1'b1;
+        dbg_q.write <= 1'b1;
       end else if (dbg_finish || dbg_abort) begin
         dbg_q.valid <= 1'b0;
+        dbg_merge_q <= 1'b0;
+        if (dbg_finish && dbg_merge_q) begin
+          dbg_q.wdata <= host_merge(pipe_host_dbg.rdata, dbg_q.wdata, dbg_strb_q);
+        end
       end
-      dbg_wr_done_q <= (dbg_finish || dbg_abort) && dbg_q.write;
-      dbg_rd_done_q <= (dbg_finish || dbg_abort) && !dbg_q.write;
-      if ((dbg_finish || dbg_abort) && !dbg_q.write) begin
+      dbg_relaunch_q <= dbg_finish && dbg_merge_q;
+      dbg_wr_done_q  <= (dbg_finish && dbg_q.write) || (dbg_abort && (dbg_q.write || dbg_merge_q));
+      dbg_rd_done_q  <= (dbg_finish || dbg_abort) && !dbg_q.write && !dbg_merge_q;
+      if ((dbg_finish || dbg_abort) && !dbg_q.write && !dbg_merge_q) begin
         dbg_rdata_q <= dbg_abort ? '0 : pipe_host_dbg.rdata;
         dbg_rd_error_q <= dbg_abort;
       end
@@ -316,7 +334,7 @@ module bmt_runctl
   assign runctl_ard_dbg_done = dbg_rd_done_q;
   assign runctl_ard_dbg_rdata = dbg_rdata_q;
   assign runctl_ard_dbg_error = dbg_rd_error_q;
-  assign runctl_all_dbg_idle = !dbg_q.valid && !dbg_wr_done_q && !dbg_rd_done_q;
+  assign runctl_all_dbg_idle = !dbg_q.valid && !dbg_relaunch_q && !dbg_wr_done_q && !dbg_rd_done_q;
 
   // Register read values
   always_comb begin
