@@ -19,11 +19,11 @@ foreach line [split [read $fh] "\n"] {
 }
 close $fh
 
+set_design_rules -same_polarity
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_thread_count 8
 read_rtl -top $top -define BMT_ASAP7=1 -parameter DMEM_BYTES=$dmem_bytes {*}$sources
 read_sdc syn/bmt_dsp.sdc
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-set_design_rules -same_polarity
-set_thread_count 8
 synthesize
 
 file mkdir $out_dir

@@ -2,6 +2,7 @@
 
 GATESYN ?= gatesyn
 POPPY ?= poppy
+SYNTH_DMEM_BYTES ?= 262144
 
 .PHONY: elab $(addprefix elab-,$(BUILDS))
 
@@ -13,3 +14,15 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@printf '%s\n' $(call flat_list,rtl/bmt_$*.f) > $(BUILD_DIR)/elab/$*.f
 	@echo "elab: bmt_dsp_$*"
 	$(GATESYN) lint --top bmt_dsp_$* --rules chip --no-latches -f $(BUILD_DIR)/elab/$*.f
+
+.PHONY: synth $(addprefix synth-,$(BUILDS))
+
+synth: $(addprefix synth-,$(BUILDS))
+
+# Synthesize each build at the slow corner and report its worst paths
+$(addprefix synth-,$(BUILDS)): synth-%:
+	@mkdir -p $(BUILD_DIR)/synth
+	@printf '%s\n' $(call flat_list,rtl/bmt_$*.f) > $(BUILD_DIR)/synth/$*.f
+	@echo "synth: bmt_dsp_$* at the slow corner"
+	$(GATESYN) tools/synth.tcl bmt_dsp_$* $(BUILD_DIR)/synth/$*.f $(BUILD_DIR)/synth/$* $(SYNTH_DMEM_BYTES) \
+	  2>&1 | tee $(BUILD_DIR)/synth/$*.log
