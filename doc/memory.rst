@@ -113,7 +113,9 @@ An address lives in exactly one sub-bank, and each sub-bank serves the window in
    * - Ingress write presented in cycle *t* and a request accepted in cycle *t* or later
      - the ingress write first
    * - Ingress write and a request accepted before cycle *t*
-     - either order; requesters must not overlap ingress bytes with requests still outstanding
+     - either order
+
+Requesters must therefore keep requests that are still outstanding away from the bytes of a new ingress write. The ring protocol does this, because a requester reads ring bytes only after ingress has written them and ingress writes only released space.
 
 Ingress
 -------
@@ -207,7 +209,7 @@ The starvation bound is eight slots of at most 17 accesses and one retire cycle 
 Testbench
 ---------
 
-``make test-ldm`` builds the unit testbench in ``build/ldm`` three times (flop RAMs at 64 KB and 256 KB, and the macro models at 64 KB) and runs it. A plain byte-array model applies every request in window-entry order, as recorded at the ports, and checks the data of every read and, at the end of each test, the whole memory. Every test also fails on any checker error.
+``make test-ldm`` builds the unit testbench in ``build/ldm`` three times (flop RAMs at 64 KB and 256 KB, and the macro models at 64 KB) and runs it. The 256 KB and macro builds run the three random tests. A plain byte-array model applies every request in window-entry order, as recorded at the ports, and checks the data of every read and, at the end of each test, the whole memory. Every test also fails on any checker error.
 
 .. list-table::
    :header-rows: 1
@@ -215,7 +217,7 @@ Testbench
    * - Test
      - What it does
    * - ``ldm_smoke``
-     - an unaligned block write, its read back and a gather with repeated words
+     - an unaligned block write, its read back and a gather
    * - ``ldm_random_mix``
      - all ports at random rates over the whole memory: block reads and writes at random offsets and strobes, gathers and scatters with repeated words, host 8-byte accesses, ingress writes
    * - ``ldm_random_idle``
@@ -225,15 +227,17 @@ Testbench
    * - ``ldm_lane_conflicts``
      - lone requests whose latency must equal the base latency plus the sub-bank load less 1: 16 lanes in one sub-bank, 16 lanes on one word, and 600 random requests
    * - ``ldm_starvation``
-     - every port always valid on 1 KB; the largest latency must stay within 152 cycles
+     - every port always valid on 1 KB, with the largest latency within 152 cycles
    * - ``ldm_reset_mid_traffic``
      - three core resets under load, then traffic and a memory check that skips the bytes of writes lost in the reset
    * - ``ldm_gather_rate``
-     - 4,000 back-to-back gathers to random words; prints the cycles per gather and fails above 3
+     - 4,000 back-to-back gathers to random words, printing the cycles per gather and failing above 3
    * - ``ldm_crc_stream_rate``, ``ldm_lsu_stream_rate``
-     - 4,000 back-to-back block reads at random offsets; fails below one block per cycle
+     - 4,000 back-to-back block reads at random offsets, failing below one block per cycle
    * - ``ldm_ingress_stream``
      - an ingress write in every cycle beside random window traffic
+   * - ``ram_sp_512x32_macros``, ``ram_sp_2048x32_macros``, ``ram_sp_4096x128_macros``, ``ram_sp_4096x128_flops``
+     - the RAM wrapper alone in the shapes of both sub-bank sizes and of the instruction memory: random reads, byte-masked writes and idle cycles against a byte array, with the read data checked in every cycle after the first read
 
 Known limits
 ------------

@@ -38,3 +38,29 @@ test-ldm: $(LDM_BUILD)/flops/Vbmt_ldm $(LDM_BUILD)/full/Vbmt_ldm $(LDM_BUILD)/ma
 	$(LDM_BUILD)/full/Vbmt_ldm mix full
 	@echo "ldm: PDK macro models, 64 KB"
 	$(LDM_BUILD)/macros/Vbmt_ldm mix macros
+
+# RAM wrapper shapes: sub-banks at both sizes and the instruction memory, with and without the macros
+LDM_RAM_TB := dv/unit/ldm/tb_ram_sp.cpp
+LDM_RAM_CASES := 512x32_macros 2048x32_macros 4096x128_macros 4096x128_flops
+LDM_RAM_BINS := $(foreach case,$(LDM_RAM_CASES),$(LDM_BUILD)/ram_$(case)/Vbmt_ram_sp)
+
+ldm_ram_depth = $(word 1,$(subst x, ,$(word 1,$(subst _, ,$(1)))))
+ldm_ram_width = $(word 2,$(subst x, ,$(word 1,$(subst _, ,$(1)))))
+ldm_ram_defines = $(if $(findstring macros,$(1)),-DBMT_ASAP7 rtl/mem/macros/fakeram_512x8.sv)
+
+$(LDM_BUILD)/ram_%/Vbmt_ram_sp: rtl/mem/bmt_ram_sp.sv rtl/mem/macros/fakeram_512x8.sv $(LDM_RAM_TB) dv/unit/ldm/ldm.mk | $(LDM_BUILD)
+	@echo "ldm: building the RAM wrapper testbench, $*"
+	verilator $(subst --top-module bmt_ldm,--top-module bmt_ram_sp,$(LDM_VFLAGS)) -Mdir $(LDM_BUILD)/ram_$* \
+	  -GDEPTH=$(call ldm_ram_depth,$*) -GWIDTH=$(call ldm_ram_width,$*) \
+	  -CFLAGS "-DRAM_DEPTH=$(call ldm_ram_depth,$*) -DRAM_WIDTH=$(call ldm_ram_width,$*)" \
+	  $(call ldm_ram_defines,$*) rtl/mem/bmt_ram_sp.sv $(abspath $(LDM_RAM_TB)) \
+	  >$(LDM_BUILD)/ram_$*.log 2>&1 || (tail -30 $(LDM_BUILD)/ram_$*.log; exit 1)
+
+test-ldm: test-ldm-ram
+
+.PHONY: test-ldm-ram
+test-ldm-ram: $(LDM_RAM_BINS)
+	@for case in $(LDM_RAM_CASES); do \
+	  echo "ldm: RAM wrapper $$case"; \
+	  $(LDM_BUILD)/ram_$$case/Vbmt_ram_sp $${case#*_} || exit 1; \
+	done
