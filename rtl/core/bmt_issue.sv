@@ -128,7 +128,7 @@ module bmt_issue
   logic                  s3_wide_id;
   logic                  s3_two_id;
   logic                  s3_command_id;
-  logic [2:0]            conflict_id;
+  logic [NUM_SLOTS-1:0]  conflict_id;
   logic                  ctl_at_end_id;
   fault_t [NUM_SLOTS-1:0] slot_fault_id;
   logic                  stall_id;
@@ -211,26 +211,25 @@ module bmt_issue
   end
 
   // Find two writes of one register, charged to the lower slot
-  function automatic logic same_reg(input logic used_a, input logic [4:0] idx_a, input logic used_b,
-                                    input logic [4:0] idx_b, input logic zero_ok);
-    return used_a && used_b && (idx_a == idx_b) && (zero_ok || idx_a != '0);
-  endfunction
-
-  assign conflict_id[0] =
-      same_reg(dec_id.swr_used[SWR_S0], dec_id.swr_idx[SWR_S0], dec_id.swr_used[SWR_S1], dec_id.swr_idx[SWR_S1], 1'b0)
-      || same_reg(dec_id.swr_used[SWR_S0], dec_id.swr_idx[SWR_S0], dec_id.swr_used[SWR_S2], dec_id.swr_idx[SWR_S2], 1'b0)
-      || same_reg(dec_id.swr_used[SWR_S0], dec_id.swr_idx[SWR_S0], dec_id.swr_used[SWR_S3], dec_id.swr_idx[SWR_S3], 1'b0)
-      || same_reg(dec_id.swr_used[SWR_S0], dec_id.swr_idx[SWR_S0], dec_id.swr_used[SWR_S3_HI], dec_id.swr_idx[SWR_S3_HI], 1'b0);
-  assign conflict_id[1] =
-      same_reg(dec_id.swr_used[SWR_S1], dec_id.swr_idx[SWR_S1], dec_id.swr_used[SWR_S2], dec_id.swr_idx[SWR_S2], 1'b0)
-      || same_reg(dec_id.swr_used[SWR_S1], dec_id.swr_idx[SWR_S1], dec_id.swr_used[SWR_S3], dec_id.swr_idx[SWR_S3], 1'b0)
-      || same_reg(dec_id.swr_used[SWR_S1], dec_id.swr_idx[SWR_S1], dec_id.swr_used[SWR_S3_HI], dec_id.swr_idx[SWR_S3_HI], 1'b0)
-      || same_reg(dec_id.vwr_used[0], dec_id.vwr_idx[0], dec_id.vwr_used[1], dec_id.vwr_idx[1], 1'b1)
-      || same_reg(dec_id.vwr_used[0], dec_id.vwr_idx[0], dec_id.vwr_used[2], dec_id.vwr_idx[2], 1'b1);
-  assign conflict_id[2] =
-      same_reg(dec_id.swr_used[SWR_S2], dec_id.swr_idx[SWR_S2], dec_id.swr_used[SWR_S3], dec_id.swr_idx[SWR_S3], 1'b0)
-      || same_reg(dec_id.swr_used[SWR_S2], dec_id.swr_idx[SWR_S2], dec_id.swr_used[SWR_S3_HI], dec_id.swr_idx[SWR_S3_HI], 1'b0)
-      || same_reg(dec_id.vwr_used[1], dec_id.vwr_idx[1], dec_id.vwr_used[2], dec_id.vwr_idx[2], 1'b1);
+  always_comb begin
+    conflict_id = '0;
+    for (int first = 0; first < NUM_SWR; first++) begin
+      for (int second = 0; second < NUM_SWR; second++) begin
+        if (SWR_SLOT[second] > SWR_SLOT[first] && dec_id.swr_used[first] && dec_id.swr_used[second]
+            && dec_id.swr_idx[first] == dec_id.swr_idx[second] && dec_id.swr_idx[first] != '0) begin
+          conflict_id[SWR_SLOT[first]] = 1'b1;
+        end
+      end
+    end
+    for (int first = 0; first < 3; first++) begin
+      for (int second = first + 1; second < 3; second++) begin
+        if (dec_id.vwr_used[first] && dec_id.vwr_used[second]
+            && dec_id.vwr_idx[first] == dec_id.vwr_idx[second]) begin
+          conflict_id[first+1] = 1'b1;
+        end
+      end
+    end
+  end
 
   // Rank faults within each slot
   assign ctl_at_end_id = loop_issue_at_end_id

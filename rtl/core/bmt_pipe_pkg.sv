@@ -28,6 +28,7 @@ package bmt_pipe_pkg;
   localparam int unsigned SWR_S2 = 2;
   localparam int unsigned SWR_S3 = 3;
   localparam int unsigned SWR_S3_HI = 4;
+  localparam int unsigned SWR_SLOT[NUM_SWR] = '{0, 1, 2, 3, 3};
 
   // Mask read ports
   localparam int unsigned MRD_S0 = 0;
