@@ -16,7 +16,7 @@ Stages
    * - F
      - The address of the next fetch is chosen: a restart, a redirect from ID, or the prediction made in IF.
    * - IF
-     - Instruction memory returns the bundle. Syllable 0 is predecoded: ``jmp``, ``jal`` and a branch hinted taken send the next fetch to the target, and a bundle at the innermost loop end sends it to the loop start while the count is above one. All four syllables are decoded, and the decode enters ID with the bundle.
+     - Instruction memory returns the bundle. In the predecode of syllable 0, ``jmp``, ``jal`` and a branch hinted taken send the next fetch to the target, and a bundle at the innermost loop end sends it to the loop start while the count is above one. All four syllables are decoded, and the decode enters ID with the bundle.
    * - ID
      - The decode is completed with the checks that need the loop state or the CRC contexts. The scoreboard is checked, the scalar, vector and mask registers are read, the branch condition is evaluated, and the breakpoints are compared. When everything is ready the bundle issues and the slot micro-ops are presented to the units.
    * - EX1
@@ -67,11 +67,11 @@ The result of a slot-0 instruction in EX1 is forwarded to the bundle in ID, so d
 
 A bundle also waits in ID in these cases:
 
-* slot 1 holds a syllable and the load-store unit is not ready;
-* slot 3 holds a syllable and the CRC unit is not ready;
-* a ``cctx`` names a context that a command still uses;
-* a ``ccrc``, ``csum`` or ``ccrcsum`` names the context of a ``cctx`` in EX1;
-* a ``dbset`` follows a store that is in EX1 or not yet performed.
+* Slot 1 holds a syllable and the load-store unit is not ready.
+* Slot 3 holds a syllable and the CRC unit is not ready.
+* A ``cctx`` names a context that a command still uses.
+* A ``ccrc``, ``csum`` or ``ccrcsum`` names the context of a ``cctx`` in EX1.
+* A ``dbset`` follows a store that is in EX1 or not yet performed.
 
 A store in the same bundle as ``dbset`` is not waited for. Place the store in an earlier bundle when the host reads the stored data after the doorbell.
 
@@ -151,7 +151,7 @@ Debug accesses are accepted only while the core is halted. The pipeline waits un
      - bits 15:0
      - writes ``EXEC``
    * - loop
-     - index 0 inner and 1 outer loop: bits 11:0 start, 27:16 end, 63:32 count; index 2 the number of active loops
+     - index 0 (inner loop) and 1 (outer loop) give the start in bits 11:0, the end in 27:16 and the count in 63:32, and index 2 gives the number of active loops
      - ignored
    * - PC
      - the next bundle to issue
