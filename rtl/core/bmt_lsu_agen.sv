@@ -56,6 +56,7 @@ module bmt_lsu_agen
   logic [LSU_BYTE_IDX_W-1:0]                  last_byte;
   logic [   DMEM_ADDR_W-1:0]                  span_start;
   logic [  LSU_BYTE_IDX_W:0]                  span_len;
+  logic [        VBYTES-1:0]                  ring_bytes;
 
   // Decode
   assign scalar_load = uop_ex1.op inside {OP1_LB, OP1_LBU, OP1_LH, OP1_LHU, OP1_LW};
@@ -171,6 +172,11 @@ module bmt_lsu_agen
   assign span_start = block_addr + DMEM_ADDR_W'(first_byte);
   assign span_len = {1'b0, last_byte} - {1'b0, first_byte} + (LSU_BYTE_IDX_W + 1)'(1);
 
+  // Bytes of a block access that fall in the ring
+  assign ring_bytes = lsu_bytes_within(
+      {1'b0, block_addr}, LSU_SPAN_W'(DMEM_BYTES / 2), LSU_SPAN_W'(DMEM_BYTES)
+  );
+
   // Queue entry
   assign no_bytes = lane_vector ? (lane_active == '0) : (block_strb == '0);
   assign access_ex1 = uop_ex1.valid & (scalar_op | block_vector | lane_vector);
@@ -193,6 +199,7 @@ module bmt_lsu_agen
     entry_ex1.lane_en = lane_active;
     entry_ex1.lane_word = lane_word;
     entry_ex1.strb = lane_vector ? lane_strb : block_strb;
+    entry_ex1.ring_strb = block_strb & ring_bytes;
     entry_ex1.wdata = scalar_op ? VLEN'(uop_ex1.store_data) : vs_ex1;
   end
 

@@ -31,6 +31,7 @@ package bmt_lsu_pkg;
     logic [NUM_LANES-1:0]                  lane_en;
     logic [NUM_LANES-1:0][DMEM_WORD_W-1:0] lane_word;
     logic [VBYTES-1:0]                     strb;
+    logic [VBYTES-1:0]                     ring_strb;
     logic [VLEN-1:0]                       wdata;
   } lsu_entry_t;
 
@@ -58,6 +59,28 @@ package bmt_lsu_pkg;
     care = (width >= XLEN) ? '1 : ~({XLEN{1'b1}} << width);
     return (carry_need[0] == cin)
         && ((((carry_make << 1) ^ carry_need) & care & {{(XLEN - 1){1'b1}}, 1'b0}) == '0);
+  endfunction
+
+  // Byte count from the start of an access, limited to the access
+  function automatic logic [LSU_BYTE_IDX_W:0] lsu_clamp_bytes(
+      input logic [LSU_SPAN_W-1:0] start, input logic [LSU_SPAN_W-1:0] edge_addr);
+    logic signed [LSU_SPAN_W+1:0] rel;
+    rel = $signed({2'b00, edge_addr}) - $signed({2'b00, start});
+    if (rel < 0) begin
+      return '0;
+    end
+    if (rel > (LSU_SPAN_W + 2)'(VBYTES)) begin
+      return (LSU_BYTE_IDX_W + 1)'(VBYTES);
+    end
+    return rel[LSU_BYTE_IDX_W:0];
+  endfunction
+
+  // Bytes j of a 64-byte access at start that fall in [lo, hi)
+  function automatic logic [VBYTES-1:0] lsu_bytes_within(input logic [LSU_SPAN_W-1:0] start,
+                                                         input logic [LSU_SPAN_W-1:0] lo,
+                                                         input logic [LSU_SPAN_W-1:0] hi);
+    return ({VBYTES{1'b1}} <<
+            lsu_clamp_bytes(start, lo)) & ~({VBYTES{1'b1}} << lsu_clamp_bytes(start, hi));
   endfunction
 
 endpackage

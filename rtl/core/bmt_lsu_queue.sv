@@ -42,8 +42,6 @@ module bmt_lsu_queue
 
   localparam int unsigned ADDR_BITS = $clog2(DMEM_BYTES);
   localparam int unsigned RING_BITS = ADDR_BITS - 1;
-  localparam logic [LSU_SPAN_W-1:0] RING_BASE = LSU_SPAN_W'(DMEM_BYTES / 2);
-  localparam logic [LSU_SPAN_W-1:0] RING_END = LSU_SPAN_W'(DMEM_BYTES);
 
   lsu_entry_t [LSU_QUEUE_DEPTH-1:0]                entry_q;
   logic       [LSU_QUEUE_PTR_W-1:0]                head_ptr_q;
@@ -55,10 +53,12 @@ module bmt_lsu_queue
   logic       [      RING_BITS-1:0]                ring_write_off;
   logic       [      RING_BITS-1:0]                ring_free_off;
   logic                                            ring_none;
-  logic                                            ring_wrap;
-  logic       [     LSU_SPAN_W-1:0]                ring_first_lo;
-  logic       [     LSU_SPAN_W-1:0]                ring_first_hi;
-  logic       [     LSU_SPAN_W-1:0]                ring_second_hi;
+  logic       [      RING_BITS-1:0]                ring_length;
+  logic       [      RING_BITS-1:0]                ring_rel_write;
+  logic       [      RING_BITS-1:0]                ring_rel_free;
+  logic       [         VBYTES-1:0]                ring_from_write;
+  logic       [         VBYTES-1:0]                ring_below_free;
+  logic       [         VBYTES-1:0]                ring_region;
   logic                                            ring_block_hit;
   logic       [      NUM_LANES-1:0]                ring_lane_hit;
   logic                                            ring_hit;
@@ -73,6 +73,7 @@ module bmt_lsu_queue
   logic       [      LDM_TAG_W-1:0]                free_tag;
   logic                                            out_free;
   logic                                            issue;
+  logic                                            load_out;
   logic                                            retire_local;
   logic                                            pop;
 
@@ -82,33 +83,6 @@ module bmt_lsu_queue
   logic       [   LSU_NUM_TAGS-1:0]                tag_busy_q;
   logic       [   LSU_NUM_TAGS-1:0]                tag_set;
   logic       [   LSU_NUM_TAGS-1:0]                tag_clear;
-
-  // Bytes j of a 64-byte access at start that fall in [lo, hi)
-  function automatic logic [VBYTES-1:0] bytes_within(input logic [LSU_SPAN_W-1:0] start,
-                                                     input logic [LSU_SPAN_W-1:0] lo,
-                                                     input logic [LSU_SPAN_W-1:0] hi);
-    logic signed [  LSU_SPAN_W+1:0] lo_rel;
-    logic signed [  LSU_SPAN_W+1:0] hi_rel;
-    logic        [LSU_BYTE_IDX_W:0] lo_clamp;
-    logic        [LSU_BYTE_IDX_W:0] hi_clamp;
-    lo_rel = $signed({2'b00, lo}) - $signed({2'b00, start});
-    hi_rel = $signed({2'b00, hi}) - $signed({2'b00, start});
-    if (lo_rel < 0) begin
-      lo_clamp = '0;
-    end else if (lo_rel > (LSU_SPAN_W + 2)'(VBYTES)) begin
-      lo_clamp = (LSU_BYTE_IDX_W + 1)'(VBYTES);
-    end else begin
-      lo_clamp = lo_rel[LSU_BYTE_IDX_W:0];
-    end
-    if (hi_rel < 0) begin
-      hi_clamp = '0;
-    end else if (hi_rel > (LSU_SPAN_W + 2)'(VBYTES)) begin
-      hi_clamp = (LSU_BYTE_IDX_W + 1)'(VBYTES);
-    end else begin
-      hi_clamp = hi_rel[LSU_BYTE_IDX_W:0];
-    end
-    return ({VBYTES{1'b1}} << lo_clamp) & ~({VBYTES{1'b1}} << hi_clamp);
-  endfunction
 
   // Two half-open byte ranges share a byte
   function automatic logic spans_overlap(
@@ -150,32 +124,33 @@ module bmt_lsu_queue
   assign head = entry_q[head_ptr_q];
   assign head_valid = count_q != '0;
 
-  // Unwritten ring bytes as up to two address ranges
+  // Unwritten ring bytes, measured in ring offsets from the write pointer
   assign ring_write_off = ring.wr_ptr[RING_BITS-1:0];
   assign ring_free_off = ring.free_end[RING_BITS-1:0];
   assign ring_none = !ring.active || (ring_write_off == ring_free_off);
-  assign ring_wrap = ring_write_off > ring_free_off;
-  assign ring_first_lo = RING_BASE + LSU_SPAN_W'(ring_write_off);
-  assign ring_first_hi = ring_wrap ? RING_END : RING_BASE + LSU_SPAN_W'(ring_free_off);
-  assign ring_second_hi = ring_wrap ? RING_BASE + LSU_SPAN_W'(ring_free_off) : RING_BASE;
+  assign ring_length = ring_free_off - ring_write_off;
 
-  assign ring_block_hit = |(head.strb & (bytes_within(
-      {1'b0, head.addr}, ring_first_lo, ring_first_hi
-  ) | bytes_within(
-      {1'b0, head.addr}, RING_BASE, ring_second_hi
-  )));
+  // Place the region relative to a block access. The region starts at
+  // ring_rel_write and ends before ring_rel_free, and wraps through byte 0
+  // when the access starts inside it.
+  assign ring_rel_write = ring_write_off - head.addr[RING_BITS-1:0];
+  assign ring_rel_free = ring_free_off - head.addr[RING_BITS-1:0];
+  assign ring_from_write = (ring_rel_write < RING_BITS'(VBYTES))
+                         ? {VBYTES{1'b1}} << ring_rel_write[LSU_BYTE_IDX_W-1:0] : '0;
+  assign ring_below_free = (ring_rel_free < RING_BITS'(VBYTES))
+                         ? ~({VBYTES{1'b1}} << ring_rel_free[LSU_BYTE_IDX_W-1:0]) : '1;
+  assign ring_region = (ring_rel_write > ring_rel_free) ? (ring_from_write | ring_below_free)
+                                                        : (ring_from_write & ring_below_free);
+  assign ring_block_hit = |(head.ring_strb & ring_region);
 
+  // A lane word is hit when the region covers its first byte or starts in it
   for (genvar i = 0; i < NUM_LANES; i++) begin : g_ring_lane
-    logic [LSU_SPAN_W-1:0] word_lo;
-    logic [LSU_SPAN_W-1:0] word_hi;
+    logic [RING_BITS-1:0] word_rel;
 
-    assign word_lo = {1'b0, head.lane_word[i], 2'b00};
-    assign word_hi = word_lo + LSU_SPAN_W'(4);
-    assign ring_lane_hit[i] = head.lane_en[i] && (spans_overlap(
-        word_lo, word_hi, ring_first_lo, ring_first_hi
-    ) || spans_overlap(
-        word_lo, word_hi, RING_BASE, ring_second_hi
-    ));
+    assign word_rel = {head.lane_word[i][RING_BITS-3:0], 2'b00} - ring_write_off;
+    assign ring_lane_hit[i] = head.lane_en[i] && head.lane_word[i][RING_BITS-2]
+                            && ((word_rel < ring_length)
+                                || ((&word_rel[RING_BITS-1:2]) && (word_rel[1:0] != 2'b00)));
   end
 
   assign ring_hit = !ring_none && ((head.kind == LDM_LANES) ? (ring_lane_hit != '0) : ring_block_hit);
@@ -239,8 +214,12 @@ module bmt_lsu_queue
     end
   end
 
+  // Load the request data whenever the output register is free, so that only
+  // the valid bit and the tag state wait for the late ordering checks.
+  assign load_out = head_valid && out_free;
+
   always_ff @(posedge clk) begin
-    if (issue) begin
+    if (load_out) begin
       out_req_q.kind <= head.kind;
       out_req_q.write <= head.write;
       out_req_q.addr <= head.addr;
@@ -277,7 +256,7 @@ module bmt_lsu_queue
   end
 
   // Write-back record and local retire
-  assign alloc_valid = issue;
+  assign alloc_valid = load_out && tag_free;
   assign alloc_tag = free_tag;
   assign alloc_info.write = head.write;
   assign alloc_info.load = head.load;
