@@ -139,6 +139,14 @@ void scenario_halt_busy(Testbench& tb, const Program& program) {
 // Debug access: compare all state, write registers, resume and use them
 void scenario_debug(Testbench& tb, const Program& program) {
   start(tb, program);
+
+  // Instruction memory reads back as loaded
+  auto image = tb.aperture_read(kImemSelect, 2 * program.bundles.size());
+  auto loaded = bundle_words(program.bundles);
+  for (size_t index = 0; index < loaded.size(); ++index) {
+    check(image[index] == loaded[index], "instruction memory word " + std::to_string(index) + " reads " +
+                                             hex(image[index], 16) + ", loaded " + hex(loaded[index], 16));
+  }
   tb.run();
   tb.finish(program);
   tb.compare_debug_state();
@@ -222,14 +230,9 @@ void scenario_doorbell(Testbench& tb, const Program& program) {
 
     // The read buffer was filled before the stores, dbset discarded it
     uint32_t words = region.len / 8;
-    auto data = tb.aperture_read(region.addr + round * region.len, words, round == 0 ? false : true);
-    std::vector<uint8_t> expect(region.len);
-    tb.model.read_dmem(region.addr + round * region.len, expect.data(), expect.size());
-    for (uint32_t offset = 0; offset < region.len; ++offset) {
-      uint8_t seen = static_cast<uint8_t>(data[offset / 8] >> (8 * (offset % 8)));
-      check(seen == expect[offset], "aperture read after dbset at " + hex(region.addr + round * region.len + offset) +
-                                        ": " + hex(seen, 2) + ", stored " + hex(expect[offset], 2));
-    }
+    uint32_t addr = region.addr + round * region.len;
+    auto data = tb.aperture_read(addr, words, round != 0);
+    tb.expect_model_bytes(data, addr, "aperture read after dbset");
     tb.reg_write(reg::kDbC2h, 1u << round);
     tb.tick(2);
     c2h = tb.reg_read(reg::kDbC2h);
@@ -245,12 +248,7 @@ void scenario_dr05(Testbench& tb, const Program& program) {
 
   // Put a different program in place first
   std::vector<bmt::Bundle> stale(program.bundles.size(), bmt::Bundle{0x20u << 26, 0, 0, 0});
-  std::vector<uint64_t> stale_words;
-  for (auto& bundle : stale) {
-    stale_words.push_back(uint64_t(bundle[0]) | uint64_t(bundle[1]) << 32);
-    stale_words.push_back(uint64_t(bundle[2]) | uint64_t(bundle[3]) << 32);
-  }
-  tb.aperture_write(kImemSelect, stale_words);
+  tb.aperture_write(kImemSelect, bundle_words(stale));
   for (const auto& region : program.data) {
     std::vector<uint64_t> zeros(region.len / 8, 0);
     tb.aperture_write(region.addr, zeros);
@@ -259,21 +257,15 @@ void scenario_dr05(Testbench& tb, const Program& program) {
   // Queue everything back to back
   std::vector<TxnPtr> txns;
   txns.push_back(tb.host.write(reg::kWptr, {kImemSelect}, {0xFF}));
-  std::vector<uint64_t> words;
   for (size_t index = 0; index < program.bundles.size(); ++index) {
-    const auto& bundle = program.bundles[index];
-    words.push_back(uint64_t(bundle[0]) | uint64_t(bundle[1]) << 32);
-    words.push_back(uint64_t(bundle[2]) | uint64_t(bundle[3]) << 32);
-    tb.model.write_imem(static_cast<uint16_t>(index), bundle);
+    tb.model.write_imem(static_cast<uint16_t>(index), program.bundles[index]);
   }
-  for (auto& txn : tb.aperture_write_start(words)) txns.push_back(txn);
+  for (auto& txn : tb.aperture_write_start(bundle_words(program.bundles))) txns.push_back(txn);
   for (const auto& region : program.data) {
     auto bytes = tb.fill_bytes(region);
     tb.model.write_dmem(region.addr, bytes.data(), bytes.size());
-    std::vector<uint64_t> data(bytes.size() / 8);
-    for (size_t index = 0; index < bytes.size(); ++index) data[index / 8] |= uint64_t(bytes[index]) << (8 * (index % 8));
     txns.push_back(tb.host.write(reg::kWptr, {region.addr}, {0xFF}));
-    for (auto& txn : tb.aperture_write_start(data)) txns.push_back(txn);
+    for (auto& txn : tb.aperture_write_start(bytes_to_words(bytes))) txns.push_back(txn);
   }
   txns.push_back(tb.host.write(reg::kPc, {0}, {0xFF}));
   txns.push_back(tb.host.write(reg::kCtrl, {ctrl::kRun}, {0xFF}));
@@ -399,10 +391,8 @@ void scenario_host_slverr(Testbench& tb, const Program& program) {
 
   // Instruction memory was not changed by the refused write
   auto words = tb.aperture_read(kImemSelect, 2);
-  auto bundle = tb.model.read_imem(0);
-  check(words[0] == (uint64_t(bundle[0]) | uint64_t(bundle[1]) << 32) &&
-            words[1] == (uint64_t(bundle[2]) | uint64_t(bundle[3]) << 32),
-        "bundle 0 changed by a refused write: " + hex(words[0], 16) + " " + hex(words[1], 16));
+  auto expect = bundle_words({tb.model.read_imem(0)});
+  check(words == expect, "bundle 0 changed by a refused write: " + hex(words[0], 16) + " " + hex(words[1], 16));
 }
 
 // Aperture traffic under backpressure against a byte reference
@@ -438,13 +428,7 @@ void scenario_host_aperture(Testbench& tb, const Program&) {
 
     // Read after write returns the written data
     auto seen = tb.aperture_read(addr, words, false);
-    std::vector<uint8_t> expect(8 * words);
-    tb.model.read_dmem(addr, expect.data(), expect.size());
-    for (uint32_t offset = 0; offset < 8 * words; ++offset) {
-      uint8_t byte = static_cast<uint8_t>(seen[offset / 8] >> (8 * (offset % 8)));
-      check(byte == expect[offset], "read after write at " + hex(addr + offset) + ": " + hex(byte, 2) + ", written " +
-                                        hex(expect[offset], 2) + " (round " + std::to_string(round) + ")");
-    }
+    tb.expect_model_bytes(seen, addr, "read after write (round " + std::to_string(round) + ")");
   }
   tb.compare_dmem(base, size);
 
@@ -455,15 +439,8 @@ void scenario_host_aperture(Testbench& tb, const Program&) {
   auto read = tb.host.read(reg::kAperture, 64, kBurstIncr);
   for (auto& txn : writes) tb.wait(txn, "interleaved write");
   tb.wait(read, "interleaved read");
-  std::vector<uint8_t> expect(512);
-  tb.model.read_dmem(base + size / 2, expect.data(), expect.size());
-  for (uint32_t offset = 0; offset < 512; ++offset) {
-    uint8_t byte = static_cast<uint8_t>(read->rdata[offset / 8] >> (8 * (offset % 8)));
-    check(byte == expect[offset], "interleaved read at " + hex(base + size / 2 + offset) + ": " + hex(byte, 2) +
-                                      ", expected " + hex(expect[offset], 2));
-  }
-  std::vector<uint8_t> pattern(512);
-  for (uint32_t offset = 0; offset < 512; ++offset) pattern[offset] = static_cast<uint8_t>(0x0123456789ABCDEFull >> (8 * (offset % 8)));
+  tb.expect_model_bytes(read->rdata, base + size / 2, "interleaved read");
+  auto pattern = words_to_bytes(std::vector<uint64_t>(64, 0x0123456789ABCDEFull));
   tb.model.write_dmem(base, pattern.data(), pattern.size());
   tb.compare_dmem(base, size);
   tb.expect_reg(reg::kStatus, status::kWbufEmpty, status::kWbufEmpty, "STATUS.WBUF_EMPTY once writes are done");
@@ -543,8 +520,7 @@ void scenario_core_reset(Testbench& tb, const Program& program) {
   }
   // Eight posted entries cannot hold 96 beats while the reset holds the memory
   check(tb.host.wready_low_cycles > stalls, "wready never went low with the write buffer full during the core reset");
-  std::vector<uint8_t> bytes(8 * words.size());
-  for (size_t index = 0; index < bytes.size(); ++index) bytes[index] = static_cast<uint8_t>(words[index / 8] >> (8 * (index % 8)));
+  auto bytes = words_to_bytes(words);
   tb.model.write_dmem(scratch, bytes.data(), bytes.size());
 
   check(tb.lockstep.core_resets > resets, "the core reset net never fell after CTRL.CORE_RESET");
@@ -573,8 +549,7 @@ void scenario_core_reset(Testbench& tb, const Program& program) {
   tb.wait(wptr2, "WPTR write after the second core reset");
   tb.wait(more_write, "aperture write queued during the core reset");
   check(more_write->all_okay(), "aperture write queued during the core reset got SLVERR");
-  std::vector<uint8_t> more_bytes(8 * more.size());
-  for (size_t index = 0; index < more_bytes.size(); ++index) more_bytes[index] = static_cast<uint8_t>(more[index / 8] >> (8 * (index % 8)));
+  auto more_bytes = words_to_bytes(more);
   tb.model.write_dmem(scratch + 0x1000, more_bytes.data(), more_bytes.size());
 
   // Read back what was written while the core reset lasted

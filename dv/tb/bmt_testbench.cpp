@@ -93,6 +93,32 @@ Program load_program_files(const std::string& hex_path, const std::string& sourc
   return program;
 }
 
+std::vector<uint64_t> bytes_to_words(const std::vector<uint8_t>& bytes) {
+  std::vector<uint64_t> words((bytes.size() + 7) / 8);
+  for (size_t index = 0; index < bytes.size(); ++index) {
+    words[index / 8] |= uint64_t(bytes[index]) << (8 * (index % 8));
+  }
+  return words;
+}
+
+std::vector<uint8_t> words_to_bytes(const std::vector<uint64_t>& words) {
+  std::vector<uint8_t> bytes(8 * words.size());
+  for (size_t index = 0; index < bytes.size(); ++index) {
+    bytes[index] = static_cast<uint8_t>(words[index / 8] >> (8 * (index % 8)));
+  }
+  return bytes;
+}
+
+// Bundle p goes to bytes 16p to 16p+15 with syllable 0 lowest
+std::vector<uint64_t> bundle_words(const std::vector<bmt::Bundle>& bundles) {
+  std::vector<uint64_t> words;
+  for (const auto& bundle : bundles) {
+    words.push_back(uint64_t(bundle[0]) | uint64_t(bundle[1]) << 32);
+    words.push_back(uint64_t(bundle[2]) | uint64_t(bundle[3]) << 32);
+  }
+  return words;
+}
+
 namespace {
 
 bmt::Config model_config() {
@@ -308,24 +334,16 @@ std::vector<uint64_t> Testbench::aperture_read(uint64_t ptr, size_t count, bool 
 }
 
 void Testbench::load_imem(const std::vector<bmt::Bundle>& bundles, uint16_t base) {
-  std::vector<uint64_t> words;
   for (size_t index = 0; index < bundles.size(); ++index) {
-    const auto& bundle = bundles[index];
-    words.push_back(uint64_t(bundle[0]) | uint64_t(bundle[1]) << 32);
-    words.push_back(uint64_t(bundle[2]) | uint64_t(bundle[3]) << 32);
-    model.write_imem(static_cast<uint16_t>(base + index), bundle);
+    model.write_imem(static_cast<uint16_t>(base + index), bundles[index]);
   }
-  aperture_write(kImemSelect | (16ull * base), words);
+  aperture_write(kImemSelect | (16ull * base), bundle_words(bundles));
 }
 
 void Testbench::load_dmem(uint32_t addr, const std::vector<uint8_t>& bytes) {
   check(addr % 8 == 0 && bytes.size() % 8 == 0, "testbench: data regions must be 8-byte aligned");
-  std::vector<uint64_t> words(bytes.size() / 8);
-  for (size_t index = 0; index < bytes.size(); ++index) {
-    words[index / 8] |= uint64_t(bytes[index]) << (8 * (index % 8));
-  }
   model.write_dmem(addr, bytes.data(), bytes.size());
-  aperture_write(addr, words);
+  aperture_write(addr, bytes_to_words(bytes));
 }
 
 std::vector<uint8_t> Testbench::fill_bytes(const Program::Region& region) {
@@ -435,14 +453,23 @@ void Testbench::compare_dmem(uint32_t addr, uint32_t len) {
   uint32_t first = addr & ~7u;
   uint32_t last = (addr + len + 7) & ~7u;
   auto words = aperture_read(first, (last - first) / 8);
+  auto seen = words_to_bytes(words);
   std::vector<uint8_t> expect(last - first);
   model.read_dmem(first, expect.data(), expect.size());
-  for (uint32_t offset = 0; offset < expect.size(); ++offset) {
-    uint8_t seen = static_cast<uint8_t>(words[offset / 8] >> (8 * (offset % 8)));
-    uint32_t byte_addr = first + offset;
-    if (byte_addr < addr || byte_addr >= addr + len) continue;
-    check(seen == expect[offset], "data memory at " + hex(byte_addr) + ": design " + hex(seen, 2) +
-                                      ", model " + hex(expect[offset], 2));
+  for (uint32_t offset = addr - first; offset < addr - first + len; ++offset) {
+    check(seen[offset] == expect[offset], "data memory at " + hex(first + offset) + ": design " +
+                                              hex(seen[offset], 2) + ", model " + hex(expect[offset], 2));
+  }
+}
+
+// Aperture read data against the model's memory
+void Testbench::expect_model_bytes(const std::vector<uint64_t>& words, uint32_t addr, const std::string& what) {
+  auto seen = words_to_bytes(words);
+  std::vector<uint8_t> expect(seen.size());
+  model.read_dmem(addr, expect.data(), expect.size());
+  for (size_t offset = 0; offset < seen.size(); ++offset) {
+    check(seen[offset] == expect[offset], what + " at " + hex(addr + offset) + ": " + hex(seen[offset], 2) +
+                                              ", expected " + hex(expect[offset], 2));
   }
 }
 

@@ -91,6 +91,11 @@ struct Program {
 Program load_program_files(const std::string& hex_path, const std::string& source_path);
 uint64_t parse_number(const std::string& text);
 
+// Little-endian packing of aperture beats
+std::vector<uint64_t> bytes_to_words(const std::vector<uint8_t>& bytes);
+std::vector<uint8_t> words_to_bytes(const std::vector<uint64_t>& words);
+std::vector<uint64_t> bundle_words(const std::vector<bmt::Bundle>& bundles);
+
 class Testbench {
  public:
   explicit Testbench(const Options& options);
@@ -132,6 +137,7 @@ class Testbench {
   void finish(const Program& program, const std::string& expect_override = "");
   void check_irq(bool halted_by_instr, bool faulted);
   void compare_dmem(uint32_t addr, uint32_t len);
+  void expect_model_bytes(const std::vector<uint64_t>& words, uint32_t addr, const std::string& what);
   void compare_debug_state();
   bool running() const { return running_; }
   void set_running(bool running) { running_ = running; }

@@ -6,6 +6,7 @@ TB_OBJ := $(TB_BUILD)/obj
 TB_BIN := $(TB_OBJ)/bmt_tb
 TB_SEED ?= 7
 TB_JOBS ?= $(JOBS)
+TB_BUILD_JOBS ?= 4
 
 TB_CHECK_LISTS := $(wildcard rtl/check/*_chk.f)
 TB_RTL := $(call flat_list,rtl/bmt_inline.f) $(foreach list,$(TB_CHECK_LISTS),$(call flat_list,$(list)))
@@ -14,10 +15,13 @@ TB_CPP := bmt_tb_main.cpp bmt_testbench.cpp bmt_scenarios.cpp bmt_lockstep.cpp \
           bmt_host_driver.cpp bmt_mem_slave.cpp bmt_trace_dpi.cpp bmt_sim_adapter.cpp
 TB_HDRS := $(wildcard $(TB_DIR)/*.h)
 
-# Random initial state comes from the seed given to the simulator at run time
-TB_VFLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
+# Random initial state comes from the seed given to the simulator at run time.
+# The run-once initialisation code is compiled without optimisation, because
+# it is large and compiles slowly; four compile jobs keep the memory in bounds.
+TB_VFLAGS := --cc --exe --build -j $(TB_BUILD_JOBS) --assert --x-assign unique --x-initial unique \
              --top-module bmt_dsp_inline --Mdir $(TB_OBJ) -o bmt_tb \
-             -CFLAGS "-std=c++17 -O1 -I$(abspath $(TB_DIR)) -I$(abspath $(MODEL_DIR))"
+             -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+             -CFLAGS "-std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath $(MODEL_DIR))"
 
 .PHONY: test-top tb-build
 
