@@ -20,7 +20,7 @@
         csum r25, r1, r6, r0
         vbcst.16 v12, r25
         ccrc r26, r1, r6, ctx0
-        andi r26, r26, 0x3FF
+        andi r26, r26, 0x2FF
         ccrc r27, r1, r26, ctx0
         ccrc r28, r1, r6, ctx0
         addi r28, r0, 5
