@@ -396,4 +396,4 @@ The unit testbench (``make test-ccu``) drives the unit alone. Its expected value
 
 The bound checker ``bmt_ccu_chk`` asserts that the command queue never overflows or underflows, that a waiting request stays stable, that no read issues before the load-store condition holds, that every response matches an outstanding tag, that every command produces its result events exactly once, and that every fold step gives the same bitwise remainder as the two blocks it combines.
 
-``make formal-ccu`` proves with SymbiYosys that one fold step equals the bitwise CRC for every accumulator, block and polynomial at two small sizes of the same RTL module (``HALF_W`` of 4 with two lanes, and 3 with four lanes). The property has no state, so the proof by induction at depth 1 is complete for those sizes.
+``make formal-ccu`` proves with SymbiYosys that one fold step equals the bitwise CRC for every accumulator, block and polynomial at two small sizes of the same RTL modules (``HALF_W`` of 4 with two lanes, and 3 with four lanes), with the constants computed in the proof harness. The property has no state, so the proof by induction at depth 1 is complete for those sizes. Both tasks ran in parallel and took 3 minutes 7 seconds on an eight-core machine. The proof is not part of the regular test run. The full-size fold module is checked only by simulation, through the same property in the bound checker.
