@@ -37,7 +37,7 @@ void scenario_program(Testbench& tb, const Program& program) {
 // Single-step to the end: every STEP commits one bundle and halts again
 void scenario_step(Testbench& tb, const Program& program) {
   start(tb, program);
-  unsigned limit = static_cast<unsigned>(program.number("steps", 400));
+  unsigned limit = static_cast<unsigned>(program.number("steps", 5000));
   for (unsigned count = 0; count < limit; ++count) {
     uint64_t commits = tb.lockstep.commits + tb.lockstep.faults;
     uint16_t pc = tb.model.pc();
@@ -133,6 +133,28 @@ void scenario_halt_busy(Testbench& tb, const Program& program) {
   uint64_t pc = tb.reg_read(reg::kPc) & 0xFFF;
   check(pc == tb.model.pc(), "halted at PC " + std::to_string(pc) + ", model at " + std::to_string(tb.model.pc()));
   tb.run();
+  tb.finish(program);
+}
+
+// Halt at random moments and resume until the program ends
+void scenario_halt_resume(Testbench& tb, const Program& program) {
+  start(tb, program);
+  for (unsigned round = 0; round < 1000; ++round) {
+    tb.run();
+    tb.tick(5 + tb.rng.below(60));
+    tb.halt();
+    uint64_t value = tb.reg_read(reg::kStatus);
+    check(value & status::kHalted, "STATUS.HALTED clear right after CTRL.HALT (STATUS " + hex(value, 2) + ")");
+    uint64_t commits = tb.lockstep.commits;
+    tb.wait_halted();
+    tb.tick(4);
+    check(tb.lockstep.commits == commits, "bundles committed after CTRL.HALT was answered");
+    std::string undrained = tb.lockstep.undrained();
+    check(undrained.empty(), "results still missing once BUSY cleared:" + undrained);
+    uint64_t pc = tb.reg_read(reg::kPc) & 0xFFF;
+    check(pc == tb.model.pc(), "halted at PC " + std::to_string(pc) + ", model at " + std::to_string(tb.model.pc()));
+    if (tb.lockstep.last_halt || tb.lockstep.last_fault) break;
+  }
   tb.finish(program);
 }
 
@@ -590,7 +612,7 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"dr05", scenario_dr05},             {"host_regs", scenario_host_regs},
       {"host_slverr", scenario_host_slverr}, {"host_aperture", scenario_host_aperture},
       {"block_reset", scenario_block_reset}, {"core_reset", scenario_core_reset},
-      {"power_up", scenario_power_up},
+      {"power_up", scenario_power_up},     {"halt_resume", scenario_halt_resume},
   };
   auto it = table.find(name);
   check(it != table.end(), "testbench: unknown scenario " + name);
