@@ -183,7 +183,7 @@ Every host beat is taken as 8 bytes at the 8-byte aligned address below it, with
      - RW
      - data aperture
 
-``IRQ_STATUS`` bits 1 to 5 are set by their events and stay set until written with one. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+``STATUS.BUSY`` is set while any operation of the core is in flight, and also while a host aperture access is being performed in data memory. ``IRQ_STATUS`` bits 1 to 5 are set by their events and stay set until written with one. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
 
 The loop class of ``DBG_SEL`` reads index 0 and 1 as the inner and outer loop: bits 11:0 start, 27:16 end, 63:32 remaining count, and index 2 as the number of active loops. A debug read of a register that waits for an earlier result waits for it, so the read data is delayed.
 

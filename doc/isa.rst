@@ -397,7 +397,7 @@ A fault leaves the whole bundle uncommitted: no register, memory, loop, mask, do
 Doorbells
 ---------
 
-``dbset`` takes effect only after every earlier store of the program has been performed in data memory, and at that moment the host port discards its read buffer. A host that reads after the doorbell therefore sees the stored data.
+``dbset`` takes effect only after every store of earlier bundles has been performed in data memory (a store in the same bundle is not waited for), and at that moment the host port discards its read buffer. A host that reads after the doorbell therefore sees the stored data.
 
 Divergence
 ----------

@@ -19,6 +19,7 @@ module bmt_rst_sync #(
     end
   end
 
-  assign sync_rst_n = sync_q[STAGES-1];
+  // Gate with the raw reset so the output is asserted from time zero, before any clock edge
+  assign sync_rst_n = sync_q[STAGES-1] & rst_n;
 
 endmodule
