@@ -13,8 +13,9 @@ include dv/model/model.mk
 include dv/unit/ldm/ldm.mk
 include dv/unit/ccu/ccu.mk
 include dv/tb/tb.mk
+include dv/tests/crc/crc.mk
 
-TEST_SUITES := test-model test-ldm test-ccu test-top
+TEST_SUITES := test-model test-ldm test-ccu test-top test-crc
 
 .PHONY: all lint test elab model $(addprefix lint-,$(BUILDS))
 
