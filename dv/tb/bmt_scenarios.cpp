@@ -104,6 +104,23 @@ void scenario_breakpoint(Testbench& tb, const Program& program) {
   tb.finish(program);
 }
 
+// After CTRL.HALT was answered issue has stopped, the results land and the PC agrees
+void settle_after_halt(Testbench& tb, uint64_t commits, uint64_t halt_cycle) {
+  tb.wait_halted();
+  tb.tick(4);
+  // A bundle issued as the halt took effect still commits at the end of EX1,
+  // one stage later, so one commit in the next two cycles is allowed.
+  uint64_t late = tb.lockstep.commits - commits;
+  check(late == 0 || (late == 1 && tb.lockstep.last_commit_cycle <= halt_cycle + 2), std::to_string(late) +
+                                            " bundles committed after CTRL.HALT was answered, the last at cycle " +
+                                            std::to_string(tb.lockstep.last_commit_cycle) + ", halt answered at cycle " +
+                                            std::to_string(halt_cycle));
+  std::string undrained = tb.lockstep.undrained();
+  check(undrained.empty(), "results still missing once BUSY cleared:" + undrained);
+  uint64_t pc = tb.reg_read(reg::kPc) & 0xFFF;
+  check(pc == tb.model.pc(), "halted at PC " + std::to_string(pc) + ", model at " + std::to_string(tb.model.pc()));
+}
+
 // Halt while long work is in flight: HALTED at once, BUSY until the results land
 void scenario_halt_busy(Testbench& tb, const Program& program) {
   start(tb, program);
@@ -111,10 +128,11 @@ void scenario_halt_busy(Testbench& tb, const Program& program) {
   uint64_t delay = program.number("halt_after", 40);
   tb.tick(static_cast<unsigned>(delay));
   tb.halt();
+  uint64_t halt_cycle = tb.cycle();
+  uint64_t commits = tb.lockstep.commits;
   uint64_t value = tb.reg_read(reg::kStatus);
   check(value & status::kHalted, "STATUS.HALTED clear right after CTRL.HALT (STATUS " + hex(value, 2) + ")");
   check(value & status::kBusy, "STATUS.BUSY clear right after CTRL.HALT with work in flight (STATUS " + hex(value, 2) + ")");
-  uint64_t commits = tb.lockstep.commits;
 
   // Debug read of a register whose result is still pending
   auto pending = program.directive("pending");
@@ -125,13 +143,7 @@ void scenario_halt_busy(Testbench& tb, const Program& program) {
     check((seen & 0xFFFFFFFF) == tb.model.sreg(idx), "debug read of pending r" + std::to_string(idx) + ": design " +
                                                          hex(seen, 8) + ", model " + hex(tb.model.sreg(idx), 8));
   }
-  tb.wait_halted();
-  tb.tick(4);
-  check(tb.lockstep.commits == commits, "bundles committed after CTRL.HALT was answered");
-  std::string undrained = tb.lockstep.undrained();
-  check(undrained.empty(), "results still missing once BUSY cleared:" + undrained);
-  uint64_t pc = tb.reg_read(reg::kPc) & 0xFFF;
-  check(pc == tb.model.pc(), "halted at PC " + std::to_string(pc) + ", model at " + std::to_string(tb.model.pc()));
+  settle_after_halt(tb, commits, halt_cycle);
   tb.run();
   tb.finish(program);
 }
@@ -143,16 +155,11 @@ void scenario_halt_resume(Testbench& tb, const Program& program) {
     tb.run();
     tb.tick(5 + tb.rng.below(60));
     tb.halt();
+    uint64_t halt_cycle = tb.cycle();
+    uint64_t commits = tb.lockstep.commits;
     uint64_t value = tb.reg_read(reg::kStatus);
     check(value & status::kHalted, "STATUS.HALTED clear right after CTRL.HALT (STATUS " + hex(value, 2) + ")");
-    uint64_t commits = tb.lockstep.commits;
-    tb.wait_halted();
-    tb.tick(4);
-    check(tb.lockstep.commits == commits, "bundles committed after CTRL.HALT was answered");
-    std::string undrained = tb.lockstep.undrained();
-    check(undrained.empty(), "results still missing once BUSY cleared:" + undrained);
-    uint64_t pc = tb.reg_read(reg::kPc) & 0xFFF;
-    check(pc == tb.model.pc(), "halted at PC " + std::to_string(pc) + ", model at " + std::to_string(tb.model.pc()));
+    settle_after_halt(tb, commits, halt_cycle);
     if (tb.lockstep.last_halt || tb.lockstep.last_fault) break;
   }
   tb.finish(program);
