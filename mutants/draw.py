@@ -44,7 +44,7 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(
     r"\b(if|case|valid|ready|stall|commit|kill|grant|pending|state|busy|full|empty|enable|_en|req|ack|hit|fault|issue|flush|redirect)\w*",
     re.IGNORECASE)
-SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|typedef|input|output|logic|wire|reg|bit|int|genvar|function|endfunction|task|endtask|package|endpackage|assert|assume|cover|property|endproperty|default|end|begin|else\s*$|\)|\(|\.|#)")
+SKIP = re.compile(r"^\s*(for\s*\(|if\s*\(\(2 \*\*|//|`|import|module|endmodule|parameter|localparam|typedef|input|output|logic|wire|reg|bit|int|genvar|function|endfunction|task|endtask|package|endpackage|assert|assume|cover|property|endproperty|default|end|begin|else\s*$|\)|\(|\.|#)")
 
 
 def unit_files(flist):
@@ -56,6 +56,12 @@ def unit_files(flist):
     return files
 
 
+def searchable(code):
+    # Keep bit ranges and sized casts out of reach, so a fault changes logic rather than a width
+    code = re.sub(r"\[[^\[\]]*\]", lambda m: " " * len(m.group(0)), code)
+    return re.sub(r"\w+'\(", lambda m: " " * len(m.group(0)), code)
+
+
 def candidates():
     rows = []
     for unit, (flist, test) in UNITS.items():
@@ -65,7 +71,7 @@ def candidates():
                 if not code.strip() or SKIP.match(code):
                     continue
                 for name, pattern, replacement in OPERATORS:
-                    if re.search(pattern, code):
+                    if re.search(pattern, searchable(code)):
                         kind = "control" if CONTROL_WORDS.search(code) else "data"
                         rows.append((unit, kind, path, number, test))
                         break
@@ -87,7 +93,7 @@ def mutate(path, number):
     text = (ROOT / path).read_text().splitlines()[number - 1]
     code, sep, comment = text.partition("//")
     for name, pattern, replacement in OPERATORS:
-        match = re.search(pattern, code)
+        match = re.search(pattern, searchable(code))
         if match:
             new_code = code[:match.start()] + replacement + code[match.end():]
             return name, text, new_code + sep + comment
