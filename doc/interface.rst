@@ -215,7 +215,7 @@ Ordering where requests meet
    * - Program stores, then ``dbset``
      - the doorbell is set after the stores are performed, and the read buffer is discarded then
    * - ``CTRL.HALT`` while bundles wait for results
-     - issue stops at once and ``HALTED`` is set; ``BUSY`` stays set until the results are written
+     - issue stops at once and ``HALTED`` is set; a bundle that issued in the cycle the halt took effect still completes, and ``PC`` names the bundle after it; ``BUSY`` stays set until the results are written
    * - ``CTRL.RUN`` on a PC with an enabled breakpoint
      - the first bundle executes; the breakpoint is taken the next time that PC issues
    * - Two scatter lanes to the same word

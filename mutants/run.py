@@ -71,12 +71,15 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--all", action="store_true", help="run every row, not only units in CI")
+    parser.add_argument("--units", default="", help="comma-separated units to run instead of the CI list")
     args = parser.parse_args()
 
     enabled = listed(ENABLED)
     waived = listed(WAIVED)
     with TABLE.open() as handle:
         rows = list(csv.DictReader(handle))
+    if args.units:
+        enabled = dict.fromkeys(args.units.split(","), "")
     rows = [row for row in rows if args.all or row["unit"] in enabled]
     print(f"mutants: {len(rows)} rows to run (these are deliberate test bugs, applied to copies)")
 
