@@ -17,7 +17,7 @@ include dv/tests/crc/crc.mk
 
 TEST_SUITES := test-model test-ldm test-ccu test-top test-crc
 
-.PHONY: all lint test elab model $(addprefix lint-,$(BUILDS))
+.PHONY: all lint test elab model mutants mutants-run $(addprefix lint-,$(BUILDS))
 
 all: lint elab test
 
@@ -31,6 +31,13 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 test:
 	python3 dv/run_suites.py $(TEST_SUITES)
+
+# Deliberate one-line faults, each run on a copy of the tree
+mutants:
+	python3 dv/run_suites.py mutants-run
+
+mutants-run:
+	python3 mutants/run.py --jobs 3
 
 # Protocol model of the ingress ring, outside CI
 model:
