@@ -59,6 +59,7 @@ module bmt_lsu_queue
   logic       [         VBYTES-1:0]                ring_from_write;
   logic       [         VBYTES-1:0]                ring_below_free;
   logic       [         VBYTES-1:0]                ring_region;
+  logic                                            ring_start_inside;
   logic                                            ring_block_hit;
   logic       [      NUM_LANES-1:0]                ring_lane_hit;
   logic                                            ring_hit;
@@ -130,6 +131,14 @@ module bmt_lsu_queue
   assign ring_none = !ring.active || (ring_write_off == ring_free_off);
   assign ring_length = ring_free_off - ring_write_off;
 
+  // Compare the access start with the pointers directly rather than after the
+  // subtractions below, to keep the selection off the adder path.
+  assign ring_start_inside = (ring_write_off < ring_free_off)
+                           ? ((head.addr[RING_BITS-1:0] > ring_write_off)
+                              && (head.addr[RING_BITS-1:0] <= ring_free_off))
+                           : ((head.addr[RING_BITS-1:0] > ring_write_off)
+                              || (head.addr[RING_BITS-1:0] <= ring_free_off));
+
   // Place the region relative to a block access. The region starts at
   // ring_rel_write and ends before ring_rel_free, and wraps through byte 0
   // when the access starts inside it.
@@ -139,8 +148,8 @@ module bmt_lsu_queue
                          ? {VBYTES{1'b1}} << ring_rel_write[LSU_BYTE_IDX_W-1:0] : '0;
   assign ring_below_free = (ring_rel_free < RING_BITS'(VBYTES))
                          ? ~({VBYTES{1'b1}} << ring_rel_free[LSU_BYTE_IDX_W-1:0]) : '1;
-  assign ring_region = (ring_rel_write > ring_rel_free) ? (ring_from_write | ring_below_free)
-                                                        : (ring_from_write & ring_below_free);
+  assign ring_region = ring_start_inside ? (ring_from_write | ring_below_free)
+                                       : (ring_from_write & ring_below_free);
   assign ring_block_hit = |(head.ring_strb & ring_region);
 
   // A lane word is hit when the region covers its first byte or starts in it
