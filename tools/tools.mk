@@ -26,3 +26,14 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	@echo "synth: bmt_dsp_$* at the slow corner"
 	$(GATESYN) tools/synth.tcl bmt_dsp_$* $(BUILD_DIR)/synth/$*.f $(BUILD_DIR)/synth/$* $(SYNTH_DMEM_BYTES) \
 	  2>&1 | tee $(BUILD_DIR)/synth/$*.log
+
+.PHONY: test-top-poppy
+
+# Build the top-level harness with the second simulator and run the top-level list
+POPPY_TB_OBJ := $(BUILD_DIR)/tb-poppy/obj
+test-top-poppy:
+	@mkdir -p $(POPPY_TB_OBJ)
+	$(POPPY) verilate $(subst $(TB_OBJ),$(POPPY_TB_OBJ),$(TB_VFLAGS)) -f rtl/bmt_inline.f \
+	  $(addprefix -f ,$(TB_CHECK_LISTS)) $(TB_SV) $(abspath $(addprefix $(TB_DIR)/,$(TB_CPP))) $(abspath $(MODEL_SRCS))
+	python3 $(TB_DIR)/run_top.py --bin $(POPPY_TB_OBJ)/bmt_tb --list dv/tests/test_list.txt \
+	  --build $(BUILD_DIR)/tb-poppy --jobs $(TB_JOBS) --seed $(TB_SEED)
