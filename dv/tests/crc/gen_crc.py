@@ -632,6 +632,161 @@ def gen_rate(name, spec, packets, seed, out):
     return lines, meta
 
 
+# Batched throughput loop: descriptors and results move through vector registers
+BATCH = 16
+BATCH_AHEAD = 2
+BATCH_DELAY = 7
+BATCH_DESC = 0x6000
+BATCH_OUT = 0x18000
+
+
+def internet_checksum(data):
+    total = crc_ref.word_sum(data)
+    while total > 0xFFFF:
+        total = (total & 0xFFFF) + (total >> 16)
+    return ~total & 0xFFFF
+
+
+def batched_step(lane, issue):
+    """Four bundles of one packet: extract ahead, set the lane, issue, collect the packet seven back"""
+    ahead = (lane + BATCH_AHEAD) % 4
+    collected = 16 + 2 * ((lane - BATCH_DELAY) % 8)
+    onehot = 8 + lane % 2
+    if issue:
+        lines = [f"        vext r{1 + ahead}, v1, {lane}", f"        exsetr r{onehot} | vext r{11 + ahead}, v2, {lane}",
+                 f"        vbcst.32 v3, r{collected} | ccrcsum r{16 + 2 * (lane % 8)}, r{1 + lane % 4},"
+                 f" r{11 + lane % 4}, r0, ctx0"]
+    else:
+        lines = ["        nop", f"        exsetr r{onehot}", f"        vbcst.32 v3, r{collected}"]
+    lines.append(f"        vbcst.32 v4, r{collected + 1}")
+    return lines
+
+
+def batched_steps(count, issue):
+    """Steps of lanes 0 to count-1, each setting the next lane, then all lanes after the last"""
+    lines = []
+    for lane in range(count):
+        step = batched_step(lane, issue)
+        if lane < count - 1:
+            step[3] += f" | ori r{8 + (lane + 1) % 2}, r0, {1 << (lane + 1)}"
+        else:
+            step[3] += " | exsetr r7"
+        lines += step
+    return lines
+
+
+def gen_rate_batched(name, spec, packets, seed, out):
+    if packets % BATCH:
+        raise SystemExit(f"generator: the packet count of a batched rate test must be a multiple of {BATCH}")
+    rng = random.Random(seed)
+    (label, lengths), = rate_sections(spec, packets, rng)
+    buffer = bytes(rng.randrange(256) for _ in range(RATE_BUFFER))
+    starts = [DATA_BASE + rng.randrange(0, RATE_BUFFER - length + 1) for length in lengths]
+    batches = packets // BATCH
+
+    # Descriptor block k holds packets 16k+2 to 16k+17, from block -1 to the one past the last
+    dummy = [(DATA_BASE, 64)] * (BATCH + BATCH_AHEAD)
+    padded = dummy[:BATCH - BATCH_AHEAD] + list(zip(starts, lengths)) + dummy
+    descriptors = bytearray()
+    for block in range(batches + 2):
+        entries = padded[BATCH * block:BATCH * block + BATCH]
+        descriptors += struct.pack(f"<{BATCH}I", *[start for start, _ in entries])
+        descriptors += struct.pack(f"<{BATCH}I", *[length for _, length in entries])
+
+    # Result block k holds packets 16k-7 to 16k+8; the lanes outside the run stay zero
+    crcs = [0] * BATCH_DELAY
+    sums = [0] * BATCH_DELAY
+    for start, length in zip(starts, lengths):
+        region = buffer[start - DATA_BASE:start - DATA_BASE + length]
+        crcs.append(crc_ref.CRC32C.compute(region))
+        sums.append(internet_checksum(region))
+    blocks = batches + 1
+    crcs += [0] * (BATCH * blocks - len(crcs))
+    sums += [0] * (BATCH * blocks - len(sums))
+    expected = bytearray()
+    for block in range(blocks):
+        expected += struct.pack(f"<{BATCH}I", *crcs[BATCH * block:BATCH * block + BATCH])
+        expected += struct.pack(f"<{BATCH}I", *sums[BATCH * block:BATCH * block + BATCH])
+    expect_addr = (BATCH_DESC + len(descriptors) + 63) & ~63
+    out_bytes = 2 * 4 * BATCH * blocks
+    if expect_addr + len(expected) > BATCH_OUT or BATCH_OUT + out_bytes > DMEM_BYTES:
+        raise SystemExit("generator: the batched rate test does not fit in data memory")
+    image = Image(expect_addr - DATA_BASE + len(expected))
+    image.put(DATA_BASE, buffer)
+    image.put(BATCH_DESC, bytes(descriptors))
+    image.put(expect_addr, bytes(expected))
+    data_file = out / f"{name}.bin"
+    image_size = image.write(data_file)
+
+    # Take packets 0 and 1 from the lead block, then load block 0
+    timed = [
+        "        vld v1, 0(r5)",
+        "        vld v2, 64(r5)",
+        f"        vext r1, v1, {BATCH - 2}",
+        f"        vext r2, v1, {BATCH - 1}",
+        f"        vext r11, v2, {BATCH - 2} | vld v1, 128(r5) | ori r8, r0, 1",
+        f"        vext r12, v2, {BATCH - 1} | vld v2, 192(r5) | addi r5, r5, 128",
+        f"        loopi {batches}, batch_end",
+    ]
+
+    # One batch: each packet is issued two steps after its extract and collected seven steps after its issue
+    timed += batched_steps(BATCH, True)
+    timed += [
+        "        vld v1, 128(r5) | ori r8, r0, 1",
+        "        vld v2, 192(r5) | addi r5, r5, 128",
+        "        vst v3, 0(r6)",
+        "batch_end: vst v4, 64(r6) | addi r6, r6, 128",
+    ]
+
+    # Collect the last seven packets into the lead lanes of the final block
+    timed += batched_steps(BATCH_DELAY, False)
+    timed += ["        vst v3, 0(r6), m1", "        vst v4, 64(r6), m1"]
+    start_pc = TIMED_ORG
+    end_pc = TIMED_ORG + len(timed) - 1
+
+    lines = header(f"CRC-32C and checksum loop in batches of {BATCH}, {packets} packets of {label} bytes", [
+        f"data {DATA_BASE:#x} {image_size} file:{data_file.name}",
+        f"data {BATCH_OUT:#x} {out_bytes} zero",
+        f"check {BATCH_OUT:#x} {out_bytes}",
+        f"measure {name} {start_pc} {end_pc}",
+    ])
+    lines += [crcctx_line("crc32c")]
+    lines += [f"        addi r{register}, r0, 0" for register in range(16, 32)]
+    lines += [
+        f"        li r5, {BATCH_DESC:#x}",
+        f"        li r6, {BATCH_OUT:#x}",
+        "        li r7, 0xffff",
+        f"        li r8, {(1 << BATCH_DELAY) - 1:#x}",
+        "        msetl m1, r8",
+        f"        .org {TIMED_ORG}",
+    ]
+    lines += timed
+
+    # Compare every result block with the expected values
+    lines += [
+        f"        li r6, {BATCH_OUT:#x}",
+        f"        li r10, {expect_addr:#x}",
+        f"        loopi {blocks}, compare_end",
+        "        vld v5, 0(r6)",
+        "        vld v6, 64(r6)",
+        "        vld v7, 0(r10)",
+        "        vld v8, 64(r10) | addi r6, r6, 128",
+        "        vcmp.ne.32 m2, v5, v7 | addi r10, r10, 128",
+        "        vcmp.ne.32 m3, v6, v8",
+        "        mor m2, m2, m3",
+        "        bany m2, fail",
+        "compare_end: nop",
+    ]
+    lines += fail_block()
+    meta = {
+        "sections": [{"label": label, "bytes": sum(lengths), "packets": packets}],
+        "start_pc": start_pc,
+        "end_pc": end_pc,
+        "reference": "the table CRC and the generator's checksum",
+    }
+    return lines, meta
+
+
 # List file
 def parse_list(path):
     tests = []
@@ -693,6 +848,10 @@ def generate(test, out):
         else:
             spec = {"kind": "mix", "low": low, "high": high}
         emit(name, *gen_rate(name, spec, int(params["packets"]), seed, out))
+    elif kind == "rate_batched":
+        low, high = parse_lengths(params["lengths"])
+        spec = {"kind": "fixed", "length": low} if high is None else {"kind": "mix", "low": low, "high": high}
+        emit(name, *gen_rate_batched(name, spec, int(params["packets"]), seed, out))
     else:
         raise SystemExit(f"generator: unknown test kind {kind}")
     return runs

@@ -138,7 +138,7 @@ def rate_figures(test, run):
         lines.append(f"rate {test['name']} length {section['label']}: {section['packets']} packets, "
                      f"{section['bytes']} bytes in {cycles} cycles, {rate:.2f} bytes per cycle")
         worst = rate if worst is None else min(worst, rate)
-    if test["kind"] == "rate" and worst < TARGET_BYTES_PER_CYCLE:
+    if test["kind"] in ("rate", "rate_batched") and worst < TARGET_BYTES_PER_CYCLE:
         return lines, f"{worst:.2f} bytes per cycle, below the target of {TARGET_BYTES_PER_CYCLE:.0f}"
     return lines, ""
 
@@ -210,7 +210,7 @@ def main():
         if failed:
             first = failed[0]
             reason = f"{len(failed)} of {len(test_runs)} runs failed, first {first['name']}: {first['reason']}"
-        if test["kind"] in ("rate", "rate_sweep"):
+        if test["kind"] in ("rate", "rate_sweep", "rate_batched"):
             lines, missed = rate_figures(test, test_runs[0])
             figures += lines
             if missed:
