@@ -143,7 +143,7 @@ A block goes through three registers before it reaches memory:
 #. The check stage holds the block until its reads are allowed, the reorder buffer has a free entry and the request register is free. It allocates the reorder entry, whose index is the request tag.
 #. The request register drives ``ccu_ldm_req`` (kind ``LDM_BLOCK``, read, ``addr``, ``tag``) and holds it stable until ``ldm_ccu_req_ready``.
 
-One block per cycle moves through the three registers when the memory is always ready.
+One block per cycle moves through the three registers when the memory is always ready. The data memory keeps three window slots for the reader, so a block that waits a cycle for a sub-bank (for example behind a scalar load or store of the same loop) does not stop the stream. With the loop's descriptor loads and result stores, ``make test-crc`` measures 63.47 bytes per cycle at 512 bytes (``crc.rate_512``) and 62.00 at 1,500 bytes (``crc.rate_1500``).
 
 Ordering with the load-store unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -277,7 +277,7 @@ The 512-bit accumulator ``A`` is four 128-bit lanes, lane *j* holding the coeffi
 
 which is congruent to ``lane * x^512`` modulo ``P'``. The eight products use eight 64 x 64 carry-less multipliers. A full block of 64 bytes gives ``A' = fold(A) + B``, and the first block of a command starts from a zero accumulator, so the next command follows with no gap.
 
-The feedback loop runs from the accumulator flops through the first-block clear, the partial-product AND, the 64-input XOR tree of the multiplier (six levels), and two XOR levels that add the other product and the block, back to the flops. Each accumulator bit drives 64 AND gates, which costs a buffer tree of two or three levels. About twelve gate levels fit comfortably in 2.5 ns. Everything else (byte masking and reflection, constant selection, the tail shift, the reduction) sits in other stages. This estimate was not checked by synthesis at the slow corner.
+The feedback loop runs from the accumulator flops through the first-block clear, the partial-product AND, the 64-input XOR tree of the multiplier (six levels), and two XOR levels that add the other product and the block, back to the flops. Each accumulator bit drives 64 AND gates, which costs a buffer tree of two or three levels. About twelve gate levels fit comfortably in 2.5 ns. Everything else (byte masking and reflection, constant selection, the tail shift, the reduction) sits in other stages. A generic two-input gate mapping of ``bmt_ccu_fold`` alone, run by hand and not by a make target, gives nine gate levels from accumulator to result before fanout buffering. The loop was not timed by synthesis at the slow corner.
 
 Tail and reduction
 ~~~~~~~~~~~~~~~~~~
