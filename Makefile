@@ -14,10 +14,11 @@ include dv/unit/ldm/ldm.mk
 include dv/unit/ccu/ccu.mk
 include dv/tb/tb.mk
 include dv/tests/crc/crc.mk
+include formal/ccu_fold/ccu_fold.mk
 
 TEST_SUITES := test-model test-ldm test-ccu test-top test-crc
 
-.PHONY: all lint test elab model mutants mutants-run $(addprefix lint-,$(BUILDS))
+.PHONY: all lint test elab model formal mutants mutants-run $(addprefix lint-,$(BUILDS))
 
 all: lint elab test
 
@@ -31,6 +32,9 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 test:
 	python3 dv/run_suites.py $(TEST_SUITES)
+
+# Formal proofs, outside CI for now
+formal: formal-ccu
 
 # Deliberate one-line faults, each run on a copy of the tree
 mutants:
