@@ -41,7 +41,7 @@ Each requester has its own valid/ready port with an ``ldm_req_t`` request and an
      - block and lanes
    * - ``LDM_REQ_CCU``
      - CRC stream reader
-     - 2
+     - 3
      - block
    * - ``LDM_REQ_EGRESS``
      - egress reader
@@ -86,7 +86,7 @@ Several lanes of one request may name the same word. A read of one word is serve
 Arbitration
 -----------
 
-Accepted requests wait in a window of eight fixed slots, each owned by one requester. An age matrix orders the slots by the cycle they were accepted in. Requests accepted in the same cycle are ordered by requester index, and the lower index is older. A slot is never moved or compacted.
+Accepted requests wait in a window of nine fixed slots, each owned by one requester. An age matrix orders the slots by the cycle they were accepted in. Requests accepted in the same cycle are ordered by requester index, and the lower index is older. A slot is never moved or compacted.
 
 A request is decoded in the cycle it is accepted: its words are rotated into sub-bank order, and for a lane request the sub-bank of every lane, the order of lanes within a sub-bank and the groups of lanes that read the same word are computed. The grant loop therefore only has to pick, for every sub-bank, the oldest slot that still needs it.
 
@@ -141,6 +141,8 @@ Latency and throughput
 
 The 5 cycles are acceptance and decode, grant, RAM access, data capture and response assembly. A conflict delays only the accesses that lose, and the response still marks completion, so code that waits on the response needs no knowledge of the latency. The requirement for back-to-back gathers is at most 3 cycles on average. Three load-store slots let a gather's conflicts overlap the accesses of the next two.
 
+A slot accepts a new request two cycles after its previous one at the earliest, so two slots carry one block per cycle with no slack. A block that loses one sub-bank to an older request (for example a scalar load in the same cycle) finishes a cycle late, and with two slots the stream would lose that cycle. The CRC port has three slots for this reason. A late block then only delays the responses behind it by a cycle, because one slot of a requester leaves per cycle, and the stream keeps one block per cycle.
+
 Reset and busy
 --------------
 
@@ -186,7 +188,7 @@ Checkers
    * - Response owed
      - a response carries a tag for which a request is outstanding
    * - Response in time
-     - an outstanding request is answered within 152 cycles without ingress after the previous response
+     - an outstanding request is answered within 170 cycles without ingress after the previous response
    * - Busy
      - busy is set while a request is outstanding
    * - Block only
@@ -202,9 +204,9 @@ Checkers
    * - One retire
      - at most one slot of a requester leaves the window per cycle
    * - Starvation
-     - a slot leaves the window within 144 cycles in which ingress takes no sub-bank
+     - a slot leaves the window within 162 cycles in which ingress takes no sub-bank
 
-The starvation bound is eight slots of at most 17 accesses and one retire cycle each. In a cycle without ingress the oldest slot is granted at least one access or leaves the window.
+The starvation bound is nine slots of at most 17 accesses and one retire cycle each. In a cycle without ingress the oldest slot is granted at least one access or leaves the window.
 
 Testbench
 ---------

@@ -9,12 +9,14 @@ package bmt_ldm_pkg;
   localparam int unsigned ROW_MAX_W = DMEM_WORD_W - SB_W;
   localparam int unsigned BLOCK_WORDS = VBYTES / WORD_BYTES + 1;
 
-  // Window slots, in requester order
-  localparam int unsigned WINDOW_SLOTS = 8;
+  // Window slots, in requester order. The CRC port has three because a slot
+  // turns over in two cycles, and a third keeps its stream going while one
+  // block waits a cycle for a sub-bank.
+  localparam int unsigned WINDOW_SLOTS = 9;
   localparam int unsigned WINDOW_SLOT_W = $clog2(WINDOW_SLOTS);
   localparam int unsigned LANE_SLOTS = 3;
-  localparam int unsigned REQ_FIRST_SLOT[LDM_NUM_REQ] = '{0, 3, 5, 6, 7};
-  localparam int unsigned REQ_NUM_SLOTS[LDM_NUM_REQ] = '{3, 2, 1, 1, 1};
+  localparam int unsigned REQ_FIRST_SLOT[LDM_NUM_REQ] = '{0, 3, 6, 7, 8};
+  localparam int unsigned REQ_NUM_SLOTS[LDM_NUM_REQ] = '{3, 3, 1, 1, 1};
 
   // Decoded request, as it enters a window slot
   typedef struct packed {
