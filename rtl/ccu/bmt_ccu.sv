@@ -44,6 +44,7 @@ module bmt_ccu
   logic                                cmd_crc_ex1;
   logic                                len_bad_ex1;
   logic                                range_bad_ex1;
+  logic                                width_bad_ex1;
   logic          [          SUM_W-1:0] end_ex1;
   logic                                push_ex1;
   ccu_cmd_t                            cmd_entry_ex1;
@@ -115,9 +116,14 @@ module bmt_ccu
   assign len_bad_ex1   = uop_ex1.opnd_b > CCU_MAX_LEN;
   assign range_bad_ex1 = end_ex1 > SUM_W'(DMEM_BYTES);
 
+  // Refuse a CRC on a context whose width is not 1 to 64
+  assign width_bad_ex1 = cmd_crc_ex1
+      && ((ctx_all_config[uop_ex1.ctx].width == '0)
+      || (ctx_all_config[uop_ex1.ctx].width > CCU_WIDTH_W'(64)));
+
   always_comb begin
     ccu_pipe_fault = '{valid: 1'b0, cause: FAULT_NONE};
-    if (cmd_ex1 && len_bad_ex1) begin
+    if ((cmd_ex1 && len_bad_ex1) || width_bad_ex1) begin
       ccu_pipe_fault = '{valid: 1'b1, cause: FAULT_COMMAND};
     end else if (cmd_ex1 && range_bad_ex1) begin
       ccu_pipe_fault = '{valid: 1'b1, cause: FAULT_RANGE};
