@@ -36,12 +36,12 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The host writes a program or a job through the posted-write buffer, then writes RUN or a doorbell, and the core reads stale words.
      - high
      - Every register write acts, and is answered, only after all earlier aperture writes are performed.
-     - ``make test``, top-level host ordering test
+     - ``make test-top`` (``dr05``)
    * - DR-06
      - A reset of the block alone in mid-traffic lets the upstream's frame tail, an open AXI burst or old read responses be taken as new.
      - high
      - A core reset behind the host port, and trackers on ``rst_n`` for ingress, egress and the memory master.
-     - core reset in mid-program: ``make test``; trackers not yet covered (packet port and DMA not built)
+     - core reset and block reset in mid-program and mid-burst: ``make test-top`` (``core_reset``, ``block_reset``); trackers not yet covered (packet port and DMA not built)
    * - DR-07
      - Back-to-back 128-byte frames at line rate with a copied header need more data memory accesses than 4.74 cycles allow.
      - high
@@ -66,7 +66,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A CRC queue of two at 512-byte packets completes one command every 9 cycles, 56.9 bytes per cycle.
      - medium
      - The unit tracks at least four commands, and the reducer carries destination tags.
-     - CRC unit testbench throughput report, ``make test``
+     - ``make test-ccu`` (``ccu_rate_*``) and ``make test-crc`` (``crc.rate_*``)
    * - DR-12
      - A per-lane header walk with a divergent back edge pushes on each iteration and overflows the stack at depth one.
      - medium
@@ -76,12 +76,12 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A slot-1 store and a slot-3 CRC over the same bytes in one bundle give a result that depends on the CRC queue.
      - medium
      - Within a bundle, slot 1 is older than slot 3.
-     - ``make test``, top-level test of a store and a CRC in one bundle
+     - ``make test-top`` (``dr13``)
    * - DR-14
      - Halt waits for operations that may wait on ingress or egress, so it can hang.
      - medium
      - Halt stops issue and reports halted at once, a busy bit shows work in flight, and a debug read of a pending register waits.
-     - ``make test``, top-level halt-during-work test
+     - ``make test-top`` (``halt_busy``, ``debug``)
    * - R2-1
      - ``if (a) { if (b) Y else Z } else X`` joining at R: the inner branch has the same reconvergence PC as the outer entry, is not pushed, and lanes bound for Z resume at R without running Z.
      - high
@@ -91,17 +91,17 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The host sets the core reset, writes data, then clears the reset: the data writes wait for the reset to end and the clearing write waits for the data writes, so the block hangs.
      - high
      - The core reset clears itself after 16 cycles and leaves the core halted, so waiting host accesses proceed.
-     - ``make test``, top-level core reset test with data writes queued behind it
+     - ``make test-top`` (``core_reset``: aperture writes issued during the core reset complete after it)
    * - R2-3
      - The ring fills in mid-frame: a frame whose first beat was accepted cannot finish because the space it needs is held by frames that the program releases only after that frame's CRC.
      - high
      - Ingress accepts a frame's first beat only when the free ring space at its start holds a largest frame, so every frame with a visible descriptor can finish.
-     - not yet covered (packet port not built); rule in the interface specification
+     - ``make model`` (counterexample with the rule off); not yet covered in RTL (packet port not built)
    * - R2-4
      - A scatter to a frame that a segment-less descriptor then drops is still in the memory window when the frame's space is released, and lands in the next frame.
      - high
      - Ring space is released only when every older load-store read and write, and every older CRC and DMA access to the released frames, has been performed.
-     - not yet covered (packet port not built); rule in the interface specification
+     - ``make model`` (counterexample with the rule off); not yet covered in RTL (packet port not built)
    * - R2-5
      - Two bit-field inserts into one byte in consecutive bundles both read the old byte, and the first update is lost.
      - medium
@@ -111,4 +111,4 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The host's read buffer has prefetched a result area before the core stores new results and rings the doorbell, and the host reads stale data.
      - medium
      - ``dbset`` acts only after every earlier store is performed, and the host port discards its read buffer then.
-     - ``make test``, top-level doorbell-after-store test
+     - ``make test-top`` (``doorbell``: the read buffer is filled before the stores and read after ``dbset``)

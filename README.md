@@ -67,13 +67,31 @@ The commands of the synthesis, simulation and equivalence tools live in [tools/]
 
 ## Measured results
 
-Results are filled in from the make target that measured them.
+Each figure names the make target that printed it. Unit-level figures come from a unit testbench with an always-ready memory; top-level figures come from programs run on the whole inline build.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
+| CRC-32C and checksum loop, scalar descriptor loads and result stores, 512 / 1,500 / 4,096 / 9,216 bytes | at least 60 bytes per cycle | 63.47 / 62.00 / 63.47 / 63.53 | `make test-crc` (`crc.rate_*`) |
+| same loop, random mix of 512 to 9,216 bytes | at least 60 | 63.07 | `make test-crc` (`crc.rate_mix`) |
+| CRC-32C and checksum loop with descriptors and results moved by vector loads and stores, 512 / 1,500 / 4,096 / 9,216 bytes / mix | at least 60 | 62.86 / 61.68 / 63.18 / 63.30 / 62.88 | `make test-crc` (`crc.rate_batched_*`) |
+| CRC unit streaming, back-to-back commands, 512 / 1,500 / 4,096 / 9,216 bytes | at least 60 | 63.66 / 62.18 / 63.66 / 63.66 | `make test-ccu` |
+| CRC unit streaming, lengths 513 to 576 | reported | 56.73 to 63.66 | `make test-ccu` |
+| 16-lane gather to random words, back to back, data memory alone | at most 3 cycles | 1.31 | `make test-ldm` |
+| 128-byte frames at line rate without ingress backpressure | never backpressured | not measured (packet port not built) | |
+| parse and rewrite, 16 packets per batch | at most 4.0 cycles per packet | not measured (field extract and divergence stack not built) | |
+
+A packet pays for its partly filled last 64-byte block, so a stream of single lengths just above a multiple of 64 runs below 60 bytes per cycle (513 bytes: 56.7 in `make test-ccu`; `crc.rate_sweep_512_576` in `make test-crc` reports the same sweep on the whole build). This follows from one block per cycle and is expected. The rate figures count from the first descriptor load to the last result store, including the fill and drain of the loop.
+
+Timing at the slow corner has not been measured on the whole design: `make synth` was started once and did not finish reading the design on a loaded machine.
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
 | Packet port, table DMA, job DMA, field extract and insert, divergence stack | not built in this release |
+| `make test-top-poppy` | the second simulator's build of the top-level harness stopped with a segmentation fault; the tests run on Verilator only (excerpt in `tools/logs`) |
+| Mutant rows of the pipeline, vector, load-store and host units | not run: each needs a full top-level simulation build, and the runs did not fit this release; the rows of the data memory and CRC unit run in CI |
+| `make synth`, `make pnr`, `make coverage` | not yet run or not yet written; no timing figure of the whole design exists |
+| Load-store ring input path | a standalone synthesis of the load-store unit at 64 KB gave -150 ps from the ring-state input to the queue pointers under a 750 ps input budget; the ring state is tied off until the packet port exists, and it will be registered then |
+| Top-level simulation build time | the vector unit's byte crossbar expands into one very large simulation function, so the testbench build takes about 2 minutes on a quiet 8-core machine |
+| Cycle-by-cycle protocol model of the load-store queue and window | not written; the ring model covers the messages only |
