@@ -83,6 +83,8 @@ Only the words that hold a strobed byte are accessed, so an 8-byte host access u
 
 Several lanes of one request may name the same word. A read of one word is served by one access, and every lane that names it gets the data. Writes of several lanes to one word are performed one after another from the lowest lane upwards, so for a byte written by several lanes the highest lane wins.
 
+Field insert, which is not built in this release, will read, merge and write words whose bits it changes, because the sub-banks have byte enables only. Its write must count as pending from the moment the insert enters the window, and younger accesses to its words must wait until that write is granted. Two inserts into one byte in consecutive bundles (DSCP and then ECN of one traffic-class byte) would otherwise both read the old byte, and the first update would be lost.
+
 Arbitration
 -----------
 
