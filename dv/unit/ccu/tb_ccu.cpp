@@ -484,6 +484,9 @@ int Bench::run() {
   size_t next = 0;
   uint64_t idle_since = 0;
   long watchdog = knobs_["watchdog"];
+  constexpr uint64_t kStallCycles = 20000;
+  size_t last_progress = ~size_t(0);
+  uint64_t progress_cycle = 0;
   bool rate = knobs_["rate"] != 0;
   while (true) {
     ring_inputs();
@@ -553,6 +556,16 @@ int Bench::run() {
     }
     if (long(cycle_) > watchdog) {
       fail("cycle watchdog expired");
+      break;
+    }
+
+    // Fail early when nothing moves for a long time
+    size_t progress = next + expect_results_.size() + expect_vector_.size() + stream_.size() + pending_.size();
+    if (progress != last_progress) {
+      last_progress = progress;
+      progress_cycle = cycle_;
+    } else if (cycle_ - progress_cycle > kStallCycles) {
+      fail("progress watchdog expired");
       break;
     }
     tick();
