@@ -73,4 +73,4 @@ These cases wait for the packet port, the divergence stack and field insert. Eac
 Coverage, formal proofs and mutants
 -----------------------------------
 
-Line and branch coverage, the formal proofs and the mutant runs are not yet part of CI. The proof of one CRC fold step is in ``formal/ccu_fold``. The mutant table in ``mutants/table.csv`` lists deliberate test bugs that are applied to copies of the tree, never to the product.
+Line and branch coverage and the formal proofs are not yet part of CI. The proof of one CRC fold step is in ``formal/ccu_fold`` and runs with ``make formal``. The mutant table in ``mutants/table.csv`` lists deliberate test bugs that are applied to copies of the tree, never to the product. CI runs the rows of the units in ``mutants/ci_units.txt`` with ``make mutants``, which today are the data memory and the CRC unit, whose own testbenches build in seconds. The rows of the units tested at the top level each need a full top-level build and are run by hand with ``python3 mutants/run.py --all`` until they fit in CI.

@@ -90,7 +90,7 @@ Timing at the slow corner has not been measured on the whole design: `make synth
 | --- | --- |
 | Packet port, table DMA, job DMA, field extract and insert, divergence stack | not built in this release |
 | `make test-top-poppy` | the second simulator's build of the top-level harness stopped with a segmentation fault; the tests run on Verilator only (excerpt in `tools/logs`) |
-| Mutant rows of the pipeline, vector, load-store and host units | not run: each needs a full top-level simulation build, and the runs did not fit this release; the rows of the data memory and CRC unit run in CI |
+| Mutant rows of the pipeline, vector, load-store and host units | not in CI yet: each row needs its own top-level simulation build (about 2 minutes quiet, far longer under load), and the full run did not finish within this release. Five of them were run once (rows 1, 3, 5, 6 killed by `make test-top`, row 2 of the data memory killed by `make test-ldm`). The rows of the data memory and the CRC unit run in CI (`make mutants`) |
 | `make synth`, `make pnr`, `make coverage` | not yet run or not yet written; no timing figure of the whole design exists |
 | Load-store ring input path | a standalone synthesis of the load-store unit at 64 KB gave -150 ps from the ring-state input to the queue pointers under a 750 ps input budget; the ring state is tied off until the packet port exists, and it will be registered then |
 | Top-level simulation build time | the vector unit's byte crossbar expands into one very large simulation function, so the testbench build takes about 2 minutes on a quiet 8-core machine |
