@@ -94,4 +94,5 @@ Timing at the slow corner has not been measured on the whole design: `make synth
 | `make synth`, `make pnr`, `make coverage` | not yet run or not yet written; no timing figure of the whole design exists |
 | Load-store ring input path | a standalone synthesis of the load-store unit at 64 KB gave -150 ps from the ring-state input to the queue pointers under a 750 ps input budget; the ring state is tied off until the packet port exists, and it will be registered then |
 | Top-level simulation build time | the vector unit's byte crossbar expands into one very large simulation function, so the testbench build takes about 2 minutes on a quiet 8-core machine |
+| Mutant 28 of the data memory | survives `make test-ldm`; waived in `mutants/waived.txt` because the changed age bit is never read for a free or finished slot, which was reasoned and not proved |
 | Cycle-by-cycle protocol model of the load-store queue and window | not written; the ring model covers the messages only |
