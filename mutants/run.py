@@ -13,7 +13,7 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "mutants" / "table.csv"
 ENABLED = ROOT / "mutants" / "ci_units.txt"
 WAIVED = ROOT / "mutants" / "waived.txt"
-COPY = ["Makefile", "rtl", "dv", "tools", "lint", "include"]
+COPY = ["Makefile", "rtl", "dv", "tools", "lint", "include", "formal", "model", "syn"]
 
 
 def listed(path):
@@ -50,7 +50,7 @@ def run_one(row, timeout):
     target.write_text("\n".join(lines))
 
     try:
-        proc = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=work, capture_output=True,
+        proc = subprocess.run(["make", "--no-print-directory", "JOBS=4", row["test"]], cwd=work, capture_output=True,
                               text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row, "timeout", ""
