@@ -59,10 +59,11 @@ def run_one(row, timeout):
     passes = [line for line in output.splitlines() if line.startswith("PASS ")]
     if failures:
         return row, "killed", failures[0]
-    if proc.returncode != 0 and not passes:
-        return row, "build-error", output.strip().splitlines()[-1] if output.strip() else ""
     if proc.returncode != 0:
-        return row, "killed", f"exit {proc.returncode}"
+        # A suite that stops without a failing test could not run, which is no kill
+        return row, "build-error", output.strip().splitlines()[-1] if output.strip() else ""
+    if not passes:
+        return row, "no-result", ""
     return row, "survived", ""
 
 
