@@ -24,8 +24,8 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	@mkdir -p $(BUILD_DIR)/synth
 	@printf '%s\n' $(call flat_list,rtl/bmt_$*.f) > $(BUILD_DIR)/synth/$*.f
 	@echo "synth: bmt_dsp_$* at the slow corner"
-	$(GATESYN) tools/synth.tcl bmt_dsp_$* $(BUILD_DIR)/synth/$*.f $(BUILD_DIR)/synth/$* $(SYNTH_DMEM_BYTES) \
-	  2>&1 | tee $(BUILD_DIR)/synth/$*.log
+	set -o pipefail; $(GATESYN) tools/synth.tcl bmt_dsp_$* $(BUILD_DIR)/synth/$*.f $(BUILD_DIR)/synth/$* \
+	  $(SYNTH_DMEM_BYTES) 2>&1 | tee $(BUILD_DIR)/synth/$*.log
 
 .PHONY: test-top-poppy
 
