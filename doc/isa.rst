@@ -185,6 +185,18 @@ Slot 0: scalar ALU, control and lanes
      - ``exsetr ra``
      - ``ra``
      - ``EXEC = ra[15:0]``
+   * - 0x28
+     - ``dbany mk, target, join``
+     - ``mk`` in 23:21, hint in 24, join offset in 20:11, target offset in 10:0
+     - divergent branch: lane *i* takes it when any of bits ``4i`` to ``4i+3`` of ``mk`` is set
+   * - 0x29
+     - ``dball mk, target, join``
+     - as ``dbany``
+     - divergent branch: lane *i* takes it when all of bits ``4i`` to ``4i+3`` of ``mk`` are set
+   * - 0x2A
+     - ``dpop``
+     - none
+     - pops the divergence stack: ``EXEC`` = the entry's restore mask and its pending path is dropped
 
 ALU function codes are 0 ``add``, 1 ``sub``, 2 ``and``, 3 ``or``, 4 ``xor``, 5 ``sll``, 6 ``srl``, 7 ``sra``, 8 ``slt``, 9 ``sltu``, 10 ``min``, 11 ``max``, 12 ``minu``, 13 ``maxu``. Shifts use ``rb[4:0]``. ``slt`` and ``sltu`` write 0 or 1. Codes 14 and 15 are illegal.
 
@@ -237,8 +249,27 @@ Slot 1: load-store
      - ``vsts vs, ra, vb, mk``
      - ``vs`` in 25:21, as ``vldg``
      - scatter: active lane *i* of ``vs`` is stored to ``ra + vb.lane[i]``
+   * - 0x0D
+     - ``vxtr vd, vb, pos, w, mk``
+     - ``vd``, ``vb``, ``mk`` in 15:13, ``w`` in 12:7, ``pos`` in 6:0
+     - field extract: active lane *i* of ``vd`` = the ``w``-bit field at bit ``pos`` from byte ``vb.lane[i]``, zero-extended
+   * - 0x0E
+     - ``vins vs, vb, pos, w, mk``
+     - ``vs`` in 25:21, as ``vxtr``
+     - field insert: the low ``w`` bits of active lane *i* of ``vs`` are written to that field
 
-Addresses are 32-bit sums. Scalar accesses are unmasked. ``vld`` and ``vst`` take bytes at any alignment, and byte *j* is active when bit *j* of ``mk`` and lane ``j/4`` of ``EXEC`` are set. A gather or scatter lane is active when bit ``4i`` of ``mk`` and lane *i* of ``EXEC`` are set, and accesses one 32-bit word. When several active scatter lanes write the same word, the highest lane wins. Opcodes 0x0D to 0x1F are reserved for field extract and insert, packet queue and DMA instructions and raise ``ILLEGAL`` in this release.
+Addresses are 32-bit sums. Scalar accesses are unmasked. ``vld`` and ``vst`` take bytes at any alignment, and byte *j* is active when bit *j* of ``mk`` and lane ``j/4`` of ``EXEC`` are set. A gather or scatter lane is active when bit ``4i`` of ``mk`` and lane *i* of ``EXEC`` are set, and accesses one 32-bit word. When several active scatter lanes write the same word, the highest lane wins. Opcodes 0x10 to 0x17 are reserved for the packet queue instructions and 0x18 to 0x1F for DMA commands, and raise ``ILLEGAL`` in this release.
+
+Field extract and insert
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Fields are numbered in network order. Bit 0 of a byte is its most significant bit, and a field continues from bit 7 of one byte into bit 0 of the next, so header fields extract with the offsets that the standards draw. For lane *i*, the field starts at bit ``pos[2:0]`` of the byte at ``A = vb.lane[i] + pos[6:3]`` and is ``w`` bits long, with ``w`` from 1 to 32. It covers the ``ceil((pos[2:0] + w) / 8)`` bytes from ``A``, at most five, which always lie in two consecutive words. The first bit of the field is the most significant bit of the value. ``vxtr`` writes the value to lane *i* of ``vd`` zero-extended to 32 bits. ``vins`` writes the low ``w`` bits of lane *i* of ``vs`` into the field and leaves every other bit of the touched bytes unchanged.
+
+For example, with ``vb.lane[i]`` at the start of an IPv4 header, ``vxtr vd, vb, 4, 4, mk`` extracts the IHL, ``vxtr vd, vb, 64, 8, mk`` the TTL, and with ``vb.lane[i]`` at an 802.1Q tag's TCI, ``vxtr vd, vb, 4, 12, mk`` extracts the VLAN ID.
+
+A lane is active when bit ``4i`` of ``mk`` and lane *i* of ``EXEC`` are set. Inactive lanes of ``vd`` keep their value, and an inactive lane of ``vins`` writes nothing. When fields of several active lanes of one ``vins`` overlap, the highest lane wins every bit it writes. An insert reads and writes its words as one operation, so a younger access to the same words, including a second insert into the same byte, sees the inserted bits.
+
+A ``w`` of 0 or above 32 raises ``ILLEGAL``. An active lane whose touched bytes reach ``DMEM_BYTES`` or beyond raises ``RANGE``. There is no alignment fault. Bytes of the ingress ring that are not yet written make an extract or insert wait, as loads do.
 
 Faults of slot 1 are ``MISALIGNED`` for a halfword at an odd address, a word or an active gather or scatter lane at an address that is not a multiple of 4, and ``RANGE`` for any active byte at or beyond ``DMEM_BYTES``. Masked-off bytes and lanes are not checked. A vector access with no active byte performs no access.
 
@@ -389,7 +420,7 @@ A fault leaves the whole bundle uncommitted: no register, memory, loop, mask, do
      - third nested loop, or an inner loop that does not end before its outer loop
    * - 6
      - ``STACK``
-     - reserved for the divergence stack
+     - a divergent branch with the stack full, ``dpop`` of an empty stack
    * - 7
      - ``COMMAND``
      - bad CRC or checksum command
@@ -402,4 +433,20 @@ Doorbells
 Divergence
 ----------
 
-Divergent branches and the divergence stack are not built in this release, and their opcodes (slot 0, 0x28 to 0x2F) raise ``ILLEGAL``. Their rules are fixed as follows. A divergent branch names its reconvergence PC, which the assembler places at the immediate post-dominator. A stack entry holds the reconvergence PC, the mask to restore there, and the start PC and mask of the path still to run. The branch runs the taken lanes first, then the other lanes, and at the reconvergence PC pops the entry and restores exactly the mask it pushed. A branch skips the push only when one of its two targets is the reconvergence PC and that PC equals the top entry's, and the leaving lanes are then parked in the top entry's restore mask. After a pop, the new top entry is checked against the same PC. A path with no active lane is skipped. A ninth push and a pop of an empty stack raise ``STACK``.
+A divergent branch splits the active lanes into those that take it and those that do not, runs the two groups one after the other, and joins them again at its reconvergence PC, which the assembler places at the branch's immediate post-dominator. The branch at PC *p* has the target ``T = p + target offset`` (11-bit two's complement), the fall-through ``F = p + 1`` and the join ``J = p + join offset`` (10-bit two's complement), all modulo 4,096. The hint bit only affects timing, as for the other branches.
+
+The divergence stack holds up to eight entries. An entry holds the reconvergence PC, the mask to restore there, and, when the branch left a second path to run, that path's start PC and mask. The stack is empty after either reset.
+
+Let *A* be ``EXEC``, *Tk* the lanes of *A* that take the branch and *Nt* the rest of *A*. The branch takes the first of these rules that applies:
+
+* When *A* is zero, neither path has an active lane and execution continues at ``J``.
+* When *Nt* is zero, execution continues at ``T`` and the stack is unchanged. When *Tk* is zero, execution continues at ``F`` and the stack is unchanged. The same holds when ``T`` equals ``F``, which then takes every lane.
+* When ``T`` or ``F`` equals ``J`` and ``J`` equals the reconvergence PC of the top entry, nothing is pushed. The lanes that go to ``J`` are parked by ORing them into the top entry's restore mask, ``EXEC`` becomes the other lanes and execution continues at the other target.
+* When ``T`` or ``F`` equals ``J`` otherwise, an entry is pushed with reconvergence PC ``J``, restore mask *A* and no second path. ``EXEC`` becomes the lanes of the other target and execution continues there.
+* Otherwise an entry is pushed with reconvergence PC ``J``, restore mask *A* and second path (``F``, *Nt*). ``EXEC`` becomes *Tk* and execution continues at ``T``.
+
+Whenever execution arrives at the reconvergence PC of the top entry, by any sequential step, branch, jump, loop return or path switch, the bundle there does not issue yet. If the top entry has a second path, ``EXEC`` becomes that path's mask, the path is removed from the entry and execution continues at its start PC. Otherwise the entry is popped and ``EXEC`` becomes its restore mask, and the new top entry is checked against the same PC in the same way. The bundle at ``J`` issues once no top entry has ``J`` as its reconvergence PC.
+
+``dpop`` pops the top entry, sets ``EXEC`` to its restore mask and drops its second path, and execution continues at the next bundle. A divergent branch that needs a ninth entry and a ``dpop`` of an empty stack raise ``STACK``. A faulting bundle leaves the stack unchanged. A divergent branch in the bundle at an active loop's end raises ``ILLEGAL``, as other control transfers there do. A write of ``EXEC`` by ``exset`` or ``exsetr`` inside a divergent region is allowed, and the pop still restores the mask that was pushed.
+
+Because the taken lanes run first, a divergent branch that splits the lanes or that all lanes take behaves as a taken branch for the hint. A per-lane loop whose back edge is a divergent branch with the exit as its join uses one stack entry for all of its iterations, because every later iteration finds its join at the top entry and parks its leaving lanes there.

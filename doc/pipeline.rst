@@ -103,7 +103,7 @@ Faults
      - EX1, load-store unit
      - access beyond the data memory or off its natural alignment
 
-Faults found in ID travel with the bundle to EX1, where they are merged with the unit faults. The lowest slot is recorded. Within a slot ``ILLEGAL`` comes first, then ``CONFLICT``, then the checks of the slot, and a ``CONFLICT`` belongs to the lower of the two slots. The faulting bundle and the bundle that issues behind it are killed, the PC is set to the faulting bundle and the core halts. ``STACK`` is never raised in this release.
+Faults found in ID travel with the bundle to EX1, where they are merged with the unit faults. The lowest slot is recorded. Within a slot ``ILLEGAL`` comes first, then ``CONFLICT``, then the checks of the slot, and a ``CONFLICT`` belongs to the lower of the two slots. The faulting bundle and the bundle that issues behind it are killed, the PC is set to the faulting bundle and the core halts. 
 
 Run control
 -----------
