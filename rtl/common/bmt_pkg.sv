@@ -419,4 +419,39 @@ package bmt_pkg;
     return (diff != '0) && !diff[SEQ_W-1];
   endfunction
 
+  // Packet port queue instructions, load-store unit to packet port
+  typedef enum logic [2:0] {
+    PKTQ_RXPOP  = 3'd0,
+    PKTQ_RXSTAT = 3'd1,
+    PKTQ_RXMETA = 3'd2,
+    PKTQ_TXSEG  = 3'd3,
+    PKTQ_TXMETA = 3'd4,
+    PKTQ_TXPUSH = 3'd5
+  } pktq_op_e;
+
+  typedef struct packed {
+    pktq_op_e                         op;
+    logic                             high;
+    logic [SEQ_W-1:0]                 seq;
+    logic [LDM_TAG_W-1:0]             tag;
+    logic [NUM_LANES-1:0]             lane_en;
+    logic [NUM_LANES-1:0][LANE_W-1:0] word_a;
+    logic [NUM_LANES-1:0][LANE_W-1:0] word_b;
+  } pktq_cmd_t;
+
+  typedef struct packed {
+    logic                             valid;
+    logic [LDM_TAG_W-1:0]             tag;
+    logic [NUM_LANES-1:0][LANE_W-1:0] data;
+  } pktq_rsp_t;
+
+  // Age of the core's outstanding accesses, for egress reads and ring release
+  typedef struct packed {
+    logic             enter_valid;
+    logic [SEQ_W-1:0] enter_seq;
+    logic             perform_valid;
+    logic [SEQ_W-1:0] perform_seq;
+    logic             drain;
+  } pkt_order_t;
+
 endpackage

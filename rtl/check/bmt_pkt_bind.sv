@@ -1,0 +1,43 @@
+// Checker bind of the packet port
+
+bind bmt_pkt_port bmt_pkt_chk #(
+    .DMEM_BYTES(DMEM_BYTES),
+    .RING_BYTES(RING_BYTES)
+) u_pkt_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .core_rst_n       (core_rst_n),
+    .core_up_q        (core_up_q),
+    .rx_tdata         (rx_tdata),
+    .rx_tkeep         (rx_tkeep),
+    .rx_tlast         (rx_tlast),
+    .rx_tuser         (rx_tuser),
+    .rx_tvalid        (rx_tvalid),
+    .rx_tready        (rx_tready),
+    .tx_tdata         (tx_tdata),
+    .tx_tkeep         (tx_tkeep),
+    .tx_tlast         (tx_tlast),
+    .tx_tuser         (tx_tuser),
+    .tx_tvalid        (tx_tvalid),
+    .tx_tready        (tx_tready),
+    .lsu_pkt_cmd_valid(lsu_pkt_cmd_valid),
+    .pkt_lsu_cmd_ready(pkt_lsu_cmd_ready),
+    .lsu_pkt_cmd      (lsu_pkt_cmd),
+    .pkt_lsu_rsp      (pkt_lsu_rsp),
+    .pkt_ldm_ing_valid(pkt_ldm_ing_valid),
+    .pkt_ldm_ing_addr (pkt_ldm_ing_addr),
+    .pkt_ldm_egr_valid(pkt_ldm_egr_valid),
+    .ldm_pkt_egr_ready(ldm_pkt_egr_ready),
+    .pkt_ldm_egr_req  (pkt_ldm_egr_req),
+    .pkt_core_ring    (pkt_core_ring),
+    .ing_all_progress (ing_all_progress),
+    .ing_track_ready  (ing_track_ready),
+    .rxq_ing_held     (rxq_ing_held),
+    .txq_port_free    (txq_port_free),
+    .rxq_alloc        (u_rxq.alloc_q),
+    .rxq_pop          (u_rxq.pop_q),
+    .rxq_release      (u_rxq.release_q),
+    .ing_fid          (u_ingress.fid_q),
+    .chunk_count      (u_egr_rd.chunk_count_q),
+    .release_count    (u_egr_rd.rel_count_q)
+);

@@ -1,0 +1,110 @@
+// Stream trackers on the block reset
+
+module bmt_pkt_track
+  import bmt_pkg::*;
+  import bmt_pkt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic core_track_up,
+
+    // Ingress stream
+    input  logic rx_tvalid,
+    input  logic rx_tlast,
+    output logic rx_tready,
+    output logic track_ing_valid,
+    input  logic ing_track_ready,
+
+    // Egress stream
+    input  logic                             asm_track_valid,
+    input  stream_beat_t                     asm_track_beat,
+    output logic                             track_asm_ready,
+    output logic         [STREAM_DATA_W-1:0] tx_tdata,
+    output logic         [STREAM_KEEP_W-1:0] tx_tkeep,
+    output logic                             tx_tlast,
+    output logic         [STREAM_USER_W-1:0] tx_tuser,
+    output logic                             tx_tvalid,
+    input  logic                             tx_tready
+);
+
+  // Ingress: remember an open upstream frame, and after a core reset drop
+  // its remaining beats up to tlast
+  logic rx_in_frame_q;
+  logic rx_drop_q;
+  logic rx_take;
+
+  assign rx_tready = core_track_up && (rx_drop_q || ing_track_ready);
+  assign track_ing_valid = rx_tvalid && core_track_up && !rx_drop_q;
+  assign rx_take = rx_tvalid && rx_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_in_frame_q <= 1'b0;
+      rx_drop_q     <= 1'b0;
+    end else begin
+      if (rx_take) begin
+        rx_in_frame_q <= !rx_tlast;
+      end
+      if (!core_track_up && rx_in_frame_q) begin
+        rx_drop_q <= 1'b1;
+      end else if (rx_take && rx_tlast) begin
+        rx_drop_q <= 1'b0;
+      end
+    end
+  end
+
+  // Egress: the output register is kept through a core reset, and a frame
+  // left open by it is closed with a one-byte last beat flagged as an error
+  logic         tx_in_frame_q;
+  logic         tx_close_q;
+  logic         tx_free;
+  logic         tx_load;
+  logic         tx_close;
+  stream_beat_t tx_beat_q;
+
+  assign tx_free = !tx_tvalid || tx_tready;
+  assign tx_close = tx_close_q && core_track_up && tx_free;
+  assign track_asm_ready = tx_free && core_track_up && !tx_close_q;
+  assign tx_load = asm_track_valid && track_asm_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_tvalid     <= 1'b0;
+      tx_in_frame_q <= 1'b0;
+      tx_close_q    <= 1'b0;
+    end else begin
+      if (tx_close || tx_load) begin
+        tx_tvalid <= 1'b1;
+      end else if (tx_tready) begin
+        tx_tvalid <= 1'b0;
+      end
+      if (tx_close) begin
+        tx_in_frame_q <= 1'b0;
+      end else if (tx_load) begin
+        tx_in_frame_q <= !asm_track_beat.last;
+      end
+      if (!core_track_up && tx_in_frame_q) begin
+        tx_close_q <= 1'b1;
+      end else if (tx_close) begin
+        tx_close_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tx_close) begin
+      tx_beat_q.data <= '0;
+      tx_beat_q.keep <= STREAM_KEEP_W'(1);
+      tx_beat_q.last <= 1'b1;
+      tx_beat_q.user <= STREAM_USER_W'(1);
+    end else if (tx_load) begin
+      tx_beat_q <= asm_track_beat;
+    end
+  end
+
+  assign tx_tdata = tx_beat_q.data;
+  assign tx_tkeep = tx_beat_q.keep;
+  assign tx_tlast = tx_beat_q.last;
+  assign tx_tuser = tx_beat_q.user;
+
+endmodule
