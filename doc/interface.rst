@@ -251,12 +251,199 @@ Interrupt causes
      - job completion
      - a completion entry is posted (lookaside build)
 
-Ingress ring rules
-------------------
+Packet port
+-----------
 
-The packet port is not built in this release, and its ports are tied off as the README lists. The following rules of the ring are fixed now, because the load-store unit, the CRC reader and the data memory already follow them.
+The packet port (``bmt_pkt_port``, inline build) writes every frame it receives into the ingress ring, keeps a record of the frame in the rx queue, and sends the frames that tx descriptors name on the egress stream with a new FCS. The ring is the top ``RING_BYTES`` of data memory, which must be half of ``DMEM_BYTES``. Frames are numbered modulo 256 from 0 after either reset.
 
-* Ingress accepts the first beat of a frame only when the free ring space from the frame's start address holds a largest frame (9,216 bytes plus the placement skew). Every frame whose descriptor the program can see is therefore able to finish.
-* Ring space is released in frame order, and only when egress has read the frame and every older load-store read and write and every older CRC and DMA access to the released frames has been performed.
-* A load-store access or a CRC block that touches ring bytes not yet written waits until ingress has written them. Load-store accesses wait before the memory window with younger accesses behind them, while a CRC block waits alone.
-* Until tlast has arrived, a transmit segment that ends at the frame's end less its FCS uses only bytes at least 4 behind the write pointer.
+Ingress and placement
+~~~~~~~~~~~~~~~~~~~~~
+
+Frame *k* starts at the first 128-byte boundary at or above the end of frame *k-1*, rounded up to a word, plus a skew of 64 x ((*k* / 8) mod 2) + 8 x (*k* mod 8) bytes. Frame 0 starts at the ring base. When fewer than 9,216 bytes would remain from that start to the end of the ring, the frame starts at the ring base plus its skew instead, so a frame never wraps. Beat *j* of a frame is written at its start plus 64 *j*, and every word that holds a kept byte is written whole.
+
+Ingress holds ``rx_tready`` low before the first beat of a frame while the rx queue holds 64 frames, or while the 9,216 bytes from the frame's start hold a byte of a frame that is not yet released. Once a first beat is taken, ``rx_tready`` stays high up to ``tlast``. Every frame that the program can see can therefore finish.
+
+The FCS is checked in line with CRC-32 over every byte of the frame, the FCS included. A frame longer than 9,216 bytes keeps its first 9,216 bytes, and the rest is not written. The record of a frame holds the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Set when
+     - Value
+   * - start
+     - first beat taken
+     - byte address of the frame in data memory
+   * - metadata
+     - first beat taken
+     - ``tuser`` of the first beat, with bit 0 read as zero when that beat is also the last
+   * - length
+     - ``tlast`` taken
+     - bytes kept, FCS included, at most 9,216
+   * - ``FCS_BAD``
+     - ``tlast`` taken
+     - the CRC-32 residue of the whole frame is not 0xDEBB20E3
+   * - ``UPSTREAM``
+     - ``tlast`` taken
+     - bit 0 of ``tuser`` on the last beat
+   * - ``TRUNCATED``
+     - ``tlast`` taken
+     - the frame was longer than 9,216 bytes
+
+A frame is *bad* when any of the three status bits is set.
+
+Ring state for the core
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The load-store unit and the CRC reader see the ring through ``ring_state_t``. The bytes from ``wr_ptr`` up to ``free_end``, circularly within the ring, are not yet written, and equal pointers mean that no byte is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``active``
+     - set except during the core reset and the cycle after it
+   * - ``wr_ptr``
+     - inside a frame, its start plus 64 times the beats written; between frames, the start of the next frame
+   * - ``free_end``
+     - the start of the oldest frame not yet released, or ``wr_ptr`` when every frame is released
+
+A read of a finished frame past its end does not wait, because ``wr_ptr`` moves to the next frame's start at ``tlast``. The pointers change in the same cycle as the ring write is presented to data memory, so an access that sees a byte as written is ordered after the write.
+
+Queue instructions
+~~~~~~~~~~~~~~~~~~
+
+The load-store unit hands the queue instructions of slot 1 to the port as a ``pktq_cmd_t`` with a valid/ready handshake. The port answers every command taken in the next cycle with a ``pktq_rsp_t`` that carries the command's tag and one 32-bit word per lane. A lane that is off in ``lane_en`` gets zero and changes nothing. ``TXPUSH`` is taken only when the tx queue has room for all its active lanes, and no command is taken during the core reset or in the cycle after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Operands per lane
+     - Action
+     - Answer per lane
+   * - ``RXPOP``
+     - none
+     - active lanes take the next frames whose first beat has been taken, in lane order
+     - rx word, or zero when no frame is left
+   * - ``RXSTAT``
+     - ``word_a``: rx word
+     - none
+     - status word of the named frame
+   * - ``RXMETA``
+     - ``word_a``: rx word, ``high`` selects bits 63:32
+     - none
+     - half of the frame's metadata
+   * - ``TXSEG``
+     - ``word_a``: segment word
+     - stages the lane's second segment
+     - zero
+   * - ``TXMETA``
+     - ``word_a``, ``word_b``: metadata bits 31:0 and 63:32
+     - stages the lane's egress metadata
+     - zero
+   * - ``TXPUSH``
+     - ``word_a``, ``word_b``: tx words A and B
+     - queues one tx descriptor per active lane, lower lanes first
+     - zero
+
+``RXSTAT`` and ``RXMETA`` return zero for a frame that is released or has not arrived. A staged segment or metadata word stays until the same lane stages another one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - rx word
+     - 17:0, 25:18, 31
+     - start address, frame number, valid
+   * - status word
+     - 13:0, 14, 15, 16, 25:18, 31
+     - length, ``FCS_BAD``, ``UPSTREAM``, ``TRUNCATED``, frame number, ``tlast`` taken (the other fields are zero until then)
+   * - tx word A
+     - 17:0, 25:18, 27:26, 28, 29, 30, 31
+     - ring segment start, frame number *N*, end kind, append FCS, release through *N*, use the staged metadata (else *N*'s), add the staged segment
+   * - tx word B
+     - 13:0, 14
+     - ring segment length for end kind 0, staged segment goes first
+   * - segment word
+     - 17:0, 31:18
+     - start address, length
+
+.. list-table::
+   :header-rows: 1
+
+   * - End kind
+     - The ring segment ends at
+   * - 0
+     - its start plus the length in word B
+   * - 1
+     - the end of frame *N* less its 4 FCS bytes
+   * - 2
+     - the end of frame *N*
+   * - 3
+     - no ring segment
+
+The rx queue holds 64 frames and the tx queue 32 descriptors.
+
+Egress
+~~~~~~
+
+Egress takes tx descriptors in the order they were queued. It sends the ring segment and the staged segment joined at byte granularity, the staged one first when word B bit 14 is set, and a descriptor whose segments hold no byte sends nothing. ``tuser`` of the first beat carries the metadata. When word A bit 28 is set, the CRC-32 of the bytes sent is appended, least significant byte first, and a last beat of more than 60 bytes spills the FCS into one more beat. When frame *N* is bad, the appended FCS is inverted, and bit 0 of ``tuser`` on the last beat is set whether or not an FCS is appended.
+
+Egress reads ring bytes only once they are written, so a frame can leave while it still arrives. Until ``tlast`` of frame *N* is taken, a segment with end kind 1 uses only bytes at least 4 behind ``wr_ptr``, so that no byte of the received FCS is sent as payload. The last beat of a descriptor that has a ring segment waits until ``tlast`` of frame *N* is taken, because it carries the status. Egress reads a descriptor's bytes only after every load-store request older than the ``TXPUSH`` has entered the memory window (``pkt_order_t.enter``).
+
+A descriptor with word A bit 29 set releases the ring through frame *N*, that is frame *N* and every older frame. The release takes effect once every read of the descriptor is answered, ``tlast`` of frame *N* is taken, no load-store or CRC access older than the ``TXPUSH`` is left unperformed (``pkt_order_t.perform``), and ``pkt_order_t.drain`` is clear. Releases take effect in descriptor order. A descriptor with end kind 3 and no staged segment sends nothing and only releases, which drops frames. Place the release on the last descriptor that names a frame, because a descriptor must never name a released frame.
+
+Ordering where requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - A load-store access or a CRC block and ring bytes not yet written
+     - the access waits until ingress has written them; load-store accesses wait before the memory window with younger ones behind them, a CRC block waits alone
+   * - ``RXPOP`` in the cycle a first beat is taken
+     - the frame is seen by the next ``RXPOP``
+   * - A store older than a ``TXPUSH`` to bytes the descriptor sends
+     - the stored bytes are sent
+   * - A CRC or load-store access older than a releasing ``TXPUSH``, to the released frames
+     - performed before the release, so ingress never overwrites it
+   * - Egress of frame *N* before its ``tlast``, end kind 1
+     - bytes at least 4 behind ``wr_ptr`` only; the rest and the last beat after ``tlast``
+   * - Two descriptors that name one frame
+     - both are sent, in order; only the last may release it
+   * - A release through a frame that a later descriptor names
+     - not allowed; the later descriptor reads released space
+   * - ``RXPOP`` with more active lanes than visible frames
+     - the lowest active lanes get the frames in order, the others get zero
+   * - ``TXPUSH`` with several active lanes
+     - queued and sent in lane order
+
+Resets
+~~~~~~
+
+The core reset empties both queues, resets the ring to frame 0 at the ring base and drops every read in flight. Two trackers and the egress output register run on ``rst_n`` only. The ingress tracker remembers whether the upstream is inside a frame; if a core reset hits one, ingress keeps ``rx_tready`` high after the reset and drops the frame's remaining beats up to its ``tlast``. The egress tracker remembers whether a frame is open on ``tx``; a beat already valid on ``tx`` is held until it is taken, and after the reset the frame is closed with a last beat of one zero byte (``tkeep`` 0x1) and bit 0 of ``tuser`` set. ``rst_n`` resets the trackers too, and the stream peers must be reset with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Core reset with ingress inside a frame
+     - the frame is lost, its remaining beats are taken and dropped, and the next frame is frame 0
+   * - Core reset with egress inside a frame
+     - the frame is closed by a one-byte error beat before any new frame
+   * - Beat offered in the first cycle after the core reset ends
+     - ``rx_tready`` is low in that cycle and the beat is taken in the next
+   * - Queue instruction in the first cycle after the core reset ends
+     - taken in the next cycle
+
+Checker
+~~~~~~~
+
+``bmt_pkt_chk`` is bound into ``bmt_pkt_port`` by ``rtl/check/bmt_pkt_bind.sv`` and listed in ``rtl/check/pkt_chk.f``. It checks that both stream beats and the egress read are held until taken, that tkeep is full before ``tlast``, that no stream transfer happens in reset, that ingress stays ready inside a frame, that every command is answered in the next cycle, that ring writes and ring pointers stay in the ring and the write pointer never moves back inside a frame, and that the queue and buffer levels stay within their depths.

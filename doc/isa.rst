@@ -242,6 +242,49 @@ Addresses are 32-bit sums. Scalar accesses are unmasked. ``vld`` and ``vst`` tak
 
 Faults of slot 1 are ``MISALIGNED`` for a halfword at an odd address, a word or an active gather or scatter lane at an address that is not a multiple of 4, and ``RANGE`` for any active byte at or beyond ``DMEM_BYTES``. Masked-off bytes and lanes are not checked. A vector access with no active byte performs no access.
 
+Packet queue instructions
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Slot-1 opcodes 0x10 to 0x17 move descriptors between vector registers and the packet port, one frame per lane, so that one bundle takes or sends up to 16 frames. A lane is active when lane *i* of ``EXEC`` and bit ``4i`` of ``mk`` are set. The word formats and what the port does with them are in the interface specification, section Packet port. The load-store side of these instructions is not built in this release, and the opcodes raise ``ILLEGAL``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - Assembler
+     - Fields
+     - Operation
+   * - 0x10
+     - ``rxpop vd, mk``
+     - ``vd``, ``mk`` in 10:8
+     - active lanes of ``vd`` get the rx words of the next visible frames, lowest lane first, and zero when no frame is left
+   * - 0x11
+     - ``rxstat vd, va, mk``
+     - ``vd``, ``va``, ``mk`` in 10:8
+     - active lane *i* of ``vd`` gets the status word of the frame named by the rx word in ``va.lane[i]``
+   * - 0x12
+     - ``rxmeta vd, va, h, mk``
+     - ``vd``, ``va``, ``mk`` in 10:8, ``h`` in 0
+     - active lane *i* of ``vd`` gets metadata bits 31:0 (``h`` = 0) or 63:32 (``h`` = 1) of the frame named by ``va.lane[i]``
+   * - 0x13
+     - ``txseg va, mk``
+     - ``va``, ``mk`` in 10:8
+     - stages ``va.lane[i]`` as the second segment of lane *i*
+   * - 0x14
+     - ``txmeta va, vb, mk``
+     - ``va``, ``vb``, ``mk`` in 10:8
+     - stages ``{vb.lane[i], va.lane[i]}`` as the egress metadata of lane *i*
+   * - 0x15
+     - ``txpush va, vb, mk``
+     - ``va``, ``vb``, ``mk`` in 10:8
+     - queues one tx descriptor per active lane from words A (``va``) and B (``vb``), lowest lane first
+   * - 0x16, 0x17
+     - none
+     - none
+     - reserved, ``ILLEGAL``
+
+``rxpop``, ``rxstat`` and ``rxmeta`` write ``vd`` through the scoreboard like a load. A ``txpush`` takes its age at issue like an engine command: egress reads its bytes only after every older store has entered the memory window, and a release that it carries waits for every older load-store and CRC access. ``txpush`` waits in the load-store unit while the tx queue lacks room for its active lanes.
+
 Slot 2: vector ALU and permute
 ------------------------------
 

@@ -168,3 +168,28 @@ Timing
 ------
 
 Two paths set the cycle time of the pipeline. The IF path runs from the instruction memory output through the syllable-0 predecode and a 12-bit target add to the next memory address. The ID path runs from the branch operand read through the compare to the redirect of the memory address. To keep the ID path short, the branch and loop targets are added in IF, and the branch operands are read through one-hot register selects that are decoded in IF. Neither path passes through forwarding, and the loop-end compare in IF uses only flops.
+
+Packet port
+-----------
+
+The packet port runs beside the pipeline and meets it only through the queue instructions and the ring state. Its latencies, counted from the cycle in which a transfer is taken, are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - Ingress beat taken to ring write presented to data memory, and to ``wr_ptr`` and the rx record updated
+     - 1
+   * - Queue instruction taken to its answer
+     - 1
+   * - ``TXPUSH`` taken to the first egress read presented to data memory, frame already written
+     - 3
+   * - Egress read answered to its first byte valid on ``tx``
+     - 4
+   * - Ingress status of frame *N* at ``tlast`` to egress seeing it
+     - 2
+
+Egress keeps up to 8 reads in flight and sends one beat per cycle, FCS included, when data memory takes a read every cycle (``make test-pkt``, ``pkt_fcs_rate``: 1.000 beats per cycle over frames of 4,097 to 9,216 bytes). The data memory gives the egress port one window slot, which takes a read every two cycles, so in the whole build egress is limited to 32 bytes per cycle. That is still more than the 100 Gb/s port (31.25 bytes per cycle at 400 MHz, before the inter-frame gap). Ingress takes a beat every cycle.
+
+The FCS step over a beat is the longest path of the port: the valid bytes are shifted to the end of the beat, the CRC register is placed in front of them, and one XOR tree of up to 512 inputs per CRC bit follows. At ingress it starts at the ``tdata`` and ``tkeep`` inputs and also feeds the next frame's placement at ``tlast``. Neither path has been timed by synthesis.
