@@ -411,6 +411,8 @@ Ordering where requests meet
      - the frame is seen by the next ``RXPOP``
    * - A store older than a ``TXPUSH`` to bytes the descriptor sends
      - the stored bytes are sent
+   * - A store younger than a ``TXPUSH`` to bytes the descriptor sends
+     - not ordered in this release: egress may send the old or the new bytes, so rewrite a frame before you queue its descriptor
    * - A CRC or load-store access older than a releasing ``TXPUSH``, to the released frames
      - performed before the release, so ingress never overwrites it
    * - Egress of frame *N* before its ``tlast``, end kind 1

@@ -236,6 +236,7 @@ class Bench {
   bool order_enter_hold = false;
   bool order_perform_hold = false;
   bool order_drain = false;
+  bool nothing_released = false;
 
   uint64_t cycle() const { return cycle_; }
   int errors() const { return errors_ + static_cast<int>(ctx_->errorCount()); }
@@ -621,6 +622,18 @@ class Bench {
     }
     if (rx_open_ && !ready && !core_in_reset_ && !rx_dropping_ && cycle_ > core_up_cycle_ + 1) {
       error("tready low inside a frame");
+    }
+    // With nothing released every frame taken is held, so the room is known exactly
+    if (nothing_released && !rx_open_ && !core_in_reset_ && cycle_ > core_up_cycle_ + 1) {
+      std::vector<int> held;
+      for (size_t k = 0; k < rx_.size(); k++) {
+        held.push_back(static_cast<int>(k));
+      }
+      const bool room = room_for(next_start_, held) && rx_.size() < static_cast<size_t>(kRxqDepth);
+      if (room != ready) {
+        error("tready %d before frame %zu at 0x%05x, but the ring %s room", ready, rx_.size(), next_start_,
+              room ? "has" : "lacks");
+      }
     }
     if (!ready) {
       return;
@@ -1270,6 +1283,7 @@ void test_room(const char* name, uint32_t seed, bool small) {
     b.offer(f);
   }
   // Nothing is released: the frames taken must be exactly those that fit
+  b.nothing_released = true;
   size_t seen = 0;
   uint64_t still = 0;
   b.run_until(
@@ -1311,6 +1325,7 @@ void test_room(const char* name, uint32_t seed, bool small) {
   for (int k = 0; k < 20; k++) {
     b.step();
   }
+  b.nothing_released = false;
   if (b.rx().size() != expect) {
     b.error("ingress took %zu frames, expected %zu before the ring or queue is full", b.rx().size(), expect);
   }
@@ -1396,7 +1411,7 @@ void test_forward_random(const char* name, uint32_t seed, double tx_p, double me
   };
   auto frames = frames_of("mix");
   std::vector<WireFrame> list;
-  for (int i = 0; i < 240; i++) {
+  for (int i = 0; i < 1200; i++) {
     WireFrame f = frames[(i * 7 + static_cast<int>(seed)) % frames.size()];
     if (i % 11 == 3) {
       f.bytes[rng() % f.bytes.size()] ^= 0x01;
@@ -1406,7 +1421,7 @@ void test_forward_random(const char* name, uint32_t seed, double tx_p, double me
     }
     list.push_back(f);
   }
-  run_forward(b, p, list, 1500000, "frames forwarded");
+  run_forward(b, p, list, 4000000, "frames forwarded");
   report(name, b, p.completed > 0,
          std::to_string(p.completed) + " frames sent, " + std::to_string(p.dropped) + " dropped");
 }
@@ -1592,42 +1607,51 @@ void test_line_rate(const char* name, uint32_t seed) {
 }
 
 // Core reset and block reset in mid-frame, with a transfer in the first cycle after each
-void test_resets(const char* name, uint32_t seed, bool block) {
+void test_resets(const char* name, uint32_t seed, bool block, int rounds) {
   Bench b(seed);
   b.tx_ready_p = 0.5;
-  Program p(b, seed + 7);
-  p.make = [&](int s) { return forward_in_place(b, s); };
   auto jumbo = frames_of("jumbo");
   auto mix = frames_of("mix");
-  b.offer(jumbo[0]);
-  b.offer(jumbo[1]);
-  // Let egress start the first frame and ingress be inside the second
-  b.run_until(
-      [&] {
-        p.tick();
-        return b.rx().size() == 2 && b.rx_open() && b.out_open();
-      },
-      20000, "both streams in mid-frame");
-  if (block) {
-    b.block_reset(4);
-  } else {
-    b.core_reset_start();
-    for (int k = 0; k < 16; k++) {
-      b.step();
+  int after_ok = 0;
+  for (int round = 0; round < rounds && b.errors() == 0; round++) {
+    Program p(b, seed + 7 + round);
+    p.make = [&](int s) { return forward_in_place(b, s); };
+    p.popped = static_cast<int>(b.rx().size());
+    const int base = p.popped;
+    b.offer(jumbo[round % jumbo.size()]);
+    b.offer(jumbo[(round + 1) % jumbo.size()]);
+    // Let egress start the first frame and ingress be inside the second
+    b.run_until(
+        [&] {
+          p.tick();
+          return b.rx().size() == static_cast<size_t>(base) + 2 && b.rx_open() && b.out_open();
+        },
+        20000, "both streams in mid-frame");
+    if (block) {
+      b.block_reset(4);
+    } else {
+      b.core_reset_start();
+      for (int k = 0; k < 16; k++) {
+        b.step();
+      }
+      b.core_reset_end();
     }
-    b.core_reset_end();
+    // Offer a new frame and a queue instruction in the first cycle after the reset
+    Program q(b, seed + 8 + round);
+    q.make = [&](int s) { return forward_in_place(b, s); };
+    std::vector<WireFrame> after;
+    for (int k = 0; k < 20; k++) {
+      after.push_back(mix[(round * 20 + k) % mix.size()]);
+    }
+    b.out().clear();
+    run_forward(b, q, after, 100000, "frames after the reset");
+    if (b.rx().empty() || b.rx()[0].start != kRingBase) {
+      b.error("first frame after the reset is not at the ring base");
+    }
+    after_ok += q.completed;
   }
-  // Offer a new frame and a descriptor in the first cycle after the reset
-  Program q(b, seed + 8);
-  q.make = [&](int s) { return forward_in_place(b, s); };
-  std::vector<WireFrame> after(mix.begin(), mix.begin() + 20);
-  b.mark_core_up();
-  b.out().clear();
-  run_forward(b, q, after, 100000, "frames after the reset");
-  if (b.rx().empty() || b.rx()[0].start != kRingBase) {
-    b.error("first frame after the reset is not at the ring base");
-  }
-  report(name, b, q.completed == 20, std::to_string(q.completed) + " frames after the reset");
+  report(name, b, after_ok == 20 * rounds,
+         std::to_string(rounds) + " resets, " + std::to_string(after_ok) + " frames after them");
 }
 
 }  // namespace
@@ -1663,6 +1687,8 @@ int main(int argc, char** argv) {
     test_forward_random("pkt_forward", 15, 1.0, 1.0, false);
     test_forward_random("pkt_forward_backpressure", 16, 0.4, 0.5, false);
     test_forward_random("pkt_segments", 17, 0.7, 0.7, true);
+    test_forward_random("pkt_segments_seed25", 25, 0.5, 0.9, true);
+    test_forward_random("pkt_segments_seed26", 26, 0.95, 0.3, true);
   }
   if (want("stomp")) {
     test_stomp("pkt_stomp", 24);
@@ -1680,8 +1706,8 @@ int main(int argc, char** argv) {
     test_line_rate("pkt_line_rate", 23);
   }
   if (want("reset")) {
-    test_resets("pkt_core_reset", 21, false);
-    test_resets("pkt_block_reset", 22, true);
+    test_resets("pkt_core_reset", 21, false, 6);
+    test_resets("pkt_block_reset", 22, true, 3);
   }
   std::printf("pkt unit testbench: %d failed\n", failures);
   return 0;
