@@ -5,5 +5,6 @@
 -f rtl/core/lsu.f
 -f rtl/ccu/ccu.f
 -f rtl/host/host.f
+-f rtl/pkt/pkt.f
 rtl/top/bmt_core.sv
 rtl/top/bmt_dsp_inline.sv

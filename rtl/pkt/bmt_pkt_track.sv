@@ -33,7 +33,9 @@ module bmt_pkt_track
   logic rx_drop_q;
   logic rx_take;
 
-  assign rx_tready = core_track_up && (rx_drop_q || ing_track_ready);
+  // Gate the stream handshake outputs with the reset itself, so that they are
+  // low from time zero, before the first clock edge resets the flops
+  assign rx_tready = rst_n && core_track_up && (rx_drop_q || ing_track_ready);
   assign track_ing_valid = rx_tvalid && core_track_up && !rx_drop_q;
   assign rx_take = rx_tvalid && rx_tready;
 
@@ -55,6 +57,7 @@ module bmt_pkt_track
 
   // Egress: the output register is kept through a core reset, and a frame
   // left open by it is closed with a one-byte last beat flagged as an error
+  logic         tx_valid_q;
   logic         tx_in_frame_q;
   logic         tx_close_q;
   logic         tx_free;
@@ -62,21 +65,21 @@ module bmt_pkt_track
   logic         tx_close;
   stream_beat_t tx_beat_q;
 
-  assign tx_free = !tx_tvalid || tx_tready;
+  assign tx_free = !tx_valid_q || tx_tready;
   assign tx_close = tx_close_q && core_track_up && tx_free;
   assign track_asm_ready = tx_free && core_track_up && !tx_close_q;
   assign tx_load = asm_track_valid && track_asm_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_tvalid     <= 1'b0;
+      tx_valid_q    <= 1'b0;
       tx_in_frame_q <= 1'b0;
       tx_close_q    <= 1'b0;
     end else begin
       if (tx_close || tx_load) begin
-        tx_tvalid <= 1'b1;
+        tx_valid_q <= 1'b1;
       end else if (tx_tready) begin
-        tx_tvalid <= 1'b0;
+        tx_valid_q <= 1'b0;
       end
       if (tx_close) begin
         tx_in_frame_q <= 1'b0;
@@ -102,9 +105,10 @@ module bmt_pkt_track
     end
   end
 
-  assign tx_tdata = tx_beat_q.data;
-  assign tx_tkeep = tx_beat_q.keep;
-  assign tx_tlast = tx_beat_q.last;
-  assign tx_tuser = tx_beat_q.user;
+  assign tx_tvalid = rst_n && tx_valid_q;
+  assign tx_tdata  = tx_beat_q.data;
+  assign tx_tkeep  = tx_beat_q.keep;
+  assign tx_tlast  = tx_beat_q.last;
+  assign tx_tuser  = tx_beat_q.user;
 
 endmodule

@@ -83,6 +83,11 @@ module bmt_core
   output ldm_rsp_t                      ldm_periph_egr_rsp,
   input  ring_state_t                   periph_core_ring,
   input  logic                          periph_core_busy,
+  output logic                          lsu_pkt_cmd_valid,
+  input  logic                          pkt_lsu_cmd_ready,
+  output pktq_cmd_t                     lsu_pkt_cmd,
+  input  pktq_rsp_t                     pkt_lsu_rsp,
+  output pkt_order_t                    core_pkt_order,
   input  logic                          periph_host_job_done,
 
   output logic                          irq
@@ -159,6 +164,9 @@ module bmt_core
   logic                                 lsu_ccu_pending_valid;
   logic [SEQ_W-1:0]                     lsu_ccu_pending_seq;
   engine_range_t [3:0]                  ccu_lsu_unread;
+
+  // Packet port queue instructions
+  logic                                 pkt_rsp_unused;
 
   bmt_host #(
     .DMEM_BYTES (DMEM_BYTES),
@@ -377,6 +385,21 @@ module bmt_core
   assign all_ldm_req[LDM_REQ_EGRESS] = periph_ldm_egr_req;
   assign ldm_periph_egr_ready = ldm_all_req_ready[LDM_REQ_EGRESS];
   assign ldm_periph_egr_rsp = ldm_all_rsp[LDM_REQ_EGRESS];
+
+  // Queue instructions are not decoded by the load-store unit yet, so no
+  // command reaches the packet port and its answers are not read
+  assign lsu_pkt_cmd_valid = 1'b0;
+  assign lsu_pkt_cmd = '0;
+  assign pkt_rsp_unused = pkt_lsu_cmd_ready ^ (^pkt_lsu_rsp);
+
+  // Order egress reads behind older load-store requests. The load-store unit
+  // and the CRC unit do not report the age of their oldest access that is not
+  // yet performed, so ring release waits until both are idle.
+  assign core_pkt_order.enter_valid = lsu_ccu_pending_valid;
+  assign core_pkt_order.enter_seq = lsu_ccu_pending_seq;
+  assign core_pkt_order.perform_valid = 1'b0;
+  assign core_pkt_order.perform_seq = '0;
+  assign core_pkt_order.drain = lsu_busy | ccu_busy;
 
   // Table DMA is not built in this release: the master stays idle
   assign all_ldm_req_valid[LDM_REQ_DMA] = 1'b0;

@@ -98,6 +98,18 @@ module bmt_dsp_inline
   ldm_req_t    periph_ldm_egr_req;
   ldm_rsp_t    ldm_periph_egr_rsp;
 
+  // Packet port
+  logic                   periph_ldm_ing_valid;
+  logic [DMEM_ADDR_W-1:0] periph_ldm_ing_addr;
+  logic [VBYTES-1:0]      periph_ldm_ing_strb;
+  logic [VLEN-1:0]        periph_ldm_ing_data;
+  logic                   periph_core_busy;
+  logic                   lsu_pkt_cmd_valid;
+  logic                   pkt_lsu_cmd_ready;
+  pktq_cmd_t              lsu_pkt_cmd;
+  pktq_rsp_t              pkt_lsu_rsp;
+  pkt_order_t             core_pkt_order;
+
   bmt_rst_sync u_rst_sync (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -169,29 +181,59 @@ module bmt_dsp_inline
     .mem_rvalid           (mem_rvalid),
     .mem_rready           (mem_rready),
     .core_rst_n           (core_rst_n),
-    .periph_ldm_ing_valid (1'b0),
-    .periph_ldm_ing_addr  ('0),
-    .periph_ldm_ing_strb  ('0),
-    .periph_ldm_ing_data  ('0),
+    .periph_ldm_ing_valid (periph_ldm_ing_valid),
+    .periph_ldm_ing_addr  (periph_ldm_ing_addr),
+    .periph_ldm_ing_strb  (periph_ldm_ing_strb),
+    .periph_ldm_ing_data  (periph_ldm_ing_data),
     .periph_ldm_egr_valid (periph_ldm_egr_valid),
     .ldm_periph_egr_ready (ldm_periph_egr_ready),
     .periph_ldm_egr_req   (periph_ldm_egr_req),
     .ldm_periph_egr_rsp   (ldm_periph_egr_rsp),
     .periph_core_ring     (periph_core_ring),
-    .periph_core_busy     (1'b0),
+    .periph_core_busy     (periph_core_busy),
+    .lsu_pkt_cmd_valid    (lsu_pkt_cmd_valid),
+    .pkt_lsu_cmd_ready    (pkt_lsu_cmd_ready),
+    .lsu_pkt_cmd          (lsu_pkt_cmd),
+    .pkt_lsu_rsp          (pkt_lsu_rsp),
+    .core_pkt_order       (core_pkt_order),
     .periph_host_job_done (1'b0),
     .irq                  (irq)
   );
 
-  // Packet port is not built in this release: ingress is closed and egress idle
-  assign periph_core_ring = '0;
-  assign periph_ldm_egr_valid = 1'b0;
-  assign periph_ldm_egr_req = '0;
-  assign rx_tready = 1'b0;
-  assign tx_tdata = '0;
-  assign tx_tkeep = '0;
-  assign tx_tlast = 1'b0;
-  assign tx_tuser = '0;
-  assign tx_tvalid = 1'b0;
+  bmt_pkt_port #(
+    .DMEM_BYTES(DMEM_BYTES),
+    .RING_BYTES(RING_BYTES)
+  ) u_pkt (
+    .clk              (clk),
+    .rst_n            (sync_rst_n),
+    .core_rst_n       (core_rst_n),
+    .rx_tdata         (rx_tdata),
+    .rx_tkeep         (rx_tkeep),
+    .rx_tlast         (rx_tlast),
+    .rx_tuser         (rx_tuser),
+    .rx_tvalid        (rx_tvalid),
+    .rx_tready        (rx_tready),
+    .tx_tdata         (tx_tdata),
+    .tx_tkeep         (tx_tkeep),
+    .tx_tlast         (tx_tlast),
+    .tx_tuser         (tx_tuser),
+    .tx_tvalid        (tx_tvalid),
+    .tx_tready        (tx_tready),
+    .lsu_pkt_cmd_valid(lsu_pkt_cmd_valid),
+    .pkt_lsu_cmd_ready(pkt_lsu_cmd_ready),
+    .lsu_pkt_cmd      (lsu_pkt_cmd),
+    .pkt_lsu_rsp      (pkt_lsu_rsp),
+    .core_pkt_order   (core_pkt_order),
+    .pkt_ldm_ing_valid(periph_ldm_ing_valid),
+    .pkt_ldm_ing_addr (periph_ldm_ing_addr),
+    .pkt_ldm_ing_strb (periph_ldm_ing_strb),
+    .pkt_ldm_ing_data (periph_ldm_ing_data),
+    .pkt_ldm_egr_valid(periph_ldm_egr_valid),
+    .ldm_pkt_egr_ready(ldm_periph_egr_ready),
+    .pkt_ldm_egr_req  (periph_ldm_egr_req),
+    .ldm_pkt_egr_rsp  (ldm_periph_egr_rsp),
+    .pkt_core_ring    (periph_core_ring),
+    .pkt_core_busy    (periph_core_busy)
+  );
 
 endmodule

@@ -81,6 +81,11 @@ module bmt_dsp_lookaside
   ldm_req_t    periph_ldm_egr_req;
   ldm_rsp_t    ldm_periph_egr_rsp;
 
+  // Queue instructions reach the job DMA once it is built
+  logic        lsu_pkt_cmd_valid;
+  pktq_cmd_t   lsu_pkt_cmd;
+  pkt_order_t  core_pkt_order;
+
   bmt_rst_sync u_rst_sync (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -162,6 +167,11 @@ module bmt_dsp_lookaside
     .ldm_periph_egr_rsp   (ldm_periph_egr_rsp),
     .periph_core_ring     (periph_core_ring),
     .periph_core_busy     (1'b0),
+    .lsu_pkt_cmd_valid    (lsu_pkt_cmd_valid),
+    .pkt_lsu_cmd_ready    (1'b0),
+    .lsu_pkt_cmd          (lsu_pkt_cmd),
+    .pkt_lsu_rsp          ('0),
+    .core_pkt_order       (core_pkt_order),
     .periph_host_job_done (1'b0),
     .irq                  (irq)
   );
