@@ -1,3 +1,4 @@
+rtl/core/bmt_valu_pkg.sv
 rtl/core/bmt_vrf_bank.sv
 rtl/core/bmt_vrf.sv
 rtl/core/bmt_valu_arith.sv
