@@ -18,9 +18,14 @@ TB_HDRS := $(wildcard $(TB_DIR)/*.h)
 # Random initial state comes from the seed given to the simulator at run time.
 # The run-once initialisation code is compiled without optimisation, because
 # it is large and compiles slowly; four compile jobs keep the memory in bounds.
+# Small output files and functions spread the compile evenly over the jobs.
+# A mutant build, which runs few tests, can set TB_OPT=-O0 to compile faster.
+TB_OPT ?= -O1
+TB_SPLIT ?= 5000
 TB_VFLAGS := --cc --exe --build -j $(TB_BUILD_JOBS) --assert --x-assign unique --x-initial unique \
              --top-module bmt_dsp_inline --Mdir $(TB_OBJ) -o bmt_tb \
-             -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+             --output-split $(TB_SPLIT) --output-split-cfuncs $(TB_SPLIT) \
+             -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(TB_OPT)" \
              -CFLAGS "-std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath $(MODEL_DIR))"
 
 .PHONY: test-top tb-build

@@ -26,15 +26,17 @@ module bmt_valu_xbar
   // In destination mode idx names the source of each destination byte. In
   // source mode idx names the destination of each hit source byte, and a
   // destination that no source reaches reads zero.
-  for (genvar d = 0; d < VBYTES; d++) begin : g_dst
-    always_comb begin
+  always_comb begin
+    for (int unsigned d = 0; d < VBYTES; d++) begin
       for (int unsigned b = 0; b < VBYTES; b++) begin
         route[d][b] = dest_mode ? idx_onehot[d][b] : (hit[b] & idx_onehot[b][d]);
       end
     end
+  end
 
-    // Gather the routed bytes
-    always_comb begin
+  // Gather the routed bytes
+  always_comb begin
+    for (int unsigned d = 0; d < VBYTES; d++) begin
       dst[d] = '0;
       for (int unsigned b = 0; b < VBYTES; b++) begin
         dst[d] = dst[d] | (src[b] & {8{route[d][b]}});
