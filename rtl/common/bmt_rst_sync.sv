@@ -5,17 +5,20 @@ module bmt_rst_sync #(
 ) (
   input  logic clk,
   input  logic rst_n,
+  input  logic req_rst_n,
   output logic sync_rst_n
 );
 
   logic [STAGES-1:0] sync_q;
 
   // Assert at once, release after STAGES edges
+  // A synchronous request asserts the output at the next edge and releases it
+  // STAGES edges after the request ends.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sync_q <= '0;
     end else begin
-      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+      sync_q <= STAGES'({sync_q, req_rst_n});
     end
   end
 

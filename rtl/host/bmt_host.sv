@@ -9,6 +9,7 @@ module bmt_host
 ) (
   input  logic                     clk,
   input  logic                     rst_n,
+  input  logic                     rst_async_n,
 
   input  logic [HOST_ID_W-1:0]     host_awid,
   input  logic [HOST_ADDR_W-1:0]   host_awaddr,
@@ -133,6 +134,7 @@ module bmt_host
   logic                   runctl_all_dbg_idle;
   logic                   runctl_all_running;
   logic                   runctl_all_core_rst_active;
+  logic                   runctl_core_rst_req_n;
   logic                   runctl_all_core_rst_clear;
   logic                   regs_runctl_db_pending;
   logic [HOST_DATA_W-1:0] runctl_regs_status;
@@ -335,6 +337,19 @@ module bmt_host
     .regs_runctl_db_pending (regs_runctl_db_pending)
   );
 
+  // Drive the core reset from the reset synchronizer
+  // Its flop is cleared by the block reset input and set by the run control
+  // request, and its output is gated by the block reset input alone. The core
+  // reset therefore holds from time zero and cannot pulse.
+  bmt_rst_sync #(
+    .STAGES(1)
+  ) u_core_rst_sync (
+    .clk        (clk),
+    .rst_n      (rst_async_n),
+    .req_rst_n  (runctl_core_rst_req_n),
+    .sync_rst_n (host_core_rst_n)
+  );
+
   bmt_runctl u_runctl (
     .clk                        (clk),
     .rst_n                      (rst_n),
@@ -353,7 +368,7 @@ module bmt_host
     .runctl_all_dbg_idle        (runctl_all_dbg_idle),
     .runctl_all_running         (runctl_all_running),
     .mport_all_imem_idle        (mport_all_imem_idle),
-    .host_core_rst_n            (host_core_rst_n),
+    .runctl_core_rst_req_n      (runctl_core_rst_req_n),
     .runctl_all_core_rst_active (runctl_all_core_rst_active),
     .runctl_all_core_rst_clear  (runctl_all_core_rst_clear),
     .wbuf_all_empty             (wbuf_all_empty),

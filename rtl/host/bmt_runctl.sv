@@ -26,7 +26,7 @@ module bmt_runctl
   output logic                   runctl_all_running,
 
   // Core reset
-  output logic                   host_core_rst_n,
+  output logic                   runctl_core_rst_req_n,
   output logic                   runctl_all_core_rst_active,
   output logic                   runctl_all_core_rst_clear,
 
@@ -133,7 +133,7 @@ module bmt_runctl
   assign dbg_sel_merged = host_merge(runctl_regs_dbg_sel, awr_all_wr_data, awr_all_wr_strb);
   assign runctl_unused = ^{pc_merged[HOST_DATA_W-1:PC_W], dbg_sel_merged};
 
-  // Hold the core in reset for CORE_RESET_CYCLES from a flop
+  // Hold the core in reset for CORE_RESET_CYCLES, and ask the same of the reset synchronizer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rst_count_q  <= '0;
@@ -148,7 +148,7 @@ module bmt_runctl
     end
   end
 
-  assign host_core_rst_n = core_rst_n_q && rst_n;
+  assign runctl_core_rst_req_n = rst_n && !core_rst_start && (rst_count_q <= RST_CNT_W'(1));
   assign runctl_all_core_rst_active = !core_rst_n_q;
   assign runctl_all_core_rst_clear = core_rst_start || !core_rst_n_q;
 

@@ -8,6 +8,7 @@ module bmt_core
 ) (
   input  logic                          clk,
   input  logic                          rst_n,
+  input  logic                          rst_async_n,
 
   // Host slave
   input  logic [HOST_ID_W-1:0]          host_awid,
@@ -166,6 +167,7 @@ module bmt_core
   ) u_host (
     .clk                   (clk),
     .rst_n                 (rst_n),
+    .rst_async_n           (rst_async_n),
     .host_awid             (host_awid),
     .host_awaddr           (host_awaddr),
     .host_awlen            (host_awlen),

@@ -101,6 +101,7 @@ module bmt_dsp_inline
   bmt_rst_sync u_rst_sync (
     .clk        (clk),
     .rst_n      (rst_n),
+    .req_rst_n  (1'b1),
     .sync_rst_n (sync_rst_n)
   );
 
@@ -110,6 +111,7 @@ module bmt_dsp_inline
   ) u_core (
     .clk                  (clk),
     .rst_n                (sync_rst_n),
+    .rst_async_n          (rst_n),
     .host_awid            (host_awid),
     .host_awaddr          (host_awaddr),
     .host_awlen           (host_awlen),

@@ -84,6 +84,7 @@ module bmt_dsp_lookaside
   bmt_rst_sync u_rst_sync (
     .clk        (clk),
     .rst_n      (rst_n),
+    .req_rst_n  (1'b1),
     .sync_rst_n (sync_rst_n)
   );
 
@@ -93,6 +94,7 @@ module bmt_dsp_lookaside
   ) u_core (
     .clk                  (clk),
     .rst_n                (sync_rst_n),
+    .rst_async_n          (rst_n),
     .host_awid            (host_awid),
     .host_awaddr          (host_awaddr),
     .host_awlen           (host_awlen),
