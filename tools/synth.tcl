@@ -1,5 +1,7 @@
 # Synthesis of one build at the slow corner
 # Words: top, flat file list, output folder, data memory size in bytes
+# The output folder receives the netlist and the list of register bits that
+# synthesis kept, joined or found constant.
 
 lassign $argv top file_list out_dir dmem_bytes
 
@@ -24,12 +26,25 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_thread_count 8
 read_rtl -top $top -define BMT_ASAP7=1 -parameter DMEM_BYTES=$dmem_bytes {*}$sources
 read_sdc syn/bmt_dsp.sdc
-synthesize
-
 file mkdir $out_dir
+
+# Build for a period 300 ps shorter than the clock of the constraints
+# Synthesis sizes each path to its own estimate, which comes out up to about
+# 300 ps shorter than its path report of the same netlist, mostly in the vector
+# ALU. Every report below still times against the 2,500 ps clock of the SDC.
+set build_period 2200
+synthesize -period $build_period -removed $out_dir/removed_registers.txt
+
 write_netlist $out_dir/$top.v
 report_worst_slack -max
 report_tns -max
 report_design_area
 report_checks -path_count 10 -format end
 report_checks
+
+# List every failing endpoint, then the worst path into each unit
+report_checks -slack_max 0 -group_path_count 100000 -format end
+foreach unit {u_pipe u_lsu u_valu u_vrf u_ccu u_ldm u_host} {
+  puts "worst path into $unit"
+  report_checks -to "u_core.${unit}.*"
+}
