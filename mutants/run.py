@@ -3,17 +3,24 @@
 
 import argparse
 import csv
+import shlex
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "mutants" / "table.csv"
 ENABLED = ROOT / "mutants" / "ci_units.txt"
 WAIVED = ROOT / "mutants" / "waived.txt"
-COPY = ["Makefile", "rtl", "dv", "tools", "lint", "include", "formal", "model", "syn"]
+KNOWN = ROOT / "dv" / "known_issues.txt"
+COPY = ["Makefile", "rtl", "dv", "tools", "lint", "include", "formal", "model", "syn", "mutants"]
+TOP_PREFIX = "test-top:"
+
+# Top-level results that say the check could not run, which is no kill
+NOT_RUN = ("wall-clock time-out", "could not build the program", "testbench ended with code", "testbench error:")
 
 
 def listed(path):
@@ -28,75 +35,157 @@ def listed(path):
     return entries
 
 
-def run_one(row, timeout):
-    work = ROOT / "build" / "mutants" / f"m{row['id']}"
+def top_tests(row):
+    """Names of the row's top-level tests, or None when the row names a make target"""
+    test = row["test"]
+    if test.startswith(TOP_PREFIX):
+        return [name for name in test[len(TOP_PREFIX):].split(",") if name]
+    return None
+
+
+def command_for(row, args, survey):
+    # Every suite builds with the mutant options; a top-level row runs only its own tests
+    make = ["make", "--no-print-directory", "-f", "Makefile", "-f", "mutants/build.mk", f"JOBS={args.build_jobs}",
+            f"TB_BUILD_JOBS={args.build_jobs}", f"TB_JOBS={args.test_jobs}"]
+    tests = top_tests(row)
+    if tests is None and row["test"] != "test-top":
+        return make + [row["test"]]
+    names = [] if survey or tests is None else tests
+    return make + [f"MUTANT_TESTS={' '.join(names)}", "mutant-top"]
+
+
+def copy_tree(work):
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
     for name in COPY:
         source = ROOT / name
         if source.is_dir():
-            shutil.copytree(source, work / name, ignore=shutil.ignore_patterns("build"))
+            shutil.copytree(source, work / name, ignore=shutil.ignore_patterns("build", "__pycache__"))
         elif source.exists():
             shutil.copy2(source, work / name)
+
+
+def judge(output, returncode):
+    """Returns (outcome, detail) from the suite's result lines"""
+    failures = []
+    not_run = []
+    passes = 0
+    for line in output.splitlines():
+        if line.startswith("PASS "):
+            passes += 1
+        elif line.startswith("FAIL "):
+            name, _, reason = line[len("FAIL "):].partition(": ")
+            if reason.startswith(NOT_RUN):
+                not_run.append(line)
+            else:
+                failures.append(line)
+    if failures:
+        names = sorted({line[len("FAIL "):].partition(": ")[0].rstrip(":") for line in failures})
+        return "killed", f"by {' '.join(names)} ({failures[0].partition(': ')[2][:160]})"
+    if not_run:
+        return "not-run", not_run[0][:200]
+    if returncode != 0:
+        # A suite that stops without a failing test could not run, which is no kill
+        tail = output.strip().splitlines()[-1] if output.strip() else "no output"
+        return "build-error", tail[:200]
+    if not passes:
+        return "no-result", "the suite reported no test"
+    return "survived", f"{passes} tests passed"
+
+
+def run_one(row, args, survey):
+    start = time.time()
+    work = ROOT / "build" / "mutants" / f"m{row['id']}"
+    copy_tree(work)
 
     # Apply the one-line fault to the copy
     target = work / row["file"]
     lines = target.read_text().split("\n")
     number = int(row["line"])
     if number > len(lines) or lines[number - 1] != row["old"]:
-        return row, "line-gone", ""
+        return row, "line-gone", "", time.time() - start
     lines[number - 1] = row["new"]
     target.write_text("\n".join(lines))
 
+    command = shlex.split(args.wrap) + command_for(row, args, survey)
+    print(f"mutant {row['id']}: running {row['test']}{' (every top-level test)' if survey else ''}", flush=True)
     try:
-        proc = subprocess.run(["make", "--no-print-directory", "JOBS=4", row["test"]], cwd=work, capture_output=True,
-                              text=True, timeout=timeout)
+        proc = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=args.timeout)
     except subprocess.TimeoutExpired:
-        return row, "timeout", ""
+        return row, "timeout", f"wall-clock limit of {args.timeout} s", time.time() - start
     output = proc.stdout + proc.stderr
-    failures = [line for line in output.splitlines() if line.startswith("FAIL ")]
-    passes = [line for line in output.splitlines() if line.startswith("PASS ")]
-    if failures:
-        return row, "killed", failures[0]
-    if proc.returncode != 0:
-        # A suite that stops without a failing test could not run, which is no kill
-        return row, "build-error", output.strip().splitlines()[-1] if output.strip() else ""
-    if not passes:
-        return row, "no-result", ""
-    return row, "survived", ""
+    (work / "run.log").write_text(" ".join(command) + "\n" + output)
+    outcome, detail = judge(output, proc.returncode)
+    build_log = work / "build" / "tb" / "build.log"
+    if build_log.exists():
+        walltime = [line for line in build_log.read_text().splitlines() if "Walltime" in line]
+        if walltime:
+            detail += f", build {walltime[-1].split('Walltime', 1)[1].split(';')[0].strip()}"
+
+    # Keep the logs and drop the objects of a finished build
+    if not args.keep:
+        shutil.rmtree(work / "build" / "tb" / "obj", ignore_errors=True)
+    return row, outcome, detail, time.time() - start
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser = argparse.ArgumentParser(description="Runs the mutant rows, each on a copy of the tree.")
+    parser.add_argument("--jobs", type=int, default=3, help="mutants built and run at once")
+    parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of each mutant build")
+    parser.add_argument("--test-jobs", type=int, default=2, help="top-level tests run at once in each mutant")
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one mutant in seconds")
     parser.add_argument("--all", action="store_true", help="run every row, not only units in CI")
     parser.add_argument("--units", default="", help="comma-separated units to run instead of the CI list")
+    parser.add_argument("--ids", default="", help="comma-separated row ids to run instead")
+    parser.add_argument("--survey", action="store_true",
+                        help="run every top-level test on the top-level rows to find the tests that catch them")
+    parser.add_argument("--wrap", default="", help="command put in front of each mutant's make, such as a job slot")
+    parser.add_argument("--keep", action="store_true", help="keep each mutant's simulation objects")
     args = parser.parse_args()
 
     enabled = listed(ENABLED)
     waived = listed(WAIVED)
+    known = listed(KNOWN)
     with TABLE.open() as handle:
         rows = list(csv.DictReader(handle))
     if args.units:
         enabled = dict.fromkeys(args.units.split(","), "")
-    rows = [row for row in rows if args.all or row["unit"] in enabled]
-    print(f"mutants: {len(rows)} rows to run (these are deliberate test bugs, applied to copies)")
+    if args.ids:
+        ids = set(args.ids.split(","))
+        rows = [row for row in rows if row["id"] in ids]
+    else:
+        rows = [row for row in rows if args.all or row["unit"] in enabled]
+    print(f"mutants: {len(rows)} rows to run on {args.jobs} at once "
+          f"(these are deliberate test bugs, applied to copies)", flush=True)
 
+    # Refuse a row whose test fails without the fault
     bad = 0
+    runnable = []
+    for row in rows:
+        stale = [name for name in (top_tests(row) or []) if f"top.{name}" in known]
+        if stale:
+            print(f"FAIL mutant{row['id']}: its test {' '.join(stale)} is a listed known issue, so it cannot judge")
+            bad += 1
+        else:
+            runnable.append(row)
+
+    start = time.time()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, detail in pool.map(lambda r: run_one(r, args.timeout), rows):
+        futures = [pool.submit(run_one, row, args, args.survey) for row in runnable]
+        for future in as_completed(futures):
+            row, outcome, detail, elapsed = future.result()
             label = f"mutant{row['id']}"
-            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {outcome} {detail}",
-                  flush=True)
+            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: "
+                  f"{outcome} {detail} [{elapsed:.0f} s]", flush=True)
             if outcome == "killed":
-                print(f"PASS {label}")
+                print(f"PASS {label}", flush=True)
             elif outcome == "survived" and label in waived:
-                print(f"PASS {label}: waived, {waived[label]}")
+                print(f"PASS {label}: waived, {waived[label]}", flush=True)
             else:
-                print(f"FAIL {label}: {outcome}")
+                print(f"FAIL {label}: {outcome}", flush=True)
                 bad += 1
+    print(f"mutants: {len(rows) - bad} of {len(rows)} rows killed or waived in {time.time() - start:.0f} s", flush=True)
     return 1 if bad else 0
 
 
