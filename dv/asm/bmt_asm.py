@@ -80,6 +80,8 @@ def _build_table():
     _define("vst", 1, 0x0A, "vector_mem")
     _define("vldg", 1, 0x0B, "lane_mem")
     _define("vsts", 1, 0x0C, "lane_mem")
+    _define("vxtr", 1, 0x0D, "field")
+    _define("vins", 1, 0x0E, "field")
 
     for fn, name in enumerate(VECTOR_FUNCTIONS):
         _define("v" + name, 2, 0x01, "vop", fn)
@@ -341,6 +343,13 @@ def _encode_lane_mem(ops, op, fn, _):
             | _field(ops.mask(3), 10, 8))
 
 
+def _encode_field(ops, op, fn, _):
+    ops.count(4, 5)
+    return (_field(op, 31, 26) | _field(ops.register(0, "v"), 25, 21) | _field(ops.register(1, "v"), 20, 16)
+            | _field(ops.mask(4), 15, 13) | _field(ops.immediate(3, 1, 32), 12, 7)
+            | _field(ops.immediate(2, 0, 127), 6, 0))
+
+
 def _slot2(op, vd=0, va=0, vb=0, mk=0, size=0, fn=0):
     return (_field(op, 31, 26) | _field(vd, 25, 21) | _field(va, 20, 16) | _field(vb, 15, 11)
             | _field(mk, 10, 8) | _field(size, 7, 6) | _field(fn, 5, 0))
@@ -468,7 +477,7 @@ ENCODERS = {
     "mask_branch": _encode_mask_branch, "jmp": _encode_jmp, "jal": _encode_jal,
     "loop": _encode_loop, "loopi": _encode_loopi, "none": _encode_none, "dst": _encode_dst,
     "src": _encode_src, "exset": _encode_exset, "scalar_mem": _encode_scalar_mem,
-    "vector_mem": _encode_vector_mem, "lane_mem": _encode_lane_mem, "vop": _encode_vop,
+    "vector_mem": _encode_vector_mem, "lane_mem": _encode_lane_mem, "field": _encode_field, "vop": _encode_vop,
     "vopi": _encode_vopi, "vcmp": _encode_vcmp, "vsel": _encode_vsel, "vbcst": _encode_vbcst,
     "vshuf": _encode_vop, "vcomp": _encode_vcomp, "vfsh": _encode_vfsh, "vfshi": _encode_vfshi,
     "viota": _encode_viota, "vext": _encode_vext, "mlog": _encode_mlog, "mnot": _encode_mnot,
@@ -824,6 +833,7 @@ def disassemble_syllable(slot, syllable, pc=None):
     if fmt in SIZED_FORMATS and sz is None:
         return None
     mk = (syllable >> 8) & 7
+    width = (syllable >> 7) & 0x3F
     imm16 = syllable & 0xFFFF
     forms = {
         "alu": lambda: f"{name} r{rd}, r{ra}, r{rb}",
@@ -844,6 +854,8 @@ def disassemble_syllable(slot, syllable, pc=None):
         "scalar_mem": lambda: f"{name} r{rd}, {_signed(imm16, 16)}(r{ra})",
         "vector_mem": lambda: f"{name} v{rd}, {_signed(syllable & 0x1FFF, 13)}(r{ra}), m{(syllable >> 13) & 7}",
         "lane_mem": lambda: f"{name} v{rd}, r{ra}, v{rb}, m{mk}",
+        "field": lambda: (f"{name} v{rd}, v{ra}, {syllable & 0x7F}, {width}, m{(syllable >> 13) & 7}"
+                          if 1 <= width <= 32 else None),
         "vop": lambda: f"{name}.{sz} v{rd}, v{ra}, v{rb}, m{mk}",
         "vopi": lambda: f"{name}.{sz} v{rd}, v{ra}, {rb}, m{mk}",
         "vcmp": lambda: (f"vcmp.{COMPARE_FUNCTIONS[fn6]}.{sz} m{rd & 7}, v{ra}, v{rb}, m{mk}"

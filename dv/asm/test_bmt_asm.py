@@ -41,6 +41,9 @@ HAND_ENCODINGS = [
     ("vst v1, -1(r3), m7", 0, 1, 0x2823FFFF),
     ("vsts v2, r3, v4, m5", 0, 1, 0x30432500),
     ("sh r6, -2(r7)", 0, 1, 0x1CC7FFFE),
+    ("vxtr v3, v5, 64, 8, m2", 0, 1, 0x34654440),
+    ("vins v31, v1, 127, 32, m7", 0, 1, 0x3BE1F07F),
+    ("vxtr v0, v0, 0, 1", 0, 1, 0x34000080),
     ("lw r3, 4(r1)", 0, 1, 0x14610004),
     ("vadd.8 v1, v2, v3, m1", 0, 2, 0x04221900),
     ("vsrai.32 v5, v6, 31, m2", 0, 2, 0x08A6FA88),
@@ -181,6 +184,7 @@ def _random_operand_text(rng, fmt, name, pc):
         "scalar_mem": lambda: f"{name} {r()}, {rng.randrange(-0x8000, 0x8000)}({r()})",
         "vector_mem": lambda: f"{name} {v()}, {rng.randrange(-0x1000, 0x1000)}({r()}), {m()}",
         "lane_mem": lambda: f"{name} {v()}, {r()}, {v()}, {m()}",
+        "field": lambda: f"{name} {v()}, {v()}, {rng.randrange(128)}, {rng.randint(1, 32)}, {m()}",
         "vop": lambda: f"{name}.{size()} {v()}, {v()}, {v()}, {m()}",
         "vopi": lambda: f"{name}.{size()} {v()}, {v()}, {rng.randrange(32)}, {m()}",
         "vcmp": lambda: f"vcmp.{rng.choice(bmt_asm.COMPARE_FUNCTIONS)}.{size()} {m()}, {v()}, {v()}, {m()}",
@@ -230,7 +234,8 @@ def test_round_trip():
 
 
 def test_unknown_encodings():
-    cases = [(0, 0x04000000 | 14), (0, 0x3F << 26), (1, 0x0D << 26), (2, (0x01 << 26) | 13),
+    cases = [(0, 0x04000000 | 14), (0, 0x3F << 26), (1, 0x0D << 26), (1, (0x0E << 26) | (33 << 7)),
+             (1, (0x0D << 26) | (63 << 7) | 5), (2, (0x01 << 26) | 13),
              (2, (0x01 << 26) | (3 << 6)), (2, (0x03 << 26) | 6), (2, (0x0C << 26) | 5),
              (3, 0x04000000), (3, 0x04 << 26)]
     failures = []
@@ -265,6 +270,10 @@ ERROR_CASES = [
     ("crcctx_scratch", "crcctx ctx0, 32, 0x04C11DB7, 0, 0, 1, r5, r5", 1, "scratch"),
     ("register_as_label", "m1: nop", 1, "register name"),
     ("unknown_mnemonic", "frob r1", 1, "unknown mnemonic"),
+    ("field_width_zero", "vxtr v1, v2, 0, 0", 1, "outside 1 to 32"),
+    ("field_width_33", "vins v1, v2, 0, 33, m1", 1, "outside 1 to 32"),
+    ("field_position", "vxtr v1, v2, 128, 8", 1, "outside 0 to 127"),
+    ("field_base_scalar", "vxtr v1, r2, 0, 8", 1, "expected a v register"),
 ]
 
 

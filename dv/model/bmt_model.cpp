@@ -63,6 +63,8 @@ enum Op1 : unsigned {
   kVst = 0x0A,
   kVldg = 0x0B,
   kVsts = 0x0C,
+  kVxtr = 0x0D,
+  kVins = 0x0E,
 };
 
 enum Op3 : unsigned {
@@ -237,9 +239,11 @@ StepResult Model::step() {
   }
   {
     SlotInfo& info = slots[1];
-    info.illegal = op1 > kVsts;
+    const bool field_op = op1 == kVxtr || op1 == kVins;
+    info.illegal = op1 > kVins || (field_op && !field_width_legal(syl1));
     if (op1 >= kLb && op1 <= kLw) info.dests.push_back({RegWrite::Kind::kScalar, field(syl1, 25, 21)});
-    if (op1 == kVld || op1 == kVldg) info.dests.push_back({RegWrite::Kind::kVector, field(syl1, 25, 21)});
+    const bool vector_dest = op1 == kVld || op1 == kVldg || (op1 == kVxtr && !info.illegal);
+    if (vector_dest) info.dests.push_back({RegWrite::Kind::kVector, field(syl1, 25, 21)});
   }
   {
     SlotInfo& info = slots[2];
@@ -299,8 +303,10 @@ StepResult Model::step() {
   };
 
   const uint32_t base1 = s.sreg(field(syl1, 20, 16));
-  const uint64_t mask1 = s.mreg(op1 == kVld || op1 == kVst ? field(syl1, 15, 13) : field(syl1, 10, 8));
+  const bool field1 = op1 == kVxtr || op1 == kVins;
+  const uint64_t mask1 = s.mreg(op1 == kVld || op1 == kVst || field1 ? field(syl1, 15, 13) : field(syl1, 10, 8));
   const Vec& index1 = s.vregs[field(syl1, 15, 11)];
+  const Vec& field_base1 = s.vregs[field(syl1, 20, 16)];
   auto byte_in_range = [&](uint32_t addr) { return addr < config_.dmem_bytes; };
 
   auto slot1_check = [&]() -> Fault {
@@ -327,6 +333,8 @@ StepResult Model::step() {
         }
       }
       return fault;
+    } else if (field1) {
+      if (!field_in_range(syl1, field_base1, mask1, s.exec, config_.dmem_bytes)) return Fault::kRange;
     }
     return Fault::kNone;
   };
@@ -526,6 +534,12 @@ StepResult Model::step() {
         }
       }
       if (op1 == kVldg) writes.push_back(vector_write(rd, value));
+    } else if (op1 == kVxtr) {
+      Vec value = s.vregs[rd];
+      field_extract(syl1, field_base1, mask1, s.exec, dmem_, &value);
+      writes.push_back(vector_write(rd, value));
+    } else if (op1 == kVins) {
+      field_insert(syl1, field_base1, s.vregs[rd], mask1, s.exec, &dmem_);
     }
   }
 

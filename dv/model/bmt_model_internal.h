@@ -3,6 +3,7 @@
 #pragma once
 
 #include <cstdint>
+#include <vector>
 
 #include "bmt_model.h"
 
@@ -74,6 +75,15 @@ bool vector_legal(uint32_t syllable);
 // Executes a legal slot-2 syllable and returns its single register write, or
 // false when it writes r0 or m0
 bool vector_execute(const VectorOperands& in, RegWrite* write);
+
+// Field extract and insert: the width check, the RANGE check of the active
+// lanes, and the operations on data memory
+bool field_width_legal(uint32_t syllable);
+bool field_in_range(uint32_t syllable, const Vec& base, uint64_t mk, uint16_t exec, uint32_t dmem_bytes);
+void field_extract(uint32_t syllable, const Vec& base, uint64_t mk, uint16_t exec, const std::vector<uint8_t>& dmem,
+                   Vec* vd);
+void field_insert(uint32_t syllable, const Vec& base, const Vec& vs, uint64_t mk, uint16_t exec,
+                  std::vector<uint8_t>* dmem);
 
 // One's complement sum of 16-bit words with end-around carry
 uint32_t ones_complement_add(uint32_t a, uint32_t b);

@@ -103,7 +103,10 @@ uint32_t lanes(unsigned op, unsigned vd, unsigned ra, unsigned vb, unsigned mk) 
   return (op << 26) | (vd << 21) | (ra << 16) | (vb << 11) | (mk << 8);
 }
 constexpr unsigned kLb = 1, kLbu = 2, kLh = 3, kLhu = 4, kLw = 5, kSb = 6, kSh = 7, kSw = 8;
-constexpr unsigned kVld = 9, kVst = 10, kVldg = 11, kVsts = 12;
+constexpr unsigned kVld = 9, kVst = 10, kVldg = 11, kVsts = 12, kVxtr = 13, kVins = 14;
+uint32_t bitfield(unsigned op, unsigned vd, unsigned vb, unsigned pos, unsigned width, unsigned mk) {
+  return (op << 26) | (vd << 21) | (vb << 16) | (mk << 13) | ((width & 63u) << 7) | (pos & 127u);
+}
 
 uint32_t vec(unsigned op, unsigned vd, unsigned va, unsigned vb, unsigned mk, unsigned size, unsigned fn) {
   return (op << 26) | (vd << 21) | (va << 16) | (vb << 11) | (mk << 8) | (size << 6) | fn;
@@ -669,6 +672,238 @@ TEST(gather_scatter) {
   EXPECT_EQ(core.peek32(0x500), 0x100B);
 }
 
+
+// Field extract and insert, against a bit-by-bit reading of the network-order rule
+bool network_bit(const Core& core, uint32_t addr, unsigned bit) {
+  return (core.peek(addr + bit / 8) >> (7 - bit % 8)) & 1u;
+}
+
+uint32_t expected_field(const Core& core, uint32_t base, unsigned pos, unsigned width) {
+  uint32_t value = 0;
+  for (unsigned index = 0; index < width; ++index) {
+    value = (value << 1) | (network_bit(core, base + pos / 8, pos % 8 + index) ? 1u : 0u);
+  }
+  return value;
+}
+
+TEST(field_header_examples) {
+  Core core;
+  const std::vector<uint8_t> ipv4 = {0x46, 0xB8, 0x00, 0x54, 0x12, 0x34, 0x40, 0x00, 0x3F, 0x11, 0xAB, 0xCD};
+  core.poke(0x1000, ipv4);
+  core.poke(0x2000, {0x81, 0x00, 0xA5, 0x6B, 0x08, 0x00});
+  Vec base{};
+  for (unsigned lane = 0; lane < 16; ++lane) set_lane(base, lane, 0x1000);
+  set_lane(base, 5, 0x2000 + 2);
+  core.model.set_vreg(1, base);
+  core.one(B(0, bitfield(kVxtr, 2, 1, 4, 4, 0)));
+  EXPECT_EQ(lane_of(core.model.vreg(2), 0), 6);
+  core.one(B(0, bitfield(kVxtr, 3, 1, 64, 8, 0)));
+  EXPECT_EQ(lane_of(core.model.vreg(3), 0), 0x3F);
+  core.one(B(0, bitfield(kVxtr, 4, 1, 8, 6, 0)));
+  EXPECT_EQ(lane_of(core.model.vreg(4), 15), 0x2E);
+  core.one(B(0, bitfield(kVxtr, 5, 1, 4, 12, 0)));
+  EXPECT_EQ(lane_of(core.model.vreg(5), 5), 0x56B);
+  EXPECT_EQ(lane_of(core.model.vreg(5), 4), 0x6B8);
+  core.one(B(0, bitfield(kVxtr, 6, 1, 0, 32, 0)));
+  EXPECT_EQ(lane_of(core.model.vreg(6), 1), 0x46B80054);
+}
+
+TEST(field_extract_every_width_and_offset) {
+  Core core(65536);
+  std::mt19937 rng(21);
+  std::vector<uint8_t> bytes(256);
+  for (auto& byte : bytes) byte = uint8_t(rng());
+  core.poke(0x3000, bytes);
+  Vec base{};
+  for (unsigned lane = 0; lane < 16; ++lane) set_lane(base, lane, 0x3000 + 13 * lane + (rng() % 40));
+  core.model.set_vreg(1, base);
+  unsigned cases = 0;
+  for (unsigned width = 1; width <= 32; ++width) {
+    for (unsigned pos = 0; pos < 128; ++pos) {
+      const StepResult result = core.one(B(0, bitfield(kVxtr, 2, 1, pos, width, 0)));
+      EXPECT_EQ(result.fault, Fault::kNone);
+      EXPECT_EQ(result.writes.size(), 1);
+      for (unsigned lane = 0; lane < 16; ++lane) {
+        EXPECT_EQ(lane_of(core.model.vreg(2), lane), expected_field(core, lane_of(base, lane), pos, width));
+        ++cases;
+      }
+    }
+  }
+  EXPECT_EQ(cases, 32 * 128 * 16);
+}
+
+TEST(field_insert_every_width_and_offset) {
+  Core core(65536);
+  std::mt19937 rng(22);
+  for (unsigned width = 1; width <= 32; ++width) {
+    for (unsigned pos = 0; pos < 128; ++pos) {
+      std::vector<uint8_t> bytes(64);
+      for (auto& byte : bytes) byte = uint8_t(rng());
+      core.poke(0x4000, bytes);
+      const uint32_t addr = 0x4000 + 8 + rng() % 20;
+      const uint32_t value = rng();
+      Vec base{};
+      Vec data{};
+      set_lane(base, 7, addr);
+      set_lane(data, 7, value);
+      core.model.set_vreg(1, base);
+      core.model.set_vreg(2, data);
+      core.model.set_mreg(1, 1ull << 28);
+      EXPECT(core.one(B(0, bitfield(kVins, 2, 1, pos, width, 1))).writes.empty());
+      const uint32_t first = (addr - 0x4000) * 8 + pos;
+      for (unsigned bit = 0; bit < 64 * 8; ++bit) {
+        const bool inside = bit >= first && bit < first + width;
+        const bool want = inside ? (value >> (width - 1 - (bit - first))) & 1u : (bytes[bit / 8] >> (7 - bit % 8)) & 1u;
+        if (network_bit(core, 0x4000, bit) != want) {
+          EXPECT_EQ(bit, ~0u);
+          return;
+        }
+      }
+      EXPECT_EQ(expected_field(core, addr, pos, width), width == 32 ? value : value & ((1u << width) - 1));
+    }
+  }
+}
+
+TEST(field_masks_and_exec) {
+  Core core;
+  std::vector<uint8_t> bytes(64);
+  for (unsigned index = 0; index < 64; ++index) bytes[index] = uint8_t(0xA0 + index);
+  core.poke(0x500, bytes);
+  Vec base{};
+  Vec data{};
+  for (unsigned lane = 0; lane < 16; ++lane) {
+    set_lane(base, lane, 0x500 + 4 * lane);
+    set_lane(data, lane, 0x1 + lane);
+  }
+  core.model.set_vreg(1, base);
+  core.model.set_vreg(2, data);
+  core.model.set_vreg(3, bytes_of([](unsigned) { return uint8_t(0x77); }));
+  core.model.set_mreg(1, 0x0000000F0F0F00F0ull);
+  core.model.set_exec(0xFFEF);
+  core.one(B(0, bitfield(kVxtr, 3, 1, 0, 16, 1)));
+  for (unsigned lane = 0; lane < 16; ++lane) {
+    const bool active = lane == 1 || lane == 6 || lane == 8;
+    EXPECT_EQ(lane_of(core.model.vreg(3), lane), active ? expected_field(core, 0x500 + 4 * lane, 0, 16) : 0x77777777u);
+  }
+  core.one(B(0, bitfield(kVins, 2, 1, 4, 4, 1)));
+  for (unsigned lane = 0; lane < 16; ++lane) {
+    const bool active = lane == 1 || lane == 6 || lane == 8;
+    EXPECT_EQ(core.peek(0x500 + 4 * lane), active ? ((0xA0 + 4 * lane) & 0xF0) | (lane + 1) : 0xA0 + 4 * lane);
+  }
+}
+
+TEST(field_insert_overlap_highest_lane_wins) {
+  // Lanes 2 and 9 write bits 4 to 19 at 0x600, lane 12 bits 12 to 27
+  Core core;
+  core.poke(0x600, {0xFF, 0xFF, 0xFF, 0xFF, 0xFF});
+  Vec base{};
+  Vec data{};
+  set_lane(base, 2, 0x600);
+  set_lane(base, 9, 0x600);
+  set_lane(base, 12, 0x601);
+  set_lane(data, 2, 0);
+  set_lane(data, 9, 0xA5A);
+  set_lane(data, 12, 0x1);
+  core.model.set_vreg(1, base);
+  core.model.set_vreg(2, data);
+  core.model.set_mreg(1, (1ull << 8) | (1ull << 36) | (1ull << 48));
+  core.one(B(0, bitfield(kVins, 2, 1, 4, 16, 1)));
+  EXPECT_EQ(core.peek(0x600), 0xF0);
+  EXPECT_EQ(core.peek(0x601), 0xA0);
+  EXPECT_EQ(core.peek(0x602), 0x00);
+  EXPECT_EQ(core.peek(0x603), 0x1F);
+  EXPECT_EQ(core.peek(0x604), 0xFF);
+
+  // Random overlapping lanes against a bit array written lane by lane
+  std::mt19937 rng(23);
+  for (unsigned round = 0; round < 400; ++round) {
+    std::vector<uint8_t> bytes(24);
+    for (auto& byte : bytes) byte = uint8_t(rng());
+    core.poke(0x700, bytes);
+    std::vector<bool> bits(24 * 8);
+    for (unsigned bit = 0; bit < bits.size(); ++bit) bits[bit] = (bytes[bit / 8] >> (7 - bit % 8)) & 1u;
+    const unsigned pos = rng() % 128;
+    const unsigned width = 1 + rng() % 32;
+    const uint64_t mk = (uint64_t(rng()) << 32) | rng();
+    for (unsigned lane = 0; lane < 16; ++lane) {
+      set_lane(base, lane, 0x700 + rng() % 4);
+      set_lane(data, lane, rng());
+    }
+    for (unsigned lane = 0; lane < 16; ++lane) {
+      if (!((mk >> (4 * lane)) & 1u)) continue;
+      const unsigned first = (lane_of(base, lane) - 0x700) * 8 + pos;
+      for (unsigned index = 0; index < width; ++index) bits[first + index] = (lane_of(data, lane) >> (width - 1 - index)) & 1u;
+    }
+    core.model.set_vreg(1, base);
+    core.model.set_vreg(2, data);
+    core.model.set_mreg(5, mk);
+    core.one(B(0, bitfield(kVins, 2, 1, pos, width, 5)));
+    bool same = true;
+    for (unsigned bit = 0; bit < bits.size(); ++bit) same = same && network_bit(core, 0x700, bit) == bits[bit];
+    EXPECT(same);
+  }
+}
+
+TEST(field_insert_merge_r2_5) {
+  // DSCP then ECN of one traffic-class byte in consecutive bundles
+  Core core;
+  core.poke(0xA00, {0x45, 0x00, 0x00, 0x54});
+  Vec base{};
+  Vec dscp{};
+  Vec ecn{};
+  for (unsigned lane = 0; lane < 16; ++lane) {
+    set_lane(base, lane, 0xA00);
+    set_lane(dscp, lane, 46);
+    set_lane(ecn, lane, 2);
+  }
+  core.model.set_vreg(1, base);
+  core.model.set_vreg(2, dscp);
+  core.model.set_vreg(3, ecn);
+  core.model.set_mreg(1, 1);
+  core.load({B(0, bitfield(kVins, 2, 1, 8, 6, 1)), B(0, bitfield(kVins, 3, 1, 14, 2, 1)),
+             B(0, bitfield(kVxtr, 4, 1, 8, 8, 1)), B(0x20u << 26)});
+  core.run();
+  EXPECT_EQ(core.peek(0xA01), (46 << 2) | 2);
+  EXPECT_EQ(core.peek(0xA00), 0x45);
+  EXPECT_EQ(core.peek(0xA02), 0x00);
+  EXPECT_EQ(lane_of(core.model.vreg(4), 0), (46 << 2) | 2);
+}
+
+TEST(field_faults) {
+  Core core(65536);
+  Vec base{};
+  set_lane(base, 4, 65536 - 5);
+  set_lane(base, 6, 70000);
+  core.model.set_vreg(1, base);
+  core.model.set_vreg(2, bytes_of([](unsigned) { return uint8_t(0x5A); }));
+  for (unsigned width : {0u, 33u, 40u, 63u}) {
+    EXPECT_FAULT(core.one(B(0, bitfield(kVxtr, 2, 1, 0, width, 0))), Fault::kIllegal, 1);
+    EXPECT_FAULT(core.one(B(0, bitfield(kVins, 2, 1, 0, width, 0))), Fault::kIllegal, 1);
+  }
+
+  // Lane 4 reaches the last byte with 32 bits at bit 8, and one byte past it at bit 9
+  core.model.set_mreg(1, 1ull << 16);
+  EXPECT_EQ(core.one(B(0, bitfield(kVxtr, 3, 1, 8, 32, 1))).fault, Fault::kNone);
+  EXPECT_FAULT(core.one(B(0, bitfield(kVxtr, 3, 1, 9, 32, 1))), Fault::kRange, 1);
+  EXPECT_FAULT(core.one(B(0, bitfield(kVins, 2, 1, 40, 1, 1))), Fault::kRange, 1);
+  EXPECT_EQ(core.one(B(0, bitfield(kVins, 2, 1, 39, 1, 1))).fault, Fault::kNone);
+
+  // Inactive lanes are not checked, by mask or by EXEC
+  core.model.set_mreg(2, 1ull << 24);
+  EXPECT_FAULT(core.one(B(0, bitfield(kVxtr, 3, 1, 0, 1, 2))), Fault::kRange, 1);
+  core.model.set_exec(0xFFBF);
+  EXPECT_EQ(core.one(B(0, bitfield(kVxtr, 3, 1, 0, 1, 2))).fault, Fault::kNone);
+  core.model.set_exec(0xFFFF);
+  core.model.set_mreg(2, 0);
+  EXPECT_EQ(core.one(B(0, bitfield(kVins, 2, 1, 0, 8, 2))).fault, Fault::kNone);
+
+  // ILLEGAL comes ahead of CONFLICT and RANGE; vxtr writes vd, vins writes nothing
+  EXPECT_FAULT(core.one(B(0, bitfield(kVxtr, 3, 1, 0, 0, 0), vec(0x01, 3, 1, 2, 0, 0, 0))), Fault::kIllegal, 1);
+  EXPECT_FAULT(core.one(B(0, bitfield(kVxtr, 3, 1, 0, 8, 2), vec(0x01, 3, 1, 2, 0, 0, 0))), Fault::kConflict, 1);
+  EXPECT_EQ(core.one(B(0, bitfield(kVins, 3, 1, 0, 8, 2), vec(0x01, 3, 1, 2, 0, 0, 0))).fault, Fault::kNone);
+  EXPECT_FAULT(core.one(B(0, bitfield(kVxtr, 3, 1, 0, 8, 0), vec(0x01, 4, 1, 2, 0, 0, 0))), Fault::kRange, 1);
+}
+
 // Vector ALU
 TEST(vector_alu_functions) {
   Core core;
@@ -1161,7 +1396,7 @@ TEST(random_bundle_properties) {
     Bundle bundle{};
     for (unsigned slot = 0; slot < 4; ++slot) {
       if (rng() % 3 == 0) continue;
-      const unsigned op = slot == 0 ? small_op(0x27) : slot == 1 ? small_op(0x0E) : slot == 2 ? small_op(0x10)
+      const unsigned op = slot == 0 ? small_op(0x27) : slot == 1 ? small_op(0x10) : slot == 2 ? small_op(0x10)
                                                                                                 : small_op(5);
       bundle[slot] = (op << 26) | (rng() & 0x03FFFFFFu);
     }
@@ -1199,7 +1434,7 @@ TEST(random_bundle_properties) {
     }
     EXPECT(expected.sregs == after.sregs && expected.vregs == after.vregs && expected.mregs == after.mregs);
     const unsigned op1 = bundle[1] >> 26;
-    const bool stores = op1 == kSb || op1 == kSh || op1 == kSw || op1 == kVst || op1 == kVsts;
+    const bool stores = op1 == kSb || op1 == kSh || op1 == kSw || op1 == kVst || op1 == kVsts || op1 == kVins;
     if (!stores) EXPECT(before.dmem == after.dmem);
     if ((bundle[3] >> 26) != 0x02) EXPECT(before.contexts == after.contexts);
     if (core.model.loop_depth() > 0) core.model.reset();
