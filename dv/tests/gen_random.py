@@ -22,9 +22,12 @@ SCALARS = list(range(6, 32))
 
 
 class Generator:
-    def __init__(self, seed, crc):
+    def __init__(self, seed, crc, field=False):
         self.rng = random.Random(seed)
         self.crc = crc
+        self.field = field
+        # v31 is the gather index and v30 the field insert base
+        self.reserved = {30, 31} if field else {31}
         self.lines = []
         self.labels = 0
 
@@ -64,7 +67,21 @@ class Generator:
             return f"{op} r{rd}, r{ra}, {self.rng.randint(0, 31)}"
         return f"lui r{rd}, {self.rng.randint(0, 0xFFFF)}"
 
+    def field_op(self, vused):
+        pos = self.rng.randrange(128)
+        width = self.rng.randint(1, 32)
+        mask = self.mask()
+        if self.rng.random() < 0.5:
+            return f"vins v{self.vector()}, v30, {pos}, {width}, m{mask}"
+        vd = self.vector()
+        if vd in vused or vd in self.reserved:
+            return None
+        vused.add(vd)
+        return f"vxtr v{vd}, v{self.rng.choice([30, 31])}, {pos}, {width}, m{mask}"
+
     def slot1(self, used, vused):
+        if self.field and self.rng.random() < 0.3:
+            return self.field_op(vused)
         choice = self.rng.random()
         if choice < 0.3:
             rd = self.scalar()
@@ -81,7 +98,7 @@ class Generator:
             return f"{op} r{self.rng.randrange(32)}, {offset}(r2)"
         if choice < 0.7:
             vd = self.vector()
-            if vd in vused or vd == 31:
+            if vd in vused or vd in self.reserved:
                 return None
             vused.add(vd)
             base = self.rng.choice([1, 2])
@@ -90,7 +107,7 @@ class Generator:
             return f"vst v{self.vector()}, {self.rng.randint(0, REGION - 64)}(r2), m{self.mask()}"
         if choice < 0.93:
             vd = self.vector()
-            if vd in vused or vd == 31:
+            if vd in vused or vd in self.reserved:
                 return None
             vused.add(vd)
             return f"vldg v{vd}, r{self.rng.choice([1, 2])}, v31, m{self.mask()}"
@@ -118,7 +135,7 @@ class Generator:
                 return f"vext r{rd}, v{va}, {self.rng.randrange(16)}"
             return f"mgetl r{rd}, m{mk}"
         # Keep v31 as the gather index: only the index set-up writes it
-        if vd in vused or vd == 31:
+        if vd in vused or vd in self.reserved:
             return None
         vused.add(vd)
         if choice < 0.5:
@@ -153,7 +170,7 @@ class Generator:
                 return f"csum r{rd}, r1, r{self.rng.choice([3, 4])}, r{self.rng.randrange(32)}"
             return None
         vd = self.vector()
-        if vd in vused or vd == 31:
+        if vd in vused or vd in self.reserved:
             return None
         vused.add(vd)
         return f"vcupd v{vd}, v{self.vector()}, m{self.mask()}"
@@ -190,6 +207,12 @@ class Generator:
         # Gather index: words 0 to 31 apart by 128 bytes, within one region
         self.emit("vandi.32 v31, v30, 31")
         self.emit("vslli.32 v31, v31, 7")
+        if self.field:
+            # Insert bases from 0x8078: half of them reach across a 128-byte row
+            self.emit(f"li r6, {STORE_BASE + 120:#x}")
+            self.emit("vbcst.32 v30, r6")
+            self.emit("vsrli.32 v29, v31, 1")
+            self.emit("vadd.32 v30, v30, v29")
         if self.crc:
             self.emit("crcctx ctx0, 32, 0x04C11DB7, 0xFFFFFFFF, 0xFFFFFFFF, 1, r20, r21")
             self.emit("crcctx ctx1, 16, 0x1021, 0xFFFF, 0, 0, r20, r21")
@@ -254,9 +277,10 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--bundles", type=int, default=500)
     parser.add_argument("--no-crc", action="store_true", help="leave out CRC and checksum commands")
+    parser.add_argument("--field", action="store_true", help="add field extracts and inserts")
     parser.add_argument("-o", "--output")
     args = parser.parse_args()
-    text = Generator(args.seed, not args.no_crc).program(args.seed, args.bundles)
+    text = Generator(args.seed, not args.no_crc, args.field).program(args.seed, args.bundles)
     if args.output:
         with open(args.output, "w", encoding="utf-8") as output:
             output.write(text)
