@@ -14,9 +14,10 @@ include dv/unit/ldm/ldm.mk
 include dv/unit/ccu/ccu.mk
 include dv/tb/tb.mk
 include dv/tests/crc/crc.mk
+include dv/tests/parse/parse.mk
 include formal/ccu_fold/ccu_fold.mk
 
-TEST_SUITES := test-model test-ldm test-ccu test-top test-crc
+TEST_SUITES := test-model test-ldm test-ccu test-top test-crc test-parse
 
 .PHONY: all lint test elab model formal mutants mutants-run $(addprefix lint-,$(BUILDS))
 

@@ -12,8 +12,9 @@ import time
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
-ROOT = HERE.parent.parent.parent
-ASSEMBLER = ROOT / "dv" / "asm" / "bmt_asm.py"
+sys.path.insert(0, str(HERE.parent))
+from program_files import assemble, model_image  # noqa: E402
+
 GENERATOR = HERE / "gen_crc.py"
 TIMEOUT_SECONDS = 900
 RUN_SEED = 5
@@ -21,40 +22,8 @@ RUN_SEED = 5
 # First target of the requirements: bytes per cycle of the CRC-32C and checksum loop
 TARGET_BYTES_PER_CYCLE = 60.0
 
-DATA = re.compile(r"^;! data (\S+) (\S+) (\S+)")
 MEASURE = re.compile(r"^\s*measure (\S+): (\d+) cycles from PC (\d+) to PC (\d+)")
 HALT_AT = re.compile(r"program expected to end on halt, it ended at PC (\d+)")
-
-
-def assemble(source):
-    hex_path = Path(source).with_suffix(".hex")
-    result = subprocess.run([sys.executable, str(ASSEMBLER), source, "-o", str(hex_path)],
-                            capture_output=True, text=True)
-    if result.returncode != 0:
-        lines = result.stderr.strip().splitlines() or ["failed"]
-        raise RuntimeError("assembler: " + lines[-1])
-    return hex_path, sum(1 for line in hex_path.read_text().splitlines() if line.strip())
-
-
-def model_image(source):
-    """Data directives of a source as a memory image for the model's runner"""
-    lines = []
-    for line in Path(source).read_text().splitlines():
-        match = DATA.match(line)
-        if not match:
-            continue
-        addr, length, fill = int(match.group(1), 0), int(match.group(2), 0), match.group(3)
-        if fill.startswith("file:"):
-            data = (Path(source).parent / fill[5:]).read_bytes()
-        elif fill == "zero":
-            data = bytes(length)
-        else:
-            raise RuntimeError(f"fill {fill} has no fixed contents")
-        lines.append(f"@{addr:x}")
-        lines += [" ".join(f"{byte:02x}" for byte in data[index:index + 32]) for index in range(0, len(data), 32)]
-    path = Path(source).with_suffix(".dmem")
-    path.write_text("\n".join(lines) + "\n")
-    return path
 
 
 def run_model(run, hex_path, bundles, model, logs):

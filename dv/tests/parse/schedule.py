@@ -1,0 +1,277 @@
+#!/usr/bin/env python3
+"""Parse-and-rewrite loop body: operations, register allocation and bundle schedule"""
+
+import re
+
+# Latencies the schedule assumes; the scoreboard keeps the program correct if they differ
+LATENCY = {0: 1, 1: 9, 2: 2, 3: 4}
+SLOT_OF = {"vld": 1, "vst": 1, "vxtr": 1, "vins": 1, "vcupd": 3, "addi": 0}
+
+CONSTANTS = [
+    ("K8100", 0x8100), ("KV4", 0x08004), ("KV6", 0x86DD6), ("K4789", 4789), ("K17", 17), ("K6", 6),
+    ("K40", 40), ("KZA", 0x0F00), ("K1", 1), ("K1M", 0x01000000), ("KPUNT", 0x02000000),
+    ("KDUP", None),
+]
+FIRST_CONSTANT = 32 - len(CONSTANTS)
+CARRIED = ["P", "Y", "L3"]
+KEY_BLOCK = 640
+
+# One batch, in program order; capitals are vector values and m-names are masks. On
+# entry Y holds the bytes from the batch's Ethernet type to its IHL and L3 the start
+# of its network headers, and the body leaves them holding those of the next batch
+BATCH = """
+vld P, 64(r1)
+vaddi.32 P4, P, 4
+vxtr ETN, P, 96, 16
+vxtr Y0N, P, 96, 24
+vxtr Y1N, P4, 96, 24
+vaddi.32 L3N, P, 14
+vcmp.eq.32 mVN, ETN, K8100
+vaddi.32 L3N, L3N, 4, mVN
+vsrli.32 Z, Y, 4
+vandi.32 IHL, Y, 15
+vcmp.eq.32 mO4, Z, KV4
+vcmp.eq.32 mO6, Z, KV6
+vslli.32 IHL, IHL, 2
+vadd.32 L4, L3, IHL
+vadd.32 L4, L3, K40, mO6
+vxtr PR4, L3, 72, 8
+vxtr PR6, L3, 48, 8
+vxtr DP, L4, 16, 16
+vaddi.32 IE, L4, 16
+vaddi.32 IL3, L4, 30
+vxtr IX, IE, 96, 24
+vxtr TT4, L3, 64, 32, mO4
+vxtr OLD, L3, 64, 16, mO4
+vxtr TV4, L3, 64, 8
+vxtr TV6, L3, 56, 8
+vcmp.eq.32 mX, DP, K4789
+vsel PR, PR6, PR4, mO6
+vcmp.eq.32 mU, PR, K17
+mor mOIP, mO4, mO6
+mand mVX, mX, mU
+mand mVX, mVX, mOIP
+vsel TV, TV6, TV4, mO6
+vcmp.ltu.32 mLive, K1, TV
+mand mR4, mO4, mLive
+mand mR6, mO6, mLive
+vsel QY, IX, Y, mVX
+vsel Y, Y1N, Y0N, mVN
+vsel QL3, IL3, L3, mVX
+vsrli.32 QZ, QY, 4
+vandi.32 QIHL, QY, 15
+vcmp.eq.32 mK4, QZ, KV4
+vcmp.eq.32 mK6, QZ, KV6
+vslli.32 QIHL, QIHL, 2
+vaddi.32 SA6, QL3, 8
+vadd.32 QL4, QL3, QIHL
+vsel SAZ, SA6, KZA, mK6
+vadd.32 QL4, QL3, K40, mK6
+vaddi.32 DA, SAZ, 16
+vxtr QPR4, QL3, 72, 8
+vxtr QPR6, QL3, 48, 8
+vxtr QPT, QL4, 0, 32
+vxtr S0, SAZ, 0, 32
+vxtr S1, SAZ, 32, 32
+vxtr S2, SAZ, 64, 32
+vxtr S36, SAZ, 96, 32
+vxtr S34, SA6, 32, 32
+vsel S3, S34, S36, mK4
+vxtr D0, DA, 0, 32
+vxtr D1, DA, 32, 32
+vxtr D2, DA, 64, 32
+vxtr D36, DA, 96, 32
+vxtr D34, SA6, 64, 32
+vsel D3, D34, D36, mK4
+vsel QPR, QPR6, QPR4, mK6
+vcmp.eq.32 mT, QPR, K6
+vcmp.eq.32 mT2, QPR, K17
+mor mL4, mT, mT2
+mor mKIP, mK4, mK6
+mand mP, mL4, mKIP
+mor mRR, mR4, mR6
+mandn mExp, mP, mRR
+mnot mPunt, mP
+mand mFw4, mP, mR4
+mand mFw6, mP, mR6
+vsub.32 X, TT4, K1M
+vshuf.16 VA, OLD, KDUP
+vsub.16 VA, VA, K1M
+vcupd X, VA, mFw4
+vins X, L3, 64, 32, mFw4
+vsub.32 HL1, TV, K1
+vins HL1, L3, 56, 8, mFw6
+vor.32 L3, L3N, L3N
+vandi.32 VER, QZ, 15
+vslli.32 VER, VER, 8
+vor.32 W9, VER, QPR
+vor.32 W9, W9, K1M, mExp
+vor.32 W9, W9, KPUNT, mPunt
+vst S0, 0(r2)
+vst S1, 64(r2)
+vst S2, 128(r2)
+vst S3, 192(r2)
+vst D0, 256(r2)
+vst D1, 320(r2)
+vst D2, 384(r2)
+vst D3, 448(r2)
+vst QPT, 512(r2)
+vst W9, 576(r2)
+"""
+
+NAME = re.compile(r"\b([A-Z][A-Z0-9]*|m[A-Z][A-Za-z0-9]*)\b")
+SCALAR = re.compile(r"\br([0-9]+)\b")
+UNMASKED = ("mand", "mor", "mandn", "mnot", "vsel")
+
+
+class Op:
+    def __init__(self, text):
+        self.text = text
+        mnemonic, _, rest = text.partition(" ")
+        base = mnemonic.split(".")[0]
+        self.slot = SLOT_OF.get(base, 2)
+        operands = [item.strip() for item in rest.split(",")]
+        masked = len(operands) >= 2 and operands[-1].startswith("m") and base not in UNMASKED
+        flat = [name for item in operands for name in NAME.findall(item)]
+        scalars = ["r" + n for n in SCALAR.findall(rest)]
+        if base == "addi":
+            self.dests, self.sources = scalars[:1], scalars[1:]
+        elif base in ("vst", "vins"):
+            self.dests, self.sources = [], flat + scalars
+        elif base == "vcupd":
+            self.dests, self.sources = flat[:1], flat + scalars
+        else:
+            # A masked write keeps the inactive lanes, so it also reads its destination
+            self.dests = flat[:1]
+            self.sources = flat[1:] + (flat[:1] if masked else []) + scalars
+
+
+def batch_ops():
+    """One batch's operations in program order"""
+    ops = [Op(line.strip()) for line in BATCH.strip().splitlines()]
+    ops.append(Op("addi r1, r1, 64"))
+    return ops
+
+
+def schedule(ops, fixed):
+    """Places each operation in the earliest bundle its operands and its slot allow. An insert follows every
+    extract, because they may share bytes. Returns {(cycle, slot): op}."""
+    ready = {}
+    last_read = {}
+    taken = {}
+    last_extract = -1
+    for op in ops:
+        cycle = 0
+        for name in op.sources:
+            cycle = max(cycle, ready.get(name, 0))
+        for name in op.dests:
+            cycle = max(cycle, ready.get(name, 0), last_read.get(name, 0))
+        if op.text.startswith("vins"):
+            cycle = max(cycle, last_extract + 1)
+        while (cycle, op.slot) in taken:
+            cycle += 1
+        taken[(cycle, op.slot)] = op
+        op.cycle = cycle
+        if op.text.startswith("vxtr"):
+            last_extract = max(last_extract, cycle)
+        for name in op.sources:
+            last_read[name] = max(last_read.get(name, 0), cycle)
+        for name in op.dests:
+            ready[name] = cycle + LATENCY[op.slot]
+    return taken
+
+
+def sink(ops, taken):
+    """Moves vector ALU operations as late as their readers allow, to shorten what is live at once"""
+    for index in range(len(ops) - 1, -1, -1):
+        op = ops[index]
+        if op.slot != 2 or len(op.dests) != 1:
+            continue
+        name = op.dests[0]
+        later = ops[index + 1:]
+        if any(name in other.dests for other in later) or name in op.sources:
+            continue
+        readers = [other.cycle for other in later if name in other.sources]
+        if not readers:
+            continue
+        limit = min(readers) - LATENCY[2]
+        for source in op.sources:
+            writers = [other.cycle for other in later if source in other.dests]
+            if writers:
+                limit = min(limit, min(writers))
+        for cycle in range(limit, op.cycle, -1):
+            if (cycle, 2) not in taken:
+                del taken[(op.cycle, 2)]
+                taken[(cycle, 2)] = op
+                op.cycle = cycle
+                break
+
+
+def allocate(ops, fixed):
+    """Colours the live ranges of the scheduled values with the free registers"""
+    first = {}
+    last = {}
+    for op in ops:
+        for name in op.dests:
+            first.setdefault(name, op.cycle)
+            last[name] = max(last.get(name, 0), op.cycle + LATENCY[op.slot])
+        for name in op.sources:
+            last[name] = max(last.get(name, 0), op.cycle)
+    mapping = dict(fixed)
+    used = set(fixed.values())
+    pools = {"v": [f"v{n}" for n in range(32) if f"v{n}" not in used],
+             "m": [f"m{n}" for n in range(1, 8) if f"m{n}" not in used]}
+    busy = {reg: -1 for pool in pools.values() for reg in pool}
+    for name in sorted((n for n in first if n not in fixed and not n.startswith("r")), key=lambda n: first[n]):
+        pool = pools["m" if name.startswith("m") else "v"]
+        free = [reg for reg in pool if busy[reg] <= first[name]]
+        if not free:
+            raise SystemExit(f"schedule: no register for {name} at cycle {first[name]}")
+        reg = min(free, key=lambda r: busy[r])
+        mapping[name] = reg
+        busy[reg] = last[name]
+    return mapping
+
+
+def rename(text, mapping):
+    return NAME.sub(lambda match: mapping.get(match.group(1), match.group(1)), text)
+
+
+def parse_loop():
+    """Returns (loop body bundles, prologue lines, operations per slot and bundles per batch)"""
+    fixed = {name: f"v{FIRST_CONSTANT + index}" for index, (name, _) in enumerate(CONSTANTS)}
+    for index, name in enumerate(CARRIED):
+        fixed[name] = f"v{FIRST_CONSTANT - 1 - index}"
+    ops = batch_ops()
+    taken = schedule(ops, fixed)
+    sink(ops, taken)
+    mapping = allocate(ops, fixed)
+    length = max(cycle for cycle, _ in taken) + 1
+
+    # The key pointer advances in the last bundle, after every store has read it
+    taken[(length - 1, 0)] = Op(f"addi r2, r2, {KEY_BLOCK}")
+    body = []
+    for cycle in range(length):
+        parts = [rename(taken[(cycle, slot)].text, mapping) for slot in range(4) if (cycle, slot) in taken]
+        body.append(" | ".join(parts) if parts else "nop")
+
+    # Write every register once, then the constants and the first batch's carried values
+    prologue = ["li r1, 0x1000", "li r2, 0x8000"]
+    prologue += [f"vbcst.32 v{index}, r0" for index in range(FIRST_CONSTANT - len(CARRIED))]
+    for index, (name, value) in enumerate(CONSTANTS):
+        register = fixed[name]
+        if value is None:
+            # Lane i holds the 16-bit element indices 2i and 2i, so that vshuf.16 copies element 2i into both halves
+            prologue += [f"viota.32 {register}", f"vslli.32 {register}, {register}, 1",
+                         f"vslli.32 v0, {register}, 16", f"vor.32 {register}, {register}, v0"]
+            continue
+        prologue += [f"li r5, {value:#x}", f"vbcst.32 {register}, r5"]
+    start, first, network = (fixed[name] for name in CARRIED)
+    prologue += [f"vld {start}, 0(r1)", f"vaddi.32 v0, {start}, 4", f"vxtr v1, {start}, 96, 16",
+                 f"vxtr v2, {start}, 96, 24", f"vxtr v3, v0, 96, 24", f"vaddi.32 {network}, {start}, 14",
+                 f"vcmp.eq.32 m1, v1, {fixed['K8100']}", f"vsel {first}, v3, v2, m1",
+                 f"vaddi.32 {network}, {network}, 4, m1"]
+    stats = {f"slot{slot}": sum(1 for op in ops if op.slot == slot) for slot in range(4)}
+    stats["slot0"] += 1
+    stats["bundles"] = length
+    return body, prologue, stats
