@@ -61,7 +61,7 @@ Operands
    * - target
      - a label or a bundle number from 0 to 4095
 
-Every immediate is checked against its field. Signed fields (``addi``, ``slti``, ``sltiu``, loads and stores) take -32,768 to 32,767, and the vector memory offset takes -4,096 to 4,095. Zero-extended fields (``andi``, ``ori``, ``xori``, ``lui``) take 0 to 65,535. A value outside the field is an error, never truncated.
+Every immediate is checked against its field, including the field width of ``vxtr`` and ``vins``, so a width of 0 or above 32 can only be written with ``.raw``. Signed fields (``addi``, ``slti``, ``sltiu``, loads and stores) take -32,768 to 32,767, and the vector memory offset takes -4,096 to 4,095. Zero-extended fields (``andi``, ``ori``, ``xori``, ``lui``) take 0 to 65,535. A value outside the field is an error, never truncated.
 
 For a branch, ``jmp`` or ``jal`` the assembler computes the 15-bit offset from the bundle that holds it to the target. The trailing mask operand of a vector syllable can be left out and then defaults to ``m0`` (all bytes).
 
@@ -100,6 +100,9 @@ The forms follow the assembler column of the instruction set specification. The 
    * - gather and scatter
      - ``vldg v1, r2, v3, m1``, ``vsts v1, r2, v3``
      -
+   * - field extract and insert
+     - ``vxtr v1, v2, 72, 8, m1``, ``vins v3, v2, 64, 32``
+     - operands are the destination (or the data), the base vector, the bit position 0 to 127 and the width 1 to 32; the base vector goes in bits 20:16, because bits 15:0 hold the mask, width and position
    * - vector ALU
      - ``vadd.8 v1, v2, v3, m1``, ``vandn.32 v1, v2, v3``
      - size suffix ``.8``, ``.16`` or ``.32`` is required

@@ -26,6 +26,9 @@ Suites
    * - top level
      - ``test-top``
      - directed tests per instruction class, hazards, faults in every slot, run control, debug, doorbells, host port, resets, random programs
+   * - parse and rewrite, gather and extract rates
+     - ``test-parse``
+     - the parse-and-rewrite program of the programs guide on scapy corpora, compared with scapy on the model and with the model in lockstep on the design, and the rates of back-to-back gathers and of extracts at the ring placement
    * - CRC and checksum at the top level
      - ``test-crc``
      - CRC-32 against zlib and CRC-32C and two 64-bit CRCs against the model for every length 0 to 2,048 at every start offset, checksums against scapy, the throughput loop
@@ -45,14 +48,47 @@ Corner cases of the requirements
    * - a branch taken while all lanes are masked off
      - ``test-top`` (``mask_branch``)
    * - a gather with all 16 lanes in one bank
-     - ``test-top`` (``gather``) and ``test-ldm``
+     - ``test-top`` (``gather``), ``test-parse`` (``gather_rate``, which prints its cycle count) and ``test-ldm``
    * - a CRC that reaches bytes the ingress port has not yet written
      - ``test-ccu`` (``ccu_ring``) at the unit level; not yet at the top level (packet port not built)
+
+Field extract and insert
+------------------------
+
+The model's field instructions are checked in ``test-model`` against a separate bit-by-bit reading of the network-order rule: every width 1 to 32 at every position 0 to 127 for extracts and inserts, masks and ``EXEC``, random overlapping lanes of one insert against a bit array written lane by lane, two inserts into one byte, and every fault with its priority. The design is compared with the model in lockstep by these tests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Make target
+     - What it does
+   * - ``field_sweep``
+     - ``test-top``
+     - one extract and one insert for every width 1 to 32 at every bit offset 0 to 7, at varying byte offsets from lane bases 12 to 19 bytes before the end of a 128-byte row, so that fields cross a word and the boundary from sub-bank 31 to sub-bank 0; every fifth pair under a random mask, and extracts of inserted fields right after the insert (written by ``dv/tests/field/gen_field_sweep.py``)
+   * - ``field_r2_5``
+     - ``test-top``
+     - the case of review item R2-5 and inserts next to younger loads, stores, gathers, scatters and extracts of their words
+   * - ``field_masks``
+     - ``test-top``
+     - partial masks and ``EXEC``, all 16 lanes on one field, four lanes per base with overlapping fields, masked-off lanes with addresses beyond the memory, ``EXEC`` zero
+   * - ``fault_field_width0``, ``fault_field_width33``, ``fault_field_range``, ``fault_field_range_ins``
+     - ``test-top``
+     - ``ILLEGAL`` for widths 0 and 33, ``RANGE`` one byte past the memory after an access that ends on its last byte, and an insert whose one faulting lane leaves every lane unwritten
+   * - ``random_field_12`` to ``random_field_16``
+     - ``test-top``
+     - random programs with extracts and inserts at random positions, widths and masks, half of the insert bases reaching across a 128-byte row; seed 16 runs single-stepped
+   * - ``parse_51``, ``parse_52``
+     - ``test-parse``
+     - the parse-and-rewrite program over 256 frames each of the scapy corpus (``dv/tests/parse/parse_ref.py``); the model's keys and frames must equal scapy's, scapy must find every IPv4, TCP and UDP checksum of the frames valid, and the design must match the model; prints cycles per packet against 4.0
+   * - ``extract_ring``
+     - ``test-parse``
+     - 256 extracts of one field of 16 frames at the ring placement, back to back; prints the cycles per extract against one
 
 Test plan for units not yet built
 ---------------------------------
 
-These cases wait for the packet port, the divergence stack and field insert. Each comes from the design review or the ring protocol model.
+These cases wait for the packet port and the divergence stack. Each comes from the design review or the ring protocol model.
 
 .. list-table::
    :header-rows: 1
@@ -65,8 +101,6 @@ These cases wait for the packet port, the divergence stack and field insert. Eac
      - fill the ring to within less than a largest frame of its end, and check that ingress holds tready low until the space is free
    * - a dropped frame with a store still in the window (R2-4)
      - scatter into the oldest frame with all lanes in one sub-bank, drop it, and check that the next frame's bytes are unchanged
-   * - two field inserts into one byte in consecutive bundles (R2-5)
-     - DSCP then ECN into one byte, and the byte holds both
    * - the ring model's counterexamples
      - one directed test each, as ``make model`` lists them
 
