@@ -251,7 +251,7 @@ Slot 1: load-store
      - scatter: active lane *i* of ``vs`` is stored to ``ra + vb.lane[i]``
    * - 0x0D
      - ``vxtr vd, vb, pos, w, mk``
-     - ``vd``, ``vb``, ``mk`` in 15:13, ``w`` in 12:7, ``pos`` in 6:0
+     - ``vd``, ``vb`` in 20:16, ``mk`` in 15:13, ``w`` in 12:7, ``pos`` in 6:0
      - field extract: active lane *i* of ``vd`` = the ``w``-bit field at bit ``pos`` from byte ``vb.lane[i]``, zero-extended
    * - 0x0E
      - ``vins vs, vb, pos, w, mk``
