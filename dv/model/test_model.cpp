@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "bmt_model.h"
+#include "bmt_model_internal.h"
 
 using bmt::Bundle;
 using bmt::Fault;
@@ -1231,6 +1232,22 @@ TEST(vcupd_rfc1624) {
 }
 
 // Bundle rules and fault priority
+// A TTL decrement changes the TTL and protocol word by -0x100 whatever the word, so
+// the update with the words 0x0100 and 0x0000 must give the same checksum
+TEST(checksum_update_ttl_difference) {
+  unsigned mismatches = 0;
+  for (uint32_t checksum = 0; checksum < 0x10000; ++checksum) {
+    const uint16_t expected = bmt::checksum_update(uint16_t(checksum), 0x0100, 0x0000);
+    for (uint32_t ttl = 2; ttl < 256; ++ttl) {
+      for (uint32_t proto : {0u, 1u, 6u, 17u, 41u, 255u}) {
+        const uint16_t word = uint16_t(ttl << 8 | proto);
+        if (bmt::checksum_update(uint16_t(checksum), word, uint16_t(word - 0x100)) != expected) ++mismatches;
+      }
+    }
+  }
+  EXPECT_EQ(mismatches, 0);
+}
+
 TEST(conflicts) {
   Core core;
   load_context(core, 0, 32, true, 0x04C11DB7, 0xFFFFFFFF, 0xFFFFFFFF);

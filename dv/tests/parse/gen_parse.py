@@ -14,8 +14,8 @@ import parse_ref  # noqa: E402
 import schedule  # noqa: E402
 
 DESCRIPTORS = 0x1000
-ZERO_AREA = 0x0F00
-KEYS = 0x8000
+ZERO_AREA = 0x8100
+KEYS = schedule.KEYS
 KEY_WORDS = 10
 RING = 0x20000
 RING_BYTES = 0x20000
@@ -87,6 +87,7 @@ def parse_program(name, batches, seed, out):
         ";! expect halt",
         ";! " + write_region(out, f"{name}.low", 0, bytes(low)),
         ";! " + write_region(out, f"{name}.ring", RING, bytes(ring_in)),
+        f";! data {ZERO_AREA:#x} 32 zero",
         f";! data {KEYS:#x} {len(keys)} zero",
         f";! check {KEYS:#x} {len(keys)}",
         f";! check {RING:#x} {ring_size}",

@@ -5,7 +5,7 @@ import struct
 
 FORWARD = 0
 EXPIRED = 1
-PUNT = 2
+PUNT = 0xFF
 VXLAN_PORT = 4789
 
 

@@ -1,24 +1,30 @@
 #!/usr/bin/env python3
 """Parse-and-rewrite loop body: operations, register allocation and bundle schedule"""
 
+import random
 import re
 
 # Latencies the schedule assumes; the scoreboard keeps the program correct if they differ
-LATENCY = {0: 1, 1: 9, 2: 2, 3: 4}
+LATENCY = {0: 1, 1: 10, 2: 3, 3: 3}
 SLOT_OF = {"vld": 1, "vst": 1, "vxtr": 1, "vins": 1, "vcupd": 3, "addi": 0}
 
+# The 32 zero bytes that IPv4 keys take their upper address words from lie at 0x8100,
+# so that K8100 serves as their address too
 CONSTANTS = [
     ("K8100", 0x8100), ("KV4", 0x08004), ("KV6", 0x86DD6), ("K4789", 4789), ("K17", 17), ("K6", 6),
-    ("K40", 40), ("KZA", 0x0F00), ("K1", 1), ("K1M", 0x01000000), ("KPUNT", 0x02000000),
-    ("KDUP", None),
+    ("K40", 40), ("K1", 1), ("K1M", 0x01000000),
+    ("K0100", 0x0100),
 ]
 FIRST_CONSTANT = 32 - len(CONSTANTS)
-CARRIED = ["P", "Y", "L3"]
+CARRIED = ["P", "Y", "L3", "L4", "Z"]
+TRIALS = 200
 KEY_BLOCK = 640
+KEYS = 0x9000
 
 # One batch, in program order; capitals are vector values and m-names are masks. On
-# entry Y holds the bytes from the batch's Ethernet type to its IHL and L3 the start
-# of its network headers, and the body leaves them holding those of the next batch
+# entry Y holds the bytes from the batch's Ethernet type to its IHL, Z the type and
+# version alone, and L3 and L4 the starts of its network and transport headers; the
+# body leaves them holding those of the next batch
 BATCH = """
 vld P, 64(r1)
 vaddi.32 P4, P, 4
@@ -28,21 +34,15 @@ vxtr Y1N, P4, 96, 24
 vaddi.32 L3N, P, 14
 vcmp.eq.32 mVN, ETN, K8100
 vaddi.32 L3N, L3N, 4, mVN
-vsrli.32 Z, Y, 4
-vandi.32 IHL, Y, 15
 vcmp.eq.32 mO4, Z, KV4
 vcmp.eq.32 mO6, Z, KV6
-vslli.32 IHL, IHL, 2
-vadd.32 L4, L3, IHL
-vadd.32 L4, L3, K40, mO6
 vxtr PR4, L3, 72, 8
 vxtr PR6, L3, 48, 8
 vxtr DP, L4, 16, 16
 vaddi.32 IE, L4, 16
 vaddi.32 IL3, L4, 30
 vxtr IX, IE, 96, 24
-vxtr TT4, L3, 64, 32, mO4
-vxtr OLD, L3, 64, 16, mO4
+vxtr TT4, L3, 64, 32
 vxtr TV4, L3, 64, 8
 vxtr TV6, L3, 56, 8
 vcmp.eq.32 mX, DP, K4789
@@ -56,7 +56,6 @@ vcmp.ltu.32 mLive, K1, TV
 mand mR4, mO4, mLive
 mand mR6, mO6, mLive
 vsel QY, IX, Y, mVX
-vsel Y, Y1N, Y0N, mVN
 vsel QL3, IL3, L3, mVX
 vsrli.32 QZ, QY, 4
 vandi.32 QIHL, QY, 15
@@ -65,7 +64,7 @@ vcmp.eq.32 mK6, QZ, KV6
 vslli.32 QIHL, QIHL, 2
 vaddi.32 SA6, QL3, 8
 vadd.32 QL4, QL3, QIHL
-vsel SAZ, SA6, KZA, mK6
+vsel SAZ, SA6, K8100, mK6
 vadd.32 QL4, QL3, K40, mK6
 vaddi.32 DA, SAZ, 16
 vxtr QPR4, QL3, 72, 8
@@ -84,9 +83,10 @@ vxtr D36, DA, 96, 32
 vxtr D34, SA6, 64, 32
 vsel D3, D34, D36, mK4
 vsel QPR, QPR6, QPR4, mK6
-vcmp.eq.32 mT, QPR, K6
-vcmp.eq.32 mT2, QPR, K17
-mor mL4, mT, mT2
+vxor.32 PT6, QPR, K6
+vxor.32 PT17, QPR, K17
+vminu.32 PT6, PT6, PT17
+vcmp.ltu.32 mL4, PT6, K1
 mor mKIP, mK4, mK6
 mand mP, mL4, mKIP
 mor mRR, mR4, mR6
@@ -95,18 +95,23 @@ mnot mPunt, mP
 mand mFw4, mP, mR4
 mand mFw6, mP, mR6
 vsub.32 X, TT4, K1M
-vshuf.16 VA, OLD, KDUP
-vsub.16 VA, VA, K1M
-vcupd X, VA, mFw4
+vcupd X, K0100, mFw4
 vins X, L3, 64, 32, mFw4
 vsub.32 HL1, TV, K1
 vins HL1, L3, 56, 8, mFw6
+vsel Y, Y1N, Y0N, mVN
+vsrli.32 Z, Y, 4
+vandi.32 IHLN, Y, 15
+vcmp.eq.32 mO6N, Z, KV6
+vslli.32 IHLN, IHLN, 2
+vadd.32 L4, L3N, IHLN
+vadd.32 L4, L3N, K40, mO6N
 vor.32 L3, L3N, L3N
 vandi.32 VER, QZ, 15
 vslli.32 VER, VER, 8
 vor.32 W9, VER, QPR
 vor.32 W9, W9, K1M, mExp
-vor.32 W9, W9, KPUNT, mPunt
+vsub.32 W9, W9, K1M, mPunt
 vst S0, 0(r2)
 vst S1, 64(r2)
 vst S2, 128(r2)
@@ -153,31 +158,66 @@ def batch_ops():
     return ops
 
 
-def schedule(ops, fixed):
-    """Places each operation in the earliest bundle its operands and its slot allow. An insert follows every
-    extract, because they may share bytes. Returns {(cycle, slot): op}."""
-    ready = {}
-    last_read = {}
-    taken = {}
-    last_extract = -1
-    for op in ops:
-        cycle = 0
+def dependences(ops):
+    """For each operation, the earlier operations it must follow and by how many cycles"""
+    last_writer = {}
+    readers = {}
+    extracts = []
+    edges = []
+    for index, op in enumerate(ops):
+        after = {}
+
+        def need(other, distance):
+            after[other] = max(after.get(other, 0), distance)
+
         for name in op.sources:
-            cycle = max(cycle, ready.get(name, 0))
+            if name in last_writer:
+                writer = last_writer[name]
+                need(writer, LATENCY[ops[writer].slot])
         for name in op.dests:
-            cycle = max(cycle, ready.get(name, 0), last_read.get(name, 0))
+            if name in last_writer:
+                writer = last_writer[name]
+                need(writer, LATENCY[ops[writer].slot])
+            for reader in readers.get(name, []):
+                need(reader, 0)
         if op.text.startswith("vins"):
-            cycle = max(cycle, last_extract + 1)
-        while (cycle, op.slot) in taken:
-            cycle += 1
-        taken[(cycle, op.slot)] = op
-        op.cycle = cycle
-        if op.text.startswith("vxtr"):
-            last_extract = max(last_extract, cycle)
+            for extract in extracts:
+                need(extract, 1)
+        edges.append(after)
         for name in op.sources:
-            last_read[name] = max(last_read.get(name, 0), cycle)
+            readers.setdefault(name, []).append(index)
         for name in op.dests:
-            ready[name] = cycle + LATENCY[op.slot]
+            last_writer[name] = index
+            readers[name] = []
+        if op.text.startswith("vxtr"):
+            extracts.append(index)
+    return edges
+
+
+def schedule(ops, rng):
+    """List schedule: each cycle, each slot takes the ready operation with the longest path to the end,
+    with ties and near-ties broken by rng. An insert follows every earlier extract, because they may share
+    bytes. Returns {(cycle, slot): op}."""
+    edges = dependences(ops)
+    height = [LATENCY[op.slot] + rng.random() * 2 for op in ops]
+    for index in range(len(ops) - 1, -1, -1):
+        for earlier, distance in edges[index].items():
+            height[earlier] = max(height[earlier], distance + height[index])
+    placed = {}
+    taken = {}
+    cycle = 0
+    while len(placed) < len(ops):
+        for slot in range(4):
+            ready = [index for index, op in enumerate(ops)
+                     if index not in placed and op.slot == slot
+                     and all(earlier in placed and placed[earlier] + distance <= cycle
+                             for earlier, distance in edges[index].items())]
+            if ready:
+                chosen = max(ready, key=lambda index: (height[index], -index))
+                placed[chosen] = cycle
+                ops[chosen].cycle = cycle
+                taken[(cycle, slot)] = ops[chosen]
+        cycle += 1
     return taken
 
 
@@ -242,11 +282,24 @@ def parse_loop():
     fixed = {name: f"v{FIRST_CONSTANT + index}" for index, (name, _) in enumerate(CONSTANTS)}
     for index, name in enumerate(CARRIED):
         fixed[name] = f"v{FIRST_CONSTANT - 1 - index}"
-    ops = batch_ops()
-    taken = schedule(ops, fixed)
-    sink(ops, taken)
-    mapping = allocate(ops, fixed)
-    length = max(cycle for cycle, _ in taken) + 1
+    # Keep the shortest of many list schedules whose values fit the registers
+    rng = random.Random(1)
+    best = None
+    for _ in range(TRIALS):
+        ops = batch_ops()
+        taken = schedule(ops, rng)
+        sink(ops, taken)
+        length = max(cycle for cycle, _ in taken) + 1
+        if best is not None and length >= best[0]:
+            continue
+        try:
+            mapping = allocate(ops, fixed)
+        except SystemExit:
+            continue
+        best = (length, taken, mapping, ops)
+    if best is None:
+        raise SystemExit("schedule: no schedule fits the registers")
+    length, taken, mapping, ops = best
 
     # The key pointer advances in the last bundle, after every store has read it
     taken[(length - 1, 0)] = Op(f"addi r2, r2, {KEY_BLOCK}")
@@ -256,7 +309,7 @@ def parse_loop():
         body.append(" | ".join(parts) if parts else "nop")
 
     # Write every register once, then the constants and the first batch's carried values
-    prologue = ["li r1, 0x1000", "li r2, 0x8000"]
+    prologue = ["li r1, 0x1000", f"li r2, {KEYS:#x}"]
     prologue += [f"vbcst.32 v{index}, r0" for index in range(FIRST_CONSTANT - len(CARRIED))]
     for index, (name, value) in enumerate(CONSTANTS):
         register = fixed[name]
@@ -266,11 +319,13 @@ def parse_loop():
                          f"vslli.32 v0, {register}, 16", f"vor.32 {register}, {register}, v0"]
             continue
         prologue += [f"li r5, {value:#x}", f"vbcst.32 {register}, r5"]
-    start, first, network = (fixed[name] for name in CARRIED)
+    start, first, network, transport, version = (fixed[name] for name in CARRIED)
     prologue += [f"vld {start}, 0(r1)", f"vaddi.32 v0, {start}, 4", f"vxtr v1, {start}, 96, 16",
                  f"vxtr v2, {start}, 96, 24", f"vxtr v3, v0, 96, 24", f"vaddi.32 {network}, {start}, 14",
                  f"vcmp.eq.32 m1, v1, {fixed['K8100']}", f"vsel {first}, v3, v2, m1",
-                 f"vaddi.32 {network}, {network}, 4, m1"]
+                 f"vaddi.32 {network}, {network}, 4, m1", f"vsrli.32 {version}, {first}, 4",
+                 f"vandi.32 v4, {first}, 15", f"vcmp.eq.32 m2, {version}, {fixed['KV6']}", "vslli.32 v4, v4, 2",
+                 f"vadd.32 {transport}, {network}, v4", f"vadd.32 {transport}, {network}, {fixed['K40']}, m2"]
     stats = {f"slot{slot}": sum(1 for op in ops if op.slot == slot) for slot in range(4)}
     stats["slot0"] += 1
     stats["bundles"] = length
