@@ -130,34 +130,26 @@ def gather_program(name, gathers, seed, out):
     ]
     prologue = ["li r1, 0x10000"]
     prologue += [f"vld v{16 + index}, {64 * index}(r1)" for index in range(16)]
-    prologue += ["viota.32 v1", "vslli.32 v2, v1, 6", "vslli.32 v3, v1, 7", "li r2, 0x18000"]
-    body = [f"vldg v{index % 8}, r0, v{16 + index}" for index in range(16)]
-    start_pc = TIMED_ORG
-    end_pc = TIMED_ORG + 1 + len(body) + 1
-    one_bank = end_pc + 3
-    one_sub_bank = one_bank + 3
+    prologue += ["viota.32 v10", "vslli.32 v11, v10, 6", "vslli.32 v12, v10, 7", "li r2, 0x18000"]
+
+    # Timed code from TIMED_ORG, one bundle per line; lane i of v11 is at 64 i, of v12 at 128 i
+    timed = [f"loopi {gathers // 16}, gather_end"]
+    timed += [f"vldg v{index % 8}, r0, v{16 + index}" for index in range(16)]
+    timed[-1] = "gather_end: " + timed[-1]
+    drained = len(timed)
+    timed += ["vor.32 v8, v0, v1 | vst v7, 0(r2)", "vst v0, 64(r2)", "vst v1, 128(r2)"]
+    one_bank = len(timed)
+    timed += ["vldg v13, r0, v11", "vst v13, 192(r2)", "nop"]
+    one_sub_bank = len(timed)
+    timed += ["vldg v14, r0, v12", "vst v14, 256(r2)", "vst v8, 320(r2)", "halt"]
     lines += [
-        f";! measure {name} {start_pc} {end_pc}",
-        f";! measure {name}_one_bank {one_bank} {one_bank + 1}",
-        f";! measure {name}_one_sub_bank {one_sub_bank} {one_sub_bank + 1}",
+        f";! measure {name} {TIMED_ORG} {TIMED_ORG + drained}",
+        f";! measure {name}_one_bank {TIMED_ORG + one_bank} {TIMED_ORG + one_bank + 1}",
+        f";! measure {name}_one_sub_bank {TIMED_ORG + one_sub_bank} {TIMED_ORG + one_sub_bank + 1}",
     ]
     lines += ["        " + line for line in prologue]
     lines.append(f"        .org {TIMED_ORG}")
-    lines.append(f"        loopi {gathers // 16}, gather_end")
-    lines += ["        " + line for line in body[:-1]]
-    lines.append("gather_end: " + body[-1])
-    lines += [
-        "        vor.32 v8, v0, v1 | vst v7, 0(r2)",
-        "        vst v0, 64(r2)",
-        "        vst v1, 128(r2)",
-        "        vldg v9, r0, v2",
-        "        vst v9, 192(r2)",
-        "        nop",
-        "        vldg v10, r0, v3",
-        "        vst v10, 256(r2)",
-        "        vst v8, 320(r2)",
-        "        halt",
-    ]
+    lines += [("" if line.startswith("gather_end") else "        ") + line for line in timed]
     return lines, {"gathers": gathers}
 
 

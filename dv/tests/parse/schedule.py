@@ -16,15 +16,15 @@ CONSTANTS = [
     ("K0100", 0x0100),
 ]
 FIRST_CONSTANT = 32 - len(CONSTANTS)
-CARRIED = ["P", "Y", "L3", "L4", "Z"]
+CARRIED = ["P", "Y", "L3", "L4"]
 TRIALS = 200
 KEY_BLOCK = 640
 KEYS = 0x9000
 
 # One batch, in program order; capitals are vector values and m-names are masks. On
-# entry Y holds the bytes from the batch's Ethernet type to its IHL, Z the type and
-# version alone, and L3 and L4 the starts of its network and transport headers; the
-# body leaves them holding those of the next batch
+# entry Y holds the bytes from the batch's Ethernet type to its IHL, and L3 and L4
+# the starts of its network and transport headers; the body leaves them holding
+# those of the next batch
 BATCH = """
 vld P, 64(r1)
 vaddi.32 P4, P, 4
@@ -34,6 +34,7 @@ vxtr Y1N, P4, 96, 24
 vaddi.32 L3N, P, 14
 vcmp.eq.32 mVN, ETN, K8100
 vaddi.32 L3N, L3N, 4, mVN
+vsrli.32 Z, Y, 4
 vcmp.eq.32 mO4, Z, KV4
 vcmp.eq.32 mO6, Z, KV6
 vxtr PR4, L3, 72, 8
@@ -45,16 +46,13 @@ vxtr IX, IE, 96, 24
 vxtr TT4, L3, 64, 32
 vxtr TV4, L3, 64, 8
 vxtr TV6, L3, 56, 8
-vcmp.eq.32 mX, DP, K4789
 vsel PR, PR6, PR4, mO6
-vcmp.eq.32 mU, PR, K17
-mor mOIP, mO4, mO6
-mand mVX, mX, mU
-mand mVX, mVX, mOIP
+mor mVX, mO4, mO6
+vcmp.eq.32 mVX, DP, K4789, mVX
+vcmp.eq.32 mVX, PR, K17, mVX
 vsel TV, TV6, TV4, mO6
-vcmp.ltu.32 mLive, K1, TV
-mand mR4, mO4, mLive
-mand mR6, mO6, mLive
+vcmp.ltu.32 mO4, K1, TV, mO4
+vcmp.ltu.32 mO6, K1, TV, mO6
 vsel QY, IX, Y, mVX
 vsel QL3, IL3, L3, mVX
 vsrli.32 QZ, QY, 4
@@ -83,35 +81,33 @@ vxtr D36, DA, 96, 32
 vxtr D34, SA6, 64, 32
 vsel D3, D34, D36, mK4
 vsel QPR, QPR6, QPR4, mK6
-vxor.32 PT6, QPR, K6
-vxor.32 PT17, QPR, K17
-vminu.32 PT6, PT6, PT17
-vcmp.ltu.32 mL4, PT6, K1
-mor mKIP, mK4, mK6
-mand mP, mL4, mKIP
-mor mRR, mR4, mR6
-mandn mExp, mP, mRR
-mnot mPunt, mP
-mand mFw4, mP, mR4
-mand mFw6, mP, mR6
+vcmp.eq.32 mT, QPR, K6
+vcmp.eq.32 mT2, QPR, K17
+mor mT, mT, mT2
+mor mP, mK4, mK6
+mand mP, mP, mT
+mand mFw4, mP, mO4
+mand mFw6, mP, mO6
+mor mFw, mFw4, mFw6
 vsub.32 X, TT4, K1M
 vcupd X, K0100, mFw4
 vins X, L3, 64, 32, mFw4
 vsub.32 HL1, TV, K1
 vins HL1, L3, 56, 8, mFw6
 vsel Y, Y1N, Y0N, mVN
-vsrli.32 Z, Y, 4
+vsrli.32 ZN, Y, 4
 vandi.32 IHLN, Y, 15
-vcmp.eq.32 mO6N, Z, KV6
+vcmp.eq.32 mO6N, ZN, KV6
 vslli.32 IHLN, IHLN, 2
 vadd.32 L4, L3N, IHLN
 vadd.32 L4, L3N, K40, mO6N
 vor.32 L3, L3N, L3N
-vandi.32 VER, QZ, 15
+vxtr VER, QL3, 0, 4
 vslli.32 VER, VER, 8
-vor.32 W9, VER, QPR
-vor.32 W9, W9, K1M, mExp
-vsub.32 W9, W9, K1M, mPunt
+vor.32 VB, VER, QPR
+vsub.32 W9, VB, K1M
+vor.32 W9, VB, K1M, mP
+vor.32 W9, VB, VB, mFw
 vst S0, 0(r2)
 vst S1, 64(r2)
 vst S2, 128(r2)
@@ -319,12 +315,12 @@ def parse_loop():
                          f"vslli.32 v0, {register}, 16", f"vor.32 {register}, {register}, v0"]
             continue
         prologue += [f"li r5, {value:#x}", f"vbcst.32 {register}, r5"]
-    start, first, network, transport, version = (fixed[name] for name in CARRIED)
+    start, first, network, transport = (fixed[name] for name in CARRIED)
     prologue += [f"vld {start}, 0(r1)", f"vaddi.32 v0, {start}, 4", f"vxtr v1, {start}, 96, 16",
                  f"vxtr v2, {start}, 96, 24", f"vxtr v3, v0, 96, 24", f"vaddi.32 {network}, {start}, 14",
                  f"vcmp.eq.32 m1, v1, {fixed['K8100']}", f"vsel {first}, v3, v2, m1",
-                 f"vaddi.32 {network}, {network}, 4, m1", f"vsrli.32 {version}, {first}, 4",
-                 f"vandi.32 v4, {first}, 15", f"vcmp.eq.32 m2, {version}, {fixed['KV6']}", "vslli.32 v4, v4, 2",
+                 f"vaddi.32 {network}, {network}, 4, m1", f"vsrli.32 v5, {first}, 4",
+                 f"vandi.32 v4, {first}, 15", f"vcmp.eq.32 m2, v5, {fixed['KV6']}", "vslli.32 v4, v4, 2",
                  f"vadd.32 {transport}, {network}, v4", f"vadd.32 {transport}, {network}, {fixed['K40']}, m2"]
     stats = {f"slot{slot}": sum(1 for op in ops if op.slot == slot) for slot in range(4)}
     stats["slot0"] += 1
