@@ -84,6 +84,9 @@ The model's field instructions are checked in ``test-model`` against a separate 
    * - ``extract_ring``
      - ``test-parse``
      - 256 extracts of one field of 16 frames at the ring placement, back to back; prints the cycles per extract against one
+   * - ``gather_rate``
+     - ``test-parse``
+     - 1,024 back-to-back gathers to random words, then one gather with every lane in one bank and one with every lane in one sub-bank; prints the cycles per gather against 3 and the cycles of the two single gathers
 
 Test plan for units not yet built
 ---------------------------------

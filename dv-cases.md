@@ -6,10 +6,8 @@ single test runs with `python3 dv/tb/run_top.py ... --only NAME` or `run_parse.p
 
 ## Encoding read by the tests
 
-The slot-1 table gives `vxtr vd, vb, pos, w, mk` the fields "vd, vb, mk in 15:13, w in 12:7,
-pos in 6:0". The field table would put vb in 15:11, which collides with mk and w, so the assembler
-and the model take vb from bits 20:16 (the ra/va field), vd or vs from 25:21. Example:
-`vxtr v3, v5, 64, 8, m2` is 0x34654440. If the RTL decodes vb elsewhere, every field test fails.
+The assembler and the model take vb from bits 20:16 and vd or vs from 25:21, as the slot-1 table
+now states. Example: `vxtr v3, v5, 64, 8, m2` is 0x34654440.
 
 ## Cases
 
