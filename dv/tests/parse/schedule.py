@@ -4,8 +4,11 @@
 import random
 import re
 
-# Latencies the schedule assumes; the scoreboard keeps the program correct if they differ
+# Latencies the schedule assumes; the scoreboard keeps the program correct if they differ.
+# Extracts whose lanes start at different header offsets meet sub-bank conflicts, which
+# delay their results; a cycle of slack for them gave the fewest stalls.
 LATENCY = {0: 1, 1: 10, 2: 3, 3: 3}
+CONFLICT_SLACK = 1
 SLOT_OF = {"vld": 1, "vst": 1, "vxtr": 1, "vins": 1, "vcupd": 3, "addi": 0}
 
 # The 32 zero bytes that IPv4 keys take their upper address words from lie at 0x8100,
@@ -29,11 +32,13 @@ BATCH = """
 vld P, 64(r1)
 vaddi.32 P4, P, 4
 vxtr ETN, P, 96, 16
-vxtr Y0N, P, 96, 24
-vxtr Y1N, P4, 96, 24
 vaddi.32 L3N, P, 14
 vcmp.eq.32 mVN, ETN, K8100
 vaddi.32 L3N, L3N, 4, mVN
+vxtr ZN, P, 96, 20
+vxtr ZN, P4, 96, 20, mVN
+vxtr IHLN, P, 116, 4
+vxtr IHLN, P4, 116, 4, mVN
 vsrli.32 Z, Y, 4
 vcmp.eq.32 mO4, Z, KV4
 vcmp.eq.32 mO6, Z, KV6
@@ -94,9 +99,8 @@ vcupd X, K0100, mFw4
 vins X, L3, 64, 32, mFw4
 vsub.32 HL1, TV, K1
 vins HL1, L3, 56, 8, mFw6
-vsel Y, Y1N, Y0N, mVN
-vsrli.32 ZN, Y, 4
-vandi.32 IHLN, Y, 15
+vxtr Y, P, 96, 24
+vxtr Y, P4, 96, 24, mVN
 vcmp.eq.32 mO6N, ZN, KV6
 vslli.32 IHLN, IHLN, 2
 vadd.32 L4, L3N, IHLN
@@ -131,6 +135,8 @@ class Op:
         mnemonic, _, rest = text.partition(" ")
         base = mnemonic.split(".")[0]
         self.slot = SLOT_OF.get(base, 2)
+        self.conflicts = base == "vxtr" and NAME.findall(rest)[1] not in ("P", "P4")
+        self.latency = LATENCY[self.slot] + (CONFLICT_SLACK if self.conflicts else 0)
         operands = [item.strip() for item in rest.split(",")]
         masked = len(operands) >= 2 and operands[-1].startswith("m") and base not in UNMASKED
         flat = [name for item in operands for name in NAME.findall(item)]
@@ -169,11 +175,11 @@ def dependences(ops):
         for name in op.sources:
             if name in last_writer:
                 writer = last_writer[name]
-                need(writer, LATENCY[ops[writer].slot])
+                need(writer, ops[writer].latency)
         for name in op.dests:
             if name in last_writer:
                 writer = last_writer[name]
-                need(writer, LATENCY[ops[writer].slot])
+                need(writer, ops[writer].latency)
             for reader in readers.get(name, []):
                 need(reader, 0)
         if op.text.startswith("vins"):
@@ -195,7 +201,7 @@ def schedule(ops, rng):
     with ties and near-ties broken by rng. An insert follows every earlier extract, because they may share
     bytes. Returns {(cycle, slot): op}."""
     edges = dependences(ops)
-    height = [LATENCY[op.slot] + rng.random() * 2 for op in ops]
+    height = [op.latency + rng.random() * 2 for op in ops]
     for index in range(len(ops) - 1, -1, -1):
         for earlier, distance in edges[index].items():
             height[earlier] = max(height[earlier], distance + height[index])
@@ -250,7 +256,7 @@ def allocate(ops, fixed):
     for op in ops:
         for name in op.dests:
             first.setdefault(name, op.cycle)
-            last[name] = max(last.get(name, 0), op.cycle + LATENCY[op.slot])
+            last[name] = max(last.get(name, 0), op.cycle + op.latency)
         for name in op.sources:
             last[name] = max(last.get(name, 0), op.cycle)
     mapping = dict(fixed)
@@ -269,6 +275,25 @@ def allocate(ops, fixed):
     return mapping
 
 
+def expected_cycles(taken, mapping, length, rng, iterations=8):
+    """Cycles of several passes of the body with in-order issue and a scoreboard, where extracts at
+    per-lane header offsets take 0 to 3 extra cycles for sub-bank conflicts"""
+    ready = {}
+    cycle = 0
+    for _ in range(iterations):
+        for index in range(length):
+            ops = [taken[(index, slot)] for slot in range(4) if (index, slot) in taken]
+            for op in ops:
+                for name in op.sources + op.dests:
+                    cycle = max(cycle, ready.get(mapping.get(name, name), 0))
+            for op in ops:
+                extra = rng.randrange(4) if op.conflicts else 0
+                for name in op.dests:
+                    ready[mapping.get(name, name)] = cycle + LATENCY[op.slot] + extra
+            cycle += 1
+    return cycle
+
+
 def rename(text, mapping):
     return NAME.sub(lambda match: mapping.get(match.group(1), match.group(1)), text)
 
@@ -278,7 +303,8 @@ def parse_loop():
     fixed = {name: f"v{FIRST_CONSTANT + index}" for index, (name, _) in enumerate(CONSTANTS)}
     for index, name in enumerate(CARRIED):
         fixed[name] = f"v{FIRST_CONSTANT - 1 - index}"
-    # Keep the shortest of many list schedules whose values fit the registers
+    # Keep, of many list schedules whose values fit the registers, the one that runs
+    # fastest when extracts meet sub-bank conflicts
     rng = random.Random(1)
     best = None
     for _ in range(TRIALS):
@@ -286,16 +312,16 @@ def parse_loop():
         taken = schedule(ops, rng)
         sink(ops, taken)
         length = max(cycle for cycle, _ in taken) + 1
-        if best is not None and length >= best[0]:
-            continue
         try:
             mapping = allocate(ops, fixed)
         except SystemExit:
             continue
-        best = (length, taken, mapping, ops)
+        cost = sum(expected_cycles(taken, mapping, length, random.Random(seed)) for seed in range(4))
+        if best is None or cost < best[0]:
+            best = (cost, length, taken, mapping, ops)
     if best is None:
         raise SystemExit("schedule: no schedule fits the registers")
-    length, taken, mapping, ops = best
+    _, length, taken, mapping, ops = best
 
     # The key pointer advances in the last bundle, after every store has read it
     taken[(length - 1, 0)] = Op(f"addi r2, r2, {KEY_BLOCK}")
