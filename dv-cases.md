@@ -17,3 +17,24 @@ now states. Example: `vxtr v3, v5, 64, 8, m2` is 0x34654440.
 - Expected: the extract executes (isa, Field extract and insert).
 - Seen on the RTL of commit 3339515: fault ILLEGAL in slot 1 at the first `vxtr` or `vins`.
   This is the state before field extract and insert are built.
+
+### Status on the working tree of 16:41 (RTL not yet committed)
+- A snapshot of the shared worktree at 16:41 UTC, RTL included, was built with
+  `make tb-build BUILD_DIR=build-dv` in a copy. All twelve field tests of `test-top` pass on it
+  (field_sweep, field_r2_5, field_masks, the four fault tests, random_field_12 to 16).
+- `test-parse` on the same build: every test passes. parse_51 3.78 and parse_52 3.80 cycles per
+  packet, gather_rate 1.51 cycles per gather (one bank 17 cycles, one sub-bank 25), extract_ring
+  1.00 cycles per extract.
+
+## Parse-and-rewrite program, for reference
+- Program: written by `dv/tests/parse/gen_parse.py` from the loop body in
+  `dv/tests/parse/schedule.py`; one pass of the loop finishes batch n and starts batch n + 1.
+- Per batch: 41 slot-1 syllables, 51 slot-2 syllables, 1 slot-3 `vcupd`, 2 slot-0 `addi`,
+  in 58 bundles. Slot 2 is the busiest slot.
+- Latencies that the schedule assumes: extract 10 cycles (the load-store latency table), 11 for
+  extracts whose lanes start at different header offsets, vector ALU 3, `vcupd` 3. Measured on
+  the committed RTL with a probe: `vld` to a dependent bundle 10 cycles, vector ALU 3, `vcupd` 3.
+- The limit when it was slower: with a schedule for one batch at a time the loop was
+  latency-bound (about 76 cycles per batch). Overlapping two batches does not fit the register
+  files: 7 usable mask registers and 18 free vector registers (10 hold constants, 4 carry values
+  between passes) are used to the last register by the present body.
