@@ -138,10 +138,12 @@ def figures(test):
         if name not in measures:
             return [], "no cycle count printed"
         cycles = measures[name][0]
+        slots = meta["slots"]
         per_packet = cycles / meta["packets"]
         line = (f"parse {name}: {meta['packets']} packets in {meta['batches']} batches, {cycles} cycles, "
-                f"{per_packet:.2f} cycles per packet (target at most {TARGET_CYCLES_PER_PACKET}); "
-                f"per batch of the loop body: {meta['slots']}")
+                f"{per_packet:.2f} cycles per packet (target at most {TARGET_CYCLES_PER_PACKET}); the loop body "
+                f"holds {slots['bundles']} bundles per batch with {slots['slot0']}, {slots['slot1']}, {slots['slot2']} "
+                f"and {slots['slot3']} syllables in slots 0 to 3")
         missed = per_packet > TARGET_CYCLES_PER_PACKET
         return [line], f"{per_packet:.2f} cycles per packet, above the target" if missed else ""
     if test["kind"] == "gather":
