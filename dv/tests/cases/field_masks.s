@@ -1,7 +1,7 @@
 ; Field extract and insert under partial masks and EXEC, with overlapping lanes and masked-off lanes beyond the memory
 ;! data 0x1000 512 random
-;! data 0x2000 512 random
-;! check 0x2000 512
+;! data 0x2000 1024 random
+;! check 0x2000 1024
         li r1, 0x1000
         li r2, 0x2000
         lui r3, 0x8000
