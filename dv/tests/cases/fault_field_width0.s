@@ -1,9 +1,9 @@
 ; Field extract of width 0, with work in flight in the other slots
 ;! expect fault ILLEGAL 1
 ;! data 0x0 8192 random
-;! data 0x3000 256 zero
+;! data 0x3000 1024 zero
 ;! check 0x0 8192
-;! check 0x3000 256
+;! check 0x3000 1024
 ;! resume 200
         li r1, 0x100
         li r2, 4000
