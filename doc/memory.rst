@@ -1,7 +1,7 @@
 Data memory
 ===========
 
-The data memory ``bmt_ldm`` holds ``DMEM_BYTES`` of single-port RAM in 16 banks of 32 bits. Five requesters share it through a bank arbiter, and the ingress ring writer writes into it beside the arbiter. A 64-byte access at any byte address is served in one cycle, and a 16-lane gather or scatter is served in as many cycles as its most loaded sub-bank needs.
+The data memory ``bmt_ldm`` holds ``DMEM_BYTES`` of single-port RAM in 16 banks of 32 bits. Five requesters share it through a bank arbiter, and the ingress ring writer writes into it beside the arbiter. A 64-byte access at any byte address is served in one cycle, and a 16-lane gather, scatter, field extract or field insert is served in as many cycles as its most loaded sub-bank needs.
 
 Organization
 ------------
@@ -78,12 +78,54 @@ Request kinds
      - ``lane_en``, ``lane_word``, ``strb``, ``wdata``
      - lane *i* writes the bytes of word ``lane_word[i]`` selected by ``strb[4i+3:4i]``
      - lane *i* of ``rdata`` is word ``lane_word[i]``, and zero for a lane that is off
+   * - ``LDM_LANES`` with ``field.valid``
+     - ``lane_en``, ``lane_word``, ``field``, ``wdata``
+     - lane *i* writes the low ``field.width`` bits of its ``wdata`` lane into its field
+     - lane *i* of ``rdata`` is its field, zero-extended, and zero for a lane that is off
 
 Only the words that hold a strobed byte are accessed, so an 8-byte host access uses two or three sub-banks. A block read with no strobe set reads all 64 bytes. The strobes of a lane read are ignored.
 
 Several lanes of one request may name the same word. A read of one word is served by one access, and every lane that names it gets the data. Writes of several lanes to one word are performed one after another from the lowest lane upwards, so for a byte written by several lanes the highest lane wins.
 
-Field insert, which is not built in this release, will read, merge and write words whose bits it changes, because the sub-banks have byte enables only. Its write must count as pending from the moment the insert enters the window, and younger accesses to its words must wait until that write is granted. Two inserts into one byte in consecutive bundles (DSCP and then ECN of one traffic-class byte) would otherwise both read the old byte, and the first update would be lost.
+Field requests
+~~~~~~~~~~~~~~
+
+A field request carries the field in the load-store unit's own terms, so the window needs no adder. Look at the two words ``lane_word[i]`` and ``lane_word[i] + 1`` as one 64-bit value *P* in network order, that is with byte 0 of the first word in bits 63:56 and byte 3 of the second word in bits 7:0. The field of lane *i* is then bits ``field.lane_shift[i] + field.width - 1`` down to ``field.lane_shift[i]`` of *P*.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Value for a field at bit *p* (0 to 7) of byte *A*, *w* bits long
+   * - ``field.valid``
+     - 1
+     - set for ``vxtr`` and ``vins``
+   * - ``field.width``
+     - 6
+     - *w*, 1 to 32
+   * - ``field.lane_next[i]``
+     - 16
+     - set when 8 x (*A* mod 4) + *p* + *w* is above 32, so the field reaches the second word
+   * - ``field.lane_shift[i]``
+     - 16 x 6
+     - 64 - 8 x (*A* mod 4) - *p* - *w*
+   * - ``lane_word[i]``
+     - 16 x 16
+     - *A* / 4
+
+The decoder turns lane *i* into up to two word accesses: access *i* to its first word and, when ``field.lane_next[i]`` is set, access 16 + *i* to the second. Accesses are ordered by lane and then by word, so lane 3's second word comes before lane 4's first. This order decides which access serves a shared word and, for an insert, which lane's bits are written last. The return network takes the two words of each lane from its access buffer, swaps them into network order, shifts them right by ``field.lane_shift[i]`` and clears all but the low ``field.width`` bits.
+
+Reads of the same word are merged across all 32 accesses, so two lanes whose fields share a word, or a lane's second word that is another lane's first, cost one access. Every lane that names the word gets the data.
+
+An insert shifts each lane's value and a mask of ``field.width`` ones into its two words before the window. A byte that the field covers whole is written with its byte enable. A word that holds a byte the field covers only in part is read, merged and written, because the sub-banks have byte enables only. Several lanes of one insert on one word are performed one after another in access order, so the highest lane wins every bit it writes.
+
+Read-merge-write
+~~~~~~~~~~~~~~~~
+
+A merge takes three cycles of its sub-bank. The read is granted like any access. The sub-bank's read data appears at the RAM output two cycles later, the slot merges it with the insert bits and the write is granted in that cycle. The RAM wrapper holds read data until the next read, so a write that ingress delays is merged later with the same data.
+
+The write is owed from the moment the insert enters the window. An owed write makes its slot a candidate for the sub-bank from the start, and after the read it keeps the sub-bank: the slot is then the oldest candidate, and while it waits for the data no access is made there. No younger access to the insert's words can therefore fall between its read and its write. Two inserts into one byte in consecutive bundles (DSCP and then ECN of one traffic-class byte) see each other's bits, and a younger load, store or extract of the words sees the inserted bits. Ingress still takes the sub-bank in any cycle, but it never writes bytes that a core request touches.
 
 Arbitration
 -----------
@@ -92,7 +134,7 @@ Accepted requests wait in a window of nine fixed slots, each owned by one reques
 
 A request is decoded in the cycle it is accepted: its words are rotated into sub-bank order, and for a lane request the sub-bank of every lane, the order of lanes within a sub-bank and the groups of lanes that read the same word are computed. The grant loop therefore only has to pick, for every sub-bank, the oldest slot that still needs it.
 
-Every cycle, each sub-bank grants one access: the ingress write if ingress takes the sub-bank, otherwise the oldest slot with a pending access to it. Within a lane slot the lowest pending lane of the sub-bank is served. A request leaves the window at the end of the cycle in which its last access is granted, and its slot can accept a new request one cycle later. Only one slot of a requester leaves per cycle, the oldest first, so that two responses of one requester never fall in the same cycle. A slot held back this way leaves in a later cycle with no access pending.
+Every cycle, each sub-bank grants one access: the ingress write if ingress takes the sub-bank, otherwise the oldest slot with a pending access to it. Within a lane slot the first pending access of the sub-bank, in lane order, is served. A slot whose insert owes a merge write in a sub-bank keeps it until the write is made. A request leaves the window at the end of the cycle in which its last access is granted, and its slot can accept a new request one cycle later. Only one slot of a requester leaves per cycle, the oldest first, so that two responses of one requester never fall in the same cycle. A slot held back this way leaves in a later cycle with no access pending.
 
 Ordering
 ~~~~~~~~
@@ -112,6 +154,10 @@ An address lives in exactly one sub-bank, and each sub-bank serves the window in
      - the lower requester index first
    * - Lanes of one scatter writing the same byte
      - the highest lane wins
+   * - Lanes of one field insert writing the same bit
+     - the highest lane wins
+   * - A field insert and a younger access to its words
+     - the insert's write first, for every bit the insert changes
    * - Ingress write presented in cycle *t* and a request accepted in cycle *t* or later
      - the ingress write first
    * - Ingress write and a request accepted before cycle *t*
@@ -135,11 +181,15 @@ Latency and throughput
    * - Acceptance to response, no conflict
      - 5
    * - Extra cycles of a lone lane request
-     - the largest number of accesses to one sub-bank, less 1
+     - the largest load of one sub-bank, less 1, where a read of a distinct word or a plain write counts 1 and a read-merge-write counts 3
+   * - Field extract of one field of 16 frames at ring placement
+     - no extra cycle, for a field of one or two words at any offset
    * - Block requests per port, no conflict
      - 1 per cycle on the load-store and CRC ports, 1 every 2 cycles on the others
    * - Back-to-back 16-lane gathers to random words
      - 1.31 on average, measured by ``make test-ldm`` (``ldm_gather_rate``)
+   * - Back-to-back 16-lane field extracts at ring placement, random offset and width
+     - 1.00 on average, measured by ``make test-ldm`` (``ldm_field_rate``)
 
 The 5 cycles are acceptance and decode, grant, RAM access, data capture and response assembly. A conflict delays only the accesses that lose, and the response still marks completion, so code that waits on the response needs no knowledge of the latency. The requirement for back-to-back gathers is at most 3 cycles on average. Three load-store slots let a gather's conflicts overlap the accesses of the next two.
 
@@ -206,14 +256,22 @@ Checkers
    * - One retire
      - at most one slot of a requester leaves the window per cycle
    * - Starvation
-     - a slot leaves the window within 162 cycles in which ingress takes no sub-bank
+     - a slot leaves the window within 399 cycles in which ingress takes no sub-bank
+   * - Merge atomic
+     - while a slot owes a merge write in a sub-bank, no other slot is granted that sub-bank
+   * - Merge data
+     - a merge write is made only in or after the cycle its read data arrives, and only for an owed write
+   * - Inactive lane
+     - a lane write request gives no access to a lane that is off
+   * - Two-word lane
+     - a field lane that reaches the next word gets an access to it
 
-The starvation bound is nine slots of at most 17 accesses and one retire cycle each. In a cycle without ingress the oldest slot is granted at least one access or leaves the window.
+The starvation bound is three lane slots of at most 32 merges of three cycles, six block slots of at most 17 accesses, and one retire cycle each. In a cycle without ingress the oldest slot is granted at least one access, is waiting for its merge data, or leaves the window. The response bound is the starvation bound and 8 cycles.
 
 Testbench
 ---------
 
-``make test-ldm`` builds the unit testbench in ``build/ldm`` three times (flop RAMs at 64 KB and 256 KB, and the macro models at 64 KB) and runs it. The 256 KB and macro builds run the three random tests. A plain byte-array model applies every request in window-entry order, as recorded at the ports, and checks the data of every read and, at the end of each test, the whole memory. Every test also fails on any checker error.
+``make test-ldm`` builds the unit testbench in ``build/ldm`` three times (flop RAMs at 64 KB and 256 KB, and the macro models at 64 KB) and runs it. The 256 KB and macro builds run the three random tests. A plain byte-array model applies every request in window-entry order, as recorded at the ports, and checks the data of every read and, at the end of each test, the whole memory. It applies a field bit by bit from the byte address, bit offset and width of each lane, and derives nothing from the shift and word fields of the request. The random tests include field requests on the load-store port. Every test also fails on any checker error.
 
 .. list-table::
    :header-rows: 1
@@ -240,11 +298,20 @@ Testbench
      - 4,000 back-to-back block reads at random offsets, failing below one block per cycle
    * - ``ldm_ingress_stream``
      - an ingress write in every cycle beside random window traffic
+   * - ``ldm_field_sweep``
+     - an insert and an extract for every width 1 to 32 at every bit offset 0 to 7, with lanes at byte offsets 0 to 3 and lanes whose second word is in the next row, followed by a check of the whole memory
+   * - ``ldm_field_latency``
+     - lone field requests whose latency must equal the base latency plus the sub-bank load less 1: two-word fields of 16 frames at ring placement, 16 lanes on two words, lanes sharing words, and 300 random requests
+   * - ``ldm_field_race``
+     - 300 rounds of two inserts into one byte in consecutive cycles, followed at once by an extract, a block load, a scatter and a wider insert on the same words, beside host accesses to them
+   * - ``ldm_field_rate``
+     - 4,000 back-to-back extracts of one field of 16 frames at ring placement, failing above one cycle per extract
    * - ``ram_sp_512x32_macros``, ``ram_sp_2048x32_macros``, ``ram_sp_4096x128_macros``, ``ram_sp_4096x128_flops``
      - the RAM wrapper alone in the shapes of both sub-bank sizes and of the instruction memory: random reads, byte-masked writes and idle cycles against a byte array, with the read data checked in every cycle after the first read
 
 Known limits
 ------------
 
-* Writes of several lanes to one word take one cycle each, because they are not merged before the window.
+* Writes of several lanes to one word take one cycle each, because they are not merged before the window. Inserts of several lanes into one word with partly covered bytes take three cycles each.
+* A merge keeps its whole sub-bank for three cycles, also from younger accesses to other words in it, because the grant loop compares no addresses.
 * The return network holds a 32-word buffer per slot and a 32-to-1 word multiplexer per lane of the load-store slots. Its area and the grant loop's timing have not been measured by synthesis.

@@ -7,6 +7,7 @@ bind bmt_ldm bmt_ldm_chk u_ldm_chk (
   .ldm_all_req_ready   (ldm_all_req_ready),
   .all_ldm_req         (all_ldm_req),
   .ldm_all_rsp         (ldm_all_rsp),
+  .decode_window_entry (decode_window_entry),
   .periph_ldm_ing_valid(periph_ldm_ing_valid),
   .ing_take            (ing_take),
   .ing_window_take_q   (ing_window_take_q),
@@ -24,6 +25,10 @@ bind bmt_ldm_window bmt_ldm_window_chk u_window_chk (
   .slot_done          (slot_done),
   .slot_grant         (slot_grant),
   .lane_grant         (lane_grant),
+  .lane_access        (lane_access),
+  .merge_pend_q       (merge_pend_q),
+  .merge_write        (merge_write),
+  .lane_held          (lane_held),
   .slot_entry_q       (slot_entry_q),
   .ingress_window_take(ingress_window_take),
   .older_q            (older_q)

@@ -4,7 +4,8 @@ module bmt_ldm_chk
   import bmt_pkg::*;
   import bmt_ldm_pkg::*;
 #(
-  parameter int unsigned RSP_BOUND = WINDOW_SLOTS * (BLOCK_WORDS + 1) + 8
+  parameter int unsigned RSP_BOUND = LANE_SLOTS * (3 * LANE_ACCESSES + 1)
+      + (WINDOW_SLOTS - LANE_SLOTS) * (BLOCK_WORDS + 1) + 8
 ) (
   input logic                            clk,
   input logic                            rst_n,
@@ -12,6 +13,7 @@ module bmt_ldm_chk
   input logic        [  LDM_NUM_REQ-1:0] ldm_all_req_ready,
   input ldm_req_t    [  LDM_NUM_REQ-1:0] all_ldm_req,
   input ldm_rsp_t    [  LDM_NUM_REQ-1:0] ldm_all_rsp,
+  input ldm_entry_t  [  LDM_NUM_REQ-1:0] decode_window_entry,
   input logic                            periph_ldm_ing_valid,
   input logic        [DMEM_SUBBANKS-1:0] ing_take,
   input logic        [DMEM_SUBBANKS-1:0] ing_window_take_q,
@@ -79,6 +81,28 @@ module bmt_ldm_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       (outstanding_q[req] > COUNT_W'(ldm_all_rsp[req].valid)) |-> ldm_busy)
     else $error("requests of requester %0d outstanding while not busy", req);
+
+    if (REQ_FIRST_SLOT[req] < LANE_SLOTS) begin : g_lanes
+      for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+        // Write nothing for a lane that is off
+        a_no_inactive_write :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          all_ldm_req_valid[req] && all_ldm_req[req].kind == LDM_LANES && all_ldm_req[req].write
+          && !all_ldm_req[req].lane_en[lane]
+          |-> !decode_window_entry[req].lane_pend[lane]
+              && !decode_window_entry[req].lane_pend[NUM_LANES+lane])
+        else $error("requester %0d writes for inactive lane %0d", req, lane);
+
+        // Give a field lane that reaches the next word an access to it
+        a_two_word_lane :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          all_ldm_req_valid[req] && all_ldm_req[req].kind == LDM_LANES && all_ldm_req[req].field.valid
+          && all_ldm_req[req].lane_en[lane] && all_ldm_req[req].field.lane_next[lane]
+          |-> (all_ldm_req[req].write ? decode_window_entry[req].lane_pend[NUM_LANES+lane]
+                                      : decode_window_entry[req].lane_same[NUM_LANES+lane][NUM_LANES+lane]))
+        else $error("requester %0d lost the second word of lane %0d", req, lane);
+      end
+    end
 
     if (REQ_FIRST_SLOT[req] >= LANE_SLOTS) begin : g_block_only
       a_block_only :

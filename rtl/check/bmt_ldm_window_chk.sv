@@ -4,7 +4,9 @@ module bmt_ldm_window_chk
   import bmt_pkg::*;
   import bmt_ldm_pkg::*;
 #(
-  parameter int unsigned STARVE_BOUND = WINDOW_SLOTS * (BLOCK_WORDS + 1)
+  // A merge takes three grant cycles: read, wait for the data, write
+  parameter int unsigned STARVE_BOUND = LANE_SLOTS * (3 * LANE_ACCESSES + 1)
+      + (WINDOW_SLOTS - LANE_SLOTS) * (BLOCK_WORDS + 1)
 ) (
   input logic                                              clk,
   input logic                                              rst_n,
@@ -12,7 +14,11 @@ module bmt_ldm_window_chk
   input logic       [ WINDOW_SLOTS-1:0]                    slot_alloc,
   input logic       [ WINDOW_SLOTS-1:0]                    slot_done,
   input logic       [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] slot_grant,
-  input logic       [   LANE_SLOTS-1:0][    NUM_LANES-1:0] lane_grant,
+  input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_grant,
+  input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_access,
+  input logic       [ WINDOW_SLOTS-1:0][LANE_ACCESSES-1:0] merge_pend_q,
+  input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] merge_write,
+  input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_held,
   input ldm_entry_t [ WINDOW_SLOTS-1:0]                    slot_entry_q,
   input logic       [DMEM_SUBBANKS-1:0]                    ingress_window_take,
   input logic       [ WINDOW_SLOTS-1:0][ WINDOW_SLOTS-1:0] older_q
@@ -21,7 +27,8 @@ module bmt_ldm_window_chk
   localparam int unsigned WAIT_W = $clog2(STARVE_BOUND + 2);
 
   logic [DMEM_SUBBANKS-1:0][   WINDOW_SLOTS:0]                sb_grants;
-  logic [   LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0][NUM_LANES-1:0] sb_lane_grants;
+  logic [   LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0][LANE_ACCESSES-1:0] sb_lane_grants;
+  logic [DMEM_SUBBANKS-1:0][   WINDOW_SLOTS-1:0]                   sb_merge_owner;
   logic [ WINDOW_SLOTS-1:0][       WAIT_W-1:0]                wait_q;
 
   // Gather the grants of every sub-bank
@@ -33,8 +40,20 @@ module bmt_ldm_window_chk
         sb_grants[sb][slot] = slot_grant[slot][sb];
       end
       for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
-        for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
-          sb_lane_grants[slot][sb][lane] = lane_grant[slot][lane] && slot_entry_q[slot].lane_hot[lane][sb];
+        for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+          sb_lane_grants[slot][sb][access] = lane_access[slot][access] && slot_entry_q[slot].lane_hot[access][sb];
+        end
+      end
+    end
+  end
+
+  // Slots whose insert owes a merge write in each sub-bank
+  always_comb begin
+    sb_merge_owner = '0;
+    for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+      for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
+        for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+          sb_merge_owner[sb][slot] |= merge_pend_q[slot][access] && slot_entry_q[slot].lane_hot[access][sb];
         end
       end
     end
@@ -83,6 +102,18 @@ module bmt_ldm_window_chk
     end
   end
 
+  for (genvar slot = 0; slot < LANE_SLOTS; slot++) begin : g_merge
+    a_merge_write_after_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (|merge_write[slot]) |-> ((merge_write[slot] & ~lane_held[slot]) == '0))
+    else $error("slot %0d wrote a merge before its read data arrived", slot);
+
+    a_merge_needs_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (|merge_write[slot]) |-> ((merge_write[slot] & ~lane_grant[slot] & ~merge_pend_q[slot]) == '0))
+    else $error("slot %0d wrote a merge it did not owe", slot);
+  end
+
   for (genvar req = 0; req < LDM_NUM_REQ; req++) begin : g_req
     a_one_retire :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -95,6 +126,13 @@ module bmt_ldm_window_chk
     a_one_grant :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sb_grants[sb]))
     else $error("sub-bank %0d granted %b", sb, sb_grants[sb]);
+
+    // An insert keeps its sub-bank from its read to its write
+    a_merge_atomic :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (|sb_merge_owner[sb]) |-> $onehot(sb_merge_owner[sb])
+                                && ((sb_grants[sb][WINDOW_SLOTS-1:0] & ~sb_merge_owner[sb]) == '0))
+    else $error("sub-bank %0d granted %b while slots %b owe a merge write", sb, sb_grants[sb], sb_merge_owner[sb]);
 
     for (genvar slot = 0; slot < LANE_SLOTS; slot++) begin : g_lane_slot
       a_one_lane :

@@ -121,7 +121,9 @@ package bmt_pkg;
     OP1_VLD  = 6'h09,
     OP1_VST  = 6'h0A,
     OP1_VLDG = 6'h0B,
-    OP1_VSTS = 6'h0C
+    OP1_VSTS = 6'h0C,
+    OP1_VXTR = 6'h0D,
+    OP1_VINS = 6'h0E
   } op1_e;
 
   // Slot 2 opcodes
@@ -305,7 +307,19 @@ package bmt_pkg;
     LDM_LANES = 1'b1
   } ldm_kind_e;
 
+  // Field extract or insert carried by a lane request
+  localparam int unsigned FIELD_WIDTH_W = 6;
+  localparam int unsigned FIELD_SHIFT_W = 6;
+
   typedef struct packed {
+    logic                                    valid;
+    logic [FIELD_WIDTH_W-1:0]                width;
+    logic [NUM_LANES-1:0]                    lane_next;
+    logic [NUM_LANES-1:0][FIELD_SHIFT_W-1:0] lane_shift;
+  } ldm_field_t;
+
+  typedef struct packed {
+    ldm_field_t                             field;
     ldm_kind_e                              kind;
     logic                                   write;
     logic [DMEM_ADDR_W-1:0]                 addr;

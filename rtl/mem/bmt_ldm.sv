@@ -41,8 +41,8 @@ module bmt_ldm
   logic        [DMEM_SUBBANKS-1:0]                              window_ram_en_q;
   ldm_sb_req_t [DMEM_SUBBANKS-1:0]                              window_ram_word_q;
   logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0]           window_return_block_cap;
-  logic        [   LANE_SLOTS-1:0][    NUM_LANES-1:0]           window_return_lane_cap;
-  logic        [   LANE_SLOTS-1:0][    NUM_LANES-1:0][SB_W-1:0] window_return_lane_sb;
+  logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0]           window_return_lane_cap;
+  logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0][SB_W-1:0] window_return_lane_sb;
   logic        [ WINDOW_SLOTS-1:0]                              window_return_done;
   ldm_meta_t   [ WINDOW_SLOTS-1:0]                              window_return_meta;
   logic        [ WINDOW_SLOTS-1:0]                              window_slot_valid_q;
@@ -98,6 +98,7 @@ module bmt_ldm
     .decode_window_entry    (decode_window_entry),
     .ingress_window_take    (ing_window_take_q),
     .ingress_window_words   (ing_window_words_q),
+    .ram_window_rdata       (ram_return_rdata),
     .window_ram_en_q        (window_ram_en_q),
     .window_ram_word_q      (window_ram_word_q),
     .window_return_block_cap(window_return_block_cap),

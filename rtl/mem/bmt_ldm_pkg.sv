@@ -18,17 +18,24 @@ package bmt_ldm_pkg;
   localparam int unsigned REQ_FIRST_SLOT[LDM_NUM_REQ] = '{0, 3, 6, 7, 8};
   localparam int unsigned REQ_NUM_SLOTS[LDM_NUM_REQ] = '{3, 3, 1, 1, 1};
 
+  // Word accesses of a lane request: access k < 16 is the first word of lane
+  // k, and access 16 + k is the second word of a field lane k.
+  localparam int unsigned LANE_ACCESSES = 2 * NUM_LANES;
+
   // Decoded request, as it enters a window slot
   typedef struct packed {
-    logic                 write;
-    ldm_kind_e            kind;
-    logic [LDM_TAG_W-1:0] tag;
+    logic                                    write;
+    ldm_kind_e                               kind;
+    logic                                    field;
+    logic [FIELD_WIDTH_W-1:0]                width;
+    logic [NUM_LANES-1:0][FIELD_SHIFT_W-1:0] shift;
+    logic [LDM_TAG_W-1:0]                    tag;
     logic [SB_W-1:0]      rotate;
     logic [1:0]           offset;
     logic [VBYTES-1:0]    rsp_mask;
   } ldm_meta_t;
 
-  // One word access; lane requests use the first NUM_LANES entries
+  // One word access, by sub-bank for a block and by access for lanes
   typedef struct packed {
     logic [ROW_MAX_W-1:0]  row;
     logic [WORD_BYTES-1:0] be;
@@ -39,11 +46,13 @@ package bmt_ldm_pkg;
     ldm_meta_t                               meta;
     logic [DMEM_SUBBANKS-1:0]                block_pend;
     ldm_word_t [DMEM_SUBBANKS-1:0]           words;
-    logic [NUM_LANES-1:0]                    lane_pend;
-    logic [NUM_LANES-1:0][SB_W-1:0]          lane_sb;
-    logic [NUM_LANES-1:0][DMEM_SUBBANKS-1:0] lane_hot;
-    logic [NUM_LANES-1:0][NUM_LANES-1:0]     lane_prior;
-    logic [NUM_LANES-1:0][NUM_LANES-1:0]     lane_same;
+    logic [LANE_ACCESSES-1:0]                    lane_pend;
+    logic [LANE_ACCESSES-1:0]                    lane_merge;
+    logic [LANE_ACCESSES-1:0][LANE_W-1:0]        merge_bits;
+    logic [LANE_ACCESSES-1:0][SB_W-1:0]          lane_sb;
+    logic [LANE_ACCESSES-1:0][DMEM_SUBBANKS-1:0] lane_hot;
+    logic [LANE_ACCESSES-1:0][LANE_ACCESSES-1:0] lane_prior;
+    logic [LANE_ACCESSES-1:0][LANE_ACCESSES-1:0] lane_same;
   } ldm_entry_t;
 
   // Access presented to one sub-bank
@@ -78,6 +87,15 @@ package bmt_ldm_pkg;
     row = first_word[DMEM_WORD_W-1:SB_W];
     for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
       result[sb].row = (SB_W'(sb) < first_word[SB_W-1:0]) ? row + ROW_MAX_W'(1) : row;
+    end
+    return result;
+  endfunction
+
+  // Reverse the bytes of a word, between memory order and network order
+  function automatic logic [LANE_W-1:0] swap_bytes(input logic [LANE_W-1:0] word);
+    logic [LANE_W-1:0] result;
+    for (int unsigned index = 0; index < WORD_BYTES; index++) begin
+      result[8*index+:8] = word[8*(WORD_BYTES-1-index)+:8];
     end
     return result;
   endfunction

@@ -9,8 +9,8 @@ module bmt_ldm_return
 
   // Grants and completions from the window
   input logic      [WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0]           window_return_block_cap,
-  input logic      [  LANE_SLOTS-1:0][    NUM_LANES-1:0]           window_return_lane_cap,
-  input logic      [  LANE_SLOTS-1:0][    NUM_LANES-1:0][SB_W-1:0] window_return_lane_sb,
+  input logic      [  LANE_SLOTS-1:0][LANE_ACCESSES-1:0]           window_return_lane_cap,
+  input logic      [  LANE_SLOTS-1:0][LANE_ACCESSES-1:0][SB_W-1:0] window_return_lane_sb,
   input logic      [WINDOW_SLOTS-1:0]                              window_return_done,
   input ldm_meta_t [WINDOW_SLOTS-1:0]                              window_return_meta,
 
@@ -27,8 +27,8 @@ module bmt_ldm_return
 
   // Capture pipeline
   logic      [  CAP_STAGES-1:0][  WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0]           block_cap_q;
-  logic      [  CAP_STAGES-1:0][    LANE_SLOTS-1:0][    NUM_LANES-1:0]           lane_cap_q;
-  logic      [  CAP_STAGES-1:0][    LANE_SLOTS-1:0][    NUM_LANES-1:0][SB_W-1:0] lane_sb_q;
+  logic      [  CAP_STAGES-1:0][    LANE_SLOTS-1:0][LANE_ACCESSES-1:0]           lane_cap_q;
+  logic      [  CAP_STAGES-1:0][    LANE_SLOTS-1:0][LANE_ACCESSES-1:0][SB_W-1:0] lane_sb_q;
   logic      [WINDOW_SLOTS-1:0][ DMEM_SUBBANKS-1:0][       LANE_W-1:0]           buffer_q;
 
   // Completion pipeline
@@ -48,6 +48,9 @@ module bmt_ldm_return
   logic      [ LDM_NUM_REQ-1:0][          VLEN-1:0]                              req_block;
   logic      [ LDM_NUM_REQ-1:0][          VLEN-1:0]                              req_rdata;
   logic      [ LDM_NUM_REQ-1:0][          VLEN-1:0]                              req_byte_mask;
+  logic      [ LDM_NUM_REQ-1:0][          VLEN-1:0]                              req_fields;
+  logic      [ LDM_NUM_REQ-1:0][        LANE_W-1:0]                              req_width_ones;
+  logic      [ LDM_NUM_REQ-1:0][     NUM_LANES-1:0][      2*LANE_W-1:0]          req_pair;
 
   // Delay grants to the cycle their data arrives
   always_ff @(posedge clk or negedge rst_n) begin
@@ -74,9 +77,9 @@ module bmt_ldm_return
       end
     end
     for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
-      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
-        if (lane_cap_q[CAP_STAGES-1][slot][lane]) begin
-          buffer_q[slot][lane] <= ram_return_rdata[lane_sb_q[CAP_STAGES-1][slot][lane]];
+      for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+        if (lane_cap_q[CAP_STAGES-1][slot][access]) begin
+          buffer_q[slot][access] <= ram_return_rdata[lane_sb_q[CAP_STAGES-1][slot][access]];
         end
       end
     end
@@ -143,13 +146,28 @@ module bmt_ldm_return
     end
   end
 
+  // Align each extracted field from its lane's two words in network order
+  always_comb begin
+    for (int unsigned req = 0; req < LDM_NUM_REQ; req++) begin
+      req_width_ones[req] = (req_meta[req].width >= FIELD_WIDTH_W'(LANE_W)) ? '1
+          : ~({LANE_W{1'b1}} << req_meta[req].width);
+      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+        req_pair[req][lane] = {swap_bytes(req_words[req][lane]), swap_bytes(req_words[req][NUM_LANES+lane])}
+            >> req_meta[req].shift[lane];
+        req_fields[req][lane*LANE_W+:LANE_W] = req_pair[req][lane][LANE_W-1:0] & req_width_ones[req];
+      end
+    end
+  end
+
   // Clear bytes that were not read
   always_comb begin
     for (int unsigned req = 0; req < LDM_NUM_REQ; req++) begin
       for (int unsigned byte_index = 0; byte_index < VBYTES; byte_index++) begin
         req_byte_mask[req][byte_index*8+:8] = {8{req_meta[req].rsp_mask[byte_index]}};
       end
-      if (req_meta[req].kind == LDM_LANES) begin
+      if (req_meta[req].field) begin
+        req_rdata[req] = req_fields[req] & req_byte_mask[req];
+      end else if (req_meta[req].kind == LDM_LANES) begin
         req_rdata[req] = req_words[req][NUM_LANES-1:0] & req_byte_mask[req];
       end else begin
         req_rdata[req] = req_block[req] & req_byte_mask[req];

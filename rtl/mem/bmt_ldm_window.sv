@@ -16,14 +16,17 @@ module bmt_ldm_window
   input logic      [DMEM_SUBBANKS-1:0] ingress_window_take,
   input ldm_word_t [DMEM_SUBBANKS-1:0] ingress_window_words,
 
+  // Sub-bank read data, for the merge of a field insert
+  input logic [DMEM_SUBBANKS-1:0][LANE_W-1:0] ram_window_rdata,
+
   // Sub-bank accesses, registered
   output logic        [DMEM_SUBBANKS-1:0] window_ram_en_q,
   output ldm_sb_req_t [DMEM_SUBBANKS-1:0] window_ram_word_q,
 
   // Grants and completions of this cycle, for the return network
   output logic      [WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0]           window_return_block_cap,
-  output logic      [  LANE_SLOTS-1:0][    NUM_LANES-1:0]           window_return_lane_cap,
-  output logic      [  LANE_SLOTS-1:0][    NUM_LANES-1:0][SB_W-1:0] window_return_lane_sb,
+  output logic      [  LANE_SLOTS-1:0][LANE_ACCESSES-1:0]           window_return_lane_cap,
+  output logic      [  LANE_SLOTS-1:0][LANE_ACCESSES-1:0][SB_W-1:0] window_return_lane_sb,
   output logic      [WINDOW_SLOTS-1:0]                              window_return_done,
   output ldm_meta_t [WINDOW_SLOTS-1:0]                              window_return_meta,
 
@@ -32,7 +35,10 @@ module bmt_ldm_window
 
   ldm_entry_t  [ WINDOW_SLOTS-1:0]                    slot_entry_q;
   logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] block_pend_q;
-  logic        [ WINDOW_SLOTS-1:0][    NUM_LANES-1:0] lane_pend_q;
+  logic        [ WINDOW_SLOTS-1:0][LANE_ACCESSES-1:0] lane_pend_q;
+  logic        [ WINDOW_SLOTS-1:0][LANE_ACCESSES-1:0] merge_pend_q;
+  logic        [DMEM_SUBBANKS-1:0]                    merge_read_q;
+  logic        [DMEM_SUBBANKS-1:0]                    merge_held_q;
   logic        [ WINDOW_SLOTS-1:0]                    slot_valid_q;
   logic                                               accept_en_q;
   logic        [ WINDOW_SLOTS-1:0][ WINDOW_SLOTS-1:0] older_q;
@@ -43,10 +49,18 @@ module bmt_ldm_window
   logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] slot_cand;
   logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] slot_grant;
   logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] block_grant;
-  logic        [   LANE_SLOTS-1:0][    NUM_LANES-1:0] lane_first;
-  logic        [   LANE_SLOTS-1:0][    NUM_LANES-1:0] lane_grant;
+  logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_owed;
+  logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_first;
+  logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_grant;
+  logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_held;
+  logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_access;
+  logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] merge_read;
+  logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] merge_write;
+  logic        [DMEM_SUBBANKS-1:0]                    merge_read_sb;
+  logic        [DMEM_SUBBANKS-1:0]                    merge_write_sb;
   logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] block_pend_next;
-  logic        [ WINDOW_SLOTS-1:0][    NUM_LANES-1:0] lane_pend_next;
+  logic        [ WINDOW_SLOTS-1:0][LANE_ACCESSES-1:0] lane_pend_next;
+  logic        [ WINDOW_SLOTS-1:0][LANE_ACCESSES-1:0] merge_pend_next;
   logic        [ WINDOW_SLOTS-1:0]                    slot_finish;
   logic        [ WINDOW_SLOTS-1:0]                    slot_done;
   ldm_sb_req_t [DMEM_SUBBANKS-1:0]                    ram_req;
@@ -67,13 +81,16 @@ module bmt_ldm_window
     end
   end
 
-  // Collect the sub-banks each slot still needs
+  // Collect the sub-banks each slot still needs. The write of a field insert
+  // is owed from the moment the insert enters the window, so that no younger
+  // access to its sub-bank passes between its read and its write.
   always_comb begin
     lane_cand = '0;
     for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
+      lane_owed[slot] = lane_pend_q[slot] | merge_pend_q[slot];
       for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
-        for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
-          lane_cand[slot][sb] |= lane_pend_q[slot][lane] & slot_entry_q[slot].lane_hot[lane][sb];
+        for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+          lane_cand[slot][sb] |= lane_owed[slot][access] & slot_entry_q[slot].lane_hot[access][sb];
         end
       end
     end
@@ -97,14 +114,32 @@ module bmt_ldm_window
     end
   end
 
-  // Serve the lowest pending lane of a slot in each granted sub-bank
+  // Serve the first owed access of a slot, in lane order, in each granted sub-bank
   always_comb begin
     for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
-      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
-        lane_first[slot][lane] = lane_pend_q[slot][lane]
-            && !(|(lane_pend_q[slot] & slot_entry_q[slot].lane_prior[lane]));
-        lane_grant[slot][lane] = lane_first[slot][lane]
-            && (|(slot_grant[slot] & slot_entry_q[slot].lane_hot[lane]));
+      for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+        lane_first[slot][access] = lane_owed[slot][access]
+            && !(|(lane_owed[slot] & slot_entry_q[slot].lane_prior[access]));
+        lane_grant[slot][access] = lane_first[slot][access]
+            && (|(slot_grant[slot] & slot_entry_q[slot].lane_hot[access]));
+        lane_held[slot][access] = |(merge_held_q & slot_entry_q[slot].lane_hot[access]);
+      end
+    end
+  end
+
+  // Split lane grants into plain accesses and the two halves of a merge. A
+  // merge write waits in its granted sub-bank until the read data is at the
+  // RAM output, and no access is made meanwhile.
+  always_comb begin
+    merge_read_sb  = '0;
+    merge_write_sb = '0;
+    for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
+      merge_read[slot] = lane_grant[slot] & lane_pend_q[slot] & slot_entry_q[slot].lane_merge;
+      merge_write[slot] = lane_grant[slot] & merge_pend_q[slot] & lane_held[slot];
+      lane_access[slot] = lane_grant[slot] & (lane_pend_q[slot] | merge_write[slot]);
+      for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+        merge_read_sb |= merge_read[slot][access] ? slot_entry_q[slot].lane_hot[access] : '0;
+        merge_write_sb |= merge_write[slot][access] ? slot_entry_q[slot].lane_hot[access] : '0;
       end
     end
   end
@@ -114,10 +149,13 @@ module bmt_ldm_window
     for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
       block_pend_next[slot] = block_pend_q[slot] & ~block_grant[slot];
       lane_pend_next[slot]  = lane_pend_q[slot];
+      merge_pend_next[slot] = merge_pend_q[slot];
       if (slot < LANE_SLOTS) begin
-        lane_pend_next[slot] = lane_pend_q[slot] & ~lane_grant[slot];
+        lane_pend_next[slot]  = lane_pend_q[slot] & ~lane_grant[slot];
+        merge_pend_next[slot] = (merge_pend_q[slot] & ~merge_write[slot]) | merge_read[slot];
       end
-      slot_finish[slot] = slot_valid_q[slot] && !(|block_pend_next[slot]) && !(|lane_pend_next[slot]);
+      slot_finish[slot] = slot_valid_q[slot] && !(|block_pend_next[slot]) && !(|lane_pend_next[slot])
+          && !(|merge_pend_next[slot]);
     end
   end
 
@@ -157,13 +195,18 @@ module bmt_ldm_window
           end
         end
         for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
-          for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
-            if (lane_grant[slot][lane] && slot_entry_q[slot].lane_hot[lane][sb]) begin
+          for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+            if (lane_access[slot][access] && slot_entry_q[slot].lane_hot[access][sb]) begin
               ram_req[sb].en |= 1'b1;
-              ram_req[sb].we |= slot_entry_q[slot].meta.write;
-              ram_req[sb].row |= slot_entry_q[slot].words[lane].row;
-              ram_req[sb].be |= slot_entry_q[slot].words[lane].be;
-              ram_req[sb].wdata |= slot_entry_q[slot].words[lane].wdata;
+              ram_req[sb].we |= slot_entry_q[slot].meta.write && !merge_read[slot][access];
+              ram_req[sb].row |= slot_entry_q[slot].words[access].row;
+              ram_req[sb].be |= slot_entry_q[slot].words[access].be;
+              if (merge_write[slot][access]) begin
+                ram_req[sb].wdata |= (ram_window_rdata[sb] & ~slot_entry_q[slot].merge_bits[access])
+                    | slot_entry_q[slot].words[access].wdata;
+              end else begin
+                ram_req[sb].wdata |= slot_entry_q[slot].words[access].wdata;
+              end
             end
           end
         end
@@ -190,6 +233,18 @@ module bmt_ldm_window
     end
   end
 
+  // Follow each merge read until its data is at the RAM output. The wrapper
+  // holds read data until the next read, and the merge keeps its sub-bank.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_read_q <= '0;
+      merge_held_q <= '0;
+    end else begin
+      merge_read_q <= merge_read_sb;
+      merge_held_q <= (merge_held_q & ~merge_write_sb) | merge_read_q;
+    end
+  end
+
   // Accept nothing until the cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -205,12 +260,14 @@ module bmt_ldm_window
       slot_valid_q <= '0;
       block_pend_q <= '0;
       lane_pend_q  <= '0;
+      merge_pend_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
         if (slot_alloc[slot]) begin
           slot_valid_q[slot] <= 1'b1;
           block_pend_q[slot] <= '0;
           lane_pend_q[slot]  <= '0;
+          merge_pend_q[slot] <= '0;
           for (int unsigned req = 0; req < LDM_NUM_REQ; req++) begin
             if (slot_alloc_from[slot][req]) begin
               block_pend_q[slot] <= decode_window_entry[req].block_pend;
@@ -223,6 +280,7 @@ module bmt_ldm_window
           slot_valid_q[slot] <= !slot_done[slot];
           block_pend_q[slot] <= block_pend_next[slot];
           lane_pend_q[slot]  <= lane_pend_next[slot];
+          merge_pend_q[slot] <= merge_pend_next[slot];
         end
       end
     end
@@ -265,11 +323,11 @@ module bmt_ldm_window
     window_return_lane_cap = '0;
     for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
       window_return_lane_sb[slot] = slot_entry_q[slot].lane_sb;
-      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
-        for (int unsigned leader = 0; leader < NUM_LANES; leader++) begin
-          if (lane_grant[slot][leader] && slot_entry_q[slot].lane_same[leader][lane]
+      for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+        for (int unsigned leader = 0; leader < LANE_ACCESSES; leader++) begin
+          if (lane_grant[slot][leader] && slot_entry_q[slot].lane_same[leader][access]
               && !slot_entry_q[slot].meta.write) begin
-            window_return_lane_cap[slot][lane] = 1'b1;
+            window_return_lane_cap[slot][access] = 1'b1;
           end
         end
       end

@@ -31,7 +31,7 @@ constexpr int kSubBanks = 32;
 constexpr int kTags = 16;
 
 // Field positions of the packed request and response structures
-constexpr int kReqBits = 872;
+constexpr int kReqBits = 991;
 constexpr int kReqTag = 0;
 constexpr int kReqWdata = 4;
 constexpr int kReqStrb = 516;
@@ -40,6 +40,10 @@ constexpr int kReqLaneEn = 836;
 constexpr int kReqAddr = 852;
 constexpr int kReqWrite = 870;
 constexpr int kReqKind = 871;
+constexpr int kReqFieldShift = 872;
+constexpr int kReqFieldNext = 968;
+constexpr int kReqFieldWidth = 984;
+constexpr int kReqFieldValid = 990;
 constexpr int kRspBits = 517;
 constexpr int kRspRdata = 0;
 constexpr int kRspTag = 512;
@@ -51,8 +55,9 @@ constexpr int kRspValid = 516;
 constexpr uint32_t kMemBytes = LDM_DMEM_BYTES;
 constexpr uint32_t kMemWords = kMemBytes / 4;
 
-// Bound from the arbiter rules: eight slots of at most 17 accesses and one retire cycle each
-constexpr int kStarveBound = 8 * 18;
+// Bound from the arbiter rules: three lane slots of at most 32 merges of three cycles, six block
+// slots of at most 17 accesses, and one retire cycle each
+constexpr int kStarveBound = 3 * (3 * 32 + 1) + 6 * 18;
 
 template <typename W>
 void put_bits(W& wide, int lsb, int width, uint64_t value) {
@@ -90,12 +95,54 @@ struct Request {
   uint8_t expect[kBlockBytes] = {};
   bool check[kBlockBytes] = {};
   uint64_t accept_cycle = 0;
+  // Field extract or insert: lane i's field starts at bit field_bit of byte lane_addr[i]
+  bool field = false;
+  int field_bit = 0;
+  int field_width = 0;
+  uint32_t lane_addr[kLanes] = {};
 };
+
+bool lane_on(const Request& req, int lane) { return (req.lane_en >> lane) & 1; }
+
+// Bytes a field covers, from its first byte
+int field_bytes(const Request& req) { return (req.field_bit + req.field_width + 7) / 8; }
+
+// Value a field lane inserts, little-endian in its lane of wdata
+uint32_t lane_value(const Request& req, int lane) {
+  uint32_t v = 0;
+  for (int b = 0; b < 4; b++) {
+    v |= static_cast<uint32_t>(req.wdata[lane * 4 + b]) << (8 * b);
+  }
+  return v;
+}
+
+// Interface encoding of a field lane: next word needed, and right shift of the two words in network order
+bool field_next(const Request& req, int lane) {
+  return (req.lane_addr[lane] % 4) * 8 + req.field_bit + req.field_width > 32;
+}
+int field_shift(const Request& req, int lane) {
+  return 64 - static_cast<int>((req.lane_addr[lane] % 4) * 8) - req.field_bit - req.field_width;
+}
+
+// Set lane words from the field byte addresses
+void place_field(Request& req) {
+  for (int lane = 0; lane < kLanes; lane++) {
+    req.lane_word[lane] = static_cast<uint16_t>(req.lane_addr[lane] / 4);
+  }
+}
 
 // Byte addresses a request touches
 std::vector<uint32_t> touched_bytes(const Request& req) {
   std::vector<uint32_t> bytes;
-  if (req.lanes) {
+  if (req.field) {
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (lane_on(req, lane)) {
+        for (int b = 0; b < field_bytes(req); b++) {
+          bytes.push_back((req.lane_addr[lane] + b) % kMemBytes);
+        }
+      }
+    }
+  } else if (req.lanes) {
     for (int lane = 0; lane < kLanes; lane++) {
       if ((req.lane_en >> lane) & 1) {
         for (int b = 0; b < 4; b++) {
@@ -119,10 +166,53 @@ struct Model {
   std::vector<uint8_t> mem = std::vector<uint8_t>(kMemBytes, 0);
   std::vector<bool> known = std::vector<bool>(kMemBytes, true);
 
+  // Bit k of a field, counted from its first bit: byte and mask, most significant bit first
+  static void field_bit_at(const Request& req, int lane, int k, uint32_t& addr, uint8_t& mask) {
+    const int pos = req.field_bit + k;
+    addr = (req.lane_addr[lane] + pos / 8) % kMemBytes;
+    mask = static_cast<uint8_t>(0x80 >> (pos % 8));
+  }
+
+  // Lanes of an insert are applied from the lowest up, so the highest lane wins a shared bit
+  void apply_field(Request& req) {
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (!lane_on(req, lane)) {
+        continue;
+      }
+      const int w = req.field_width;
+      if (req.write) {
+        const uint32_t v = lane_value(req, lane);
+        for (int k = 0; k < w; k++) {
+          uint32_t a;
+          uint8_t m;
+          field_bit_at(req, lane, k, a, m);
+          const bool one = (v >> (w - 1 - k)) & 1;
+          mem[a] = static_cast<uint8_t>(one ? (mem[a] | m) : (mem[a] & ~m));
+        }
+      } else {
+        uint32_t value = 0;
+        bool known_all = true;
+        for (int k = 0; k < w; k++) {
+          uint32_t a;
+          uint8_t m;
+          field_bit_at(req, lane, k, a, m);
+          value = (value << 1) | ((mem[a] & m) ? 1u : 0u);
+          known_all = known_all && known[a];
+        }
+        for (int b = 0; b < 4; b++) {
+          req.expect[lane * 4 + b] = static_cast<uint8_t>(value >> (8 * b));
+          req.check[lane * 4 + b] = known_all;
+        }
+      }
+    }
+  }
+
   void apply(Request& req) {
     std::fill(std::begin(req.expect), std::end(req.expect), 0);
     std::fill(std::begin(req.check), std::end(req.check), true);
-    if (req.lanes) {
+    if (req.field) {
+      apply_field(req);
+    } else if (req.lanes) {
       for (int lane = 0; lane < kLanes; lane++) {
         if (!((req.lane_en >> lane) & 1)) {
           continue;
@@ -245,8 +335,14 @@ class Bench {
     return false;
   }
 
+  // Cycle watchdog: a port that presents a request for this long without acceptance stops the test
+  static constexpr int kStallLimit = 20000;
+  int stall_cycles = 0;
+  bool stalled = false;
+
   // One clock cycle: drive, sample the handshakes, apply accepted requests, clock, collect responses
   void step(bool allow_new = true) {
+    allow_new = allow_new && !stalled;
     for (int k = 0; k < kRequesters; k++) {
       if (!presenting[k] && allow_new && generate && outstanding[k].size() < kTags) {
         Request req;
@@ -306,6 +402,14 @@ class Bench {
         model.apply(req);
         outstanding[k][req.tag] = req;
         stats.accepted[k]++;
+        presenting[k] = false;
+        stall_cycles = 0;
+      }
+    }
+    if (any_presenting() && ++stall_cycles > kStallLimit) {
+      error("watchdog: no request accepted for 20,000 cycles");
+      stalled = true;
+      for (int k = 0; k < kRequesters; k++) {
         presenting[k] = false;
       }
     }
@@ -393,7 +497,7 @@ class Bench {
     generate_ingress = nullptr;
     on_response = nullptr;
     const uint64_t before = stats.errors;
-    while (next < kMemBytes) {
+    while (next < kMemBytes && !stalled) {
       step(true);
     }
     drain();
@@ -445,6 +549,15 @@ class Bench {
       put_bits(wide, base + kReqAddr, 18, req.addr);
       put_bits(wide, base + kReqWrite, 1, req.write);
       put_bits(wide, base + kReqKind, 1, req.lanes);
+      uint32_t next = 0;
+      for (int lane = 0; lane < kLanes; lane++) {
+        const bool on = req.field && lane_on(req, lane);
+        next |= static_cast<uint32_t>(on && field_next(req, lane)) << lane;
+        put_bits(wide, base + kReqFieldShift + 6 * lane, 6, req.field ? field_shift(req, lane) : 0);
+      }
+      put_bits(wide, base + kReqFieldNext, 16, next);
+      put_bits(wide, base + kReqFieldWidth, 6, req.field ? req.field_width : 0);
+      put_bits(wide, base + kReqFieldValid, 1, req.field);
     }
     top_->all_ldm_req_valid = valid;
   }
@@ -479,8 +592,9 @@ class Bench {
         if (req.check[j] && got != req.expect[j]) {
           char text[160];
           std::snprintf(text, sizeof(text), "%s %s %s addr 0x%x byte %d: got 0x%02x, expected 0x%02x",
-                        kRequesterName[k], req.lanes ? "lanes" : "block", req.write ? "write" : "read",
-                        req.addr, j, got, req.expect[j]);
+                        kRequesterName[k], req.field ? "field" : (req.lanes ? "lanes" : "block"),
+                        req.write ? "write" : "read", req.field ? req.lane_addr[j / 4] : req.addr, j, got,
+                        req.expect[j]);
           error(text);
           break;
         }
@@ -504,6 +618,7 @@ struct Shapes {
   double write_share = 0.5;
   double lane_share = 0.5;
   double dup_share = 0.3;
+  double field_share = 0.4;
 
   uint32_t uniform(uint32_t n) { return static_cast<uint32_t>(rng() % n); }
   bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; }
@@ -567,6 +682,35 @@ struct Shapes {
     }
   }
 
+  // A field request; some lanes start near another lane's field to share and overlap words
+  void field(Request& req, bool write) {
+    req.lanes = true;
+    req.field = true;
+    req.write = write;
+    req.addr = 0;
+    fill_data(req);
+    req.field_width = 1 + static_cast<int>(uniform(32));
+    req.field_bit = static_cast<int>(uniform(8));
+    req.lane_en = chance(0.5) ? 0xffff : static_cast<uint16_t>(rng());
+    for (int lane = 0; lane < kLanes; lane++) {
+      uint32_t a;
+      if (lane > 0 && chance(dup_share)) {
+        a = req.lane_addr[uniform(lane)] + uniform(9);
+        a = a >= 4 ? a - 4 : a;
+      } else {
+        a = address();
+      }
+      if (a > kMemBytes - 5) {
+        a = kMemBytes - 5 - uniform(64);
+      }
+      req.lane_addr[lane] = a;
+      for (int b = 0; b < 4; b++) {
+        req.strb[lane * 4 + b] = lane_on(req, lane);
+      }
+    }
+    place_field(req);
+  }
+
   void host(Request& req) {
     req.lanes = false;
     req.write = chance(write_share);
@@ -580,7 +724,9 @@ struct Shapes {
   void any(int k, Request& req) {
     switch (k) {
       case kLsu:
-        if (chance(lane_share)) {
+        if (chance(lane_share) && chance(field_share)) {
+          field(req, chance(write_share));
+        } else if (chance(lane_share)) {
           lanes(req, chance(write_share));
         } else {
           block(req, chance(write_share), static_cast<int>(uniform(5)));
@@ -619,7 +765,36 @@ struct Shapes {
 // Sub-bank load of a lone request: cycles it needs in the window
 int subbank_load(const Request& req) {
   int load[kSubBanks] = {};
-  if (req.lanes) {
+  if (req.field) {
+    // Distinct words for a read; for an insert one access per word, three when a byte is partly written
+    std::vector<uint32_t> seen;
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (!lane_on(req, lane)) {
+        continue;
+      }
+      const uint32_t first = req.lane_addr[lane] / 4;
+      const int words = field_next(req, lane) ? 2 : 1;
+      for (int k = 0; k < words; k++) {
+        const uint32_t word = (first + k) % kMemWords;
+        if (req.write) {
+          bool partial = false;
+          for (int b = 0; b < 4; b++) {
+            int bits = 0;
+            const int64_t rel = static_cast<int64_t>(word) * 4 + b - static_cast<int64_t>(req.lane_addr[lane]);
+            const int lo = static_cast<int>(rel * 8) - req.field_bit;
+            for (int bit = 0; bit < 8; bit++) {
+              bits += (lo + bit >= 0 && lo + bit < req.field_width) ? 1 : 0;
+            }
+            partial = partial || (bits != 0 && bits != 8);
+          }
+          load[word % kSubBanks] += partial ? 3 : 1;
+        } else if (std::find(seen.begin(), seen.end(), word) == seen.end()) {
+          seen.push_back(word);
+          load[word % kSubBanks]++;
+        }
+      }
+    }
+  } else if (req.lanes) {
     std::vector<uint32_t> seen;
     for (int lane = 0; lane < kLanes; lane++) {
       if (!((req.lane_en >> lane) & 1)) {
@@ -782,55 +957,73 @@ void test_smoke() {
   verdict("ldm_smoke", bench, assertions, phase == 1, "expected three responses");
 }
 
+// Lone requests, one at a time, with their latency compared against the sub-bank load
+struct LoneRunner {
+  Bench& bench;
+  Request pending;
+  bool have = false;
+  int latency = -1;
+  int base = -1;
+  bool ok = true;
+  std::string reason;
+
+  explicit LoneRunner(Bench& b) : bench(b) {
+    bench.generate = [this](int k, Request& req) {
+      if (k != pending.requester || !have) {
+        return false;
+      }
+      req = pending;
+      have = false;
+      return true;
+    };
+    bench.on_response = [this](const Request&, int cycles) { latency = cycles; };
+  }
+
+  int run_one(const Request& req) {
+    pending = req;
+    have = true;
+    latency = -1;
+    while ((have && !bench.stalled) || bench.any_presenting()) {
+      bench.step();
+    }
+    bench.drain();
+    return latency;
+  }
+
+  // Base latency of a conflict-free block
+  void measure_base() {
+    Request block;
+    block.requester = kCcu;
+    std::fill(std::begin(block.strb), std::end(block.strb), true);
+    block.addr = 0x2001;
+    base = run_one(block);
+    ok = base > 0;
+    std::printf("  block read latency %d cycles from acceptance to response\n", base);
+  }
+
+  void expect(const std::string& what, const Request& req, int load, bool print = false) {
+    const int got = run_one(req);
+    if (print) {
+      std::printf("  %s: %d cycles, sub-bank load %d\n", what.c_str(), got, load);
+    }
+    if (got != base + load - 1) {
+      ok = false;
+      if (reason.empty()) {
+        reason = what + ": latency " + std::to_string(got) + ", expected " + std::to_string(base + load - 1);
+      }
+    }
+  }
+};
+
 void test_lane_conflicts() {
   std::printf("test ldm_lane_conflicts: lone requests, latency against sub-bank load\n");
   Bench bench;
   bench.rng.seed(7);
   const int assertions = bench.assertion_errors();
   Shapes shapes{bench.rng, 0, kMemBytes};
-  Request pending;
-  bool have = false;
-  int latency = -1;
-  bench.generate = [&](int k, Request& req) {
-    if (k != pending.requester || !have) {
-      return false;
-    }
-    req = pending;
-    have = false;
-    return true;
-  };
-  bench.on_response = [&](const Request&, int cycles) { latency = cycles; };
-  auto run_one = [&](const Request& req) {
-    pending = req;
-    have = true;
-    latency = -1;
-    while (have || bench.any_presenting()) {
-      bench.step();
-    }
-    bench.drain();
-    return latency;
-  };
-
-  // Base latency of a conflict-free block
-  Request block;
-  block.requester = kCcu;
-  std::fill(std::begin(block.strb), std::end(block.strb), true);
-  block.addr = 0x2001;
-  const int base = run_one(block);
-  std::printf("  block read latency %d cycles from acceptance to response\n", base);
-
-  bool ok = base > 0;
-  std::string reason;
-  auto expect = [&](const char* what, const Request& req, int load) {
-    const int got = run_one(req);
-    if (got != base + load - 1) {
-      ok = false;
-      if (reason.empty()) {
-        reason = std::string(what) + ": latency " + std::to_string(got) + ", expected " +
-                 std::to_string(base + load - 1);
-      }
-    }
-  };
+  LoneRunner runner(bench);
+  runner.measure_base();
+  auto expect = [&](const char* what, const Request& req, int load) { runner.expect(what, req, load); };
 
   // All 16 lanes in one sub-bank, distinct words
   Request gather;
@@ -877,7 +1070,7 @@ void test_lane_conflicts() {
     shapes.block(req, shapes.chance(0.5), static_cast<int>(shapes.uniform(5)));
     expect("random lone block", req, 1);
   }
-  verdict("ldm_lane_conflicts", bench, assertions, ok, reason);
+  verdict("ldm_lane_conflicts", bench, assertions, runner.ok, runner.reason);
 }
 
 void test_starvation() {
@@ -945,32 +1138,23 @@ void test_reset() {
   verdict("ldm_reset_mid_traffic", bench, assertions, ok, reason);
 }
 
-void test_gather_rate() {
-  std::printf("test ldm_gather_rate: back-to-back 16-lane gathers to random words\n");
-  Bench bench;
-  bench.rng.seed(17);
-  const int assertions = bench.assertion_errors();
-  Shapes shapes{bench.rng, 0, kMemBytes};
-  constexpr int kGathers = 4000;
+// Issue count requests back to back on one port and return the cycles per accepted request
+double back_to_back(Bench& bench, int requester, int count, const std::function<void(Request&)>& make) {
   int issued = 0;
   uint64_t first = 0;
   uint64_t last = 0;
   bench.generate = [&](int k, Request& req) {
-    if (k != kLsu || issued >= kGathers) {
+    if (k != requester || issued >= count) {
       return false;
     }
-    req.lanes = true;
-    req.lane_en = 0xffff;
-    for (int lane = 0; lane < kLanes; lane++) {
-      req.lane_word[lane] = static_cast<uint16_t>(shapes.uniform(kMemWords));
-    }
+    make(req);
     issued++;
     return true;
   };
-  while (issued < kGathers || bench.any_presenting()) {
-    const uint64_t before = bench.stats.accepted[kLsu];
+  while ((issued < count && !bench.stalled) || bench.any_presenting()) {
+    const uint64_t before = bench.stats.accepted[requester];
     bench.step();
-    if (bench.stats.accepted[kLsu] != before) {
+    if (bench.stats.accepted[requester] != before) {
       if (before == 0) {
         first = bench.cycle;
       }
@@ -978,7 +1162,23 @@ void test_gather_rate() {
     }
   }
   bench.drain();
-  const double per_gather = static_cast<double>(last - first) / (kGathers - 1);
+  return static_cast<double>(last - first) / (count - 1);
+}
+
+void test_gather_rate() {
+  std::printf("test ldm_gather_rate: back-to-back 16-lane gathers to random words\n");
+  Bench bench;
+  bench.rng.seed(17);
+  const int assertions = bench.assertion_errors();
+  Shapes shapes{bench.rng, 0, kMemBytes};
+  constexpr int kGathers = 4000;
+  const double per_gather = back_to_back(bench, kLsu, kGathers, [&](Request& req) {
+    req.lanes = true;
+    req.lane_en = 0xffff;
+    for (int lane = 0; lane < kLanes; lane++) {
+      req.lane_word[lane] = static_cast<uint16_t>(shapes.uniform(kMemWords));
+    }
+  });
   std::printf("  %.3f cycles per gather (requirement at most 3, architecture budget about 1.4)\n", per_gather);
   verdict("ldm_gather_rate", bench, assertions, per_gather <= 3.0,
           "average " + std::to_string(per_gather) + " cycles per gather");
@@ -991,29 +1191,8 @@ void test_stream_rate(int requester, const char* name) {
   const int assertions = bench.assertion_errors();
   Shapes shapes{bench.rng, 0, kMemBytes};
   constexpr int kBlocks = 4000;
-  int issued = 0;
-  uint64_t first = 0;
-  uint64_t last = 0;
-  bench.generate = [&](int k, Request& req) {
-    if (k != requester || issued >= kBlocks) {
-      return false;
-    }
-    shapes.block(req, false, 0);
-    issued++;
-    return true;
-  };
-  while (issued < kBlocks || bench.any_presenting()) {
-    const uint64_t before = bench.stats.accepted[requester];
-    bench.step();
-    if (bench.stats.accepted[requester] != before) {
-      if (before == 0) {
-        first = bench.cycle;
-      }
-      last = bench.cycle;
-    }
-  }
-  bench.drain();
-  const double per_block = static_cast<double>(last - first) / (kBlocks - 1);
+  const double per_block =
+      back_to_back(bench, requester, kBlocks, [&](Request& req) { shapes.block(req, false, 0); });
   std::printf("  %.3f cycles per block\n", per_block);
   verdict(name, bench, assertions, per_block <= 1.0, "average " + std::to_string(per_block) + " cycles per block");
 }
@@ -1051,6 +1230,264 @@ void test_ingress_stream() {
   verdict("ldm_ingress_stream", bench, assertions, all_taken, "an ingress write was skipped by the testbench");
 }
 
+
+// Ring placement of frame k, as ingress lays out 16 consecutive frames
+uint32_t ring_frame(uint32_t first, int k) {
+  return first + 128 * k + 64 * ((k / 8) % 2) + 8 * (k % 8);
+}
+
+// Send a script of requests per requester, one new request per port and cycle
+struct Script {
+  std::deque<Request> queue[kRequesters];
+
+  void attach(Bench& bench) {
+    bench.generate = [this](int k, Request& req) {
+      if (queue[k].empty()) {
+        return false;
+      }
+      req = queue[k].front();
+      queue[k].pop_front();
+      return true;
+    };
+  }
+
+  bool empty() const {
+    for (const auto& q : queue) {
+      if (!q.empty()) {
+        return false;
+      }
+    }
+    return true;
+  }
+
+  void run(Bench& bench) {
+    while ((!empty() && !bench.stalled) || bench.any_presenting()) {
+      bench.step();
+    }
+    bench.drain();
+  }
+};
+
+Request field_request(bool write, int width, int bit, uint16_t lane_en) {
+  Request req;
+  req.requester = kLsu;
+  req.lanes = true;
+  req.field = true;
+  req.write = write;
+  req.field_width = width;
+  req.field_bit = bit;
+  req.lane_en = lane_en;
+  return req;
+}
+
+void test_field_sweep() {
+  std::printf("test ldm_field_sweep: every width 1 to 32 at every bit offset 0 to 7 and byte offset 0 to 3\n");
+  Bench bench;
+  bench.rng.seed(29);
+  const int assertions = bench.assertion_errors();
+  Shapes shapes{bench.rng, 0, kMemBytes};
+  Script script;
+  script.attach(bench);
+
+  // Fill the area first so that every unchanged bit is checked against known data
+  for (uint32_t a = 0x4000; a < 0x4000 + 64 * 40; a += kBlockBytes) {
+    Request fill;
+    fill.requester = kDma;
+    fill.write = true;
+    fill.addr = a;
+    std::fill(std::begin(fill.strb), std::end(fill.strb), true);
+    shapes.fill_data(fill);
+    script.queue[kDma].push_back(fill);
+  }
+  script.run(bench);
+
+  // Lane i uses byte offset i mod 4 and crosses a sub-bank boundary for i >= 12
+  const uint64_t responses_before = bench.stats.responses;
+  int pairs = 0;
+  for (int width = 1; width <= 32; width++) {
+    for (int bit = 0; bit < 8; bit++) {
+      Request ins = field_request(true, width, bit, 0xffff);
+      shapes.fill_data(ins);
+      for (int lane = 0; lane < kLanes; lane++) {
+        const uint32_t word = lane < 12 ? 3 * lane : 31 + 32 * (lane - 11);
+        ins.lane_addr[lane] = 0x4000 + 4 * word + lane % 4;
+        for (int b = 0; b < 4; b++) {
+          ins.strb[lane * 4 + b] = true;
+        }
+      }
+      place_field(ins);
+      Request ext = ins;
+      ext.write = false;
+      script.queue[kLsu].push_back(ins);
+      script.queue[kLsu].push_back(ext);
+      pairs++;
+    }
+  }
+  script.run(bench);
+  const uint64_t answered = bench.stats.responses - responses_before;
+  bench.check_memory();
+  std::printf("  %d insert and extract pairs, %llu responses\n", pairs, static_cast<unsigned long long>(answered));
+  verdict("ldm_field_sweep", bench, assertions, answered == 2u * pairs, "a field request was not answered");
+}
+
+void test_field_latency() {
+  std::printf("test ldm_field_latency: lone field requests, latency against sub-bank load\n");
+  Bench bench;
+  bench.rng.seed(31);
+  const int assertions = bench.assertion_errors();
+  Shapes shapes{bench.rng, 0, kMemBytes};
+  LoneRunner runner(bench);
+  runner.measure_base();
+  auto expect = [&](const std::string& what, const Request& req, int load) { runner.expect(what, req, load, true); };
+
+  // Two-word fields at the same offset of 16 frames at ring placement take distinct sub-banks
+  for (uint32_t offset : {14u, 22u, 26u, 30u, 34u, 46u}) {
+    Request req = field_request(false, 32, 4, 0xffff);
+    for (int lane = 0; lane < kLanes; lane++) {
+      req.lane_addr[lane] = ring_frame(0x6000, lane) + offset;
+    }
+    place_field(req);
+    const std::string name = "ring placement, offset " + std::to_string(offset);
+    expect(name, req, 1);
+    req.write = true;
+    shapes.fill_data(req);
+    expect(name + ", insert", req, subbank_load(req));
+  }
+
+  // Every lane on the same two words: one read of each
+  Request same = field_request(false, 29, 5, 0xffff);
+  for (int lane = 0; lane < kLanes; lane++) {
+    same.lane_addr[lane] = 0x3102 + lane % 2;
+  }
+  place_field(same);
+  expect("16 lanes on two words", same, 1);
+
+  // Lanes in pairs on shared words, and a lane's second word shared with the next lane's first
+  Request pairs = field_request(false, 12, 3, 0xffff);
+  for (int lane = 0; lane < kLanes; lane++) {
+    pairs.lane_addr[lane] = 0x3200 + 4 * (lane / 2) * 3 + (lane % 2) * 3;
+  }
+  place_field(pairs);
+  expect("lane pairs sharing words", pairs, subbank_load(pairs));
+
+  // Random lone extracts and inserts
+  for (int i = 0; i < 300; i++) {
+    Request req;
+    req.requester = kLsu;
+    shapes.field(req, shapes.chance(0.5));
+    runner.expect("random lone field request", req, subbank_load(req));
+  }
+  verdict("ldm_field_latency", bench, assertions, runner.ok, runner.reason);
+}
+
+void test_field_race() {
+  std::printf("test ldm_field_race: inserts racing younger inserts, loads and stores on the same words\n");
+  Bench bench;
+  bench.rng.seed(37);
+  const int assertions = bench.assertion_errors();
+  Shapes shapes{bench.rng, 0x5000, 2048};
+  Script script;
+  script.attach(bench);
+  int rounds = 0;
+  int sent = 0;
+  for (int round = 0; round < 300; round++) {
+    const uint32_t byte = shapes.address();
+    const uint16_t lanes = round % 3 == 0 ? 0x0001 : static_cast<uint16_t>(shapes.rng() | 1);
+
+    // DSCP then ECN of one traffic-class byte in consecutive cycles
+    Request dscp = field_request(true, 6, 0, lanes);
+    Request ecn = field_request(true, 2, 6, lanes);
+    shapes.fill_data(dscp);
+    shapes.fill_data(ecn);
+    for (int lane = 0; lane < kLanes; lane++) {
+      dscp.lane_addr[lane] = (byte + 64 * lane) % kMemBytes;
+      ecn.lane_addr[lane] = dscp.lane_addr[lane];
+    }
+    place_field(dscp);
+    place_field(ecn);
+    script.queue[kLsu].push_back(dscp);
+    script.queue[kLsu].push_back(ecn);
+
+    // A younger extract, block load, scatter and wide insert on the same words
+    Request ext = field_request(false, 16, 0, lanes);
+    for (int lane = 0; lane < kLanes; lane++) {
+      ext.lane_addr[lane] = dscp.lane_addr[lane];
+    }
+    place_field(ext);
+    Request load;
+    load.requester = kLsu;
+    load.addr = byte & ~3u;
+    std::fill(std::begin(load.strb), std::end(load.strb), true);
+    Request scatter;
+    scatter.requester = kLsu;
+    scatter.lanes = true;
+    scatter.write = true;
+    scatter.lane_en = lanes;
+    shapes.fill_data(scatter);
+    for (int lane = 0; lane < kLanes; lane++) {
+      scatter.lane_word[lane] = static_cast<uint16_t>((dscp.lane_addr[lane] / 4 + (round & 1)) % kMemWords);
+      for (int b = 0; b < 4; b++) {
+        scatter.strb[lane * 4 + b] = shapes.chance(0.3);
+      }
+    }
+    Request wide = field_request(true, 1 + static_cast<int>(shapes.uniform(32)),
+                                 static_cast<int>(shapes.uniform(8)), lanes);
+    shapes.fill_data(wide);
+    for (int lane = 0; lane < kLanes; lane++) {
+      wide.lane_addr[lane] = dscp.lane_addr[lane] + shapes.uniform(3);
+    }
+    place_field(wide);
+    script.queue[kLsu].push_back(ext);
+    script.queue[kLsu].push_back(load);
+    script.queue[kLsu].push_back(scatter);
+    script.queue[kLsu].push_back(wide);
+    script.queue[kLsu].push_back(ext);
+
+    // Another requester writes and reads the same words meanwhile
+    Request host;
+    host.requester = kHost;
+    host.write = shapes.chance(0.5);
+    host.addr = byte & ~7u;
+    shapes.fill_data(host);
+    for (int j = 0; j < 8; j++) {
+      host.strb[j] = shapes.chance(0.6);
+    }
+    script.queue[kHost].push_back(host);
+    sent += 8;
+    rounds++;
+    if (round % 10 == 9) {
+      script.run(bench);
+    }
+  }
+  script.run(bench);
+  const uint64_t answered = bench.stats.responses;
+  bench.check_memory();
+  std::printf("  %d rounds, %llu responses\n", rounds, static_cast<unsigned long long>(answered));
+  verdict("ldm_field_race", bench, assertions, answered == static_cast<uint64_t>(sent),
+          "a request was not answered");
+}
+
+void test_field_rate() {
+  std::printf("test ldm_field_rate: back-to-back 16-lane extracts of one field of 16 frames at ring placement\n");
+  Bench bench;
+  bench.rng.seed(41);
+  const int assertions = bench.assertion_errors();
+  Shapes shapes{bench.rng, 0, kMemBytes};
+  constexpr int kExtracts = 4000;
+  const double per_extract = back_to_back(bench, kLsu, kExtracts, [&](Request& req) {
+    req = field_request(false, 1 + static_cast<int>(shapes.uniform(32)), static_cast<int>(shapes.uniform(8)), 0xffff);
+    const uint32_t batch = 2048 * shapes.uniform(kMemBytes / 2048 - 1);
+    const uint32_t offset = shapes.uniform(60);
+    for (int lane = 0; lane < kLanes; lane++) {
+      req.lane_addr[lane] = ring_frame(batch, lane) + offset;
+    }
+    place_field(req);
+  });
+  std::printf("  %.3f cycles per extract\n", per_extract);
+  verdict("ldm_field_rate", bench, assertions, per_extract <= 1.0,
+          "average " + std::to_string(per_extract) + " cycles per extract");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1084,6 +1521,12 @@ int main(int argc, char** argv) {
   }
   if (want("ingress")) {
     test_ingress_stream();
+  }
+  if (want("field")) {
+    test_field_sweep();
+    test_field_latency();
+    test_field_race();
+    test_field_rate();
   }
   std::printf("ldm unit testbench: %d failed\n", failures);
   return 0;
