@@ -75,6 +75,35 @@ A bundle also waits in ID in these cases:
 
 A store in the same bundle as ``dbset`` is not waited for. Place the store in an earlier bundle when the host reads the stored data after the doorbell.
 
+Load-store latency
+------------------
+
+A slot-1 access moves from EX1 into the load-store queue, leaves it for the data memory in the next cycle when nothing ahead of it waits, and is accepted by the memory window one cycle later. The table counts cycles from the bundle's issue in ID, without sub-bank conflicts, ring waits or queue stalls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Event
+     - Cycles after issue
+   * - loads, ``vld``, ``vldg``, ``vxtr``
+     - accepted by the data memory
+     - 3
+   * - loads, ``vld``, ``vldg``, ``vxtr``
+     - register write event
+     - 9
+   * - loads, ``vld``, ``vldg``, ``vxtr``
+     - earliest issue of a bundle that reads the result
+     - 10
+   * - stores, ``vst``, ``vsts``, ``vins`` of whole bytes
+     - memory write granted
+     - 4
+   * - ``vins`` with a partly covered byte
+     - memory write granted (read at 4)
+     - 6
+
+A field whose bytes lie in two words costs no extra cycle when its two words are in different sub-banks. Extracts of one field of 16 frames at ring placement therefore issue back to back, one per cycle, and every sub-bank conflict adds a cycle to the result of the request that loses it. A partly covered byte makes an insert keep the sub-banks of its merged words for three cycles, and later requests that need those sub-banks wait for them.
+
 Faults
 ------
 
@@ -86,7 +115,7 @@ Faults
      - Condition
    * - ``ILLEGAL``
      - ID
-     - unknown opcode, function or size in any slot, reserved slot-1 opcode, loop end offset zero, control transfer at the loop end
+     - unknown opcode, function or size in any slot, reserved slot-1 opcode, field width of 0 or above 32, loop end offset zero, control transfer at the loop end
    * - ``CONFLICT``
      - ID
      - two syllables write one register (both results of a CRC command count)
@@ -101,7 +130,7 @@ Faults
      - length above 65,535, region beyond the data memory
    * - ``RANGE``, ``MISALIGNED``
      - EX1, load-store unit
-     - access beyond the data memory or off its natural alignment
+     - access beyond the data memory or off its natural alignment; for ``vxtr`` and ``vins`` an active lane whose last field byte is beyond the data memory, and never ``MISALIGNED``
 
 Faults found in ID travel with the bundle to EX1, where they are merged with the unit faults. The lowest slot is recorded. Within a slot ``ILLEGAL`` comes first, then ``CONFLICT``, then the checks of the slot, and a ``CONFLICT`` belongs to the lower of the two slots. The faulting bundle and the bundle that issues behind it are killed, the PC is set to the faulting bundle and the core halts. 
 

@@ -1,6 +1,8 @@
 // Load-store unit checker binding
 
-bind bmt_lsu bmt_lsu_chk u_lsu_chk (
+bind bmt_lsu bmt_lsu_chk #(
+    .DMEM_BYTES(DMEM_BYTES)
+) u_lsu_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .pipe_lsu_uop          (pipe_lsu_uop),
@@ -23,5 +25,8 @@ bind bmt_lsu bmt_lsu_chk u_lsu_chk (
     .entry_ex1             (entry_ex1),
     .queue_count           (queue_count),
     .queue_pop             (u_queue.pop),
-    .tag_busy              (u_queue.tag_busy_q)
+    .tag_busy              (u_queue.tag_busy_q),
+    .periph_lsu_ring       (periph_lsu_ring),
+    .queue_issue           (u_queue.issue),
+    .queue_head            (u_queue.head)
 );

@@ -3,7 +3,9 @@
 module bmt_lsu_chk
   import bmt_pkg::*;
   import bmt_lsu_pkg::*;
-(
+#(
+    parameter int unsigned DMEM_BYTES = 262144
+) (
     input logic clk,
     input logic rst_n,
 
@@ -22,14 +24,20 @@ module bmt_lsu_chk
     input logic     [SEQ_W-1:0] lsu_ccu_pending_seq,
     input logic                 lsu_busy,
 
-    input lsu_uop_t                         uop_ex1,
-    input logic                             access_ex1,
-    input logic                             push_ex1,
-    input lsu_entry_t                       entry_ex1,
-    input logic       [LSU_QUEUE_CNT_W-1:0] queue_count,
-    input logic                             queue_pop,
-    input logic       [   LSU_NUM_TAGS-1:0] tag_busy
+    input lsu_uop_t                          uop_ex1,
+    input logic                              access_ex1,
+    input logic                              push_ex1,
+    input lsu_entry_t                        entry_ex1,
+    input logic        [LSU_QUEUE_CNT_W-1:0] queue_count,
+    input logic                              queue_pop,
+    input logic        [   LSU_NUM_TAGS-1:0] tag_busy,
+    input ring_state_t                       periph_lsu_ring,
+    input logic                              queue_issue,
+    input lsu_entry_t                        queue_head
 );
+
+  localparam int unsigned ADDR_BITS = $clog2(DMEM_BYTES);
+  localparam int unsigned RING_BITS = ADDR_BITS - 1;
 
   localparam int unsigned ORDER_DEPTH = 32;
   localparam int unsigned ORDER_PTR_W = $clog2(ORDER_DEPTH);
@@ -46,6 +54,42 @@ module bmt_lsu_chk
   logic [  ORDER_PTR_W:0]            order_count_q;
   logic                              commit_seen_q;
   logic [      SEQ_W-1:0]            commit_seq_q;
+
+  logic                              issue_unwritten;
+
+  // A byte of the ring that ingress has not yet written, by the current pointers
+  function automatic logic ring_unwritten(input ring_state_t ring,
+                                          input logic [DMEM_ADDR_W:0] addr);
+    logic [RING_BITS-1:0] offset;
+    logic [RING_BITS-1:0] write_off;
+    logic [RING_BITS-1:0] free_off;
+    offset = addr[RING_BITS-1:0];
+    write_off = ring.wr_ptr[RING_BITS-1:0];
+    free_off = ring.free_end[RING_BITS-1:0];
+    return ring.active && addr[RING_BITS] && (addr < (DMEM_ADDR_W + 1)'(DMEM_BYTES))
+        && (RING_BITS'(offset - write_off) < RING_BITS'(free_off - write_off));
+  endfunction
+
+  // Check every byte of the request the queue issues against the live ring state
+  always_comb begin
+    issue_unwritten = 1'b0;
+    for (int j = 0; j < VBYTES; j++) begin
+      if (queue_head.kind == LDM_BLOCK && queue_head.ring_strb[j]) begin
+        issue_unwritten |= ring_unwritten(
+            periph_lsu_ring, (DMEM_ADDR_W + 1)'(queue_head.addr) + (DMEM_ADDR_W + 1)'(j));
+      end
+    end
+    for (int i = 0; i < NUM_LANES; i++) begin
+      for (int b = 0; b < 8; b++) begin
+        if (queue_head.kind == LDM_LANES && queue_head.lane_en[i] && (b < 4 || queue_head.field.lane_next[i])) begin
+          issue_unwritten |= ring_unwritten(
+              periph_lsu_ring,
+              (DMEM_ADDR_W + 1)'({queue_head.lane_word[i], 2'b00}) + (DMEM_ADDR_W + 1)'(b)
+          );
+        end
+      end
+    end
+  end
 
   assign commit_ex1 = uop_ex1.valid && pipe_all_commit;
   assign load_commit = commit_ex1 && access_ex1 && entry_ex1.load;
@@ -169,6 +213,11 @@ module bmt_lsu_chk
   a_idle_owes_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
     !lsu_busy |-> (sreg_owed_q == '0) && (vreg_owed_q == '0) && (order_count_q == '0));
+
+  // Ring bytes are read or written only once ingress has written them
+  a_ring_written :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_issue |-> !issue_unwritten)
+  else $error("load-store request issued to ring bytes not yet written");
 
   // Faults and store tracking
   a_fault_in_ex1 :

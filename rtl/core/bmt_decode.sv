@@ -241,6 +241,18 @@ module bmt_decode
         dec_issue_id.vrd_used[1] = 1'b1;
         dec_issue_id.vwr_used[0] = op1 == OP1_VLDG;
       end
+      OP1_VXTR, OP1_VINS: begin
+        dec_issue_id.active[1] = 1'b1;
+        dec_issue_id.illegal[1] = (syl1[12:7] == 6'd0) || (syl1[12:7] > 6'd32);
+        dec_issue_id.s1_store = op1 == OP1_VINS;
+        dec_issue_id.s1_offset = {19'd0, syl1[12:0]};
+        dec_issue_id.s1_lanes = 1'b1;
+        dec_issue_id.vrd_idx[1] = syl1[20:16];
+        dec_issue_id.mrd_used[MRD_S1] = 1'b1;
+        dec_issue_id.vrd_used[0] = op1 == OP1_VINS;
+        dec_issue_id.vrd_used[1] = 1'b1;
+        dec_issue_id.vwr_used[0] = op1 == OP1_VXTR;
+      end
       default: begin
         dec_issue_id.illegal[1] = 1'b1;
       end
@@ -369,6 +381,9 @@ module bmt_decode
       dec_issue_id.s1_store = 1'b0;
       dec_issue_id.srd_used[SRD_S1_DATA:SRD_S1_BASE] = '0;
       dec_issue_id.swr_used[SWR_S1] = 1'b0;
+      dec_issue_id.vrd_used[1:0] = '0;
+      dec_issue_id.vwr_used[0] = 1'b0;
+      dec_issue_id.mrd_used[MRD_S1] = 1'b0;
     end
     if (dec_issue_id.illegal[2]) begin
       dec_issue_id.active[2] = 1'b0;

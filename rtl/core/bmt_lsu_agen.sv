@@ -20,43 +20,56 @@ module bmt_lsu_agen
   localparam int unsigned ADDR_BITS = $clog2(DMEM_BYTES);
   localparam int unsigned HIGH_W = XLEN - ADDR_BITS;
 
-  logic                                       scalar_load;
-  logic                                       scalar_store;
-  logic                                       scalar_op;
-  logic                                       block_vector;
-  logic                                       lane_vector;
-  logic                                       load_op;
-  logic                                       write_op;
-  logic                                       size_half;
-  logic                                       size_word;
+  logic                                         scalar_load;
+  logic                                         scalar_store;
+  logic                                         scalar_op;
+  logic                                         block_vector;
+  logic                                         lane_vector;
+  logic                                         field_op;
+  logic                                         lane_op;
+  logic                                         load_op;
+  logic                                         write_op;
+  logic                                         size_half;
+  logic                                         size_word;
 
-  logic [   DMEM_ADDR_W-1:0]                  block_addr;
-  logic [       ADDR_BITS:0]                  block_low;
-  logic                                       block_high_zero;
-  logic                                       block_high_ones;
-  logic                                       block_near_top;
-  logic [        VBYTES-1:0]                  byte_carry;
-  logic [        VBYTES-1:0]                  byte_in_range;
-  logic [        VBYTES-1:0]                  vector_bytes;
-  logic [        VBYTES-1:0]                  scalar_bytes;
-  logic [        VBYTES-1:0]                  block_strb;
+  logic [   DMEM_ADDR_W-1:0]                    block_addr;
+  logic [       ADDR_BITS:0]                    block_low;
+  logic                                         block_high_zero;
+  logic                                         block_high_ones;
+  logic                                         block_near_top;
+  logic [        VBYTES-1:0]                    byte_carry;
+  logic [        VBYTES-1:0]                    byte_in_range;
+  logic [        VBYTES-1:0]                    vector_bytes;
+  logic [        VBYTES-1:0]                    scalar_bytes;
+  logic [        VBYTES-1:0]                    block_strb;
 
-  logic [     NUM_LANES-1:0][    ADDR_BITS:0] lane_low;
-  logic [     NUM_LANES-1:0]                  lane_high_zero;
-  logic [     NUM_LANES-1:0]                  lane_active;
-  logic [     NUM_LANES-1:0]                  lane_misaligned;
-  logic [     NUM_LANES-1:0][DMEM_WORD_W-1:0] lane_word;
-  logic [        VBYTES-1:0]                  lane_strb;
+  logic [     NUM_LANES-1:0][      ADDR_BITS:0] lane_low;
+  logic [     NUM_LANES-1:0]                    lane_high_zero;
+  logic [     NUM_LANES-1:0]                    lane_active;
+  logic [     NUM_LANES-1:0]                    lane_misaligned;
+  logic [     NUM_LANES-1:0][  DMEM_WORD_W-1:0] lane_word;
+  logic [        VBYTES-1:0]                    lane_strb;
+  logic [     NUM_LANES-1:0]                    lane_past_top;
 
-  logic                                       misaligned;
-  logic                                       out_of_range;
-  logic                                       no_bytes;
+  // Field position, width and the lane's bit span in network order
+  logic [               2:0]                    field_bit;
+  logic [               3:0]                    field_byte;
+  logic [ FIELD_WIDTH_W-1:0]                    field_width;
+  logic [               2:0]                    field_last_byte;
+  logic [          XLEN-1:0]                    lane_base;
+  logic [     NUM_LANES-1:0][              6:0] lane_bit_end;
+  logic [     NUM_LANES-1:0]                    lane_next;
+  logic [     NUM_LANES-1:0][FIELD_SHIFT_W-1:0] lane_shift;
 
-  logic [LSU_BYTE_IDX_W-1:0]                  first_byte;
-  logic [LSU_BYTE_IDX_W-1:0]                  last_byte;
-  logic [   DMEM_ADDR_W-1:0]                  span_start;
-  logic [  LSU_BYTE_IDX_W:0]                  span_len;
-  logic [        VBYTES-1:0]                  ring_bytes;
+  logic                                         misaligned;
+  logic                                         out_of_range;
+  logic                                         no_bytes;
+
+  logic [LSU_BYTE_IDX_W-1:0]                    first_byte;
+  logic [LSU_BYTE_IDX_W-1:0]                    last_byte;
+  logic [   DMEM_ADDR_W-1:0]                    span_start;
+  logic [  LSU_BYTE_IDX_W:0]                    span_len;
+  logic [        VBYTES-1:0]                    ring_bytes;
 
   // Decode
   assign scalar_load = uop_ex1.op inside {OP1_LB, OP1_LBU, OP1_LH, OP1_LHU, OP1_LW};
@@ -64,8 +77,10 @@ module bmt_lsu_agen
   assign scalar_op = scalar_load | scalar_store;
   assign block_vector = uop_ex1.op inside {OP1_VLD, OP1_VST};
   assign lane_vector = uop_ex1.op inside {OP1_VLDG, OP1_VSTS};
-  assign load_op = scalar_load | (uop_ex1.op == OP1_VLD) | (uop_ex1.op == OP1_VLDG);
-  assign write_op = scalar_store | (uop_ex1.op == OP1_VST) | (uop_ex1.op == OP1_VSTS);
+  assign field_op = uop_ex1.op inside {OP1_VXTR, OP1_VINS};
+  assign lane_op = lane_vector | field_op;
+  assign load_op = scalar_load | (uop_ex1.op inside {OP1_VLD, OP1_VLDG, OP1_VXTR});
+  assign write_op = scalar_store | (uop_ex1.op inside {OP1_VST, OP1_VSTS, OP1_VINS});
   assign size_half = uop_ex1.op inside {OP1_LH, OP1_LHU, OP1_SH};
   assign size_word = uop_ex1.op inside {OP1_LW, OP1_SW};
 
@@ -117,19 +132,37 @@ module bmt_lsu_agen
     end
   end
 
+  // Field position and width, carried in the offset of the uop
+  assign field_bit = uop_ex1.offset[2:0];
+  assign field_byte = uop_ex1.offset[6:3];
+  assign field_width = uop_ex1.offset[12:7];
+  assign field_last_byte = 3'((7'(field_bit) + 7'(field_width) - 7'd1) >> 3);
+
+  // A field lane starts at its register value plus the byte part of the position
+  assign lane_base = field_op ? XLEN'(field_byte) : uop_ex1.base;
+
   // Lane addresses
   for (genvar i = 0; i < NUM_LANES; i++) begin : g_lane
     logic [XLEN-1:0] index;
 
     assign index = vb_ex1[i*LANE_W+:LANE_W];
-    assign lane_low[i] = {1'b0, uop_ex1.base[ADDR_BITS-1:0]} + {1'b0, index[ADDR_BITS-1:0]};
+    assign lane_low[i] = {1'b0, lane_base[ADDR_BITS-1:0]} + {1'b0, index[ADDR_BITS-1:0]};
     assign lane_high_zero[i] = lsu_sum_matches(
-        uop_ex1.base >> ADDR_BITS, index >> ADDR_BITS, lane_low[i][ADDR_BITS], '0, HIGH_W
+        lane_base >> ADDR_BITS, index >> ADDR_BITS, lane_low[i][ADDR_BITS], '0, HIGH_W
     );
-    assign lane_active[i] = lane_vector & uop_ex1.mask[4*i] & uop_ex1.exec[i];
-    assign lane_misaligned[i] = lane_low[i][1:0] != 2'b00;
+    assign lane_active[i] = lane_op & uop_ex1.mask[4*i] & uop_ex1.exec[i];
+    assign lane_misaligned[i] = lane_vector && (lane_low[i][1:0] != 2'b00);
     assign lane_word[i] = DMEM_WORD_W'(lane_low[i][ADDR_BITS-1:2]);
     assign lane_strb[4*i+:4] = {4{lane_active[i]}};
+
+    // Mark a field whose last byte lies past the top of data memory
+    assign lane_past_top[i] = field_op && (&lane_low[i][ADDR_BITS-1:3])
+                            && ((4'(lane_low[i][2:0]) + 4'(field_last_byte)) > 4'd7);
+
+    // Place the field in the lane's two words, as a right shift of the pair
+    assign lane_bit_end[i] = 7'({lane_low[i][1:0], field_bit}) + 7'(field_width);
+    assign lane_next[i] = lane_active[i] && (lane_bit_end[i] > 7'(LANE_W));
+    assign lane_shift[i] = FIELD_SHIFT_W'(7'(2 * LANE_W) - lane_bit_end[i]);
   end
 
   // Faults, alignment ahead of range
@@ -141,9 +174,9 @@ module bmt_lsu_agen
       out_of_range = !block_high_zero;
     end else if (block_vector) begin
       out_of_range = |(block_strb & ~byte_in_range);
-    end else if (lane_vector) begin
+    end else if (lane_op) begin
       misaligned   = |(lane_active & lane_misaligned);
-      out_of_range = |(lane_active & ~lane_high_zero);
+      out_of_range = |(lane_active & (~lane_high_zero | lane_past_top));
     end
   end
 
@@ -178,14 +211,14 @@ module bmt_lsu_agen
   );
 
   // Queue entry
-  assign no_bytes = lane_vector ? (lane_active == '0) : (block_strb == '0);
-  assign access_ex1 = uop_ex1.valid & (scalar_op | block_vector | lane_vector);
+  assign no_bytes = lane_op ? (lane_active == '0) : (block_strb == '0);
+  assign access_ex1 = uop_ex1.valid & (scalar_op | block_vector | lane_op);
   assign store_ex1 = uop_ex1.valid & write_op;
   assign enqueue_ex1 = access_ex1 & (load_op | !no_bytes);
 
   always_comb begin
     entry_ex1 = '0;
-    entry_ex1.kind = lane_vector ? LDM_LANES : LDM_BLOCK;
+    entry_ex1.kind = lane_op ? LDM_LANES : LDM_BLOCK;
     entry_ex1.write = write_op;
     entry_ex1.load = load_op;
     entry_ex1.scalar = scalar_op;
@@ -198,7 +231,11 @@ module bmt_lsu_agen
     entry_ex1.span_hi = {1'b0, span_start} + LSU_SPAN_W'(span_len);
     entry_ex1.lane_en = lane_active;
     entry_ex1.lane_word = lane_word;
-    entry_ex1.strb = lane_vector ? lane_strb : block_strb;
+    entry_ex1.strb = lane_op ? lane_strb : block_strb;
+    entry_ex1.field.valid = field_op;
+    entry_ex1.field.width = field_width;
+    entry_ex1.field.lane_next = lane_next;
+    entry_ex1.field.lane_shift = lane_shift;
     entry_ex1.ring_strb = block_strb & ring_bytes;
     entry_ex1.wdata = scalar_op ? VLEN'(uop_ex1.store_data) : vs_ex1;
   end

@@ -30,6 +30,7 @@ package bmt_lsu_pkg;
     logic [LSU_SPAN_W-1:0]                 span_hi;
     logic [NUM_LANES-1:0]                  lane_en;
     logic [NUM_LANES-1:0][DMEM_WORD_W-1:0] lane_word;
+    ldm_field_t                            field;
     logic [VBYTES-1:0]                     strb;
     logic [VBYTES-1:0]                     ring_strb;
     logic [VLEN-1:0]                       wdata;

@@ -43,47 +43,50 @@ module bmt_lsu_queue
   localparam int unsigned ADDR_BITS = $clog2(DMEM_BYTES);
   localparam int unsigned RING_BITS = ADDR_BITS - 1;
 
-  lsu_entry_t [LSU_QUEUE_DEPTH-1:0]                entry_q;
-  logic       [LSU_QUEUE_PTR_W-1:0]                head_ptr_q;
-  logic       [LSU_QUEUE_PTR_W-1:0]                tail_ptr_q;
-  logic       [LSU_QUEUE_CNT_W-1:0]                count_q;
-  lsu_entry_t                                      head;
-  logic                                            head_valid;
+  lsu_entry_t  [LSU_QUEUE_DEPTH-1:0]                entry_q;
+  logic        [LSU_QUEUE_PTR_W-1:0]                head_ptr_q;
+  logic        [LSU_QUEUE_PTR_W-1:0]                tail_ptr_q;
+  logic        [LSU_QUEUE_CNT_W-1:0]                count_q;
+  lsu_entry_t                                       head;
+  logic                                             head_valid;
 
-  logic       [      RING_BITS-1:0]                ring_write_off;
-  logic       [      RING_BITS-1:0]                ring_free_off;
-  logic                                            ring_none;
-  logic       [      RING_BITS-1:0]                ring_length;
-  logic       [      RING_BITS-1:0]                ring_rel_write;
-  logic       [      RING_BITS-1:0]                ring_rel_free;
-  logic       [         VBYTES-1:0]                ring_from_write;
-  logic       [         VBYTES-1:0]                ring_below_free;
-  logic       [         VBYTES-1:0]                ring_region;
-  logic                                            ring_start_inside;
-  logic                                            ring_block_hit;
-  logic       [      NUM_LANES-1:0]                ring_lane_hit;
-  logic                                            ring_hit;
+  ring_state_t                                      ring_q;
+  logic                                             ring_moved;
+  logic                                             head_in_ring;
+  logic        [      RING_BITS-1:0]                ring_write_off;
+  logic        [      RING_BITS-1:0]                ring_free_off;
+  logic                                             ring_none;
+  logic        [      RING_BITS-1:0]                ring_length;
+  logic        [      RING_BITS-1:0]                ring_rel_write;
+  logic        [      RING_BITS-1:0]                ring_rel_free;
+  logic        [         VBYTES-1:0]                ring_from_write;
+  logic        [         VBYTES-1:0]                ring_below_free;
+  logic        [         VBYTES-1:0]                ring_region;
+  logic                                             ring_start_inside;
+  logic                                             ring_block_hit;
+  logic        [      NUM_LANES-1:0]                ring_lane_hit;
+  logic                                             ring_hit;
 
-  logic       [                3:0]                unread_older;
-  logic       [                3:0]                unread_block_hit;
-  logic       [                3:0][NUM_LANES-1:0] unread_lane_hit;
-  logic                                            unread_hit;
+  logic        [                3:0]                unread_older;
+  logic        [                3:0]                unread_block_hit;
+  logic        [                3:0][NUM_LANES-1:0] unread_lane_hit;
+  logic                                             unread_hit;
 
-  logic                                            head_wait;
-  logic                                            tag_free;
-  logic       [      LDM_TAG_W-1:0]                free_tag;
-  logic                                            out_free;
-  logic                                            issue;
-  logic                                            load_out;
-  logic                                            retire_local;
-  logic                                            pop;
+  logic                                             head_wait;
+  logic                                             tag_free;
+  logic        [      LDM_TAG_W-1:0]                free_tag;
+  logic                                             out_free;
+  logic                                             issue;
+  logic                                             load_out;
+  logic                                             retire_local;
+  logic                                             pop;
 
-  logic                                            out_valid_q;
-  ldm_req_t                                        out_req_q;
-  logic       [          SEQ_W-1:0]                out_seq_q;
-  logic       [   LSU_NUM_TAGS-1:0]                tag_busy_q;
-  logic       [   LSU_NUM_TAGS-1:0]                tag_set;
-  logic       [   LSU_NUM_TAGS-1:0]                tag_clear;
+  logic                                             out_valid_q;
+  ldm_req_t                                         out_req_q;
+  logic        [          SEQ_W-1:0]                out_seq_q;
+  logic        [   LSU_NUM_TAGS-1:0]                tag_busy_q;
+  logic        [   LSU_NUM_TAGS-1:0]                tag_set;
+  logic        [   LSU_NUM_TAGS-1:0]                tag_clear;
 
   // Two half-open byte ranges share a byte
   function automatic logic spans_overlap(
@@ -125,10 +128,24 @@ module bmt_lsu_queue
   assign head = entry_q[head_ptr_q];
   assign head_valid = count_q != '0;
 
+  // Register the ring state to take the pointer compare off the input path.
+  // A late write pointer only makes the unwritten region look larger, but a
+  // late free end or enable would make it look smaller, so a request to ring
+  // bytes waits in any cycle in which either of those moves.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_q <= '0;
+    end else begin
+      ring_q <= ring;
+    end
+  end
+
+  assign ring_moved = (ring.active != ring_q.active) || (ring.free_end != ring_q.free_end);
+
   // Unwritten ring bytes, measured in ring offsets from the write pointer
-  assign ring_write_off = ring.wr_ptr[RING_BITS-1:0];
-  assign ring_free_off = ring.free_end[RING_BITS-1:0];
-  assign ring_none = !ring.active || (ring_write_off == ring_free_off);
+  assign ring_write_off = ring_q.wr_ptr[RING_BITS-1:0];
+  assign ring_free_off = ring_q.free_end[RING_BITS-1:0];
+  assign ring_none = !ring_q.active || (ring_write_off == ring_free_off);
   assign ring_length = ring_free_off - ring_write_off;
 
   // Compare the access start with the pointers directly rather than after the
@@ -152,17 +169,34 @@ module bmt_lsu_queue
                                        : (ring_from_write & ring_below_free);
   assign ring_block_hit = |(head.ring_strb & ring_region);
 
-  // A lane word is hit when the region covers its first byte or starts in it
+  // A lane is hit when the region covers its first byte or starts in its
+  // word, or in its next word when a field reaches there. A field whose first
+  // word is the last one below the ring is checked as if it started in the ring.
   for (genvar i = 0; i < NUM_LANES; i++) begin : g_ring_lane
     logic [RING_BITS-1:0] word_rel;
+    logic                 lane_ring;
+    logic                 start_inside;
 
     assign word_rel = {head.lane_word[i][RING_BITS-3:0], 2'b00} - ring_write_off;
-    assign ring_lane_hit[i] = head.lane_en[i] && head.lane_word[i][RING_BITS-2]
-                            && ((word_rel < ring_length)
-                                || ((&word_rel[RING_BITS-1:2]) && (word_rel[1:0] != 2'b00)));
+    assign lane_ring = head.lane_word[i][RING_BITS-2]
+                     || (head.field.lane_next[i] && (&head.lane_word[i][RING_BITS-3:0]));
+    assign start_inside = head.field.lane_next[i]
+                        ? ((&word_rel[RING_BITS-1:3]) && (word_rel[2:0] != 3'b000))
+                        : ((&word_rel[RING_BITS-1:2]) && (word_rel[1:0] != 2'b00));
+    assign ring_lane_hit[i] = head.lane_en[i] && lane_ring && ((word_rel < ring_length) || start_inside);
   end
 
   assign ring_hit = !ring_none && ((head.kind == LDM_LANES) ? (ring_lane_hit != '0) : ring_block_hit);
+
+  // Requests that touch the ring at all wait while the region moves
+  always_comb begin
+    head_in_ring = |head.ring_strb;
+    for (int i = 0; i < NUM_LANES; i++) begin
+      head_in_ring |= (head.kind == LDM_LANES) && head.lane_en[i]
+                    && (head.lane_word[i][RING_BITS-2]
+                        || (head.field.lane_next[i] && (&head.lane_word[i][RING_BITS-3:0])));
+    end
+  end
 
   // Unread ranges of older CRC commands, against stores only
   for (genvar c = 0; c < 4; c++) begin : g_unread
@@ -173,10 +207,12 @@ module bmt_lsu_queue
 
     for (genvar i = 0; i < NUM_LANES; i++) begin : g_lane
       logic [LSU_SPAN_W-1:0] word_lo;
+      logic [LSU_SPAN_W-1:0] word_hi;
 
       assign word_lo = {1'b0, head.lane_word[i], 2'b00};
+      assign word_hi = word_lo + (head.field.lane_next[i] ? LSU_SPAN_W'(8) : LSU_SPAN_W'(4));
       assign unread_lane_hit[c][i] = head.lane_en[i] && spans_overlap(
-          word_lo, word_lo + LSU_SPAN_W'(4), {1'b0, unread[c].lo}, unread[c].hi
+          word_lo, word_hi, {1'b0, unread[c].lo}, unread[c].hi
       );
     end
   end
@@ -195,7 +231,7 @@ module bmt_lsu_queue
     unread_hit &= head.write;
   end
 
-  assign head_wait = ring_hit | unread_hit;
+  assign head_wait = ring_hit | (ring_moved & head_in_ring) | unread_hit;
 
   // Lowest free tag
   always_comb begin
@@ -234,6 +270,7 @@ module bmt_lsu_queue
       out_req_q.addr <= head.addr;
       out_req_q.lane_en <= head.lane_en;
       out_req_q.lane_word <= head.lane_word;
+      out_req_q.field <= head.field;
       out_req_q.strb <= head.strb;
       out_req_q.wdata <= head.wdata;
       out_req_q.tag <= free_tag;
