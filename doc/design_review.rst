@@ -105,8 +105,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - R2-5
      - Two bit-field inserts into one byte in consecutive bundles both read the old byte, and the first update is lost.
      - medium
-     - A field insert's write counts as pending from the moment the insert enters the window, and younger accesses to its words wait until that write is granted.
-     - ``make test-top`` (``field_r2_5``: DSCP then ECN into one byte in consecutive bundles, eight one-bit inserts into one byte back to back, and inserts followed at once by loads, stores, gathers, scatters and extracts of their words); the model's rule in ``make test-model`` (``field_insert_merge_r2_5``)
+     - A field insert's write counts as pending from the moment the insert enters the window, and the insert keeps the sub-banks of its merged words from its read to its write, so younger accesses to its words wait until that write is granted.
+     - ``make test-ldm`` (``ldm_field_race``: two inserts into one byte in consecutive cycles, then a younger extract, load, scatter and insert of the same words, beside host accesses); ``make test-top`` (``field_r2_5``: DSCP then ECN into one byte in consecutive bundles, eight one-bit inserts into one byte back to back, and inserts followed at once by loads, stores, gathers, scatters and extracts of their words); the model's rule in ``make test-model`` (``field_insert_merge_r2_5``)
    * - R2-6
      - The host's read buffer has prefetched a result area before the core stores new results and rings the doorbell, and the host reads stale data.
      - medium
