@@ -11,20 +11,14 @@ now states. Example: `vxtr v3, v5, 64, 8, m2` is 0x34654440.
 
 ## Cases
 
-### C1: field extract and insert are ILLEGAL on the committed RTL
-- Program: `dv/tests/cases/field_sweep.s` (also every other field test).
-- Stimulus: the first `vxtr` (slot 1, op 0x0D, width 1 to 32).
-- Expected: the extract executes (isa, Field extract and insert).
+### C1: field extract and insert were ILLEGAL before the RTL landed (closed)
+- Program: `dv/tests/cases/field_sweep.s` and every other field test.
 - Seen on the RTL of commit 3339515: fault ILLEGAL in slot 1 at the first `vxtr` or `vins`.
-  This is the state before field extract and insert are built.
+- Closed by commits 110259c and 1d76f3c: on b95a730 `make test-top` passes 88 of 88 tests and
+  `make test-parse` 6 of 6 (parse_51 3.78 and parse_52 3.80 cycles per packet, gather_rate
+  1.51 cycles per gather, extract_ring 1.00 cycles per extract).
 
-### Status on the working tree of 16:41 (RTL not yet committed)
-- A snapshot of the shared worktree at 16:41 UTC, RTL included, was built with
-  `make tb-build BUILD_DIR=build-dv` in a copy. All twelve field tests of `test-top` pass on it
-  (field_sweep, field_r2_5, field_masks, the four fault tests, random_field_12 to 16).
-- `test-parse` on the same build: every test passes. parse_51 3.78 and parse_52 3.80 cycles per
-  packet, gather_rate 1.51 cycles per gather (one bank 17 cycles, one sub-bank 25), extract_ring
-  1.00 cycles per extract.
+No open case.
 
 ## Parse-and-rewrite program, for reference
 - Program: written by `dv/tests/parse/gen_parse.py` from the loop body in
