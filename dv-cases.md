@@ -18,7 +18,19 @@ now states. Example: `vxtr v3, v5, 64, 8, m2` is 0x34654440.
   `make test-parse` 6 of 6 (parse_51 3.78 and parse_52 3.80 cycles per packet, gather_rate
   1.51 cycles per gather, extract_ring 1.00 cycles per extract).
 
-No open case.
+### C2: a_commit_in_order fires around a one-pass loop with a vector load
+- Program: `dv/tests/cases/commit_order_loop.s` (test `commit_order_loop` in `test-top`), cut
+  down from `random_field_17` (gen_random.py --seed 17 --field). No field instruction is left in
+  it: 16 vector loads, 7 compares into masks, two `crcctx` context loads (32 `cctx` in slot 3),
+  `li`s, a `nop`, then `loopi 1, l1`, `vld v1, 0(r2)`, `l1: nop`, `halt`.
+- Stimulus: testbench seed 7 (also 1, 2 and 3), no host backpressure options.
+- Expected: the program halts after 150 bundles as on the model (`halted after 150 bundles,
+  pc 092`), with no checker error.
+- Seen: `bmt_lsu_chk.sv:191` `a_commit_in_order` fails at cycle 3679 (simulation time 7357) on
+  b95a730, and at the same cycle on 3339515, so it predates field extract and insert. The full
+  random_field_17 fails the same way at cycle 5021. Removing single bundles from the prologue
+  moves the timing and hides it, so it looks timing-dependent; the RTL was not read to find out
+  whether the checker or the unit is wrong.
 
 ## Parse-and-rewrite program, for reference
 - Program: written by `dv/tests/parse/gen_parse.py` from the loop body in
