@@ -132,7 +132,7 @@ Arbitration
 
 Accepted requests wait in a window of nine fixed slots, each owned by one requester. An age matrix orders the slots by the cycle they were accepted in. Requests accepted in the same cycle are ordered by requester index, and the lower index is older. A slot is never moved or compacted.
 
-A request is decoded in the cycle it is accepted: its words are rotated into sub-bank order, and for a lane request the sub-bank of every lane, the order of lanes within a sub-bank and the groups of lanes that read the same word are computed. The grant loop therefore only has to pick, for every sub-bank, the oldest slot that still needs it.
+A request is decoded in the cycle it is accepted: its words are rotated into sub-bank order, and for a lane request the sub-bank of every access, the order of accesses within a sub-bank and the groups of accesses that read the same word are computed. The grant loop therefore only has to pick, for every sub-bank, the oldest slot that still needs it. The access that a lane slot would make in each sub-bank, with its row, data and merge bits, is chosen from flops alongside the grant, so the grant selects among slots only.
 
 Every cycle, each sub-bank grants one access: the ingress write if ingress takes the sub-bank, otherwise the oldest slot with a pending access to it. Within a lane slot the first pending access of the sub-bank, in lane order, is served. A slot whose insert owes a merge write in a sub-bank keeps it until the write is made. A request leaves the window at the end of the cycle in which its last access is granted, and its slot can accept a new request one cycle later. Only one slot of a requester leaves per cycle, the oldest first, so that two responses of one requester never fall in the same cycle. A slot held back this way leaves in a later cycle with no access pending.
 

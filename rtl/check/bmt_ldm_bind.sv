@@ -25,7 +25,6 @@ bind bmt_ldm_window bmt_ldm_window_chk u_window_chk (
   .slot_done          (slot_done),
   .slot_grant         (slot_grant),
   .lane_grant         (lane_grant),
-  .lane_access        (lane_access),
   .merge_pend_q       (merge_pend_q),
   .merge_write        (merge_write),
   .lane_held          (lane_held),

@@ -15,7 +15,6 @@ module bmt_ldm_window_chk
   input logic       [ WINDOW_SLOTS-1:0]                    slot_done,
   input logic       [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] slot_grant,
   input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_grant,
-  input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_access,
   input logic       [ WINDOW_SLOTS-1:0][LANE_ACCESSES-1:0] merge_pend_q,
   input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] merge_write,
   input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_held,
@@ -41,7 +40,7 @@ module bmt_ldm_window_chk
       end
       for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
         for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
-          sb_lane_grants[slot][sb][access] = lane_access[slot][access] && slot_entry_q[slot].lane_hot[access][sb];
+          sb_lane_grants[slot][sb][access] = lane_grant[slot][access] && slot_entry_q[slot].lane_hot[access][sb];
         end
       end
     end

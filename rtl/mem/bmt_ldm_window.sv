@@ -53,10 +53,13 @@ module bmt_ldm_window
   logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_first;
   logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_grant;
   logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_held;
-  logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_access;
   logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] merge_read;
   logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] merge_write;
   logic        [DMEM_SUBBANKS-1:0]                    merge_read_sb;
+  ldm_sb_req_t [   LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0] lane_word_sb;
+  logic        [   LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0] lane_ready_sb;
+  logic        [   LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0] lane_merge_sb;
+  logic        [   LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0][LANE_W-1:0] lane_bits_sb;
   logic        [DMEM_SUBBANKS-1:0]                    merge_write_sb;
   logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] block_pend_next;
   logic        [ WINDOW_SLOTS-1:0][LANE_ACCESSES-1:0] lane_pend_next;
@@ -136,7 +139,6 @@ module bmt_ldm_window
     for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
       merge_read[slot] = lane_grant[slot] & lane_pend_q[slot] & slot_entry_q[slot].lane_merge;
       merge_write[slot] = lane_grant[slot] & merge_pend_q[slot] & lane_held[slot];
-      lane_access[slot] = lane_grant[slot] & (lane_pend_q[slot] | merge_write[slot]);
       for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
         merge_read_sb |= merge_read[slot][access] ? slot_entry_q[slot].lane_hot[access] : '0;
         merge_write_sb |= merge_write[slot][access] ? slot_entry_q[slot].lane_hot[access] : '0;
@@ -174,6 +176,31 @@ module bmt_ldm_window
     end
   end
 
+  // Pick, from flops only, the access each lane slot would make in each
+  // sub-bank, so that the grant only has to select a slot
+  always_comb begin
+    for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
+      for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+        lane_word_sb[slot][sb] = '0;
+        lane_ready_sb[slot][sb] = 1'b0;
+        lane_merge_sb[slot][sb] = 1'b0;
+        lane_bits_sb[slot][sb] = '0;
+        for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+          if (lane_first[slot][access] && slot_entry_q[slot].lane_hot[access][sb]) begin
+            lane_ready_sb[slot][sb] |= lane_pend_q[slot][access] || merge_held_q[sb];
+            lane_merge_sb[slot][sb] |= merge_pend_q[slot][access];
+            lane_word_sb[slot][sb].we |= slot_entry_q[slot].meta.write
+                && !(lane_pend_q[slot][access] && slot_entry_q[slot].lane_merge[access]);
+            lane_word_sb[slot][sb].row |= slot_entry_q[slot].words[access].row;
+            lane_word_sb[slot][sb].be |= slot_entry_q[slot].words[access].be;
+            lane_word_sb[slot][sb].wdata |= slot_entry_q[slot].words[access].wdata;
+            lane_bits_sb[slot][sb] |= slot_entry_q[slot].merge_bits[access];
+          end
+        end
+      end
+    end
+  end
+
   // Select the access of each sub-bank
   always_comb begin
     for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
@@ -195,18 +222,15 @@ module bmt_ldm_window
           end
         end
         for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
-          for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
-            if (lane_access[slot][access] && slot_entry_q[slot].lane_hot[access][sb]) begin
-              ram_req[sb].en |= 1'b1;
-              ram_req[sb].we |= slot_entry_q[slot].meta.write && !merge_read[slot][access];
-              ram_req[sb].row |= slot_entry_q[slot].words[access].row;
-              ram_req[sb].be |= slot_entry_q[slot].words[access].be;
-              if (merge_write[slot][access]) begin
-                ram_req[sb].wdata |= (ram_window_rdata[sb] & ~slot_entry_q[slot].merge_bits[access])
-                    | slot_entry_q[slot].words[access].wdata;
-              end else begin
-                ram_req[sb].wdata |= slot_entry_q[slot].words[access].wdata;
-              end
+          if (slot_grant[slot][sb] && lane_ready_sb[slot][sb]) begin
+            ram_req[sb].en |= 1'b1;
+            ram_req[sb].we |= lane_word_sb[slot][sb].we;
+            ram_req[sb].row |= lane_word_sb[slot][sb].row;
+            ram_req[sb].be |= lane_word_sb[slot][sb].be;
+            if (lane_merge_sb[slot][sb]) begin
+              ram_req[sb].wdata |= (ram_window_rdata[sb] & ~lane_bits_sb[slot][sb]) | lane_word_sb[slot][sb].wdata;
+            end else begin
+              ram_req[sb].wdata |= lane_word_sb[slot][sb].wdata;
             end
           end
         end
