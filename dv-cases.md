@@ -31,6 +31,8 @@ now states. Example: `vxtr v3, v5, 64, 8, m2` is 0x34654440.
   random_field_17 fails the same way at cycle 5021. Removing single bundles from the prologue
   moves the timing and hides it, so it looks timing-dependent; the RTL was not read to find out
   whether the checker or the unit is wrong.
+- Frequency: of gen_random.py --field seeds 20 to 39 run once on b95a730, seeds 31, 34, 35 and
+  37 fail with the same assertion between cycles 5016 and 5097; the other 16 pass.
 
 ## Parse-and-rewrite program, for reference
 - Program: written by `dv/tests/parse/gen_parse.py` from the loop body in
