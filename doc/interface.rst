@@ -173,7 +173,7 @@ Every host beat is taken as 8 bytes at the 8-byte aligned address below it, with
    * - 0x0068
      - ``DBG_SEL``
      - RW
-     - 2:0 class (0 scalar, 1 vector, 2 mask, 3 ``EXEC``, 4 loop, 5 PC), 12:8 index, 18:16 64-bit word within a vector
+     - 2:0 class (0 scalar, 1 vector, 2 mask, 3 ``EXEC``, 4 loop, 5 PC, 6 divergence stack), 12:8 index, 18:16 64-bit word within a vector
    * - 0x0070
      - ``DBG_DATA``
      - RW
@@ -186,6 +186,42 @@ Every host beat is taken as 8 bytes at the 8-byte aligned address below it, with
 ``STATUS.BUSY`` is set while any operation of the core is in flight, and also while a host aperture access is being performed in data memory. ``IRQ_STATUS`` bits 1 to 5 are set by their events and stay set until written with one. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
 
 The loop class of ``DBG_SEL`` reads index 0 and 1 as the inner and outer loop: bits 11:0 start, 27:16 end, 63:32 remaining count, and index 2 as the number of active loops. A debug read of a register that waits for an earlier result waits for it, so the read data is delayed.
+
+Divergence stack access
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The divergence stack class of ``DBG_SEL`` reaches the eight stack entries and the stack depth while the core is halted. Index 0 is the top entry, index 1 the entry below it, and so on to index 7. Index 8 is the depth. Every other index reads as zero and ignores writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Bits
+     - Field
+   * - 0 to 7
+     - 11:0
+     - reconvergence PC
+   * - 0 to 7
+     - 15
+     - second path present
+   * - 0 to 7
+     - 27:16
+     - start PC of the second path
+   * - 0 to 7
+     - 47:32
+     - restore mask, bit *i* for lane *i*
+   * - 0 to 7
+     - 63:48
+     - mask of the second path
+   * - 8
+     - 3:0
+     - depth, 0 to 8
+
+Bits that the table does not list read as zero and ignore writes. An entry at an index at or above the depth is not part of the stack. It reads as zero, and a write to it is ignored. To load a stack, write the depth first and then the entries.
+
+A write of the depth with a value above 8 is ignored. A write that lowers the depth keeps the entries at the indices below the new depth and clears the others, so the entries removed are those nearest the bottom. A write that raises the depth adds entries that read as zero. An entry is written whole, and its fields are stored as written. The second path fields of an entry whose bit 15 is clear take no part in execution.
+
+A push moves every entry one index down and writes the new entry at index 0, and a pop moves every entry one index up. The entry that a pop removes is cleared. After either reset the depth is zero and every entry reads as zero.
 
 Data aperture
 -------------

@@ -449,4 +449,10 @@ Whenever execution arrives at the reconvergence PC of the top entry, by any sequ
 
 ``dpop`` pops the top entry, sets ``EXEC`` to its restore mask and drops its second path, and execution continues at the next bundle. A divergent branch that needs a ninth entry and a ``dpop`` of an empty stack raise ``STACK``. A faulting bundle leaves the stack unchanged. A divergent branch in the bundle at an active loop's end raises ``ILLEGAL``, as other control transfers there do. A write of ``EXEC`` by ``exset`` or ``exsetr`` inside a divergent region is allowed, and the pop still restores the mask that was pushed.
 
-Because the taken lanes run first, a divergent branch that splits the lanes or that all lanes take behaves as a taken branch for the hint. A per-lane loop whose back edge is a divergent branch with the exit as its join uses one stack entry for all of its iterations, because every later iteration finds its join at the top entry and parks its leaving lanes there.
+For the hint, a divergent branch counts as taken when execution continues at ``T`` and as not taken when it continues at ``F``. A branch that splits the lanes therefore counts as taken, except when ``T`` is the join, where the lanes of ``F`` run first. A branch with no active lane continues at ``J`` and counts as mispredicted whatever its hint.
+
+The steps taken at a reconvergence PC (a switch to the second path or a pop) belong to no bundle. A bundle whose execution arrives at a reconvergence PC reports that PC as its next PC in the trace, and the steps are taken one at a time before the bundle there issues. A ``halt``, a single step or a fault therefore leaves the core halted with the PC at the reconvergence PC and with ``EXEC`` and the stack as they were before the steps, and the steps are taken when execution resumes. A breakpoint is checked only on the bundle that issues once no step is left, so a breakpoint at a reconvergence PC is taken after the pops that precede the bundle there, and not while a switch sends execution to a second path. A halt requested by the host takes effect between two steps as it does between two bundles, and each step is taken whole or not at all. The first bundle that issues after a start or a step is the one exempt from the breakpoints, whatever steps precede it.
+
+An entry runs its second path when its second-path bit is set, as the stack's debug register map gives it, and never creates a second path without an active lane. ``dpop`` is a slot-0 instruction like the others and may sit at a loop end.
+
+A per-lane loop whose back edge is a divergent branch with the exit as its join uses one stack entry for all of its iterations, because every later iteration finds its join at the top entry and parks its leaving lanes there.
