@@ -451,7 +451,7 @@ Whenever execution arrives at the reconvergence PC of the top entry, by any sequ
 
 For the hint, a divergent branch counts as taken when execution continues at ``T`` and as not taken when it continues at ``F``. A branch that splits the lanes therefore counts as taken, except when ``T`` is the join, where the lanes of ``F`` run first. A branch with no active lane continues at ``J`` and counts as mispredicted whatever its hint.
 
-The steps taken at a reconvergence PC (a switch to the second path or a pop) belong to no bundle. A bundle whose execution arrives at a reconvergence PC reports that PC as its next PC in the trace, and the steps are taken one at a time before the bundle there issues. A ``halt``, a single step or a fault therefore leaves the core halted with the PC at the reconvergence PC and with ``EXEC`` and the stack as they were before the steps, and the steps are taken when execution resumes. A breakpoint is checked only on the bundle that issues once no step is left, so a breakpoint at a reconvergence PC is taken after the pops that precede the bundle there, and not while a switch sends execution to a second path. A halt requested by the host takes effect between two steps as it does between two bundles, and each step is taken whole or not at all. The first bundle that issues after a start or a step is the one exempt from the breakpoints, whatever steps precede it.
+The steps taken at a reconvergence PC (a switch to the second path or a pop) belong to no bundle. A bundle whose execution arrives at a reconvergence PC reports that PC as its next PC in the trace, and the steps are taken one at a time before the bundle there issues. A ``halt`` or a single step therefore leaves the core halted with the PC at the reconvergence PC and with ``EXEC`` and the stack as they were before the steps, and the steps are taken when execution resumes. A breakpoint is checked only on the bundle that issues once no step is left, so a breakpoint at a reconvergence PC is taken after the pops that precede the bundle there, and not while a switch sends execution to a second path. A halt requested by the host takes effect between two steps as it does between two bundles, and each step is taken whole or not at all. The first bundle that issues after a start or a step is the one exempt from the breakpoints, whatever steps precede it.
 
 An entry runs its second path when its second-path bit is set, as the stack's debug register map gives it, and never creates a second path without an active lane. ``dpop`` is a slot-0 instruction like the others and may sit at a loop end.
 

@@ -73,6 +73,9 @@ def _build_table():
     _define("exset", 0, 0x24, "exset")
     _define("exget", 0, 0x25, "dst")
     _define("exsetr", 0, 0x26, "src")
+    _define("dbany", 0, 0x28, "div_branch")
+    _define("dball", 0, 0x29, "div_branch")
+    _define("dpop", 0, 0x2A, "none")
 
     for index, name in enumerate(["lb", "lbu", "lh", "lhu", "lw", "sb", "sh", "sw"]):
         _define(name, 1, 0x01 + index, "scalar_mem")
@@ -108,7 +111,8 @@ def _build_table():
 _build_table()
 
 SIZED_FORMATS = {"vop", "vopi", "vcmp", "vbcst", "vshuf", "vcomp", "viota"}
-HINTED_FORMATS = {"branch", "mask_branch"}
+HINTED_FORMATS = {"branch", "mask_branch", "div_branch"}
+DIVERGENT = {"dbany", "dball"}
 ZERO_OPTION = {"ccrc", "csum", "ccrcsum"}
 PSEUDO = {"li", "mov", "crcctx"}
 REGISTER_PATTERN = re.compile(r"^([rvm])(\d+)$")
@@ -269,6 +273,22 @@ def _encode_mask_branch(ops, op, fn, hint):
     ops.count(2)
     return (_field(op, 31, 26) | _field(ops.register(0, "m"), 23, 21)
             | _field(hint, 15, 15) | _branch_offset(ops, 1))
+
+
+def _short_offset(ops, index, bits, what):
+    value = ops.target(index)
+    offset = ((value - ops.pc + IMEM_BUNDLES // 2) % IMEM_BUNDLES) - IMEM_BUNDLES // 2
+    limit = 1 << (bits - 1)
+    if ops.final and not -limit <= offset < limit:
+        raise OperandError(f"{what} offset {offset} does not fit {bits} bits ({-limit} to {limit - 1})")
+    return offset & ((1 << bits) - 1)
+
+
+def _encode_div_branch(ops, op, fn, hint):
+    ops.count(2, 3)
+    join = _short_offset(ops, 2, 10, "join") if len(ops.items) == 3 else 0
+    return (_field(op, 31, 26) | _field(hint, 24, 24) | _field(ops.register(0, "m"), 23, 21)
+            | _field(join, 20, 11) | _short_offset(ops, 1, 11, "target"))
 
 
 def _encode_jmp(ops, op, fn, _):
@@ -465,7 +485,7 @@ def _encode_vcupd(ops, op, fn, _):
 ENCODERS = {
     "alu": _encode_alu, "imm_signed": _encode_imm_signed, "imm_unsigned": _encode_imm_unsigned,
     "shift": _encode_shift, "lui": _encode_lui, "branch": _encode_branch,
-    "mask_branch": _encode_mask_branch, "jmp": _encode_jmp, "jal": _encode_jal,
+    "mask_branch": _encode_mask_branch, "div_branch": _encode_div_branch, "jmp": _encode_jmp, "jal": _encode_jal,
     "loop": _encode_loop, "loopi": _encode_loopi, "none": _encode_none, "dst": _encode_dst,
     "src": _encode_src, "exset": _encode_exset, "scalar_mem": _encode_scalar_mem,
     "vector_mem": _encode_vector_mem, "lane_mem": _encode_lane_mem, "vop": _encode_vop,
@@ -635,6 +655,7 @@ class _Assembler:
         self.filename = filename
         self.symbols = {}
         self.line_pcs = {}
+        self.auto_joins = []
 
     def error(self, number, reason):
         return AsmError(self.filename, number, reason)
@@ -729,6 +750,8 @@ class _Assembler:
                 texts = self._bundle_texts(line.body, line.number, final)
                 for parts in texts:
                     bundles.append(self._encode_bundle(parts, pc, final))
+                    if final and any(_needs_join(part) for part in parts):
+                        self.auto_joins.append((pc, line.number))
                     pc += 1
             except OperandError as error:
                 raise self.error(line.number, str(error)) from None
@@ -750,7 +773,103 @@ class _Assembler:
     def run(self, text):
         lines = self._lines(text)
         self._pass(lines, final=False)
-        return self._pass(lines, final=True)
+        bundles = self._pass(lines, final=True)
+        if self.auto_joins:
+            self._place_joins(bundles)
+        return bundles
+
+    # Fill in the join of every divergent branch that does not name one
+    def _place_joins(self, bundles):
+        graph = ControlFlow(bundles)
+        for pc, number in self.auto_joins:
+            join, reason = graph.join_of(pc)
+            if join is None:
+                raise self.error(number, reason)
+            offset = ((join - pc + IMEM_BUNDLES // 2) % IMEM_BUNDLES) - IMEM_BUNDLES // 2
+            if not -512 <= offset < 512:
+                raise self.error(number, f"the join of the divergent branch is bundle {join}, offset {offset} "
+                                         "does not fit 10 bits; name a join within -512 to 511")
+            bundles[pc] |= (offset & 0x3FF) << 11
+
+
+def _needs_join(text):
+    word, _, rest = text.strip().partition(" ")
+    return word.lower().split(".")[0] in DIVERGENT and len(split_operands(rest)) == 2
+
+
+# Reconvergence points
+EXIT = -1
+
+
+class ControlFlow:
+    """Bundle-level control-flow graph of an assembled program and its post-dominators"""
+
+    def __init__(self, bundles):
+        self.count = len(bundles)
+        self.successors = [self._successors(pc, bundles[pc] & 0xFFFFFFFF) for pc in range(self.count)]
+
+        # Take the loop-end bundle back to the body start as well as on
+        for pc in range(self.count):
+            syllable = bundles[pc] & 0xFFFFFFFF
+            if syllable >> 26 in (0x1C, 0x1D) and syllable & 0xFFF:
+                end = pc + (syllable & 0xFFF)
+                if end < self.count and pc + 1 not in self.successors[end]:
+                    self.successors[end].append(self._node(pc + 1))
+        self.post_dominators = self._post_dominators()
+
+    def _node(self, pc):
+        return pc if 0 <= pc < self.count else EXIT
+
+    def _successors(self, pc, syllable):
+        op = syllable >> 26
+        following = self._node(pc + 1)
+        if 0x10 <= op <= 0x17:
+            return [following, self._node((pc + _signed(syllable & 0x7FFF, 15)) & PC_MASK)]
+        if op == 0x18:
+            return [self._node((pc + _signed(syllable & 0x7FFF, 15)) & PC_MASK)]
+        if op in (0x1A, 0x20):
+            return [EXIT]
+        if op in (0x1C, 0x1D):
+            skip = self._node(pc + (syllable & 0xFFF) + 1)
+            if op == 0x1D:
+                return [skip] if (syllable >> 12) & 0x3FFF == 0 else [following]
+            return [following, skip]
+        if op in (0x28, 0x29):
+            return [self._node((pc + _signed(syllable & 0x7FF, 11)) & PC_MASK), following]
+        return [following]
+
+    # Iterate pdom(n) = {n} | intersection of pdom(s) over successors s, with the
+    # exit as bit 0 and bundle pc as bit pc + 1; None stands for a bundle from
+    # which no path is known to reach the exit yet
+    def _post_dominators(self):
+        bit = lambda node: 1 << (node + 1)
+        sets = [None] * self.count
+        changed = True
+        while changed:
+            changed = False
+            for pc in reversed(range(self.count)):
+                common = None
+                for successor in self.successors[pc]:
+                    value = bit(EXIT) if successor == EXIT else sets[successor]
+                    if value is not None:
+                        common = value if common is None else common & value
+                value = None if common is None else common | bit(pc)
+                if value != sets[pc]:
+                    sets[pc] = value
+                    changed = True
+        return sets
+
+    def join_of(self, pc):
+        """Returns (join, None) with the immediate post-dominator of pc, or (None, reason)"""
+        if self.post_dominators[pc] is None:
+            return None, "no path from the divergent branch reaches a halt, a jr or the program end; name the join"
+        strict = self.post_dominators[pc] & ~(1 << (pc + 1))
+        size = bin(strict).count("1")
+        for node in range(self.count):
+            if strict >> (node + 1) & 1 and bin(self.post_dominators[node]).count("1") == size:
+                return node, None
+        return None, ("the paths of the divergent branch meet only at the program end (a halt, a jr or the last "
+                      "bundle); name the join")
 
 
 def assemble(text, filename="<string>"):
@@ -819,7 +938,7 @@ def disassemble_syllable(slot, syllable, pc=None):
     if key not in REVERSE:
         return None
     name, fmt = REVERSE[key][0]
-    hint = ".t" if syllable & 0x8000 else ""
+    hint = ".t" if syllable & (0x1000000 if fmt == "div_branch" else 0x8000) else ""
     sz = SIZE_NAMES.get(size)
     if fmt in SIZED_FORMATS and sz is None:
         return None
@@ -833,6 +952,8 @@ def disassemble_syllable(slot, syllable, pc=None):
         "lui": lambda: f"lui r{rd}, {imm16:#x}",
         "branch": lambda: f"{name}{hint} r{rd}, r{ra}, {target(syllable & 0x7FFF)}",
         "mask_branch": lambda: f"{name}{hint} m{rd & 7}, {target(syllable & 0x7FFF)}",
+        "div_branch": lambda: f"{name}{hint} m{rd & 7}, {_short_text(pc, syllable & 0x7FF, 11)}, "
+                              f"{_short_text(pc, (syllable >> 11) & 0x3FF, 10)}",
         "jmp": lambda: f"jmp {target(syllable & 0x7FFF)}",
         "jal": lambda: f"jal r{rd}, {target(syllable & 0x7FFF)}",
         "src": lambda: f"{name} r{ra}",
@@ -864,6 +985,11 @@ def disassemble_syllable(slot, syllable, pc=None):
         "vcupd": lambda: f"vcupd v{rd}, v{ra}, m{mk}",
     }
     return forms[fmt]()
+
+
+def _short_text(pc, offset, bits):
+    offset = _signed(offset, bits)
+    return str(offset) if pc is None else str((pc + offset) & PC_MASK)
 
 
 def _loop_text(pc, syllable):

@@ -54,6 +54,9 @@ HAND_ENCODINGS = [
     ("cctx ctx0, 5, r1, r2", 0, 3, 0x08A11000),
     ("vcupd v1, v2, m1", 0, 3, 0x0C220100),
     ("ccrcsum.z r30, r1, r2, r31, ctx3", 0, 3, 0x07C117FE),
+    ("dbany m3, 10, 20", 0, 0, 0xA060A00A),
+    ("dball.t m1, 0, 2", 5, 0, 0xA53FEFFB),
+    ("dpop", 0, 0, 0xA8000000),
 ]
 
 
@@ -170,6 +173,8 @@ def _random_operand_text(rng, fmt, name, pc):
         "lui": lambda: f"lui {r()}, {rng.randrange(0x10000)}",
         "branch": lambda: f"{name}{hint()} {r()}, {r()}, {target()}",
         "mask_branch": lambda: f"{name}{hint()} {m()}, {target()}",
+        "div_branch": lambda: (f"{name}{hint()} {m()}, {(pc + rng.randrange(-1024, 1024)) % 4096}, "
+                               f"{(pc + rng.randrange(-512, 512)) % 4096}"),
         "jmp": lambda: f"jmp {target()}",
         "jal": lambda: f"jal {r()}, {target()}",
         "loop": lambda: f"loop {r()}, {pc + rng.randrange(1, 4096 - pc)}",
@@ -243,7 +248,165 @@ def test_unknown_encodings():
     check("asm_disassemble_rejects_unknown", not failures, f"decoded {failures}")
 
 
+def _joins(source):
+    """Assembles source and returns {label: join PC} for every labelled divergent branch"""
+    assembler = bmt_asm._Assembler("<joins>")
+    bundles = assembler.run(source)
+    joins = {}
+    for name, pc in assembler.symbols.items():
+        word = bundles[pc] & 0xFFFFFFFF if pc < len(bundles) else 0
+        if word >> 26 in (0x28, 0x29):
+            joins[name] = (pc + bmt_asm._signed((word >> 11) & 0x3FF, 10)) % 4096
+    return joins, assembler.symbols
+
+
+# Programs with the join each labelled branch must get
+JOIN_CASES = [
+    ("nested_if_else", """
+    outer:  dbany m1, then
+            addi r1, r1, 1
+            jmp done
+    then:
+    inner:  dbany m2, yes
+            addi r2, r2, 1
+            jmp done
+    yes:    addi r3, r3, 1
+    done:   halt
+    """, {"outer": "done", "inner": "done"}),
+    ("if_inside_then", """
+    outer:  dball m1, skip
+    inner:  dbany m2, other
+            addi r1, r1, 1
+            jmp merge
+    other:  addi r2, r2, 1
+    merge:  addi r3, r3, 1
+    skip:   halt
+    """, {"outer": "skip", "inner": "merge"}),
+    ("target_is_join", """
+    branch: dbany.t m1, after
+            addi r1, r1, 1
+            addi r2, r2, 1
+    after:  halt
+    """, {"branch": "after"}),
+    ("fall_through_is_join", """
+    branch: dbany m1, away
+    after:  halt
+    away:   addi r1, r1, 1
+            jmp after
+    """, {"branch": "after"}),
+    ("both_targets_equal", """
+    branch: dbany m1, next
+    next:   halt
+    """, {"branch": "next"}),
+    ("loop_divergent_exit", """
+    head:   vcmp.eq.32 m1, v1, v2
+    leave:  dbany m1, out
+            vaddi.32 v1, v1, 1
+            jmp head
+    out:    halt
+    """, {"leave": "out"}),
+    ("loop_divergent_back_edge", """
+    head:   vaddi.32 v1, v1, 1
+            vcmp.ltu.32 m1, v1, v2
+    back:   dball m1, head
+    out:    halt
+    """, {"back": "out"}),
+    ("loop_exit_inside_if", """
+    outer:  dbany m3, then
+            addi r1, r1, 1
+            jmp done
+    then:
+    head:   vcmp.eq.32 m1, v1, v2
+    leave:  dbany m1, done
+            vaddi.32 v1, v1, 1
+            jmp head
+    done:   halt
+    """, {"outer": "done", "leave": "done"}),
+    ("if_else_in_hardware_loop", """
+            loopi 4, last
+    branch: dbany m1, then
+            addi r1, r1, 1
+            jmp last
+    then:   addi r2, r2, 1
+    last:   addi r3, r3, 1
+            halt
+    """, {"branch": "last"}),
+    ("hardware_loop_in_path", """
+    branch: dbany m1, then
+            loop r5, last
+            addi r1, r1, 1
+    last:   addi r2, r2, 1
+            jmp done
+    then:   addi r3, r3, 1
+    done:   halt
+    """, {"branch": "done"}),
+    ("branch_in_loop_with_zero_skip", """
+            li r5, 3
+    branch: dball m1, then
+            loopi 0, last
+    last:   addi r2, r2, 1
+    then:   halt
+    """, {"branch": "then"}),
+    ("scalar_branches_in_paths", """
+    branch: dbany m1, then
+            beq r1, r2, skip
+            addi r1, r1, 1
+    skip:   jmp done
+    then:   bany m2, done
+            addi r3, r3, 1
+    done:   halt
+    """, {"branch": "done"}),
+    ("call_returns_to_next", """
+    branch: dbany m1, then
+            jal r31, helper
+            jmp done
+    then:   addi r3, r3, 1
+    done:   halt
+    helper: addi r4, r4, 1
+            jr r31
+    """, {"branch": "done"}),
+    ("spin_path_ignored", """
+    branch: dbany m1, spin
+            addi r1, r1, 1
+            halt
+    spin:   jmp spin
+    """, {"branch": 1}),
+    ("label_override", """
+    branch: dbany m1, then, late
+            addi r1, r1, 1
+            jmp done
+    then:   addi r2, r2, 1
+    done:   addi r3, r3, 1
+    late:   halt
+    """, {"branch": "late"}),
+    ("eight_deep", "".join(f"d{level}: dbany m{level % 7 + 1}, s{level}\n" for level in range(8))
+        + "".join(f"s{level}: addi r{level + 1}, r{level + 1}, 1\n" for level in reversed(range(8)))
+        + "        halt\n",
+        {f"d{level}": f"s{level}" for level in range(8)}),
+]
+
+
+def test_divergent_joins():
+    for case, source, expected in JOIN_CASES:
+        try:
+            joins, symbols = _joins(source)
+        except bmt_asm.AsmError as error:
+            check(f"asm_join_{case}", False, str(error))
+            continue
+        want = {name: symbols[target] if isinstance(target, str) else target for name, target in expected.items()}
+        got = {name: joins.get(name) for name in expected}
+        check(f"asm_join_{case}", got == want, f"joins {got}, expected {want}")
+
+
 ERROR_CASES = [
+    ("join_only_at_halt", "dbany m1, fail\nnop\nhalt\nfail: halt", 1, "meet only at the program end"),
+    ("join_only_at_jr", "dbany m1, other\njr r1\nother: jr r2", 1, "meet only at the program end"),
+    ("join_no_path_to_end", "dbany m1, b\na: jmp a\nb: jmp b", 1, "no path"),
+    ("join_too_far", "dbany m1, far\njmp far\n.org 600\nfar: halt", 1, "does not fit 10 bits"),
+    ("join_override_too_far", "dbany m1, 2, 600\nnop\nhalt", 1, "join offset 600"),
+    ("div_target_too_far", "dbany m1, 1500, 1", 1, "target offset 1500"),
+    ("div_operand_count", "dbany m1", 1, "expected 2 to 3 operands"),
+
     ("operand_count", "add r1, r2", 1, "expected 3 operands"),
     ("undefined_label", "nop\nbeq r1, r2, nowhere", 2, "undefined symbol"),
     ("missing_size", "vadd v1, v2, v3", 1, "size suffix"),
@@ -303,8 +466,8 @@ def test_command_line():
 def main():
     print("Running assembler self-tests", flush=True)
     for test in (test_hand_encodings, test_bundle_routing, test_labels_and_directives, test_li,
-                 test_crcctx_expansion, test_round_trip, test_unknown_encodings, test_errors,
-                 test_command_line):
+                 test_crcctx_expansion, test_round_trip, test_unknown_encodings, test_divergent_joins,
+                 test_errors, test_command_line):
         try:
             test()
         except Exception as error:  # a crash is a failure of that test

@@ -48,6 +48,9 @@ enum Op0 : unsigned {
   kExset = 0x24,
   kExget = 0x25,
   kExsetr = 0x26,
+  kDbany = 0x28,
+  kDball = 0x29,
+  kDpop = 0x2A,
 };
 
 enum Op1 : unsigned {
@@ -90,12 +93,12 @@ struct SlotInfo {
 };
 
 bool is_control_transfer(unsigned op) {
-  return (op >= kBeq && op <= kJr) || op == kLoop || op == kLoopImm;
+  return (op >= kBeq && op <= kJr) || op == kLoop || op == kLoopImm || op == kDbany || op == kDball;
 }
 
 bool slot0_known(unsigned op) {
   return (op >= kAlu && op <= kLui) || (op >= kBeq && op <= kJr) || (op >= kLoop && op <= kLbrk) ||
-         (op >= kHalt && op <= kExsetr);
+         (op >= kHalt && op <= kExsetr) || (op >= kDbany && op <= kDpop);
 }
 
 bool writes_rd0(unsigned op) {
@@ -137,6 +140,7 @@ struct Model::State {
   std::array<std::array<uint64_t, kCrcCtxFields>, kNumCrcCtx> contexts{};
   uint32_t db_h2c = 0;
   uint32_t db_c2h = 0;
+  DivergenceStack divergence;
 
   uint32_t sreg(unsigned idx) const { return idx == 0 ? 0 : sregs[idx]; }
   uint64_t mreg(unsigned idx) const { return idx == 0 ? ~uint64_t{0} : mregs[idx]; }
@@ -189,6 +193,16 @@ LoopEntry Model::loop(unsigned level) const {
   return level < state_->loop_depth ? state_->loops[level] : LoopEntry{};
 }
 uint64_t Model::crc_ctx(unsigned ctx, unsigned field_index) const { return state_->contexts.at(ctx).at(field_index); }
+unsigned Model::div_depth() const { return state_->divergence.depth; }
+DivEntry Model::div_entry(unsigned level) const {
+  const DivergenceStack& stack = state_->divergence;
+  return level < stack.depth ? stack.entries[stack.depth - 1 - level] : DivEntry{};
+}
+void Model::set_div_depth(unsigned depth) { state_->divergence.depth = std::min(depth, kDivDepth); }
+void Model::set_div_entry(unsigned level, const DivEntry& entry) {
+  DivergenceStack& stack = state_->divergence;
+  if (level < stack.depth) stack.entries[stack.depth - 1 - level] = entry;
+}
 
 uint32_t Model::db_h2c() const { return state_->db_h2c; }
 void Model::host_set_db_h2c(uint32_t bits) { state_->db_h2c |= bits; }
@@ -291,6 +305,11 @@ StepResult Model::step() {
   };
 
   auto slot0_check = [&]() -> Fault {
+    if (op0 == kDpop) return s.divergence.depth == 0 ? Fault::kStack : Fault::kNone;
+    if (op0 == kDbany || op0 == kDball) {
+      return divergent_branch(s.divergence, syl0, pc, s.exec, s.mreg(field(syl0, 23, 21))).overflow ? Fault::kStack
+                                                                                                  : Fault::kNone;
+    }
     if (op0 != kLoop && op0 != kLoopImm) return Fault::kNone;
     const uint16_t new_end = (pc + field(syl0, 11, 0)) & kPcMask;
     if (s.loop_depth >= kLoopDepth) return Fault::kLoop;
@@ -372,6 +391,7 @@ StepResult Model::step() {
   auto loop_stack = s.loops;
   unsigned loop_depth = s.loop_depth;
   uint16_t exec_next = s.exec;
+  DivergenceStack divergence = s.divergence;
   {
     const unsigned rd = field(syl0, 25, 21);
     const uint32_t a = s.sreg(field(syl0, 20, 16));
@@ -460,6 +480,18 @@ StepResult Model::step() {
         break;
       }
       case kExsetr: exec_next = static_cast<uint16_t>(a); break;
+      case kDbany:
+      case kDball: {
+        const DivergentOutcome outcome = divergent_branch(divergence, syl0, pc, s.exec, mk);
+        divergence = outcome.stack;
+        exec_next = outcome.exec;
+        next_pc = outcome.next_pc;
+        break;
+      }
+      case kDpop:
+        exec_next = divergence.entries[divergence.depth - 1].restore;
+        divergence.entries[--divergence.depth] = DivEntry{};
+        break;
       default: break;
     }
     if (taken) next_pc = target;
@@ -605,6 +637,11 @@ StepResult Model::step() {
   s.loop_depth = loop_depth;
   s.db_h2c &= ~result.db_clr;
   s.db_c2h |= result.db_set;
+
+  // Path switches and pops where execution arrives
+  result.reached_pc = next_pc;
+  s.divergence = divergence;
+  result.joins = reconverge(s.divergence, next_pc, s.exec);
   s.pc = next_pc;
   result.next_pc = next_pc;
   return result;

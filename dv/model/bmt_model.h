@@ -18,6 +18,7 @@ constexpr unsigned kNumLanes = 16;
 constexpr unsigned kImemBundles = 4096;
 constexpr unsigned kNumCrcCtx = 4;
 constexpr unsigned kCrcCtxFields = 16;
+constexpr unsigned kDivDepth = 8;
 
 using Vec = std::array<uint8_t, kVecBytes>;
 using Bundle = std::array<uint32_t, 4>;
@@ -48,7 +49,9 @@ struct RegWrite {
 
 struct StepResult {
   uint16_t pc = 0;        // PC of the bundle executed
-  uint16_t next_pc = 0;   // PC after it (the faulting PC on a fault)
+  uint16_t next_pc = 0;   // PC of the next bundle to issue (the faulting PC on a fault)
+  uint16_t reached_pc = 0;  // PC the bundle leads to, before path switches and pops there
+  unsigned joins = 0;     // path switches and pops made on arrival at reached_pc
   Fault fault = Fault::kNone;
   uint8_t fault_slot = 0;
   bool halt = false;      // a halt syllable completed
@@ -61,6 +64,20 @@ struct LoopEntry {
   uint16_t start = 0;
   uint16_t end = 0;
   uint32_t count = 0;
+};
+
+// Divergence stack entry
+struct DivEntry {
+  uint16_t join = 0;       // reconvergence PC
+  uint16_t restore = 0;    // EXEC restored at the join
+  bool has_path = false;   // a second path is still to run
+  uint16_t path_pc = 0;
+  uint16_t path_exec = 0;
+
+  bool operator==(const DivEntry& other) const {
+    return join == other.join && restore == other.restore && has_path == other.has_path &&
+           (!has_path || (path_pc == other.path_pc && path_exec == other.path_exec));
+  }
 };
 
 struct Config {
@@ -96,6 +113,10 @@ class Model {
   unsigned loop_depth() const;
   LoopEntry loop(unsigned level) const;  // 0 = innermost
   uint64_t crc_ctx(unsigned ctx, unsigned field) const;
+  unsigned div_depth() const;
+  DivEntry div_entry(unsigned level) const;  // 0 = top
+  void set_div_depth(unsigned depth);
+  void set_div_entry(unsigned level, const DivEntry& entry);
 
   // Doorbells: the host sets db_h2c bits; the core sets db_c2h bits
   uint32_t db_h2c() const;

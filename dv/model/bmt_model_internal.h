@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <array>
 #include <cstdint>
 
 #include "bmt_model.h"
@@ -80,5 +81,25 @@ uint32_t ones_complement_add(uint32_t a, uint32_t b);
 
 // Incremental checksum update of one 16-bit checksum
 uint16_t checksum_update(uint16_t checksum, uint16_t old_field, uint16_t new_field);
+
+// Divergence stack, entries[depth - 1] on top
+struct DivergenceStack {
+  std::array<DivEntry, kDivDepth> entries{};
+  unsigned depth = 0;
+};
+
+// Outcome of a divergent branch; overflow means it needs a ninth entry
+struct DivergentOutcome {
+  bool overflow = false;
+  uint16_t next_pc = 0;
+  uint16_t exec = 0;
+  DivergenceStack stack;
+};
+
+DivergentOutcome divergent_branch(const DivergenceStack& stack, uint32_t syllable, uint16_t pc, uint16_t exec,
+                                  uint64_t mk);
+
+// Path switches and pops on arrival at pc; returns how many were made
+unsigned reconverge(DivergenceStack& stack, uint16_t& pc, uint16_t& exec);
 
 }  // namespace bmt
