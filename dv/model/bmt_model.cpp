@@ -198,6 +198,14 @@ DivEntry Model::div_entry(unsigned level) const {
   const DivergenceStack& stack = state_->divergence;
   return level < stack.depth ? stack.entries[stack.depth - 1 - level] : DivEntry{};
 }
+uint16_t Model::issue_pc() const {
+  DivergenceStack stack = state_->divergence;
+  uint16_t pc = state_->pc;
+  uint16_t exec = state_->exec;
+  reconverge(stack, pc, exec);
+  return pc;
+}
+bool Model::reconverge_step() { return reconverge(state_->divergence, state_->pc, state_->exec, 1) != 0; }
 void Model::set_div_depth(unsigned depth) { state_->divergence.depth = std::min(depth, kDivDepth); }
 void Model::set_div_entry(unsigned level, const DivEntry& entry) {
   DivergenceStack& stack = state_->divergence;
@@ -223,9 +231,10 @@ unsigned command_results(unsigned mode, unsigned width) {
 
 StepResult Model::step() {
   State& s = *state_;
+  StepResult result;
+  result.joins = reconverge(s.divergence, s.pc, s.exec);
   const uint16_t pc = s.pc;
   const Bundle bundle = imem_[pc];
-  StepResult result;
   result.pc = pc;
   result.next_pc = pc;
 
@@ -637,11 +646,7 @@ StepResult Model::step() {
   s.loop_depth = loop_depth;
   s.db_h2c &= ~result.db_clr;
   s.db_c2h |= result.db_set;
-
-  // Path switches and pops where execution arrives
-  result.reached_pc = next_pc;
   s.divergence = divergence;
-  result.joins = reconverge(s.divergence, next_pc, s.exec);
   s.pc = next_pc;
   result.next_pc = next_pc;
   return result;

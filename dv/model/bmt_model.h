@@ -49,9 +49,8 @@ struct RegWrite {
 
 struct StepResult {
   uint16_t pc = 0;        // PC of the bundle executed
-  uint16_t next_pc = 0;   // PC of the next bundle to issue (the faulting PC on a fault)
-  uint16_t reached_pc = 0;  // PC the bundle leads to, before path switches and pops there
-  unsigned joins = 0;     // path switches and pops made on arrival at reached_pc
+  uint16_t next_pc = 0;   // PC after it (the faulting PC on a fault)
+  unsigned joins = 0;     // path switches and pops taken before the bundle issued
   Fault fault = Fault::kNone;
   uint8_t fault_slot = 0;
   bool halt = false;      // a halt syllable completed
@@ -97,8 +96,15 @@ class Model {
   void write_dmem(uint32_t addr, const uint8_t* data, size_t len);
   void read_dmem(uint32_t addr, uint8_t* data, size_t len) const;
 
-  // Executes the bundle at pc() and advances; a fault leaves all state as it was
+  // Takes the path switches and pops due at pc(), then executes the bundle
+  // there and advances; a fault leaves the state as the switches and pops left it
   StepResult step();
+
+  // PC of the bundle that issues next, after the switches and pops due at pc()
+  uint16_t issue_pc() const;
+
+  // Takes one switch or pop due at pc(); false when none is due
+  bool reconverge_step();
 
   uint16_t pc() const;
   void set_pc(uint16_t pc);

@@ -99,7 +99,7 @@ struct DivergentOutcome {
 DivergentOutcome divergent_branch(const DivergenceStack& stack, uint32_t syllable, uint16_t pc, uint16_t exec,
                                   uint64_t mk);
 
-// Path switches and pops on arrival at pc; returns how many were made
-unsigned reconverge(DivergenceStack& stack, uint16_t& pc, uint16_t& exec);
+// Path switches and pops due at pc, at most limit of them; returns how many were taken
+unsigned reconverge(DivergenceStack& stack, uint16_t& pc, uint16_t& exec, unsigned limit = kDivDepth * 2);
 
 }  // namespace bmt

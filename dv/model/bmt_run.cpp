@@ -181,6 +181,8 @@ int main(int argc, char** argv) {
   int status = 2;
   uint64_t step = 0;
   for (; step < max_steps; ++step) {
+    const uint16_t exec_before = model.exec();
+    const unsigned depth_before = model.div_depth();
     const bmt::StepResult result = model.step();
     if (result.fault != bmt::Fault::kNone) {
       std::printf("%llu pc %03x fault %s slot %u\n", static_cast<unsigned long long>(step), result.pc,
@@ -194,8 +196,12 @@ int main(int argc, char** argv) {
       char doorbells[64] = "";
       if (result.db_set || result.db_clr) std::snprintf(doorbells, sizeof doorbells, " dbset=%08x dbclr=%08x",
                                                         result.db_set, result.db_clr);
-      std::printf("%llu pc %03x next %03x%s%s\n", static_cast<unsigned long long>(step), result.pc, result.next_pc,
-                  line.c_str(), doorbells);
+      char lanes[64] = "";
+      if (model.exec() != exec_before || model.div_depth() != depth_before) {
+        std::snprintf(lanes, sizeof lanes, " exec=%04x depth=%u", model.exec(), model.div_depth());
+      }
+      std::printf("%llu pc %03x next %03x%s%s%s\n", static_cast<unsigned long long>(step), result.pc, result.next_pc,
+                  line.c_str(), doorbells, lanes);
     }
     if (result.halt) {
       std::printf("halted after %llu bundles, pc %03x\n", static_cast<unsigned long long>(step + 1), result.next_pc);

@@ -533,6 +533,307 @@ TEST(exec_mask) {
   EXPECT(core.model.vreg(5) == Vec{});
 }
 
+// Divergence stack
+uint32_t divergent(unsigned op, unsigned mk, int target, int join, unsigned hint = 0) {
+  return (op << 26) | (hint << 24) | (mk << 21) | ((static_cast<uint32_t>(join) & 0x3FFu) << 11) |
+         (static_cast<uint32_t>(target) & 0x7FFu);
+}
+uint32_t dbany(unsigned mk, int target, int join) { return divergent(0x28, mk, target, join); }
+uint32_t dball(unsigned mk, int target, int join) { return divergent(0x29, mk, target, join); }
+constexpr uint32_t kDpop = 0x2Au << 26;
+
+// Mask register whose lane nibbles are given, lane 0 first
+uint64_t nibbles(const std::vector<unsigned>& lanes) {
+  uint64_t mask = 0;
+  for (unsigned lane = 0; lane < lanes.size(); ++lane) mask |= uint64_t(lanes[lane] & 0xF) << (4 * lane);
+  return mask;
+}
+
+bool same_entry(const bmt::DivEntry& entry, uint16_t join, uint16_t restore, bool has_path, uint16_t path_pc = 0,
+                uint16_t path_exec = 0) {
+  return entry == bmt::DivEntry{join, restore, has_path, path_pc, path_exec};
+}
+
+TEST(divergent_lane_tests) {
+  Core core;
+  core.model.set_mreg(1, nibbles({0xF, 0x1, 0x8, 0x0, 0x7, 0xF}));
+  core.model.set_exec(0x003F);
+
+  // dbany takes lanes with any nibble bit, dball those with all four
+  StepResult result = core.one(B(dbany(1, 10, 20)), 100);
+  EXPECT_EQ(result.next_pc, 110);
+  EXPECT_EQ(core.model.exec(), 0x0037);
+  EXPECT_EQ(core.model.div_depth(), 1);
+  EXPECT(same_entry(core.model.div_entry(0), 120, 0x003F, true, 101, 0x0008));
+  core.model.reset();
+  core.model.set_mreg(1, nibbles({0xF, 0x1, 0x8, 0x0, 0x7, 0xF}));
+  core.model.set_exec(0x003F);
+  result = core.one(B(dball(1, -10, 20)), 100);
+  EXPECT_EQ(result.next_pc, 90);
+  EXPECT_EQ(core.model.exec(), 0x0021);
+  EXPECT(same_entry(core.model.div_entry(0), 120, 0x003F, true, 101, 0x001E));
+  EXPECT(result.writes.empty());
+}
+
+TEST(divergent_one_sided) {
+  Core core;
+  core.model.set_mreg(1, nibbles({0xF, 0xF, 0, 0}));
+
+  // No active lane: execution continues at the join
+  core.model.set_exec(0);
+  EXPECT_EQ(core.one(B(dbany(1, 5, 9)), 40).next_pc, 49);
+  EXPECT_EQ(core.model.div_depth(), 0);
+  EXPECT_EQ(core.model.exec(), 0);
+
+  // Every active lane takes it, or none does
+  core.model.set_exec(0x0003);
+  EXPECT_EQ(core.one(B(dbany(1, 5, 9)), 40).next_pc, 45);
+  core.model.set_exec(0x000C);
+  EXPECT_EQ(core.one(B(dbany(1, 5, 9)), 40).next_pc, 41);
+  EXPECT_EQ(core.model.exec(), 0x000C);
+
+  // Equal targets take every lane
+  core.model.set_exec(0x000F);
+  EXPECT_EQ(core.one(B(dbany(1, 1, 9)), 40).next_pc, 41);
+  EXPECT_EQ(core.model.exec(), 0x000F);
+  EXPECT_EQ(core.model.div_depth(), 0);
+}
+
+TEST(divergent_if_else_restores_pushed_mask) {
+  Core core;
+  core.model.set_mreg(2, nibbles({0xF, 0, 0xF, 0, 0xF, 0, 0xF, 0}));
+  core.model.set_exec(0x00FF);
+  core.model.set_sreg(9, 0x0005);
+
+  // 0: split, 1-2: else path, 3-4: then path with an EXEC write, 5: join
+  core.load({B(dbany(2, 3, 5)), B(exget(1)), B(jmp(3)), B(exget(2)), B(exsetr(9)), B(exget(3)), B(kHalt)});
+  std::vector<uint16_t> pcs;
+  for (const StepResult& step : core.run()) pcs.push_back(step.pc);
+  EXPECT((pcs == std::vector<uint16_t>{0, 3, 4, 1, 2, 5, 6}));
+  EXPECT_EQ(core.model.sreg(2), 0x0055);
+  EXPECT_EQ(core.model.sreg(1), 0x00AA);
+  EXPECT_EQ(core.model.sreg(3), 0x00FF);
+  EXPECT_EQ(core.model.div_depth(), 0);
+}
+
+TEST(divergent_nested_r2_1) {
+  // if (a) { if (b) Y else Z } else X, every path joins at R = 9
+  Core core;
+  core.model.set_mreg(1, nibbles({0xF, 0xF, 0, 0}));
+  core.model.set_mreg(2, nibbles({0xF, 0, 0xF, 0}));
+  core.model.set_exec(0x000F);
+  core.load({B(dbany(1, 3, 7)),             // 0
+             B(addi(10, 0, 1)), B(jmp(5)),   // 1-2: X
+             B(dbany(2, 3, 4)),              // 3: inner split, join R
+             B(addi(11, 0, 1)), B(jmp(2)),   // 4-5: Z
+             B(addi(12, 0, 1)),              // 6: Y, falls into R
+             B(exget(13)), B(kHalt)});       // 7: R
+  std::vector<uint16_t> pcs;
+  std::vector<uint16_t> masks;
+  for (unsigned count = 0; count < 20; ++count) {
+    const StepResult step = core.model.step();
+    pcs.push_back(step.pc);
+    masks.push_back(core.model.exec());
+    if (step.halt || step.fault != Fault::kNone) break;
+  }
+  EXPECT((pcs == std::vector<uint16_t>{0, 3, 6, 4, 5, 1, 2, 7, 8}));
+  std::string seen;
+  for (uint16_t mask : masks) seen += hex(mask) + " ";
+  record(masks == std::vector<uint16_t>{0x3, 0x1, 0x1, 0x2, 0x2, 0xC, 0xC, 0xF, 0xF}, "EXEC after each bundle: " + seen,
+         __LINE__);
+  EXPECT_EQ(core.model.sreg(13), 0x000F);
+  EXPECT_EQ(core.model.div_depth(), 0);
+}
+
+TEST(divergent_parking_dr_12) {
+  // Per-lane loop with a divergent back edge: lane i runs i + 1 times
+  Core core;
+  Vec limits{};
+  for (unsigned lane = 0; lane < 16; ++lane) set_lane(limits, lane, lane + 1);
+  core.model.set_vreg(2, limits);
+  core.model.set_vreg(1, Vec{});
+  core.load({B(0, 0, vec(0x02, 1, 1, 1, 0, 2, 0)),   // 0: v1 += 1
+             B(0, 0, vec(0x03, 1, 1, 2, 0, 2, 4)),   // 1: m1 = v1 < v2
+             B(dball(1, -2, 1)),                     // 2: back edge, join 3
+             B(exget(5)), B(kHalt)});
+  unsigned deepest = 0;
+  unsigned iterations = 0;
+  for (unsigned count = 0; count < 200; ++count) {
+    const StepResult step = core.model.step();
+    deepest = std::max(deepest, core.model.div_depth());
+    if (step.pc == 0) ++iterations;
+    if (step.halt || step.fault != Fault::kNone) break;
+  }
+  EXPECT_EQ(iterations, 16);
+  EXPECT_EQ(deepest, 1);
+  EXPECT_EQ(core.model.sreg(5), 0xFFFF);
+  for (unsigned lane = 0; lane < 16; ++lane) EXPECT_EQ(lane_of(core.model.vreg(1), lane), lane + 1);
+}
+
+TEST(divergent_park_with_fall_through_join) {
+  // A top entry at J = 30 parks the lanes that fall through to it
+  Core core;
+  core.model.set_mreg(1, nibbles({0xF, 0, 0xF, 0}));
+  core.model.set_exec(0x000F);
+  core.one(B(dbany(1, 10, 20)), 10);
+  EXPECT_EQ(core.model.exec(), 0x0005);
+  core.model.set_mreg(2, nibbles({0xF, 0, 0, 0}));
+  const StepResult result = core.one(B(dbany(2, 5, 1)), 29);
+  EXPECT_EQ(result.next_pc, 34);
+  EXPECT_EQ(core.model.exec(), 0x0001);
+  EXPECT_EQ(core.model.div_depth(), 1);
+  EXPECT(same_entry(core.model.div_entry(0), 30, 0x000F, true, 11, 0x000A));
+
+  // With another join the same shape pushes an entry without a path
+  core.one(B(dbany(2, 5, 1)), 49);
+  EXPECT_EQ(core.model.div_depth(), 1);
+  core.model.set_exec(0x0005);
+  core.one(B(dbany(2, 5, 1)), 59);
+  EXPECT_EQ(core.model.div_depth(), 2);
+  EXPECT(same_entry(core.model.div_entry(0), 60, 0x0005, false));
+  EXPECT_EQ(core.model.exec(), 0x0001);
+  EXPECT_EQ(core.model.pc(), 64);
+}
+
+TEST(divergent_stack_limits) {
+  Core core;
+  core.model.set_mreg(1, nibbles({0xF, 0}));
+  std::vector<Bundle> program;
+  for (unsigned level = 0; level < 9; ++level) program.push_back(B(dbany(1, 1 + 100, 200 - level)));
+  for (unsigned level = 0; level < 9; ++level) {
+    core.model.set_exec(0x0003);
+    core.model.write_imem(uint16_t(level), program[level]);
+    core.model.set_pc(uint16_t(level));
+    const StepResult result = core.model.step();
+    if (level < 8) {
+      EXPECT_EQ(result.fault, Fault::kNone);
+      EXPECT_EQ(core.model.div_depth(), level + 1);
+    } else {
+      EXPECT_FAULT(result, Fault::kStack, 0);
+      EXPECT_EQ(core.model.div_depth(), 8);
+      EXPECT_EQ(core.model.exec(), 0x0003);
+      EXPECT_EQ(core.model.pc(), 8);
+    }
+  }
+
+  // Parking at a full stack needs no entry
+  core.model.set_exec(0x0003);
+  EXPECT_EQ(core.one(B(dbany(1, 5, 1)), 199).fault, Fault::kNone);
+  EXPECT_EQ(core.model.div_depth(), 8);
+
+  // dpop of an empty stack, and dpop restoring and dropping the path
+  core.model.reset();
+  EXPECT_FAULT(core.one(B(kDpop), 7), Fault::kStack, 0);
+  core.model.set_mreg(1, nibbles({0xF, 0}));
+  core.model.set_exec(0x0003);
+  core.one(B(dbany(1, 5, 9)), 0);
+  EXPECT_EQ(core.model.exec(), 0x0001);
+  const StepResult popped = core.one(B(kDpop), 5);
+  EXPECT_EQ(popped.next_pc, 6);
+  EXPECT_EQ(core.model.exec(), 0x0003);
+  EXPECT_EQ(core.model.div_depth(), 0);
+}
+
+TEST(divergent_fault_in_other_slot) {
+  Core core;
+  core.model.set_mreg(1, nibbles({0xF, 0}));
+  core.model.set_exec(0x0003);
+  core.model.set_sreg(4, 2);
+  const StepResult result = core.one(B(dbany(1, 5, 9), mem(kLw, 3, 4, 0)), 0);
+  EXPECT_FAULT(result, Fault::kMisaligned, 1);
+  EXPECT_EQ(core.model.div_depth(), 0);
+  EXPECT_EQ(core.model.exec(), 0x0003);
+  EXPECT_EQ(core.model.pc(), 0);
+
+  // A divergent branch at an active loop end is ILLEGAL
+  core.model.reset();
+  core.load({B(loopi(2, 1)), B(dbany(1, 5, 9))});
+  core.model.step();
+  EXPECT_FAULT(core.model.step(), Fault::kIllegal, 0);
+  EXPECT_EQ(core.model.div_depth(), 0);
+}
+
+TEST(divergent_with_hardware_loops) {
+  // An if-else inside a loop body joins at the loop end, then the loop goes back
+  Core core;
+  core.model.set_mreg(1, nibbles({0xF, 0}));
+  core.model.set_exec(0x0003);
+  core.load({B(loopi(3, 5)),                    // 0: body 1-5
+             B(dbany(1, 3, 4)),                 // 1: join 5
+             B(addi(1, 1, 1)), B(jmp(2)),       // 2-3: else path
+             B(addi(2, 2, 1)),                  // 4: then path
+             B(addi(3, 3, 1)),                  // 5: loop end and join
+             B(kHalt)});
+  const auto results = core.run();
+  EXPECT(results.back().halt);
+  EXPECT_EQ(core.model.sreg(1), 3);
+  EXPECT_EQ(core.model.sreg(2), 3);
+  EXPECT_EQ(core.model.sreg(3), 3);
+  EXPECT_EQ(core.model.exec(), 0x0003);
+  EXPECT_EQ(core.model.div_depth(), 0);
+
+  // A loop return that arrives at the top entry's join switches paths
+  core.model.reset();
+  core.model.set_mreg(1, nibbles({0xF, 0}));
+  core.model.set_exec(0x0003);
+  core.load({B(loopi(2, 3)),                    // 0: body 1-3
+             B(addi(7, 7, 1)),                  // 1: loop start and join
+             B(dbany(1, 2, -1)),                // 2: T 4, F 3, J 1
+             B(addi(8, 8, 1)),                  // 3: loop end
+             B(jmp(-1)),                        // 4: taken path to the loop end
+             B(kHalt)});
+  std::vector<StepResult> steps;
+  for (unsigned count = 0; count < 5; ++count) steps.push_back(core.model.step());
+  EXPECT_EQ(steps[4].pc, 3);
+  EXPECT_EQ(steps[4].next_pc, 1);
+  EXPECT_EQ(core.model.issue_pc(), 3);
+  steps.push_back(core.model.step());
+  EXPECT_EQ(steps[5].pc, 3);
+  EXPECT_EQ(steps[5].joins, 1);
+  EXPECT_EQ(core.model.exec(), 0x0002);
+  EXPECT_EQ(core.model.loop_depth(), 0);
+}
+
+TEST(divergent_reset_and_debug_access) {
+  Core core;
+  core.model.set_mreg(1, nibbles({0xF, 0}));
+  core.model.set_exec(0x0003);
+  core.one(B(dbany(1, 5, 9)), 0);
+  EXPECT_EQ(core.model.div_depth(), 1);
+  core.model.reset();
+  EXPECT_EQ(core.model.div_depth(), 0);
+  EXPECT_EQ(core.model.exec(), 0xFFFF);
+
+  // Entries written while halted take effect before the bundle at their join
+  core.model.set_div_depth(2);
+  core.model.set_div_entry(1, bmt::DivEntry{50, 0xFFFF, false, 0, 0});
+  core.model.set_div_entry(0, bmt::DivEntry{50, 0x00F0, true, 70, 0x0F00});
+  core.model.write_imem(50, B(kHalt));
+  core.model.write_imem(70, B(jmp(-20)));
+  core.model.set_exec(0x000F);
+  StepResult result = core.one(B(jmp(10)), 40);
+  EXPECT_EQ(result.next_pc, 50);
+  EXPECT_EQ(core.model.exec(), 0x000F);
+  EXPECT_EQ(core.model.issue_pc(), 70);
+  EXPECT_EQ(core.model.pc(), 50);
+
+  // One step at a time, as a halt between steps leaves them
+  EXPECT(core.model.reconverge_step());
+  EXPECT_EQ(core.model.pc(), 70);
+  EXPECT_EQ(core.model.exec(), 0x0F00);
+  EXPECT(!core.model.reconverge_step());
+  result = core.model.step();
+  EXPECT_EQ(result.pc, 70);
+  EXPECT_EQ(result.joins, 0);
+  EXPECT_EQ(result.next_pc, 50);
+  result = core.model.step();
+  EXPECT_EQ(result.pc, 50);
+  EXPECT_EQ(result.joins, 2);
+  EXPECT(result.halt);
+  EXPECT_EQ(core.model.exec(), 0xFFFF);
+  EXPECT_EQ(core.model.div_depth(), 0);
+}
+
 // Load-store
 TEST(scalar_memory) {
   Core core;
@@ -1069,7 +1370,7 @@ TEST(illegal_encodings) {
   const std::vector<uint32_t> slot0 = {0x0Cu << 26, 0x0Fu << 26, 0x1Bu << 26, 0x1Fu << 26, 0x27u << 26,
                                        0x3Fu << 26, alu(14, 1, 1, 1), alu(15, 1, 1, 1)};
   for (uint32_t syllable : slot0) EXPECT_FAULT(core.one(B(syllable)), Fault::kIllegal, 0);
-  for (unsigned op = 0x28; op <= 0x2F; ++op) EXPECT_FAULT(core.one(B(op << 26)), Fault::kIllegal, 0);
+  for (unsigned op = 0x2B; op <= 0x2F; ++op) EXPECT_FAULT(core.one(B(op << 26)), Fault::kIllegal, 0);
   EXPECT_EQ(core.one(B(0x035C8437u & 0x03FFFFFFu)).fault, Fault::kNone);
   for (unsigned op = 0x0D; op < 0x40; ++op) EXPECT_FAULT(core.one(B(0, op << 26)), Fault::kIllegal, 1);
   const std::vector<uint32_t> slot2 = {0x0Fu << 26,
