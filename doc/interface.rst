@@ -219,7 +219,7 @@ The divergence stack class of ``DBG_SEL`` reaches the eight stack entries and th
 
 Bits that the table does not list read as zero and ignore writes. An entry at an index at or above the depth is not part of the stack. It reads as zero, and a write to it is ignored. To load a stack, write the depth first and then the entries.
 
-A write of the depth with a value above 8 is ignored. A write that lowers the depth keeps the entries at the indices below the new depth and clears the others, so the entries removed are those nearest the bottom. A write that raises the depth adds entries that read as zero. An entry is written whole, and its fields are stored as written. The second path fields of an entry whose bit 15 is clear take no part in execution.
+A write of the depth with a value above 8 is ignored. A write that lowers the depth keeps the entries at the indices below the new depth and clears the others, so the entries removed are those nearest the bottom. A write that raises the depth keeps every entry at its index and adds entries that read as zero at the indices from the old depth up, so the new entries are nearest the bottom. An entry is written whole, and its fields are stored as written. The second path fields of an entry whose bit 15 is clear take no part in execution.
 
 A push moves every entry one index down and writes the new entry at index 0, and a pop moves every entry one index up. The entry that a pop removes is cleared. After either reset the depth is zero and every entry reads as zero.
 
