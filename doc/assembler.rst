@@ -89,8 +89,11 @@ The forms follow the assembler column of the instruction set specification. The 
      - ``loop r5, body_end``, ``loopi 100, body_end``
      - see below
    * - control and lanes
-     - ``lbrk``, ``halt``, ``dbrd r1``, ``dbclr r1``, ``dbset r1``, ``exset m2``, ``exget r1``, ``exsetr r1``
+     - ``lbrk``, ``halt``, ``dbrd r1``, ``dbclr r1``, ``dbset r1``, ``exset m2``, ``exget r1``, ``exsetr r1``, ``dpop``
      -
+   * - divergent branch
+     - ``dbany m1, then``, ``dball.t m2, top``, ``dbany m1, then, join``
+     - ``.t`` sets the hint bit; the join is computed unless you name it, see below
    * - scalar memory
      - ``lw r3, 4(r1)``, ``sb r2, -1(r1)``
      - the first register is the destination of a load and the data of a store
@@ -138,6 +141,45 @@ Hardware loops
            loopi 16, sum_end
            lw r3, 0(r1)
    sum_end: add r2, r2, r3 | addi r1, r1, 4
+
+Divergent branches
+------------------
+
+``dbany`` and ``dball`` take a mask register, a target and an optional join. The target must lie within -1,024 to 1,023 bundles of the branch and the join within -512 to 511, counted modulo 4,096. When you leave the join out, the assembler places it at the branch's immediate post-dominator, the first bundle that every path from the branch passes through on its way to the end of the program.
+
+The assembler finds it on the control-flow graph of the assembled bundles, after every pseudo-instruction has been expanded. Each bundle is a node, and its edges follow its slot-0 syllable:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Syllable
+     - Successors
+   * - conditional, mask and divergent branches
+     - the target and the next bundle
+   * - ``jmp``
+     - the target
+   * - ``jal``
+     - the next bundle, because the call is taken to return there
+   * - ``jr``, ``halt``
+     - the end of the program
+   * - ``loop``
+     - the next bundle and the bundle after the loop end
+   * - ``loopi``
+     - the bundle after the loop end for a count of zero, otherwise the next bundle
+   * - any other bundle
+     - the next bundle
+
+The last bundle of every loop body also leads back to the body start, and a bundle that leads past the last bundle of the program, or to a target beyond it, leads to the end of the program. A path that can never reach the end (``spin: jmp spin``) does not constrain the join.
+
+The assembler reports an error when no bundle of the program post-dominates the branch, that is, when its paths meet only at the end of the program, and when no path from the branch reaches the end at all. A ``halt`` ends a path, so a branch whose paths only meet after a ``halt`` that merely pauses the program needs its join named. Name the join also when you want another reconvergence point than the post-dominator. The assembler then encodes the join you wrote without checking it.
+
+.. code-block:: none
+
+           dbany m1, then          ; join computed: done
+           vaddi.32 v1, v1, 1
+           jmp done
+   then:   vaddi.32 v1, v1, 2
+   done:   vst v1, 0(r2)
 
 Pseudo-instructions
 -------------------
@@ -208,9 +250,9 @@ The reference model's runner executes an assembled program and prints one line p
    * - ``--quiet``
      - prints only the final line
 
-A trace line reads ``12 pc 004 next 003 r3=00000002``, where vector writes print 128 digits with byte 63 first. The runner exits with status 0 after a ``halt``, 1 after a fault (``7 pc 010 fault RANGE slot 1``), 2 at the bundle limit and 3 when it cannot read its input.
+A trace line reads ``12 pc 004 next 003 r3=00000002``, where vector writes print 128 digits with byte 63 first. A bundle that changes ``EXEC`` or the depth of the divergence stack, including the path switches and pops taken before it issues, ends its line with both (``exec=00f0 depth=2``). The runner exits with status 0 after a ``halt``, 1 after a fault (``7 pc 010 fault RANGE slot 1``), 2 at the bundle limit and 3 when it cannot read its input.
 
 Self-test
 ---------
 
-``make test-model`` runs ``dv/asm/test_bmt_asm.py`` along with the model's self-tests. It checks encodings worked out by hand from the field tables of the instruction set specification, assembles random syllables of every mnemonic and compares them after a trip through the disassembler, and checks the error messages, the ``li`` and ``crcctx`` expansions and the command line. It then runs a few assembled programs on the model's runner and checks that random syllables the assembler cannot express are exactly those the model rejects as ``ILLEGAL``.
+``make test-model`` runs ``dv/asm/test_bmt_asm.py`` along with the model's self-tests. It checks encodings worked out by hand from the field tables of the instruction set specification, assembles random syllables of every mnemonic and compares them after a trip through the disassembler, and checks the error messages, the ``li`` and ``crcctx`` expansions and the command line. It checks the computed joins on nested if-else regions, loops with a divergent exit or back edge, branches whose one target is the join, hardware loops, calls and eight nested branches. It then runs a few assembled programs on the model's runner and checks that random syllables the assembler cannot express are exactly those the model rejects as ``ILLEGAL``.

@@ -400,6 +400,7 @@ def test_divergent_joins():
 
 ERROR_CASES = [
     ("join_only_at_halt", "dbany m1, fail\nnop\nhalt\nfail: halt", 1, "meet only at the program end"),
+    ("join_only_at_end", "dbany m1, other\nnop\njmp 5\nother: jmp 5\nnop", 1, "meet only at the program end"),
     ("join_only_at_jr", "dbany m1, other\njr r1\nother: jr r2", 1, "meet only at the program end"),
     ("join_no_path_to_end", "dbany m1, b\na: jmp a\nb: jmp b", 1, "no path"),
     ("join_too_far", "dbany m1, far\njmp far\n.org 600\nfar: halt", 1, "does not fit 10 bits"),

@@ -206,7 +206,18 @@ uint16_t Model::issue_pc() const {
   return pc;
 }
 bool Model::reconverge_step() { return reconverge(state_->divergence, state_->pc, state_->exec, 1) != 0; }
-void Model::set_div_depth(unsigned depth) { state_->divergence.depth = std::min(depth, kDivDepth); }
+// Entries keep their index from the top, so a lower depth drops bottom entries
+// and a higher one adds empty entries at the bottom
+void Model::set_div_depth(unsigned depth) {
+  if (depth > kDivDepth) return;
+  DivergenceStack& stack = state_->divergence;
+  DivergenceStack resized;
+  resized.depth = depth;
+  for (unsigned level = 0; level < std::min(depth, stack.depth); ++level) {
+    resized.entries[depth - 1 - level] = stack.entries[stack.depth - 1 - level];
+  }
+  stack = resized;
+}
 void Model::set_div_entry(unsigned level, const DivEntry& entry) {
   DivergenceStack& stack = state_->divergence;
   if (level < stack.depth) stack.entries[stack.depth - 1 - level] = entry;
