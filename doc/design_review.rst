@@ -71,7 +71,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A per-lane header walk with a divergent back edge pushes on each iteration and overflows the stack at depth one.
      - medium
      - A stack entry holds the reconvergence PC, the restore mask and the pending path, and a branch that reconverges at the top entry's PC parks its leaving lanes.
-     - not yet covered (divergence stack not built)
+     - ``make test-top`` (``div_dr12``: 16 distinct trip counts, stack depth at most one at every iteration)
    * - DR-13
      - A slot-1 store and a slot-3 CRC over the same bytes in one bundle give a result that depends on the CRC queue.
      - medium
@@ -86,7 +86,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - ``if (a) { if (b) Y else Z } else X`` joining at R: the inner branch has the same reconvergence PC as the outer entry, is not pushed, and lanes bound for Z resume at R without running Z.
      - high
      - A divergent branch skips the push only when one of its two targets is the reconvergence PC. Otherwise it pushes. After a pop the new top entry is checked against the same PC.
-     - not yet covered (divergence stack not built); case in the test plan
+     - ``make test-top`` (``div_r2_1``: each lane records its path, and the inner branch that targets R parks its lanes)
    * - R2-2
      - The host sets the core reset, writes data, then clears the reset: the data writes wait for the reset to end and the clearing write waits for the data writes, so the block hangs.
      - high

@@ -25,7 +25,7 @@ Suites
      - the unit's own testbench: random polynomials and contexts against a bitwise CRC, zlib, every start offset, queue full, memory stalls and reordering, checksums, ``vcupd``, streaming rate
    * - top level
      - ``test-top``
-     - directed tests per instruction class, hazards, faults in every slot, run control, debug, doorbells, host port, resets, random programs
+     - directed tests per instruction class, hazards, faults in every slot, run control, debug, doorbells, host port, resets, divergent code, random programs
    * - CRC and checksum at the top level
      - ``test-crc``
      - CRC-32 against zlib and CRC-32C and two 64-bit CRCs against the model for every length 0 to 2,048 at every start offset, checksums against scapy, the throughput loop
@@ -43,7 +43,7 @@ Corner cases of the requirements
    * - an odd-length checksum that starts on an odd byte, and a UDP checksum that computes to zero
      - ``test-crc`` (``csum_odd``, ``csum_udp_zero``) and ``test-ccu``
    * - a branch taken while all lanes are masked off
-     - ``test-top`` (``mask_branch``)
+     - ``test-top`` (``mask_branch`` for ``bany`` and ``ball``, ``div_all_off`` for ``dbany`` and ``dball``)
    * - a gather with all 16 lanes in one bank
      - ``test-top`` (``gather``) and ``test-ldm``
    * - a CRC that reaches bytes the ingress port has not yet written
@@ -52,15 +52,13 @@ Corner cases of the requirements
 Test plan for units not yet built
 ---------------------------------
 
-These cases wait for the packet port, the divergence stack and field insert. Each comes from the design review or the ring protocol model.
+These cases wait for the packet port and field insert. Each comes from the design review or the ring protocol model.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Planned test
-   * - nested if-else joining at the outer reconvergence PC (R2-1)
-     - every lane runs exactly its path, and the mask after the join equals the mask before the outer branch
    * - a frame whose first beat would be accepted without room for a largest frame (R2-3)
      - fill the ring to within less than a largest frame of its end, and check that ingress holds tready low until the space is free
    * - a dropped frame with a store still in the window (R2-4)
@@ -69,6 +67,43 @@ These cases wait for the packet port, the divergence stack and field insert. Eac
      - DSCP then ECN into one byte, and the byte holds both
    * - the ring model's counterexamples
      - one directed test each, as ``make model`` lists them
+
+Divergent code
+--------------
+
+The model takes the path switches and pops due at a reconvergence PC at the start of the next step, before the bundle there issues, as the instruction set specification orders. The lockstep therefore compares a commit with the PC that issues after those steps, while a bundle's reported next PC is the reconvergence PC itself. When the design stops on a host halt or a breakpoint, the testbench reads the PC, ``EXEC`` and the stack depth and takes the model's pending steps one at a time until the two agree, and fails when no step reaches the design's state. At every stop in divergent code and at the end of every program that uses divergent branches, the stack is read through debug access and compared entry by entry with the model. The second-path fields of an entry whose second-path bit is clear are not compared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test in ``test-top``
+   * - ``if (a) { if (b) Y else Z } else X`` joining at R (R2-1), and the same with ``if (b) Y`` parking its lanes in the outer entry; each lane records its path in a vector register, and the mask after R is compared
+     - ``div_r2_1``, and single-stepped in ``div_step``, which compares ``EXEC`` and the stack depth after every step
+   * - per-lane header walk with a divergent back edge and trip counts 1 to 16 (DR-12); a breakpoint in the loop compares the stack at every iteration and requires a depth of at most one
+     - ``div_dr12``
+   * - ``dbany`` and ``dball`` with 0, 1 and 16 lanes active, splitting and not splitting, and with ``EXEC`` zero inside a path
+     - ``div_all_off``
+   * - eight nested regions, stack compared at depth eight from a breakpoint
+     - ``div_nest8``
+   * - ninth push and ``dpop`` of an empty stack raise ``STACK``, then ``dpop`` unwinds eight entries
+     - ``div_ninth_push``, ``div_dpop_empty``
+   * - a fault in slot 1 or slot 3 of a divergent branch's bundle leaves the stack unchanged; a divergent branch at a loop end is ``ILLEGAL``
+     - ``div_fault_s1``, ``div_fault_s3``, ``div_fault_loopend``
+   * - zero-overhead loops: an if-else joining at the loop's last bundle, a per-lane loop inside a hardware loop, ``dpop`` at a loop end, a hardware loop inside one path
+     - ``div_loops``, also single-stepped (``div_step_loops``) and halted at random (``div_halt_resume``); ``div_hw_loop_join`` for a per-lane loop whose join is the hardware loop's last bundle, followed by a store
+   * - breakpoints at a reconvergence PC and at the start of a second path
+     - ``div_bp_join``
+   * - debug read and write of every stack entry and the depth while halted at depth two, then resuming with a changed restore mask
+     - ``div_debug``
+   * - core reset during a per-lane loop, then ``RUN`` presented in the first cycle after the reset
+     - ``div_core_reset``
+   * - lanes off in ``EXEC`` or in the syllable's mask change no vector byte, mask bit or memory byte: vector and scatter stores, gathers, loads, ``vcupd``, compares, permutes and an ``EXEC`` write inside each path
+     - ``div_masked``
+   * - random structured programs (if-else, per-lane loops, hardware loops, nests of up to eight) in lockstep, also single-stepped and halted at random
+     - ``random_div_*``, ``random_div_step_12``, ``random_div_halt_4``
+
+The random programs come from ``dv/tests/gen_random.py --divergent``. Per-lane loops do not nest inside one another, which keeps each program to a few thousand bundles. Seeds 26 and 32 reach a stack depth of eight, the others four to seven, as measured with the model's runner on zeroed data memory.
 
 Coverage, formal proofs and mutants
 -----------------------------------

@@ -115,7 +115,7 @@ void Lockstep::consume(std::vector<TraceEvent>& events, uint64_t cycle) {
 // held until its register write shows which value the design read.
 bool Lockstep::dbrd_blocked(size_t position) {
   if (h2c_pending_ == 0) return false;
-  bmt::Bundle bundle = model_.read_imem(model_.pc());
+  bmt::Bundle bundle = model_.read_imem(model_.issue_pc());
   uint32_t syllable = bundle[0];
   if ((syllable >> 26) != kOpDbrd) return false;
   unsigned rd = (syllable >> 21) & 31;
@@ -175,7 +175,7 @@ bmt::StepResult Lockstep::step_model() {
 }
 
 void Lockstep::on_commit(const TraceEvent& event) {
-  uint16_t model_pc = model_.pc();
+  uint16_t model_pc = model_.issue_pc();
   check(event.a == model_pc, "commit: design committed PC " + std::to_string(event.a) +
                                  ", model is at PC " + std::to_string(model_pc) + where());
   bmt::StepResult result = step_model();
@@ -190,6 +190,8 @@ void Lockstep::on_commit(const TraceEvent& event) {
                                            std::to_string(event.d) + ", model " +
                                            std::to_string(result.halt) + where());
   ++commits;
+  recent_.push_back(result.pc);
+  if (recent_.size() > 8) recent_.pop_front();
   last_commit_cycle = cycle_;
   last_halt = result.halt;
   last_fault = false;
@@ -197,7 +199,7 @@ void Lockstep::on_commit(const TraceEvent& event) {
 }
 
 void Lockstep::on_fault(const TraceEvent& event) {
-  uint16_t model_pc = model_.pc();
+  uint16_t model_pc = model_.issue_pc();
   std::string seen = fault_name(event.a) + " in slot " + std::to_string(event.b) + " at PC " +
                      std::to_string(event.c);
   check(event.c == model_pc, "fault: design reports " + seen + ", model is at PC " +
@@ -293,6 +295,12 @@ void Lockstep::on_mreg(const TraceEvent& event) {
                                    " from the bundle at PC " + std::to_string(expect.pc) + where());
   queue.pop_front();
   ++writes_checked;
+}
+
+std::string Lockstep::recent_pcs() const {
+  std::string text;
+  for (uint16_t pc : recent_) text += " " + std::to_string(pc);
+  return text.empty() ? " (none)" : text;
 }
 
 std::string Lockstep::undrained() const {

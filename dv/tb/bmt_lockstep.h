@@ -31,6 +31,7 @@ class Lockstep {
   void forget_vector(unsigned idx) { vreg_known_.at(idx) = 0; }
 
   bool in_core_reset() const { return in_reset_; }
+  std::string recent_pcs() const;
   uint64_t commits = 0;
   uint64_t faults = 0;
   uint64_t writes_checked = 0;
@@ -64,6 +65,7 @@ class Lockstep {
 
   bmt::Model& model_;
   std::deque<TraceEvent> backlog_;
+  std::deque<uint16_t> recent_;
   std::array<std::deque<Expect>, 32> sreg_queue_;
   std::array<std::deque<Expect>, 32> vreg_queue_;
   std::array<std::deque<Expect>, 8> mreg_queue_;

@@ -49,6 +49,17 @@ void scenario_step(Testbench& tb, const Program& program) {
     uint64_t design_pc = tb.reg_read(reg::kPc) & 0xFFF;
     check(design_pc == tb.model.pc(), "after STEP the design is at PC " + std::to_string(design_pc) +
                                           ", model at " + std::to_string(tb.model.pc()));
+
+    // A step stops before the reconvergence steps at the next PC
+    if (uses_divergence(program.bundles)) {
+      tb.reg_write(reg::kDbgSel, 3);
+      uint64_t exec = tb.reg_read(reg::kDbgData) & 0xFFFF;
+      uint64_t depth = tb.read_div(kDivDepthIndex);
+      check(exec == tb.model.exec() && depth == tb.model.div_depth(),
+            "after STEP at PC " + std::to_string(pc) + " the design has EXEC " + hex(exec, 4) + " and depth " +
+                std::to_string(depth) + ", model " + hex(tb.model.exec(), 4) + " and " +
+                std::to_string(tb.model.div_depth()));
+    }
     if (!tb.lockstep.last_halt && !tb.lockstep.last_fault) {
       uint64_t causes = tb.reg_read(reg::kIrqStatus);
       check(causes & 8, "IRQ_STATUS lacks the halt cause after a STEP ended");
@@ -60,6 +71,16 @@ void scenario_step(Testbench& tb, const Program& program) {
     }
   }
   tb.finish(program);
+}
+
+// Whole state at a stop inside divergent code, and the depth bound a test sets
+void check_stopped_state(Testbench& tb, const Program& program, const std::string& when) {
+  tb.compare_debug_state();
+  unsigned max_depth = static_cast<unsigned>(program.number("max_depth", bmt::kDivDepth));
+  unsigned min_depth = static_cast<unsigned>(program.number("min_depth", 0));
+  check(tb.model.div_depth() <= max_depth && tb.model.div_depth() >= min_depth,
+        when + ": stack depth " + std::to_string(tb.model.div_depth()) + ", " + std::to_string(min_depth) + " to " +
+            std::to_string(max_depth) + " expected");
 }
 
 // Breakpoints: halt before the PC, then RUN executes it and goes on
@@ -83,6 +104,7 @@ void scenario_breakpoint(Testbench& tb, const Program& program) {
     uint64_t value = tb.wait_halted();
     tb.tick(2);
     if (tb.lockstep.last_halt || tb.lockstep.last_fault) break;
+    tb.sync_reconvergence("breakpoint halt");
     uint16_t pc = tb.model.pc();
     auto match = std::find_if(points.begin(), points.end(), [&](auto& p) { return p.second == pc; });
     check(match != points.end(), "core halted at PC " + std::to_string(pc) + " with no breakpoint there");
@@ -95,6 +117,7 @@ void scenario_breakpoint(Testbench& tb, const Program& program) {
     uint64_t causes = tb.reg_read(reg::kIrqStatus);
     check(causes & 4, "IRQ_STATUS lacks the breakpoint cause");
     tb.reg_write(reg::kIrqStatus, 4);
+    if (uses_divergence(program.bundles)) check_stopped_state(tb, program, "breakpoint at PC " + std::to_string(pc));
     if (++hits == hits_wanted) {
       tb.reg_write(reg::kBp0, 0);
       tb.reg_write(reg::kBp1, 0);
@@ -117,6 +140,7 @@ void settle_after_halt(Testbench& tb, uint64_t commits, uint64_t halt_cycle) {
                                             std::to_string(halt_cycle));
   std::string undrained = tb.lockstep.undrained();
   check(undrained.empty(), "results still missing once BUSY cleared:" + undrained);
+  tb.sync_reconvergence("host halt");
   uint64_t pc = tb.reg_read(reg::kPc) & 0xFFF;
   check(pc == tb.model.pc(), "halted at PC " + std::to_string(pc) + ", model at " + std::to_string(tb.model.pc()));
 }
@@ -232,6 +256,105 @@ void scenario_debug(Testbench& tb, const Program& program) {
   bool still_running = !(tb.reg_read(reg::kStatus) & status::kHalted);
   if (still_running) check(resp == kRespSlvErr, "DBG_DATA read while running answered OKAY");
   tb.finish(program, "halt");
+}
+
+// Several halt bundles: compare the whole state at each and resume
+void scenario_halts(Testbench& tb, const Program& program) {
+  start(tb, program);
+  unsigned halts = static_cast<unsigned>(program.number("halts", 2));
+  for (unsigned round = 1; round < halts; ++round) {
+    tb.run();
+    tb.wait_halted();
+    tb.tick(4);
+    check(tb.lockstep.last_halt, "halt " + std::to_string(round) + " of " + std::to_string(halts) +
+                                     ": the core stopped without a halt bundle at PC " + std::to_string(tb.model.pc()));
+    std::string pending = tb.lockstep.undrained();
+    check(pending.empty(), "register writes expected but never seen:" + pending);
+    check_stopped_state(tb, program, "halt " + std::to_string(round));
+    std::cout << "  halt " << round << " at PC " << tb.model.pc() << ", stack depth " << tb.model.div_depth()
+              << ", EXEC " << hex(tb.model.exec(), 4) << "\n";
+  }
+  tb.run();
+  tb.finish(program);
+}
+
+// Read and write the divergence stack while halted inside divergent code
+void scenario_div_debug(Testbench& tb, const Program& program) {
+  start(tb, program);
+  tb.run();
+  tb.wait_halted();
+  tb.tick(4);
+  check(tb.lockstep.last_halt, "the program did not stop on its first halt");
+  check(tb.model.div_depth() >= 2, "testbench: the first halt must be at stack depth 2 or more");
+  tb.compare_debug_state();
+
+  // Indices past the depth read zero and ignore writes, index 9 and up too
+  unsigned depth = tb.model.div_depth();
+  tb.write_div(depth, 0x1234567800008123ull);
+  check(tb.read_div(depth) == 0, "a write to stack index " + std::to_string(depth) + " at depth " +
+                                     std::to_string(depth) + " was kept");
+  tb.write_div(9, ~0ull);
+  check(tb.read_div(9) == 0, "stack index 9 does not read zero");
+  tb.write_div(kDivDepthIndex, 9);
+  tb.compare_divergence("after a depth write of 9");
+
+  // Raise the depth by one, lower it again, and rewrite every field
+  tb.write_div(kDivDepthIndex, depth + 1);
+  tb.model.set_div_depth(depth + 1);
+  tb.compare_divergence("after raising the depth");
+  tb.write_div(kDivDepthIndex, depth);
+  tb.model.set_div_depth(depth);
+  tb.compare_divergence("after lowering the depth");
+  for (unsigned level = 0; level < depth; ++level) {
+    bmt::DivEntry entry = tb.model.div_entry(level);
+    uint64_t word = div_entry_word(entry) ^ (0x5A5Aull << 32) ^ 0x0000000000000ABCull;
+    tb.write_div(level, word | 0x7000);
+    check((tb.read_div(level) & ~0x7000ull) == (word & ~(entry.has_path ? 0ull : 0xFFFF0FFF0000ull)),
+          "stack entry " + std::to_string(level) + " does not read back as written");
+    tb.write_div(level, div_entry_word(entry));
+  }
+
+  // Give the top entry a restore mask of lanes 0 to 7 and resume with it
+  bmt::DivEntry top = tb.model.div_entry(0);
+  top.restore = 0x00FF;
+  tb.write_div(0, div_entry_word(top));
+  tb.model.set_div_entry(0, top);
+  tb.compare_debug_state();
+  tb.run();
+  tb.finish(program);
+}
+
+// Core reset in the middle of divergent code, then RUN in the first cycle after it
+void scenario_core_reset_div(Testbench& tb, const Program& program) {
+  start(tb, program);
+  tb.run();
+  tb.tick(static_cast<unsigned>(program.number("reset_after", 120)));
+  check(tb.model.div_depth() > 0 || tb.model.issue_pc() != 0, "testbench: the reset lands before divergent code");
+  std::cout << "  core reset at model PC " << tb.model.pc() << ", stack depth " << tb.model.div_depth() << "\n";
+  auto reset = tb.host.write(reg::kCtrl, {ctrl::kCoreReset}, {0xFF});
+  tb.wait(reset, "CTRL.CORE_RESET write");
+  tb.set_running(false);
+  uint64_t limit = tb.cycle() + 200;
+  while (!tb.lockstep.in_core_reset()) {
+    check(tb.cycle() < limit, "the core reset never started");
+    tb.tick();
+  }
+  while (tb.lockstep.in_core_reset()) {
+    check(tb.cycle() < limit, "the core reset never ended");
+    tb.tick();
+  }
+
+  // RUN presented in the first cycle after the release
+  auto saved = tb.host.backpressure;
+  tb.host.backpressure.valid_gap_pct = 0;
+  auto run = tb.host.write(reg::kCtrl, {ctrl::kRun}, {0xFF});
+  tb.host.backpressure = saved;
+  tb.lockstep.last_commit_cycle = tb.cycle();
+  tb.set_running(true);
+  tb.wait(run, "RUN right after the core reset");
+  check(run->all_okay(), "RUN right after the core reset got SLVERR");
+  tb.finish(program);
+  tb.compare_debug_state();
 }
 
 // Doorbells both ways, and an aperture read after dbset sees the stores
@@ -620,6 +743,8 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"host_slverr", scenario_host_slverr}, {"host_aperture", scenario_host_aperture},
       {"block_reset", scenario_block_reset}, {"core_reset", scenario_core_reset},
       {"power_up", scenario_power_up},     {"halt_resume", scenario_halt_resume},
+      {"halts", scenario_halts},           {"div_debug", scenario_div_debug},
+      {"core_reset_div", scenario_core_reset_div},
   };
   auto it = table.find(name);
   check(it != table.end(), "testbench: unknown scenario " + name);

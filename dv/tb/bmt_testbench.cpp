@@ -222,7 +222,7 @@ void Testbench::tick(unsigned cycles) {
     std::string message;
     if (sim_->take_error(message) && first_error.empty()) {
       first_error = message + " at cycle " + std::to_string(cycle_);
-      std::cout << "  " << first_error << std::endl;
+      std::cout << "  " << first_error << ", last committed PCs" << lockstep.recent_pcs() << std::endl;
     }
     if (power_up) {
       check(!rst_n_, "testbench: rst_n released during power-up");
@@ -411,6 +411,7 @@ void Testbench::note_measures(const std::vector<TraceEvent>& events) {
 }
 
 void Testbench::setup(const Program& program) {
+  model_program_ = program.bundles;
   expect_reg(reg::kStatus, status::kHalted, status::kHalted, "after reset the core is halted");
   load_imem(program.bundles);
   for (const auto& region : program.data) load_dmem(region.addr, fill_bytes(region));
@@ -505,7 +506,72 @@ void Testbench::compare_debug_state() {
   reg_write(reg::kDbgSel, 5);
   uint64_t pc = reg_read(reg::kDbgData);
   check((pc & 0xFFF) == model.pc(), "debug read PC: design " + std::to_string(pc) + ", model " +
-                                        std::to_string(model.pc()));
+                                        std::to_string(model.pc()));  if (uses_divergence(model_program_)) compare_divergence("debug state");
+}
+
+uint64_t div_entry_word(const bmt::DivEntry& entry) {
+  uint64_t word = entry.join | uint64_t(entry.restore) << 32;
+  if (entry.has_path) word |= 1u << 15 | uint64_t(entry.path_pc) << 16 | uint64_t(entry.path_exec) << 48;
+  return word;
+}
+
+bmt::DivEntry div_entry_of(uint64_t word) {
+  bmt::DivEntry entry;
+  entry.join = word & 0xFFF;
+  entry.has_path = (word >> 15) & 1;
+  entry.path_pc = (word >> 16) & 0xFFF;
+  entry.path_exec = static_cast<uint16_t>(word >> 48);
+  entry.restore = static_cast<uint16_t>(word >> 32);
+  return entry;
+}
+
+bool uses_divergence(const std::vector<bmt::Bundle>& bundles) {
+  return std::any_of(bundles.begin(), bundles.end(), [](const bmt::Bundle& bundle) {
+    unsigned op = bundle[0] >> 26;
+    return op >= 0x28 && op <= 0x2A;
+  });
+}
+
+uint64_t Testbench::read_div(unsigned index) {
+  reg_write(reg::kDbgSel, kDbgDivergence | index << 8);
+  return reg_read(reg::kDbgData);
+}
+
+void Testbench::write_div(unsigned index, uint64_t value) {
+  reg_write(reg::kDbgSel, kDbgDivergence | index << 8);
+  reg_write(reg::kDbgData, value);
+}
+
+// Second-path fields of an entry without a second path are not compared,
+// because the specification leaves what they read after a switch open
+void Testbench::compare_divergence(const std::string& when) {
+  uint64_t depth = read_div(kDivDepthIndex);
+  check(depth == model.div_depth(), when + ": divergence stack depth " + std::to_string(depth) + ", model " +
+                                        std::to_string(model.div_depth()));
+  for (unsigned level = 0; level < bmt::kDivDepth; ++level) {
+    uint64_t seen = read_div(level);
+    uint64_t expect = div_entry_word(model.div_entry(level));
+    uint64_t care = (seen >> 15 & 1) ? ~0ull : 0x0000FFFF0000FFFFull;
+    check((seen & care) == expect, when + ": divergence stack entry " + std::to_string(level) + " reads " +
+                                       hex(seen, 16) + ", model " + hex(expect, 16));
+  }
+}
+
+void Testbench::sync_reconvergence(const std::string& when) {
+  if (!uses_divergence(model_program_) && model.div_depth() == 0) return;
+  uint64_t pc = reg_read(reg::kPc) & 0xFFF;
+  reg_write(reg::kDbgSel, 3);
+  uint64_t exec = reg_read(reg::kDbgData) & 0xFFFF;
+  uint64_t depth = read_div(kDivDepthIndex);
+  for (unsigned steps = 0;; ++steps) {
+    if (pc == model.pc() && exec == model.exec() && depth == model.div_depth()) {
+      if (steps) std::cout << "  " << when << ": the design had taken " << steps << " reconvergence steps\n";
+      return;
+    }
+    check(model.reconverge_step(), when + ": design halted at PC " + std::to_string(pc) + " with EXEC " +
+                                       hex(exec, 4) + " and depth " + std::to_string(depth) +
+                                       ", which no reconvergence step of the model reaches");
+  }
 }
 
 // End of a program: halted, nothing pending, same state as the model
@@ -545,6 +611,13 @@ void Testbench::finish(const Program& program, const std::string& expect_overrid
   check((c2h & 0xFFFFFFFF) == model.db_c2h(), "DB_C2H reads " + hex(c2h, 8) + ", model " + hex(model.db_c2h(), 8));
   check_irq(lockstep.last_halt, faulted);
   for (const auto& region : program.checks) compare_dmem(region.addr, region.len);
+  if (uses_divergence(program.bundles)) {
+    reg_write(reg::kDbgSel, 3);
+    uint64_t exec = reg_read(reg::kDbgData);
+    check((exec & 0xFFFF) == model.exec(), "debug read EXEC at the end: design " + hex(exec, 4) + ", model " +
+                                               hex(model.exec(), 4));
+    compare_divergence("end of program");
+  }
 }
 
 // Interrupt causes of the run that ended, then the pin, then clearing

@@ -54,6 +54,12 @@ constexpr uint64_t kWbufEmpty = 1u << 5;
 }  // namespace status
 
 constexpr uint64_t kImemSelect = 1ull << 32;
+constexpr unsigned kDbgDivergence = 6;
+constexpr unsigned kDivDepthIndex = 8;
+
+uint64_t div_entry_word(const bmt::DivEntry& entry);
+bmt::DivEntry div_entry_of(uint64_t word);
+bool uses_divergence(const std::vector<bmt::Bundle>& bundles);
 constexpr uint32_t kDmemBytes = 262144;
 constexpr uint64_t kPowerUpCycles = 2;
 
@@ -139,6 +145,13 @@ class Testbench {
   void compare_dmem(uint32_t addr, uint32_t len);
   void expect_model_bytes(const std::vector<uint64_t>& words, uint32_t addr, const std::string& what);
   void compare_debug_state();
+
+  // Divergence stack through debug access, index 0 the top entry and 8 the depth
+  uint64_t read_div(unsigned index);
+  void write_div(unsigned index, uint64_t value);
+  void compare_divergence(const std::string& when);
+  // Take the model's pending reconvergence steps that the halted design has taken
+  void sync_reconvergence(const std::string& when);
   bool running() const { return running_; }
   void set_running(bool running) { running_ = running; }
 
@@ -165,6 +178,7 @@ class Testbench {
 
   void check_quiet();
   std::vector<Measure> measures_;
+  std::vector<bmt::Bundle> model_program_;
 
   std::unique_ptr<SimAdapter> sim_;
   DutInputs in_;

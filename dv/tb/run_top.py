@@ -42,12 +42,14 @@ def prepare(test, build, base_seed):
         return None, None
     work = build / "cases"
     work.mkdir(parents=True, exist_ok=True)
-    if source.startswith(("random:", "random-crc:")):
+    if source.startswith(("random:", "random-crc:", "random-div:")):
         kind, seed = source.split(":", 1)
         path = work / f"{test['name']}.s"
         command = [sys.executable, str(GENERATOR), "--seed", str(int(seed, 0)), "-o", str(path)]
-        if kind == "random":
+        if kind in ("random", "random-div"):
             command.append("--no-crc")
+        if kind == "random-div":
+            command.append("--divergent")
         subprocess.run(command, check=True, capture_output=True, text=True)
     else:
         path = CASES / source

@@ -21,10 +21,21 @@ BRANCHES = ["beq", "bne", "blt", "bge", "bltu", "bgeu"]
 SCALARS = list(range(6, 32))
 
 
+# Divergent programs keep v22 as the per-lane trip limit and v23 to v30 as
+# the counters of per-lane loops, one per nesting level
+LIMIT_VECTOR = 22
+COUNTER_BASE = 23
+MAX_NESTING = 8
+
+
 class Generator:
-    def __init__(self, seed, crc):
+    def __init__(self, seed, crc, divergent=False):
         self.rng = random.Random(seed)
         self.crc = crc
+        self.divergent = divergent
+        self.reserved = {31} | (set(range(LIMIT_VECTOR, 31)) if divergent else set())
+        # Per-lane loops do not nest, which keeps a program to a few thousand bundles
+        self.in_lane_loop = False
         self.lines = []
         self.labels = 0
 
@@ -81,7 +92,7 @@ class Generator:
             return f"{op} r{self.rng.randrange(32)}, {offset}(r2)"
         if choice < 0.7:
             vd = self.vector()
-            if vd in vused or vd == 31:
+            if vd in vused or vd in self.reserved:
                 return None
             vused.add(vd)
             base = self.rng.choice([1, 2])
@@ -90,7 +101,7 @@ class Generator:
             return f"vst v{self.vector()}, {self.rng.randint(0, REGION - 64)}(r2), m{self.mask()}"
         if choice < 0.93:
             vd = self.vector()
-            if vd in vused or vd == 31:
+            if vd in vused or vd in self.reserved:
                 return None
             vused.add(vd)
             return f"vldg v{vd}, r{self.rng.choice([1, 2])}, v31, m{self.mask()}"
@@ -118,7 +129,7 @@ class Generator:
                 return f"vext r{rd}, v{va}, {self.rng.randrange(16)}"
             return f"mgetl r{rd}, m{mk}"
         # Keep v31 as the gather index: only the index set-up writes it
-        if vd in vused or vd == 31:
+        if vd in vused or vd in self.reserved:
             return None
         vused.add(vd)
         if choice < 0.5:
@@ -153,7 +164,7 @@ class Generator:
                 return f"csum r{rd}, r1, r{self.rng.choice([3, 4])}, r{self.rng.randrange(32)}"
             return None
         vd = self.vector()
-        if vd in vused or vd == 31:
+        if vd in vused or vd in self.reserved:
             return None
         vused.add(vd)
         return f"vcupd v{vd}, v{self.vector()}, m{self.mask()}"
@@ -195,11 +206,17 @@ class Generator:
             self.emit("crcctx ctx1, 16, 0x1021, 0xFFFF, 0, 0, r20, r21")
         self.emit(f"li r3, {self.rng.randint(0, 600)}")
         self.emit(f"li r4, {self.rng.randint(0, 600)}")
+        if self.divergent:
+            # Trip limits of 1 to 16 per lane
+            self.emit(f"vandi.32 v{LIMIT_VECTOR}, v29, 15")
+            self.emit(f"vaddi.32 v{LIMIT_VECTOR}, v{LIMIT_VECTOR}, 1")
 
-    def block(self, count):
+    def block(self, count, hardware_loops=True):
         index = 0
         while index < count:
             choice = self.rng.random()
+            if not hardware_loops and 0.08 <= choice < 0.12:
+                choice = 0.5
             if choice < 0.08:
                 # Forward branch over a few bundles, either hint
                 target = self.label()
@@ -237,6 +254,90 @@ class Generator:
                 self.emit(self.bundle())
                 index += 1
 
+    # Structured divergent code: if-else, if-then, per-lane loops and hardware
+    # loops around them, nested up to eight stack entries deep
+    def condition(self, level, chain=False):
+        md = self.rng.randrange(1, 8)
+        if chain:
+            # Every level of a chain splits off one more lane
+            self.emit(f"li r5, {0xFFFF & ~(1 << (level - 1)):#x}")
+            self.emit(f"msetl m{md}, r5")
+        elif self.rng.random() < 0.2:
+            self.emit(f"vcmp.{self.rng.choice(COMPARES)}.{self.rng.choice(SIZES)} m{md}, "
+                      f"v{self.rng.randrange(22)}, v{self.rng.randrange(22)}")
+        else:
+            # Mostly ones, so that splits stay possible deep in the nest
+            value = self.rng.getrandbits(16) | self.rng.getrandbits(16) | self.rng.getrandbits(16)
+            self.emit(f"li r5, {value:#x}")
+            self.emit(f"msetl m{md}, r5")
+        return md
+
+    def region(self, level, size, loops):
+        index = 0
+        while index < size:
+            choice = self.rng.random()
+            inner = max(3, size // 2)
+            room = len(self.lines) < self.budget
+            if room and level == 1 and choice < 0.1:
+                index += self.if_else(level, inner, loops, chain=True)
+            elif room and level < MAX_NESTING and choice < 0.45:
+                index += self.if_else(level, inner, loops)
+            elif room and level < MAX_NESTING and not self.in_lane_loop and choice < 0.55:
+                index += self.lane_loop(level, inner, loops)
+            elif room and loops == 0 and choice < 0.60:
+                index += self.hardware_loop(level, inner)
+            elif choice < 0.67:
+                self.emit(f"li r5, {self.rng.randint(1, 0xFFFF) | self.rng.getrandbits(16):#x}")
+                self.emit("exsetr r5")
+                index += 2
+            else:
+                self.block(self.rng.randint(1, 3) if loops < 2 else 1, hardware_loops=loops == 0)
+                index += 2
+
+    # A chain nests the next if-else directly in the taken path, down to the
+    # deepest level
+    def if_else(self, level, size, loops, chain=False):
+        if chain and level == 1:
+            self.emit("li r5, 0xFFFF")
+            self.emit("exsetr r5")
+        md = self.condition(level, chain)
+        then, join = self.label(), self.label()
+        op = self.rng.choice(["dbany", "dball"])
+        hint = ".t" if self.rng.random() < 0.5 else ""
+        self.emit(f"{op}{hint} m{md}, {then}")
+        if self.rng.random() < 0.7:
+            self.block(1, hardware_loops=loops == 0)
+            self.emit(f"jmp {join}")
+        self.lines.append(f"{then}:")
+        if chain and level < MAX_NESTING:
+            self.if_else(level + 1, size, loops, chain=True)
+            self.block(1, hardware_loops=loops == 0)
+        else:
+            self.region(level + 1, size, loops)
+        self.lines.append(f"{join}:")
+        return size + 3
+
+    def lane_loop(self, level, size, loops):
+        counter = COUNTER_BASE + level - 1
+        head = self.label()
+        md = self.rng.randrange(1, 8)
+        self.emit(f"vxor.32 v{counter}, v{counter}, v{counter}")
+        self.lines.append(f"{head}:")
+        self.in_lane_loop = True
+        self.region(level + 1, size, loops)
+        self.in_lane_loop = False
+        self.emit(f"vaddi.32 v{counter}, v{counter}, 1")
+        self.emit(f"vcmp.ltu.32 m{md}, v{counter}, v{LIMIT_VECTOR}")
+        self.emit(f"{self.rng.choice(['dball', 'dbany'])}.t m{md}, {head}")
+        return size + 4
+
+    def hardware_loop(self, level, size):
+        end = self.label()
+        self.emit(f"loopi {self.rng.randint(0, 3)}, {end}")
+        self.region(level, size, 1)
+        self.lines.append(f"{end}: {self.bundle()}")
+        return size + 2
+
     def program(self, seed, count):
         header = [f"; Random program, seed {seed}, written by gen_random.py",
                   f";! data {LOAD_BASE:#x} {2 * REGION} random",
@@ -244,7 +345,12 @@ class Generator:
                   f";! check {STORE_BASE:#x} {REGION}",
                   ";! expect halt"]
         self.prologue()
-        self.block(count)
+        if self.divergent:
+            self.budget = len(self.lines) + count
+            while len(self.lines) < self.budget:
+                self.region(1, 24, 0)
+        else:
+            self.block(count)
         self.emit("halt")
         return "\n".join(header + self.lines) + "\n"
 
@@ -254,9 +360,11 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--bundles", type=int, default=500)
     parser.add_argument("--no-crc", action="store_true", help="leave out CRC and checksum commands")
+    parser.add_argument("--divergent", action="store_true",
+                        help="structured divergent code: if-else, per-lane loops, nesting to eight")
     parser.add_argument("-o", "--output")
     args = parser.parse_args()
-    text = Generator(args.seed, not args.no_crc).program(args.seed, args.bundles)
+    text = Generator(args.seed, not args.no_crc, args.divergent).program(args.seed, args.bundles)
     if args.output:
         with open(args.output, "w", encoding="utf-8") as output:
             output.write(text)
