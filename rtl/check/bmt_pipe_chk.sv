@@ -9,6 +9,7 @@ module bmt_pipe_chk
 
   input  logic                  running,
   input  logic                  issue_id,
+  input  logic                  reconv_id,
   // Only the register fields of the decode are checked
   /* verilator lint_off UNUSEDSIGNAL */
   input  id_dec_t               dec_id,
@@ -103,7 +104,10 @@ module bmt_pipe_chk
 
   // EX1 and commit
   a_ex1_one_cycle: assert property (@(posedge clk) disable iff (!rst_n)
-      ex1_valid |-> $past(issue_id));
+      ex1_valid |-> $past(issue_id || reconv_id));
+
+  a_reconv_not_issue: assert property (@(posedge clk) disable iff (!rst_n)
+      !(issue_id && reconv_id));
 
   a_commit_or_kill: assert property (@(posedge clk) disable iff (!rst_n)
       ex1_valid |-> (commit_ex1 != kill_ex1));
@@ -151,6 +155,7 @@ bind bmt_pipe bmt_pipe_chk u_pipe_chk (
   .rst_n            (rst_n),
   .running          (run_all_running_q),
   .issue_id         (issue_sb_issue_id),
+  .reconv_id        (issue_run_act_id),
   .dec_id           (issue_sb_dec_id),
   .bypass_id        (issue_sb_bypass_id),
   .set_sreg_id      (sb_issue_set_sreg_id),

@@ -86,7 +86,10 @@ package bmt_pkg;
     OP0_DBSET  = 6'h23,
     OP0_EXSET  = 6'h24,
     OP0_EXGET  = 6'h25,
-    OP0_EXSETR = 6'h26
+    OP0_EXSETR = 6'h26,
+    OP0_DBANY  = 6'h28,
+    OP0_DBALL  = 6'h29,
+    OP0_DPOP   = 6'h2A
   } op0_e;
 
   // Scalar ALU functions (OP0_ALU)
@@ -344,7 +347,8 @@ package bmt_pkg;
     DBG_MASK   = 3'd2,
     DBG_EXEC   = 3'd3,
     DBG_LOOP   = 3'd4,
-    DBG_PC     = 3'd5
+    DBG_PC     = 3'd5,
+    DBG_STACK  = 3'd6
   } dbg_class_e;
 
   typedef struct packed {

@@ -22,6 +22,7 @@ module bmt_debug
   input  logic [XLEN-1:0]       scalar_debug_rdata,
   input  logic [NUM_LANES-1:0]  lane_debug_exec,
   input  loop_state_t           loop_debug_state,
+  input  logic [63:0]           lane_debug_stack_rdata,
   input  logic [PC_W-1:0]       run_debug_pc,
   output dbg_req_t              pipe_vrf_dbg,
   input  logic [63:0]           vrf_pipe_dbg_rdata,
@@ -29,6 +30,7 @@ module bmt_debug
   // Writes
   output sreg_wr_t              debug_scalar_wr,
   output logic                  debug_lane_wr,
+  output logic                  debug_lane_stack_wr,
   output logic                  debug_run_pc_wr
 );
 
@@ -107,6 +109,7 @@ module bmt_debug
         end
       end
       DBG_PC: rdata = {52'd0, run_debug_pc};
+      DBG_STACK: rdata = lane_debug_stack_rdata;
       default: rdata = '0;
     endcase
   end
@@ -124,6 +127,7 @@ module bmt_debug
   assign debug_scalar_wr.idx = host_pipe_dbg.idx;
   assign debug_scalar_wr.data = host_pipe_dbg.wdata[XLEN-1:0];
   assign debug_lane_wr = write && host_pipe_dbg.cls == DBG_EXEC;
+  assign debug_lane_stack_wr = write && host_pipe_dbg.cls == DBG_STACK;
   assign debug_run_pc_wr = write && host_pipe_dbg.cls == DBG_PC;
 
 endmodule

@@ -190,6 +190,20 @@ module bmt_decode
         dec_issue_id.s0_exset = 1'b1;
         dec_issue_id.mrd_used[MRD_S0] = 1'b1;
       end
+      OP0_DBANY, OP0_DBALL: begin
+        dec_issue_id.active[0] = 1'b1;
+        dec_issue_id.s0_ctl = CTL_DIV;
+        dec_issue_id.s0_hint = syl0[24];
+        dec_issue_id.s0_div_all = op0 == OP0_DBALL;
+        dec_issue_id.s0_div_t_is_f = syl0[10:0] == 11'd1;
+        dec_issue_id.s0_div_f_is_j = syl0[20:11] == 10'd1;
+        dec_issue_id.s0_div_t_is_j = {syl0[10], syl0[10:0]} == {{2{syl0[20]}}, syl0[20:11]};
+        dec_issue_id.mrd_used[MRD_S0] = 1'b1;
+      end
+      OP0_DPOP: begin
+        dec_issue_id.active[0] = 1'b1;
+        dec_issue_id.s0_ctl = CTL_DPOP;
+      end
       OP0_EXGET: begin
         dec_issue_id.active[0] = 1'b1;
         dec_issue_id.s0_exget = 1'b1;

@@ -21,7 +21,15 @@ module bmt_fetch
   output logic [PC_W-1:0]   fetch_issue_next_if,
   output logic [PC_W-1:0]   fetch_issue_target_if,
   output logic [PC_W-1:0]   fetch_issue_skip_if,
+  output logic [PC_W-1:0]   fetch_issue_join_if,
   output bundle_t           fetch_issue_bundle_if,
+
+  // Switch to the second path at the top entry's join
+  input  logic              issue_fetch_stack_busy_id,
+  input  logic [PC_W-1:0]   lane_fetch_join_q,
+  input  logic              lane_fetch_second_q,
+  input  logic [PC_W-1:0]   lane_fetch_second_pc_q,
+  output logic              fetch_issue_switch_if,
 
   // Loop copy restore
   input  logic              loop_fetch_restore,
@@ -43,10 +51,16 @@ module bmt_fetch
   logic [BUNDLE_W-1:0]    imem_rdata;
   logic [5:0]             op0_if;
   logic                   jump_if;
+  logic                   diverge_if;
+  logic [PC_W-1:0]        offset_if;
   logic [PC_W-1:0]        target_if;
+  logic [PC_W-1:0]        join_if;
   logic [PC_W-1:0]        next_if;
   logic                   loop_end_if;
   logic                   loop_wrap_if;
+  logic                   switch_if;
+  logic                   jump_taken_if;
+  logic [PC_W-1:0]        early_pc_if;
   logic [PC_W-1:0]        pred_pc_if;
   logic                   advance_if;
   logic                   read_valid;
@@ -61,17 +75,32 @@ module bmt_fetch
 
   // Predecode slot 0
   assign op0_if = imem_rdata[31:26];
+  assign diverge_if = (op0_if == OP0_DBANY) || (op0_if == OP0_DBALL);
   assign jump_if = (op0_if == OP0_JMP) || (op0_if == OP0_JAL)
-      || ((op0_if[5:3] == 3'b010) && imem_rdata[15]);
-  assign target_if = if_pc_q + imem_rdata[PC_W-1:0];
+      || ((op0_if[5:3] == 3'b010) && imem_rdata[15])
+      || (diverge_if && imem_rdata[24]);
+
+  // Sign-extend the 11-bit divergent target, only the top offset bit differs
+  assign offset_if = {diverge_if ? imem_rdata[10] : imem_rdata[11], imem_rdata[10:0]};
+  assign target_if = if_pc_q + offset_if;
+
+  // Add the join offset for ID, off the next-fetch path
+  assign join_if = if_pc_q + {{2{imem_rdata[20]}}, imem_rdata[20:11]};
   assign next_if = if_pc_q + PC_W'(1);
 
   // Compare against the innermost loop end
   assign loop_end_if = (spec_q.depth != '0) && (if_pc_q == spec_q.inner.last);
   assign loop_wrap_if = loop_end_if && (|spec_q.inner.count[LOOP_CNT_W-1:1]);
 
+  // Compare against the top entry's join, from flops like the loop end. A bundle there that
+  // has a second path is skipped, and ID takes the switch when the bundle arrives marked. A
+  // bundle in ID that may change the stack holds this off, ID then makes the switch itself.
+  assign switch_if = lane_fetch_second_q && (if_pc_q == lane_fetch_join_q) && !issue_fetch_stack_busy_id;
+
   // Keep the late predecode select last
-  assign pred_pc_if = jump_if ? target_if : (loop_wrap_if ? spec_q.inner.start : next_if);
+  assign jump_taken_if = jump_if && !switch_if;
+  assign early_pc_if = switch_if ? lane_fetch_second_pc_q : (loop_wrap_if ? spec_q.inner.start : next_if);
+  assign pred_pc_if = jump_taken_if ? target_if : early_pc_if;
 
   // Choose the next read
   assign advance_if = run_fetch_running && if_valid_q && issue_fetch_take_id;
@@ -104,7 +133,7 @@ module bmt_fetch
       spec_q <= '0;
     end else if (loop_fetch_restore) begin
       spec_q <= loop_fetch_state;
-    end else if (advance_if && !jump_if && loop_end_if) begin
+    end else if (advance_if && !jump_if && !switch_if && loop_end_if) begin
       if (loop_wrap_if) begin
         spec_q.inner.count <= spec_q.inner.count - {{(LOOP_CNT_W - 1) {1'b0}}, 1'b1};
       end else begin
@@ -159,6 +188,8 @@ module bmt_fetch
   assign fetch_issue_next_if = next_if;
   assign fetch_issue_target_if = target_if;
   assign fetch_issue_skip_if = target_if + PC_W'(1);
+  assign fetch_issue_join_if = join_if;
+  assign fetch_issue_switch_if = switch_if;
   assign fetch_issue_bundle_if = imem_rdata;
 
 endmodule

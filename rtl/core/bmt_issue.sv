@@ -13,10 +13,13 @@ module bmt_issue
   input  logic [PC_W-1:0]                      fetch_issue_next_if,
   input  logic [PC_W-1:0]                      fetch_issue_target_if,
   input  logic [PC_W-1:0]                      fetch_issue_skip_if,
+  input  logic [PC_W-1:0]                      fetch_issue_join_if,
+  input  logic                                 fetch_issue_switch_if,
   input  bundle_t                              fetch_issue_bundle_if,
   output logic                                 issue_fetch_take_id,
   output logic                                 issue_fetch_redirect_id,
   output logic [PC_W-1:0]                      issue_fetch_target_id,
+  output logic                                 issue_fetch_stack_busy_id,
 
   // Run control
   input  logic                                 run_issue_running,
@@ -25,6 +28,7 @@ module bmt_issue
   output logic                                 issue_run_valid_id,
   output logic [PC_W-1:0]                      issue_run_pc_id,
   output logic                                 issue_run_issue_id,
+  output logic                                 issue_run_act_id,
   output logic                                 issue_run_halt_id,
   output logic [PC_W-1:0]                      issue_run_next_pc_id,
   output fault_rec_t                           issue_run_fault_ex1,
@@ -62,11 +66,36 @@ module bmt_issue
   // Lane control
   input  logic [NUM_LANES-1:0]                 lane_issue_exec_id,
   input  logic [NUM_LANES-1:0]                 lane_issue_mask_lanes_id,
+  input  logic [NUM_LANES-1:0]                 lane_issue_any_lanes_id,
+  input  logic [NUM_LANES-1:0]                 lane_issue_all_lanes_id,
   input  logic                                 lane_issue_any_id,
   input  logic                                 lane_issue_all_id,
   output logic                                 issue_lane_pend_ex1,
   output logic                                 issue_lane_commit_ex1,
   output logic [NUM_LANES-1:0]                 issue_lane_exec_ex1,
+
+  // Divergence stack
+  input  logic                                 lane_issue_reconv_id,
+  input  logic                                 lane_issue_chain_id,
+  // The joins of the entries are compared in lane control, and only the path of the entry
+  // below the top is taken
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  div_entry_t                           lane_issue_top_id,
+  input  div_entry_t                           lane_issue_next_id,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [DIV_DEPTH_W-1:0]               lane_issue_depth_id,
+  input  logic                                 lane_issue_join_top_id,
+  output logic                                 issue_lane_load_id,
+  output logic [PC_W-1:0]                      issue_lane_pc_id,
+  output logic [PC_W-1:0]                      issue_lane_join_id,
+  output logic                                 issue_lane_push_id,
+  output div_entry_t                           issue_lane_push_entry_id,
+  output logic                                 issue_lane_pop_id,
+  output logic                                 issue_lane_switch_id,
+  output logic                                 issue_lane_apply_ex1,
+  output div_op_e                              issue_lane_op_ex1,
+  output div_entry_t                           issue_lane_entry_ex1,
+  output logic                                 issue_lane_fault_ex1,
 
   // Loop control
   output logic [PC_W-1:0]                      issue_loop_pc_id,
@@ -75,6 +104,7 @@ module bmt_issue
   output ctl_e                                 issue_loop_ctl_id,
   output logic [LOOP_CNT_W-1:0]                issue_loop_count_id,
   output logic                                 issue_loop_redirect_id,
+  output logic                                 issue_loop_hold_id,
   input  logic                                 loop_issue_at_end_id,
   input  logic                                 loop_issue_fault_id,
   input  logic                                 loop_issue_skip_id,
@@ -145,15 +175,37 @@ module bmt_issue
   logic [PC_W-1:0]       target_id;
   logic [PC_W-1:0]       skip_pc_id;
   logic [PC_W-1:0]       next_pc_id;
+  logic [PC_W-1:0]       join_id;
+
+  logic                  act_id;
+  logic                  act_switch_id;
+  logic                  act_pop_id;
+  logic                  act_redirect_id;
+  logic                  sent_q;
+  logic [PC_W-1:0]       act_next_pc_id;
+  logic [NUM_LANES-1:0]  div_lanes_id;
+  logic [NUM_LANES-1:0]  div_taken_id;
+  logic [NUM_LANES-1:0]  div_other_id;
+  logic                  div_idle_id;
+  logic                  div_split_id;
+  logic                  div_join_side_id;
+  logic                  div_to_f_id;
+  logic                  div_park_id;
+  logic                  div_push_id;
+  logic                  stack_fault_id;
+  div_op_e               div_op_id;
+  div_entry_t            div_entry_id;
+  logic [NUM_LANES-1:0]  div_exec_id;
 
   fault_t [NUM_SLOTS-1:0] slot_fault_ex1;
   logic                  fault_ex1;
+  logic                  id_fault_ex1;
   logic                  commit_ex1;
   logic                  kill_ex1;
 
   // ID register
-  assign load_id = fetch_issue_valid_if && (!id_valid_q || issue_id) && !issue_fetch_redirect_id;
-  assign issue_fetch_take_id = !id_valid_q || issue_id;
+  assign load_id = fetch_issue_valid_if && issue_fetch_take_id && !issue_fetch_redirect_id;
+  assign issue_fetch_take_id = !id_valid_q || issue_id || act_switch_id;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,8 +214,19 @@ module bmt_issue
       id_valid_q <= 1'b0;
     end else if (load_id) begin
       id_valid_q <= 1'b1;
-    end else if (issue_id) begin
+    end else if (issue_id || act_switch_id) begin
       id_valid_q <= 1'b0;
+    end
+  end
+
+  // Note that fetch already went to the second path, marked in IF or sent by a pop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= 1'b0;
+    end else if (load_id) begin
+      sent_q <= fetch_issue_switch_if;
+    end else if (act_pop_id && lane_issue_chain_id) begin
+      sent_q <= 1'b1;
     end
   end
 
@@ -179,6 +242,7 @@ module bmt_issue
       pc_plus1_id <= '0;
       target_id <= '0;
       skip_pc_id <= '0;
+      join_id <= '0;
       issue_scalar_rs_sel_id <= '0;
       issue_scalar_rt_sel_id <= '0;
       syl1_id <= '0;
@@ -190,6 +254,7 @@ module bmt_issue
       pc_plus1_id <= fetch_issue_next_if;
       target_id <= fetch_issue_target_if;
       skip_pc_id <= fetch_issue_skip_if;
+      join_id <= fetch_issue_join_if;
       issue_scalar_rs_sel_id <= SREG_ONE_HOT0 << fetch_issue_bundle_if.syl0.rd;
       issue_scalar_rt_sel_id <= SREG_ONE_HOT0 << fetch_issue_bundle_if.syl0.ra;
       syl1_id <= fetch_issue_bundle_if.syl1;
@@ -233,7 +298,7 @@ module bmt_issue
 
   // Rank faults within each slot
   assign ctl_at_end_id = loop_issue_at_end_id
-      && (dec_id.s0_ctl inside {CTL_BCOND, CTL_BMASK, CTL_JUMP, CTL_JR, CTL_LOOP, CTL_LOOPI});
+      && (dec_id.s0_ctl inside {CTL_BCOND, CTL_BMASK, CTL_JUMP, CTL_JR, CTL_LOOP, CTL_LOOPI, CTL_DIV});
 
   always_comb begin
     slot_fault_id = '0;
@@ -243,6 +308,8 @@ module bmt_issue
       slot_fault_id[0] = '{valid: 1'b1, cause: FAULT_CONFLICT};
     end else if (loop_issue_fault_id) begin
       slot_fault_id[0] = '{valid: 1'b1, cause: FAULT_LOOP};
+    end else if (stack_fault_id) begin
+      slot_fault_id[0] = '{valid: 1'b1, cause: FAULT_STACK};
     end
     for (int slot = 1; slot < 3; slot++) begin
       if (dec_id.illegal[slot]) begin
@@ -266,7 +333,59 @@ module bmt_issue
       || (dec_id.s3_ccmd && ex1_valid_q && ex1_q.cctx && (ex1_q.cctx_ctx == dec_id.s3_ctx))
       || (dec_id.s0_dbset && (lsu_pipe_store_pending || (ex1_valid_q && ex1_q.has_store)));
 
-  assign issue_id = id_valid_q && run_issue_running && !run_issue_bp_id && !stall_id;
+  // A bundle at the top entry's reconvergence PC waits while a switch or a pop goes ahead of it
+  assign act_id = id_valid_q && run_issue_running && lane_issue_reconv_id;
+  assign act_switch_id = act_id && lane_issue_top_id.second;
+  assign act_pop_id = act_id && !lane_issue_top_id.second;
+  assign act_next_pc_id = lane_issue_top_id.second ? lane_issue_top_id.second_pc : id_pc_q;
+  assign act_redirect_id = (act_switch_id && !sent_q) || (act_pop_id && lane_issue_chain_id);
+
+  // Hold off the switch in IF while ID may change the stack
+  assign issue_fetch_stack_busy_id = id_valid_q
+      && ((dec_raw_id.s0_ctl == CTL_DIV) || (dec_raw_id.s0_ctl == CTL_DPOP) || lane_issue_reconv_id);
+
+  assign issue_id = id_valid_q && run_issue_running && !run_issue_bp_id && !stall_id && !lane_issue_reconv_id;
+
+  // Split the active lanes of a divergent branch
+  assign div_lanes_id = dec_id.s0_div_all ? lane_issue_all_lanes_id : lane_issue_any_lanes_id;
+  assign div_taken_id = lane_issue_exec_id & div_lanes_id;
+  assign div_other_id = lane_issue_exec_id & ~div_lanes_id;
+  assign div_idle_id = lane_issue_exec_id == '0;
+  assign div_split_id = (div_taken_id != '0) && (div_other_id != '0) && !dec_id.s0_div_t_is_f;
+  assign div_join_side_id = dec_id.s0_div_t_is_j || dec_id.s0_div_f_is_j;
+  assign div_to_f_id = !div_idle_id && (div_other_id != '0)
+      && ((div_taken_id == '0) || (div_split_id && dec_id.s0_div_t_is_j));
+  assign div_park_id = div_split_id && div_join_side_id && lane_issue_join_top_id;
+  assign div_push_id = div_split_id && !div_park_id;
+
+  assign stack_fault_id = ((dec_id.s0_ctl == CTL_DIV) && div_push_id && (lane_issue_depth_id == DIV_DEPTH_W'(DIV_DEPTH)))
+      || ((dec_id.s0_ctl == CTL_DPOP) && (lane_issue_depth_id == '0));
+
+  // Build the stack update and the new EXEC
+  always_comb begin
+    div_op_id = DIV_NONE;
+    div_entry_id = '0;
+    div_exec_id = lane_issue_exec_id;
+    if (dec_id.s0_ctl == CTL_DPOP) begin
+      div_op_id = DIV_POP;
+      div_exec_id = lane_issue_top_id.restore;
+    end else if (dec_id.s0_ctl == CTL_DIV && div_split_id) begin
+      div_exec_id = (div_join_side_id && dec_id.s0_div_t_is_j) ? div_other_id : div_taken_id;
+      if (div_park_id) begin
+        div_op_id = DIV_PARK;
+        div_entry_id.restore = dec_id.s0_div_t_is_j ? div_taken_id : div_other_id;
+      end else begin
+        div_op_id = DIV_PUSH;
+        div_entry_id.join_pc = join_id;
+        div_entry_id.restore = lane_issue_exec_id;
+        div_entry_id.second = !div_join_side_id;
+        if (!div_join_side_id) begin
+          div_entry_id.second_pc = pc_plus1_id;
+          div_entry_id.second_mask = div_other_id;
+        end
+      end
+    end
+  end
 
   // Resolve the branch from unforwarded register values
   assign rt_raw_id = scalar_issue_rt_id;
@@ -287,21 +406,27 @@ module bmt_issue
 
   assign taken_id = ((dec_id.s0_ctl == CTL_BCOND || dec_id.s0_ctl == CTL_BMASK) && cond_id)
       || dec_id.s0_ctl == CTL_JUMP;
-  assign mispredict_id = (dec_id.s0_ctl == CTL_BCOND || dec_id.s0_ctl == CTL_BMASK)
-      && (cond_id != dec_id.s0_hint);
+  assign mispredict_id = ((dec_id.s0_ctl == CTL_BCOND || dec_id.s0_ctl == CTL_BMASK)
+                           && (cond_id != dec_id.s0_hint))
+      || ((dec_id.s0_ctl == CTL_DIV) && (div_idle_id || (div_to_f_id == dec_id.s0_hint)));
   assign redirect_sel_id = mispredict_id
       || (dec_id.s0_ctl inside {CTL_JR, CTL_LOOP, CTL_LOOPI, CTL_LBRK});
 
-  assign issue_fetch_redirect_id = issue_id && redirect_sel_id;
+  assign issue_fetch_redirect_id = (issue_id && redirect_sel_id) || act_redirect_id;
 
   // Pick the redirect target without waiting for the condition
   always_comb begin
     case (dec_id.s0_ctl)
       CTL_JR: issue_fetch_target_id = rt_raw_id[PC_W-1:0];
+      CTL_DIV: issue_fetch_target_id = div_idle_id ? join_id : (dec_id.s0_hint ? pc_plus1_id : target_id);
       CTL_LOOP, CTL_LOOPI: issue_fetch_target_id = loop_issue_skip_id ? skip_pc_id : pc_plus1_id;
       CTL_BCOND, CTL_BMASK: issue_fetch_target_id = dec_id.s0_hint ? pc_plus1_id : target_id;
       default: issue_fetch_target_id = pc_plus1_id;
     endcase
+    if (lane_issue_reconv_id) begin
+      issue_fetch_target_id = lane_issue_top_id.second ? lane_issue_top_id.second_pc
+                                                       : lane_issue_next_id.second_pc;
+    end
   end
 
   // Architectural next PC of the bundle
@@ -309,6 +434,7 @@ module bmt_issue
     case (dec_id.s0_ctl)
       CTL_JUMP: next_pc_id = target_id;
       CTL_BCOND, CTL_BMASK: next_pc_id = taken_id ? target_id : pc_plus1_id;
+      CTL_DIV: next_pc_id = div_idle_id ? join_id : (div_to_f_id ? pc_plus1_id : target_id);
       CTL_JR, CTL_LOOP, CTL_LOOPI, CTL_LBRK: next_pc_id = issue_fetch_target_id;
       default: next_pc_id = loop_issue_seq_pc_id;
     endcase
@@ -321,6 +447,16 @@ module bmt_issue
   assign issue_loop_ctl_id = dec_id.s0_ctl;
   assign issue_loop_count_id = (dec_id.s0_ctl == CTL_LOOPI) ? LOOP_CNT_W'(dec_id.s0_loopi_count) : rt_raw_id;
   assign issue_loop_redirect_id = issue_fetch_redirect_id;
+  assign issue_loop_hold_id = act_id;
+
+  // Reconvergence check of the next ID bundle
+  assign issue_lane_load_id = load_id;
+  assign issue_lane_pc_id = id_pc_q;
+  assign issue_lane_join_id = join_id;
+  assign issue_lane_push_id = issue_id && (dec_id.s0_ctl == CTL_DIV) && div_push_id;
+  assign issue_lane_push_entry_id = div_entry_id;
+  assign issue_lane_pop_id = (issue_id && (dec_id.s0_ctl == CTL_DPOP)) || act_pop_id;
+  assign issue_lane_switch_id = act_switch_id;
 
   // Register reads
   assign issue_scalar_rd_idx_id = dec_id.srd_idx;
@@ -419,15 +555,40 @@ module bmt_issue
       ex1_d.s0_opa = scalar_issue_rd_data_id[SRD_S0_A];
     end
     ex1_d.s0_opb = dec_id.s0_use_imm ? dec_id.s0_imm : scalar_issue_rd_data_id[SRD_S0_B];
-    ex1_d.exec_wr = dec_id.s0_exset || dec_id.s0_exsetr;
-    ex1_d.exec_value = dec_id.s0_exset ? lane_issue_mask_lanes_id
-                                       : scalar_issue_rd_data_id[SRD_S0_A][NUM_LANES-1:0];
+    ex1_d.exec_wr = dec_id.s0_exset || dec_id.s0_exsetr || (div_op_id != DIV_NONE);
+    if (dec_id.s0_exset) begin
+      ex1_d.exec_value = lane_issue_mask_lanes_id;
+    end else if (dec_id.s0_exsetr) begin
+      ex1_d.exec_value = scalar_issue_rd_data_id[SRD_S0_A][NUM_LANES-1:0];
+    end else begin
+      ex1_d.exec_value = div_exec_id;
+    end
+    ex1_d.div_op = div_op_id;
+    ex1_d.div_entry = div_entry_id;
     ex1_d.db_set = dec_id.s0_dbset;
     ex1_d.db_clr = dec_id.s0_dbclr;
     ex1_d.loop_after = loop_issue_after_id;
     ex1_d.sb_sreg = sb_issue_set_sreg_id;
     ex1_d.sb_vreg = sb_issue_set_vreg_id;
     ex1_d.sb_mreg = sb_issue_set_mreg_id;
+
+    // Replace the bundle with its reconvergence step, which writes only EXEC and the stack
+    if (lane_issue_reconv_id) begin
+      ex1_d = '0;
+      ex1_d.killed = fault_ex1;
+      ex1_d.pc = id_pc_q;
+      ex1_d.next_pc = act_next_pc_id;
+      ex1_d.reconv = 1'b1;
+      ex1_d.exec_wr = 1'b1;
+      if (lane_issue_top_id.second) begin
+        ex1_d.div_op = DIV_SWITCH;
+        ex1_d.exec_value = lane_issue_top_id.second_mask;
+      end else begin
+        ex1_d.div_op = DIV_POP;
+        ex1_d.exec_value = lane_issue_top_id.restore;
+      end
+      ex1_d.loop_after = loop_issue_after_id;
+    end
   end
 
   // EX1 holds a bundle for exactly one cycle; the record follows ID so that only the valid bit
@@ -436,7 +597,7 @@ module bmt_issue
     if (!rst_n) begin
       ex1_valid_q <= 1'b0;
     end else begin
-      ex1_valid_q <= issue_id;
+      ex1_valid_q <= issue_id || act_id;
     end
   end
 
@@ -483,6 +644,8 @@ module bmt_issue
   end
 
   assign fault_ex1 = issue_run_fault_ex1.valid;
+  assign id_fault_ex1 = ex1_q.slot_fault[0].valid || ex1_q.slot_fault[1].valid || ex1_q.slot_fault[2].valid
+      || ex1_q.slot_fault[3].valid;
   assign commit_ex1 = ex1_valid_q && !ex1_q.killed && !fault_ex1;
   assign kill_ex1 = ex1_valid_q && !commit_ex1;
   assign pipe_all_commit = commit_ex1;
@@ -504,6 +667,12 @@ module bmt_issue
   assign issue_lane_commit_ex1 = commit_ex1 && ex1_q.exec_wr;
   assign issue_lane_exec_ex1 = ex1_q.exec_value;
 
+  // Stack update in EX1, free of the late unit faults
+  assign issue_lane_apply_ex1 = ex1_valid_q && !ex1_q.killed && !id_fault_ex1;
+  assign issue_lane_op_ex1 = ex1_q.div_op;
+  assign issue_lane_entry_ex1 = ex1_q.div_entry;
+  assign issue_lane_fault_ex1 = fault_ex1;
+
   assign issue_loop_valid_ex1 = ex1_valid_q && !ex1_q.killed;
   assign issue_loop_commit_ex1 = commit_ex1;
   assign issue_loop_after_ex1 = ex1_q.loop_after;
@@ -515,17 +684,18 @@ module bmt_issue
   assign pipe_host_db_clr.bits = ex1_q.s0_opa;
 
   // Trace and run control
-  assign pipe_trace_commit.valid = commit_ex1;
+  assign pipe_trace_commit.valid = commit_ex1 && !ex1_q.reconv;
   assign pipe_trace_commit.pc = ex1_q.pc;
   assign pipe_trace_commit.next_pc = ex1_q.next_pc;
   assign pipe_trace_commit.seq = ex1_q.seq;
   assign pipe_trace_commit.halt = ex1_q.halt;
 
-  assign issue_run_valid_id = id_valid_q && run_issue_running;
+  assign issue_run_valid_id = id_valid_q && run_issue_running && !lane_issue_reconv_id;
   assign issue_run_pc_id = id_pc_q;
   assign issue_run_issue_id = issue_id;
+  assign issue_run_act_id = act_id;
   assign issue_run_halt_id = dec_id.s0_ctl == CTL_HALT;
-  assign issue_run_next_pc_id = next_pc_id;
+  assign issue_run_next_pc_id = lane_issue_reconv_id ? act_next_pc_id : next_pc_id;
   assign issue_run_commit_ex1 = commit_ex1;
   assign issue_run_halt_ex1 = ex1_q.halt;
   assign issue_run_step_ex1 = ex1_valid_q && !ex1_q.killed && ex1_q.step;

@@ -14,6 +14,7 @@ module bmt_loop_ctrl
   input  ctl_e                   issue_loop_ctl_id,
   input  logic [LOOP_CNT_W-1:0]  issue_loop_count_id,
   input  logic                   issue_loop_redirect_id,
+  input  logic                   issue_loop_hold_id,
   output logic                   loop_issue_at_end_id,
   output logic                   loop_issue_fault_id,
   output logic                   loop_issue_skip_id,
@@ -94,7 +95,9 @@ module bmt_loop_ctrl
   // Apply push, pop and the end-of-body count
   always_comb begin
     loop_issue_after_id = issue_state;
-    if (setup_id) begin
+    if (issue_loop_hold_id) begin
+      loop_issue_after_id = issue_state;
+    end else if (setup_id) begin
       if (!loop_issue_skip_id && !loop_issue_fault_id) begin
         loop_issue_after_id.depth = issue_state.depth + 2'd1;
         loop_issue_after_id.inner = new_entry_id;

@@ -77,6 +77,16 @@ module bmt_pipe
   logic [PC_W-1:0]                     fetch_issue_next_if;
   logic [PC_W-1:0]                     fetch_issue_target_if;
   logic [PC_W-1:0]                     fetch_issue_skip_if;
+  logic [PC_W-1:0]                     fetch_issue_join_if;
+  logic                                fetch_issue_switch_if;
+  logic                                issue_fetch_stack_busy_id;
+  logic [PC_W-1:0]                     lane_fetch_join_q;
+  logic                                lane_fetch_second_q;
+  logic [PC_W-1:0]                     lane_fetch_second_pc_q;
+  logic                                lane_issue_chain_id;
+  div_entry_t                          lane_issue_next_id;
+  div_entry_t                          issue_lane_push_entry_id;
+  logic                                issue_lane_switch_id;
   bundle_t                             fetch_issue_bundle_if;
   logic                                issue_fetch_take_id;
   logic                                issue_fetch_redirect_id;
@@ -92,6 +102,7 @@ module bmt_pipe
   logic                                issue_run_valid_id;
   logic [PC_W-1:0]                     issue_run_pc_id;
   logic                                issue_run_issue_id;
+  logic                                issue_run_act_id;
   logic                                issue_run_halt_id;
   logic [PC_W-1:0]                     issue_run_next_pc_id;
   fault_rec_t                          issue_run_fault_ex1;
@@ -133,8 +144,25 @@ module bmt_pipe
   // Lane control
   logic [NUM_LANES-1:0]                lane_issue_exec_id;
   logic [NUM_LANES-1:0]                lane_issue_mask_lanes_id;
+  logic [NUM_LANES-1:0]                lane_issue_any_lanes_id;
+  logic [NUM_LANES-1:0]                lane_issue_all_lanes_id;
   logic                                lane_issue_any_id;
   logic                                lane_issue_all_id;
+  logic                                lane_issue_reconv_id;
+  div_entry_t                          lane_issue_top_id;
+  logic [DIV_DEPTH_W-1:0]              lane_issue_depth_id;
+  logic                                lane_issue_join_top_id;
+  logic                                issue_lane_load_id;
+  logic [PC_W-1:0]                     issue_lane_pc_id;
+  logic [PC_W-1:0]                     issue_lane_join_id;
+  logic                                issue_lane_push_id;
+  logic                                issue_lane_pop_id;
+  logic                                issue_lane_apply_ex1;
+  div_op_e                             issue_lane_op_ex1;
+  div_entry_t                          issue_lane_entry_ex1;
+  logic                                issue_lane_fault_ex1;
+  logic [63:0]                         lane_debug_stack_rdata;
+  logic                                lane_debug_busy;
   logic                                issue_lane_pend_ex1;
   logic                                issue_lane_commit_ex1;
   logic [NUM_LANES-1:0]                issue_lane_exec_ex1;
@@ -147,6 +175,7 @@ module bmt_pipe
   ctl_e                                issue_loop_ctl_id;
   logic [LOOP_CNT_W-1:0]               issue_loop_count_id;
   logic                                issue_loop_redirect_id;
+  logic                                issue_loop_hold_id;
   logic                                loop_issue_at_end_id;
   logic                                loop_issue_fault_id;
   logic                                loop_issue_skip_id;
@@ -164,6 +193,7 @@ module bmt_pipe
   logic [XLEN-1:0]                     scalar_debug_rdata;
   sreg_wr_t                            debug_scalar_wr;
   logic                                debug_lane_wr;
+  logic                                debug_lane_stack_wr;
   logic                                debug_run_pc_wr;
 
   bmt_fetch u_fetch (
@@ -180,7 +210,13 @@ module bmt_pipe
     .fetch_issue_next_if     (fetch_issue_next_if),
     .fetch_issue_target_if   (fetch_issue_target_if),
     .fetch_issue_skip_if     (fetch_issue_skip_if),
+    .fetch_issue_join_if     (fetch_issue_join_if),
     .fetch_issue_bundle_if   (fetch_issue_bundle_if),
+    .issue_fetch_stack_busy_id (issue_fetch_stack_busy_id),
+    .lane_fetch_join_q       (lane_fetch_join_q),
+    .lane_fetch_second_q     (lane_fetch_second_q),
+    .lane_fetch_second_pc_q  (lane_fetch_second_pc_q),
+    .fetch_issue_switch_if   (fetch_issue_switch_if),
     .loop_fetch_restore      (loop_fetch_restore),
     .loop_fetch_state        (loop_fetch_state),
     .host_pipe_imem_req      (host_pipe_imem_req),
@@ -197,6 +233,9 @@ module bmt_pipe
     .fetch_issue_next_if      (fetch_issue_next_if),
     .fetch_issue_target_if    (fetch_issue_target_if),
     .fetch_issue_skip_if      (fetch_issue_skip_if),
+    .fetch_issue_join_if      (fetch_issue_join_if),
+    .fetch_issue_switch_if    (fetch_issue_switch_if),
+    .issue_fetch_stack_busy_id (issue_fetch_stack_busy_id),
     .fetch_issue_bundle_if    (fetch_issue_bundle_if),
     .issue_fetch_take_id      (issue_fetch_take_id),
     .issue_fetch_redirect_id  (issue_fetch_redirect_id),
@@ -207,6 +246,7 @@ module bmt_pipe
     .issue_run_valid_id       (issue_run_valid_id),
     .issue_run_pc_id          (issue_run_pc_id),
     .issue_run_issue_id       (issue_run_issue_id),
+    .issue_run_act_id         (issue_run_act_id),
     .issue_run_halt_id        (issue_run_halt_id),
     .issue_run_next_pc_id     (issue_run_next_pc_id),
     .issue_run_fault_ex1      (issue_run_fault_ex1),
@@ -238,17 +278,37 @@ module bmt_pipe
     .issue_scalar_opb_ex1     (issue_scalar_opb_ex1),
     .lane_issue_exec_id       (lane_issue_exec_id),
     .lane_issue_mask_lanes_id (lane_issue_mask_lanes_id),
+    .lane_issue_any_lanes_id  (lane_issue_any_lanes_id),
+    .lane_issue_all_lanes_id  (lane_issue_all_lanes_id),
     .lane_issue_any_id        (lane_issue_any_id),
     .lane_issue_all_id        (lane_issue_all_id),
     .issue_lane_pend_ex1      (issue_lane_pend_ex1),
     .issue_lane_commit_ex1    (issue_lane_commit_ex1),
     .issue_lane_exec_ex1      (issue_lane_exec_ex1),
+    .lane_issue_reconv_id     (lane_issue_reconv_id),
+    .lane_issue_chain_id      (lane_issue_chain_id),
+    .lane_issue_top_id        (lane_issue_top_id),
+    .lane_issue_next_id       (lane_issue_next_id),
+    .lane_issue_depth_id      (lane_issue_depth_id),
+    .lane_issue_join_top_id   (lane_issue_join_top_id),
+    .issue_lane_load_id       (issue_lane_load_id),
+    .issue_lane_pc_id         (issue_lane_pc_id),
+    .issue_lane_join_id       (issue_lane_join_id),
+    .issue_lane_push_id       (issue_lane_push_id),
+    .issue_lane_push_entry_id (issue_lane_push_entry_id),
+    .issue_lane_pop_id        (issue_lane_pop_id),
+    .issue_lane_switch_id     (issue_lane_switch_id),
+    .issue_lane_apply_ex1     (issue_lane_apply_ex1),
+    .issue_lane_op_ex1        (issue_lane_op_ex1),
+    .issue_lane_entry_ex1     (issue_lane_entry_ex1),
+    .issue_lane_fault_ex1     (issue_lane_fault_ex1),
     .issue_loop_pc_id         (issue_loop_pc_id),
     .issue_loop_next_id       (issue_loop_next_id),
     .issue_loop_last_id       (issue_loop_last_id),
     .issue_loop_ctl_id        (issue_loop_ctl_id),
     .issue_loop_count_id      (issue_loop_count_id),
     .issue_loop_redirect_id   (issue_loop_redirect_id),
+    .issue_loop_hold_id       (issue_loop_hold_id),
     .loop_issue_at_end_id     (loop_issue_at_end_id),
     .loop_issue_fault_id      (loop_issue_fault_id),
     .loop_issue_skip_id       (loop_issue_skip_id),
@@ -335,11 +395,39 @@ module bmt_pipe
     .issue_lane_pend_ex1      (issue_lane_pend_ex1),
     .issue_lane_commit_ex1    (issue_lane_commit_ex1),
     .issue_lane_exec_ex1      (issue_lane_exec_ex1),
+    .issue_lane_apply_ex1     (issue_lane_apply_ex1),
+    .issue_lane_op_ex1        (issue_lane_op_ex1),
+    .issue_lane_entry_ex1     (issue_lane_entry_ex1),
+    .issue_lane_fault_ex1     (issue_lane_fault_ex1),
+    .issue_lane_load_id       (issue_lane_load_id),
+    .fetch_lane_pc_if         (fetch_issue_pc_if),
+    .issue_lane_pc_id         (issue_lane_pc_id),
+    .issue_lane_join_id       (issue_lane_join_id),
+    .issue_lane_push_id       (issue_lane_push_id),
+    .issue_lane_push_entry_id (issue_lane_push_entry_id),
+    .issue_lane_pop_id        (issue_lane_pop_id),
+    .issue_lane_switch_id     (issue_lane_switch_id),
+    .lane_issue_reconv_id     (lane_issue_reconv_id),
+    .lane_issue_chain_id      (lane_issue_chain_id),
+    .lane_issue_top_id        (lane_issue_top_id),
+    .lane_issue_next_id       (lane_issue_next_id),
+    .lane_issue_depth_id      (lane_issue_depth_id),
+    .lane_issue_join_top_id   (lane_issue_join_top_id),
+    .lane_fetch_join_q        (lane_fetch_join_q),
+    .lane_fetch_second_q      (lane_fetch_second_q),
+    .lane_fetch_second_pc_q   (lane_fetch_second_pc_q),
     .debug_lane_wr            (debug_lane_wr),
     .debug_lane_exec          (host_pipe_dbg.wdata[NUM_LANES-1:0]),
+    .debug_lane_stack_wr      (debug_lane_stack_wr),
+    .debug_lane_stack_idx     (host_pipe_dbg.idx),
+    .debug_lane_stack_wdata   (host_pipe_dbg.wdata),
+    .lane_debug_stack_rdata   (lane_debug_stack_rdata),
+    .lane_debug_busy          (lane_debug_busy),
     .vrf_lane_mask_id         (vrf_pipe_mrd_data[MRD_S0]),
     .lane_issue_exec_id       (lane_issue_exec_id),
     .lane_issue_mask_lanes_id (lane_issue_mask_lanes_id),
+    .lane_issue_any_lanes_id  (lane_issue_any_lanes_id),
+    .lane_issue_all_lanes_id  (lane_issue_all_lanes_id),
     .lane_issue_any_id        (lane_issue_any_id),
     .lane_issue_all_id        (lane_issue_all_id),
     .lane_all_exec_q          (lane_all_exec_q)
@@ -354,6 +442,7 @@ module bmt_pipe
     .issue_loop_ctl_id      (issue_loop_ctl_id),
     .issue_loop_count_id    (issue_loop_count_id),
     .issue_loop_redirect_id (issue_loop_redirect_id),
+    .issue_loop_hold_id     (issue_loop_hold_id),
     .loop_issue_at_end_id   (loop_issue_at_end_id),
     .loop_issue_fault_id    (loop_issue_fault_id),
     .loop_issue_skip_id     (loop_issue_skip_id),
@@ -383,6 +472,7 @@ module bmt_pipe
     .issue_run_valid_id   (issue_run_valid_id),
     .issue_run_pc_id      (issue_run_pc_id),
     .issue_run_issue_id   (issue_run_issue_id),
+    .issue_run_act_id     (issue_run_act_id),
     .issue_run_halt_id    (issue_run_halt_id),
     .issue_run_next_pc_id (issue_run_next_pc_id),
     .run_issue_bp_id      (run_issue_bp_id),
@@ -406,7 +496,7 @@ module bmt_pipe
     .host_pipe_dbg        (host_pipe_dbg),
     .pipe_host_dbg        (pipe_host_dbg),
     .run_debug_running    (run_all_running_q),
-    .issue_debug_busy_ex1 (issue_all_busy),
+    .issue_debug_busy_ex1 (issue_all_busy || lane_debug_busy),
     .sb_debug_sreg        (sb_all_sreg_q),
     .sb_debug_vreg        (sb_all_vreg_q),
     .sb_debug_mreg        (sb_all_mreg_q),
@@ -414,11 +504,13 @@ module bmt_pipe
     .scalar_debug_rdata   (scalar_debug_rdata),
     .lane_debug_exec      (lane_all_exec_q),
     .loop_debug_state     (loop_all_arch),
+    .lane_debug_stack_rdata (lane_debug_stack_rdata),
     .run_debug_pc         (run_fetch_pc_q),
     .pipe_vrf_dbg         (pipe_vrf_dbg),
     .vrf_pipe_dbg_rdata   (vrf_pipe_dbg_rdata),
     .debug_scalar_wr      (debug_scalar_wr),
     .debug_lane_wr        (debug_lane_wr),
+    .debug_lane_stack_wr  (debug_lane_stack_wr),
     .debug_run_pc_wr      (debug_run_pc_wr)
   );
 

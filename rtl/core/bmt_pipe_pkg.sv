@@ -48,7 +48,9 @@ package bmt_pipe_pkg;
     CTL_LOOP   = 4'd5,
     CTL_LOOPI  = 4'd6,
     CTL_LBRK   = 4'd7,
-    CTL_HALT   = 4'd8
+    CTL_HALT   = 4'd8,
+    CTL_DIV    = 4'd9,
+    CTL_DPOP   = 4'd10
   } ctl_e;
 
   // Slot-0 EX1 result source
@@ -57,6 +59,29 @@ package bmt_pipe_pkg;
     RES_DBRD  = 2'd1,
     RES_NONE  = 2'd2
   } res_e;
+
+  // Divergence stack
+  localparam int unsigned DIV_DEPTH = 8;
+  localparam int unsigned DIV_DEPTH_W = 4;
+  localparam int unsigned DIV_DBG_DEPTH_IDX = 8;
+
+  typedef struct packed {
+    logic [PC_W-1:0]      join_pc;
+    logic [NUM_LANES-1:0] restore;
+    logic                 second;
+    logic [PC_W-1:0]      second_pc;
+    logic [NUM_LANES-1:0] second_mask;
+  } div_entry_t;
+
+  typedef div_entry_t [DIV_DEPTH-1:0] div_stack_t;
+
+  typedef enum logic [2:0] {
+    DIV_NONE   = 3'd0,
+    DIV_PUSH   = 3'd1,
+    DIV_PARK   = 3'd2,
+    DIV_SWITCH = 3'd3,
+    DIV_POP    = 3'd4
+  } div_op_e;
 
   typedef struct packed {
     logic [PC_W-1:0]       start;
@@ -102,6 +127,10 @@ package bmt_pipe_pkg;
     logic                                   s0_exsetr;
     logic                                   s0_dbset;
     logic                                   s0_dbclr;
+    logic                                   s0_div_all;
+    logic                                   s0_div_t_is_f;
+    logic                                   s0_div_t_is_j;
+    logic                                   s0_div_f_is_j;
     logic                                   s1_store;
     logic [XLEN-1:0]                        s1_offset;
     logic                                   s1_lanes;
@@ -136,6 +165,9 @@ package bmt_pipe_pkg;
     logic [NUM_LANES-1:0]          exec_value;
     logic                          db_set;
     logic                          db_clr;
+    logic                          reconv;
+    div_op_e                       div_op;
+    div_entry_t                    div_entry;
     loop_state_t                   loop_after;
     logic [NUM_SREGS-1:0]          sb_sreg;
     logic [NUM_VREGS-1:0]          sb_vreg;

@@ -21,6 +21,7 @@ module bmt_pipe_run
   input  logic                 issue_run_valid_id,
   input  logic [PC_W-1:0]      issue_run_pc_id,
   input  logic                 issue_run_issue_id,
+  input  logic                 issue_run_act_id,
   input  logic                 issue_run_halt_id,
   input  logic [PC_W-1:0]      issue_run_next_pc_id,
   output logic                 run_issue_bp_id,
@@ -109,7 +110,7 @@ module bmt_pipe_run
       run_fetch_pc_q <= '0;
     end else if (fault_ex1) begin
       run_fetch_pc_q <= issue_run_fault_ex1.pc;
-    end else if (issue_run_issue_id) begin
+    end else if (issue_run_issue_id || issue_run_act_id) begin
       run_fetch_pc_q <= issue_run_next_pc_id;
     end else if (!run_all_running_q && host_pipe_pc_load) begin
       run_fetch_pc_q <= host_pipe_pc;
