@@ -1,0 +1,2 @@
+rtl/check/bmt_lane_chk.sv
+rtl/check/bmt_lane_write_chk.sv
