@@ -15,6 +15,7 @@ include dv/unit/ccu/ccu.mk
 include dv/tb/tb.mk
 include dv/tests/crc/crc.mk
 include formal/ccu_fold/ccu_fold.mk
+include formal/lane/lane.mk
 
 TEST_SUITES := test-model test-ldm test-ccu test-top test-crc
 
@@ -34,7 +35,7 @@ test:
 	python3 dv/run_suites.py $(TEST_SUITES)
 
 # Formal proofs, outside CI for now
-formal: formal-ccu
+formal: formal-ccu formal-lane
 
 # Deliberate one-line faults, each run on a copy of the tree
 mutants:
