@@ -94,6 +94,10 @@ The model takes the path switches and pops due at a reconvergence PC at the star
      - ``div_loops``, also single-stepped (``div_step_loops``) and halted at random (``div_halt_resume``); ``div_hw_loop_join`` for a per-lane loop whose join is the hardware loop's last bundle, followed by a store
    * - breakpoints at a reconvergence PC and at the start of a second path
      - ``div_bp_join``
+   * - a ``halt`` whose next bundle is a reconvergence PC leaves the PC there with ``EXEC`` and the stack as before the switch or pops; the whole state is compared at every halt
+     - ``div_halt_join``
+   * - a fault in the first bundle of a second path records that bundle's PC, with the path switch taken
+     - ``div_fault_switch``
    * - debug read and write of every stack entry and the depth while halted at depth two, then resuming with a changed restore mask
      - ``div_debug``
    * - core reset during a per-lane loop, then ``RUN`` presented in the first cycle after the reset
