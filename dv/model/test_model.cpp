@@ -834,6 +834,50 @@ TEST(divergent_reset_and_debug_access) {
   EXPECT_EQ(core.model.div_depth(), 0);
 }
 
+TEST(divergent_depth_writes) {
+  Core core;
+  core.model.set_div_depth(3);
+  for (unsigned level = 0; level < 3; ++level) {
+    core.model.set_div_entry(level, bmt::DivEntry{uint16_t(10 + level), uint16_t(level + 1), false, 0, 0});
+  }
+
+  // Lowering keeps the entries nearest the top, raising adds empty ones at the bottom
+  core.model.set_div_depth(2);
+  EXPECT_EQ(core.model.div_depth(), 2);
+  EXPECT(same_entry(core.model.div_entry(0), 10, 1, false));
+  EXPECT(same_entry(core.model.div_entry(1), 11, 2, false));
+  core.model.set_div_depth(4);
+  EXPECT(same_entry(core.model.div_entry(0), 10, 1, false));
+  EXPECT(same_entry(core.model.div_entry(1), 11, 2, false));
+  EXPECT(same_entry(core.model.div_entry(2), 0, 0, false));
+  EXPECT(same_entry(core.model.div_entry(3), 0, 0, false));
+  core.model.set_div_depth(9);
+  EXPECT_EQ(core.model.div_depth(), 4);
+
+  // An index at or above the depth takes no write
+  core.model.set_div_entry(5, bmt::DivEntry{99, 99, false, 0, 0});
+  EXPECT(same_entry(core.model.div_entry(5), 0, 0, false));
+}
+
+TEST(divergent_dpop_at_loop_end) {
+  // The taken path pops at the loop end, so every iteration starts with all lanes
+  Core core;
+  core.model.set_mreg(1, nibbles({0xF, 0, 0xF, 0}));
+  core.model.set_exec(0x000F);
+  core.load({B(loopi(2, 4)),                    // 0: body 1-4
+             B(exget(3)),                       // 1
+             B(dbany(1, 2, 20)),                // 2: T 4, join far away
+             B(0),                              // 3: not run
+             B(kDpop, 0, vec(0x02, 2, 2, 1, 0, 2, 0)),  // 4: loop end
+             B(kHalt)});
+  const auto results = core.run();
+  EXPECT(results.back().halt);
+  EXPECT_EQ(results.size(), 8);
+  EXPECT_EQ(core.model.sreg(3), 0x000F);
+  EXPECT_EQ(core.model.exec(), 0x000F);
+  EXPECT_EQ(core.model.div_depth(), 0);
+}
+
 // Load-store
 TEST(scalar_memory) {
   Core core;
