@@ -88,8 +88,8 @@ The model takes the path switches and pops due at a reconvergence PC at the star
      - ``div_nest8``
    * - ninth push and ``dpop`` of an empty stack raise ``STACK``, then ``dpop`` unwinds eight entries
      - ``div_ninth_push``, ``div_dpop_empty``
-   * - a fault in slot 1 or slot 3 of a divergent branch's bundle leaves the stack unchanged; a divergent branch at a loop end is ``ILLEGAL``
-     - ``div_fault_s1``, ``div_fault_s3``, ``div_fault_loopend``
+   * - a fault in slot 1 or slot 3 of a divergent branch's bundle leaves the stack unchanged, for a push, for lanes parked in the top entry and beside ``dpop``; a divergent branch at a loop end is ``ILLEGAL``
+     - ``div_fault_s1``, ``div_fault_s3``, ``div_fault_park``, ``div_fault_pop``, ``div_fault_loopend``
    * - zero-overhead loops: an if-else joining at the loop's last bundle, a per-lane loop inside a hardware loop, ``dpop`` at a loop end, a hardware loop inside one path
      - ``div_loops``, also single-stepped (``div_step_loops``) and halted at random (``div_halt_resume``); ``div_hw_loop_join`` for a per-lane loop whose join is the hardware loop's last bundle, followed by a store
    * - breakpoints at a reconvergence PC and at the start of a second path
