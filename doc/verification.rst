@@ -104,6 +104,8 @@ The model takes the path switches and pops due at a reconvergence PC at the star
      - ``div_core_reset``
    * - lanes off in ``EXEC`` or in the syllable's mask change no vector byte, mask bit or memory byte: vector and scatter stores, gathers, loads, ``vcupd``, compares, permutes and an ``EXEC`` write inside each path
      - ``div_masked``
+   * - a path switch or a pop costs at most the one bundle of a mispredicted branch: an if-else, the R2-1 nest, and a switch that meets a divergent branch in ID, each bounded with ``;! measure_max`` to its bundles plus one cycle per switch or pop
+     - ``div_cost``
    * - random structured programs (if-else, per-lane loops, hardware loops, nests of up to eight) in lockstep, also single-stepped and halted at random
      - ``random_div_*``, ``random_div_step_12``, ``random_div_halt_4``
 

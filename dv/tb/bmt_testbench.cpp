@@ -388,6 +388,11 @@ void Testbench::arm_measures(const Program& program) {
     measure.name = args[0];
     measure.start_pc = static_cast<uint16_t>(parse_number(args[1]));
     measure.end_pc = static_cast<uint16_t>(parse_number(args[2]));
+    for (auto bound = program.directives.equal_range("measure_max"); bound.first != bound.second; ++bound.first) {
+      const auto& limit = bound.first->second;
+      check(limit.size() == 2, "testbench: ;! measure_max needs a name and a cycle count");
+      if (limit[0] == measure.name) measure.max_cycles = parse_number(limit[1]);
+    }
     measures_.push_back(measure);
   }
 }
@@ -403,8 +408,12 @@ void Testbench::note_measures(const std::vector<TraceEvent>& events) {
         measure.start_cycle = cycle_;
       } else if (event.a == measure.end_pc && measure.started) {
         measure.started = false;
-        std::cout << "  measure " << measure.name << ": " << (cycle_ - measure.start_cycle)
-                  << " cycles from PC " << measure.start_pc << " to PC " << measure.end_pc << std::endl;
+        uint64_t cycles = cycle_ - measure.start_cycle;
+        std::cout << "  measure " << measure.name << ": " << cycles << " cycles from PC " << measure.start_pc
+                  << " to PC " << measure.end_pc << std::endl;
+        check(measure.max_cycles == 0 || cycles <= measure.max_cycles,
+              "measure " + measure.name + ": " + std::to_string(cycles) + " cycles, at most " +
+                  std::to_string(measure.max_cycles) + " allowed");
       }
     }
   }

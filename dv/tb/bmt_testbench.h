@@ -131,7 +131,8 @@ class Testbench {
   std::vector<uint8_t> fill_bytes(const Program::Region& region);
   std::vector<uint8_t> file_bytes(const Program::Region& region);
 
-  // Cycles between commits of two PCs, from ";! measure NAME START_PC END_PC"
+  // Cycles between commits of two PCs, from ";! measure NAME START_PC END_PC",
+  // and a bound on them from ";! measure_max NAME CYCLES"
   void arm_measures(const Program& program);
   void note_measures(const std::vector<TraceEvent>& events);
 
@@ -174,6 +175,7 @@ class Testbench {
     uint16_t end_pc = 0;
     bool started = false;
     uint64_t start_cycle = 0;
+    uint64_t max_cycles = 0;
   };
 
   void check_quiet();
