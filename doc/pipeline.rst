@@ -193,7 +193,7 @@ Checkers and proofs
 
 The bound checker ``bmt_lane_chk`` follows the mask pushed at every level of the divergence stack from the ``EXEC`` that each divergent branch saw at commit, ORs in the lanes that a branch parks, and asserts that every pop restores exactly that mask. It also asserts that the depth never exceeds 8, that entries at or above the depth are zero, that no update pops an empty stack or pushes a full one, and that the reconvergence matches, the entry below the top and the fetch copy prepared a cycle ahead agree with the stack that ID sees. After a debug write of the stack it stops following the masks until the stack is empty again.
 
-The bound checker ``bmt_lane_write_chk`` asserts that a lane that is off writes nothing: the byte enables of every vector ALU write of a vector or mask register lie inside the lanes of ``EXEC`` and the elements of the mask that the micro-op issued with, the byte strobes of ``vld`` and ``vst`` and the lane enables of ``vldg`` and ``vsts`` lie inside ``EXEC`` and the mask, and ``vcupd`` enables only the low two bytes of its active lanes.
+The bound checker ``bmt_lane_write_chk`` asserts that a lane that is off writes nothing: the byte enables of every vector ALU write of a vector or mask register lie inside the lanes of ``EXEC`` and the elements of the mask that the micro-op issued with, the byte strobes of ``vld`` and ``vst`` and the lane enables of ``vldg`` and ``vsts`` lie inside ``EXEC`` and the mask, and ``vcupd`` enables only the low two bytes of its active lanes. The bound checker ``bmt_lane_bank_chk`` asserts in every lane bank of the vector register file that a byte changes only under its write enable and then takes the write data.
 
 ``make formal-lane`` runs three SymbiYosys proofs, which ``make formal`` includes and CI does not run.
 
