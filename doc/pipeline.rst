@@ -179,17 +179,19 @@ The packet port runs beside the pipeline and meets it only through the queue ins
 
    * - Path
      - Cycles
-   * - Ingress beat taken to ring write presented to data memory, and to ``wr_ptr`` and the rx record updated
+   * - Ingress beat taken to ring write presented to data memory, and to ``wr_ptr`` and the frame's start and metadata recorded
      - 1
+   * - Ingress ``tlast`` taken to the frame's length and status recorded
+     - 2
    * - Queue instruction taken to its answer
      - 1
    * - ``TXPUSH`` taken to the first egress read presented to data memory, frame already written
      - 3
    * - Egress read answered to its first byte valid on ``tx``
      - 4
-   * - Ingress status of frame *N* at ``tlast`` to egress seeing it
-     - 2
+   * - Ingress ``tlast`` of frame *N* taken to egress seeing the frame done
+     - 3
 
-Egress keeps up to 8 reads in flight and sends one beat per cycle, FCS included, when data memory takes a read every cycle (``make test-pkt``, ``pkt_fcs_rate``: 1.000 beats per cycle over frames of 4,097 to 9,216 bytes). The data memory gives the egress port one window slot, which takes a read every two cycles, so in the whole build egress is limited to 32 bytes per cycle. That is still more than the 100 Gb/s port (31.25 bytes per cycle at 400 MHz, before the inter-frame gap). Ingress takes a beat every cycle.
+Egress keeps up to 8 reads in flight and sends one beat per cycle, FCS included, when data memory takes a read every cycle (``make test-pkt``, ``pkt_fcs_rate``: 1.000 beats per cycle over frames of 4,097 to 9,216 bytes that are in the ring before their descriptor). The data memory gives the egress port one window slot, which takes a read every two cycles, so in the whole build egress is limited to 32 bytes per cycle. That is still more than the 100 Gb/s port (31.25 bytes per cycle at 400 MHz, before the inter-frame gap). Ingress takes a beat every cycle.
 
-The FCS step over a beat is the longest path of the port: the valid bytes are shifted to the end of the beat, the CRC register is placed in front of them, and one XOR tree of up to 512 inputs per CRC bit follows. At ingress it starts at the ``tdata`` and ``tkeep`` inputs and also feeds the next frame's placement at ``tlast``. Neither path has been timed by synthesis.
+The FCS step over a beat is the longest path of the port: the valid bytes are shifted to the end of the beat, the CRC register is placed in front of them, and one XOR tree of up to 512 inputs per CRC bit follows. Ingress runs it one cycle behind the beat, from the registered beat, so that it does not start at the ``tdata`` and ``tkeep`` inputs. The placement of the next frame is computed from flops for the three 128-byte slots that the last beat can reach, and the byte count of the last beat only selects one.

@@ -45,40 +45,56 @@ module bmt_pkt_ingress
   end
 
   // Frame state
-  logic                      open_q;
-  logic [     PKT_FID_W-1:0] fid_q;
-  logic [        ADDR_W-1:0] start_q;
-  logic [        ADDR_W-1:0] prev_end_q;
-  logic [PKT_BEAT_IDX_W-1:0] beat_idx_q;
-  logic [     PKT_LEN_W-1:0] length_q;
-  logic                      trunc_q;
-  logic [              31:0] crc_q;
-  logic [        ADDR_W-1:0] wr_end_q;
+  logic                                  open_q;
+  logic [     PKT_FID_W-1:0]             fid_q;
+  logic [        ADDR_W-1:0]             start_q;
+  logic [        ADDR_W-1:0]             prev_end_q;
+  logic [PKT_BEAT_IDX_W-1:0]             beat_idx_q;
+  logic [     PKT_LEN_W-1:0]             length_q;
+  logic                                  trunc_q;
+  logic [              31:0]             crc_q;
+  logic [        ADDR_W-1:0]             wr_end_q;
 
   // Beat
-  logic                      take;
-  logic                      first;
-  logic [     PKT_CNT_W-1:0] count;
-  logic [PKT_BEAT_IDX_W-1:0] beat_idx;
-  logic                      in_frame_max;
-  logic [        ADDR_W-1:0] beat_addr;
-  logic                      beat_write;
-  logic [              31:0] crc_in;
-  logic [              31:0] crc_next;
-  logic [     PKT_LEN_W-1:0] length_next;
-  logic                      trunc_next;
-  logic [ STREAM_KEEP_W-1:0] word_strb;
+  logic                                  take;
+  logic                                  first;
+  logic [     PKT_CNT_W-1:0]             count;
+  logic [PKT_BEAT_IDX_W-1:0]             beat_idx;
+  logic                                  in_frame_max;
+  logic [        ADDR_W-1:0]             beat_addr;
+  logic                                  beat_write;
+  logic [              31:0]             crc_in;
+  logic [              31:0]             crc_next;
+  logic [     PKT_CNT_W-1:0]             kept;
+  logic [     PKT_LEN_W-1:0]             length_next;
+  logic                                  trunc_next;
+  logic [ STREAM_KEEP_W-1:0]             word_strb;
 
   // Placement of the next frame
-  logic [     PKT_FID_W-1:0] next_fid;
-  logic [        ADDR_W-1:0] frame_end;
-  logic [        ADDR_W-1:0] slot_base;
-  logic [        ADDR_W-1:0] next_start;
+  logic [     PKT_FID_W-1:0]             next_fid;
+  logic [        ADDR_W-1:0]             end_base;
+  logic [        ADDR_W-1:0]             end_slot;
+  logic [        ADDR_W-8:0]             slot_up;
+  logic [               7:0]             end_sum;
+  logic [               7:0]             end_round;
+  logic [               2:0][ADDR_W-1:0] start_cand;
+  logic [        ADDR_W-1:0]             frame_end;
+  logic [        ADDR_W-1:0]             next_start;
+
+  // FCS check stage
+  logic                                  chk_valid_q;
+  logic                                  chk_first_q;
+  logic                                  chk_last_q;
+  logic [     PKT_CNT_W-1:0]             chk_count_q;
+  logic [     PKT_FID_W-1:0]             chk_fid_q;
+  logic [     PKT_LEN_W-1:0]             chk_length_q;
+  logic                                  chk_trunc_q;
+  logic                                  chk_upstream_q;
 
   // Room
-  logic [        ADDR_W-1:0] oldest;
-  logic [        ADDR_W-1:0] start_limit;
-  logic                      ring_room;
+  logic [        ADDR_W-1:0]             oldest;
+  logic [        ADDR_W-1:0]             start_limit;
+  logic                                  ring_room;
 
   // Accept a first beat only when a largest frame fits from its start in the
   // free part of the ring, which runs circularly from the end of the newest
@@ -109,32 +125,44 @@ module bmt_pkt_ingress
   assign in_frame_max = beat_idx < PKT_BEAT_IDX_W'(PKT_FRAME_BEATS);
   assign beat_addr = start_q + ADDR_W'({beat_idx, 6'b000000});
   assign beat_write = in_frame_max && (count != '0);
-  assign length_next = (first ? '0 : length_q) + (in_frame_max ? PKT_LEN_W'(count) : '0);
+  assign kept = in_frame_max ? count : '0;
+  assign length_next = (first ? '0 : length_q) + PKT_LEN_W'(kept);
   assign trunc_next = (!first && trunc_q) || (!in_frame_max && (count != '0));
 
-  // Check the FCS in line
-  assign crc_in = first ? PKT_CRC_INIT : crc_q;
-
-  bmt_pkt_crc32 u_crc (
-      .crc_in (crc_in),
-      .data   (rx_tdata),
-      .count  (count),
-      .crc_out(crc_next)
-  );
-
   // Place the next frame behind this one, or at the ring base when a largest
-  // frame no longer fits before the ring end
-  assign next_fid  = fid_q + 1'b1;
-  assign frame_end = (start_q + ADDR_W'(length_next) + ADDR_W'(3)) & ~ADDR_W'(3);
-  assign slot_base = (frame_end + ADDR_W'(PKT_SLOT_BYTES - 1)) & ~ADDR_W'(PKT_SLOT_BYTES - 1);
+  // frame no longer fits before the ring end. The candidates for the three
+  // slots that the last beat can reach are computed from flops, and the byte
+  // count of the beat only selects one, to keep tkeep off the adders.
+  assign next_fid = fid_q + 1'b1;
+  assign end_base = in_frame_max ? beat_addr : start_q + FRAME_MAX;
+  assign end_slot = end_base & ~ADDR_W'(PKT_SLOT_BYTES - 1);
+  assign slot_up = end_slot[ADDR_W-1:7] + 1'b1;
+  assign end_sum = {1'b0, end_base[6:0]} + {1'b0, kept};
+  assign end_round = (end_sum + 8'd3) & ~8'd3;
 
   always_comb begin
-    if (slot_base + ADDR_W'(pkt_skew(next_fid[3:0])) + FRAME_MAX > RING_END) begin
-      next_start = RING_BASE + ADDR_W'(pkt_skew(next_fid[3:0]));
-    end else begin
-      next_start = slot_base + ADDR_W'(pkt_skew(next_fid[3:0]));
+    for (int unsigned k = 0; k < 3; k++) begin
+      logic [ADDR_W-1:0] base;
+      base = end_slot + ADDR_W'(PKT_SLOT_BYTES * k);
+      if (base + ADDR_W'(pkt_skew(next_fid[3:0])) + FRAME_MAX > RING_END) begin
+        start_cand[k] = RING_BASE + ADDR_W'(pkt_skew(next_fid[3:0]));
+      end else begin
+        start_cand[k] = base + ADDR_W'(pkt_skew(next_fid[3:0]));
+      end
     end
   end
+
+  always_comb begin
+    if (end_sum == '0) begin
+      next_start = start_cand[0];
+    end else if (end_sum <= 8'(PKT_SLOT_BYTES)) begin
+      next_start = start_cand[1];
+    end else begin
+      next_start = start_cand[2];
+    end
+  end
+
+  assign frame_end = {(end_round[7] ? slot_up : end_slot[ADDR_W-1:7]), end_round[6:0]};
 
   // Advance the frame
   always_ff @(posedge clk or negedge rst_n) begin
@@ -146,11 +174,9 @@ module bmt_pkt_ingress
       beat_idx_q <= '0;
       length_q   <= '0;
       trunc_q    <= 1'b0;
-      crc_q      <= PKT_CRC_INIT;
     end else if (take) begin
       length_q <= length_next;
       trunc_q  <= trunc_next;
-      crc_q    <= crc_next;
       if (rx_tlast) begin
         open_q     <= 1'b0;
         fid_q      <= next_fid;
@@ -177,18 +203,57 @@ module bmt_pkt_ingress
   assign ing_all_progress.fid = fid_q;
   assign ing_all_progress.wr_end = open_q ? wr_end_q : start_q;
 
-  // Record the frame at its first beat and at tlast
+  // Record the frame at its first beat
   assign ing_rxq_alloc.valid = take && first;
   assign ing_rxq_alloc.fid = fid_q;
   assign ing_rxq_alloc.start = start_q[DMEM_ADDR_W-1:0];
   assign ing_rxq_alloc.meta = rx_tlast ? {rx_tuser[STREAM_USER_W-1:1], 1'b0} : rx_tuser;
 
-  assign ing_rxq_finish.valid = take && rx_tlast;
-  assign ing_rxq_finish.fid = fid_q;
-  assign ing_rxq_finish.length = length_next;
+  // Check the FCS one cycle behind the beat, from the registered beat, and
+  // record length and status then; egress sees the frame done a cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_valid_q <= 1'b0;
+    end else begin
+      chk_valid_q <= take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      chk_first_q    <= first;
+      chk_last_q     <= rx_tlast;
+      chk_count_q    <= count;
+      chk_fid_q      <= fid_q;
+      chk_length_q   <= length_next;
+      chk_trunc_q    <= trunc_next;
+      chk_upstream_q <= rx_tuser[0];
+    end
+  end
+
+  assign crc_in = chk_first_q ? PKT_CRC_INIT : crc_q;
+
+  bmt_pkt_crc32 u_crc (
+      .crc_in (crc_in),
+      .data   (ing_ldm_data),
+      .count  (chk_count_q),
+      .crc_out(crc_next)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_q <= PKT_CRC_INIT;
+    end else if (chk_valid_q) begin
+      crc_q <= crc_next;
+    end
+  end
+
+  assign ing_rxq_finish.valid = chk_valid_q && chk_last_q;
+  assign ing_rxq_finish.fid = chk_fid_q;
+  assign ing_rxq_finish.length = chk_length_q;
   assign ing_rxq_finish.status.fcs_bad = crc_next != PKT_CRC_RESIDUE;
-  assign ing_rxq_finish.status.upstream = rx_tuser[0];
-  assign ing_rxq_finish.status.truncated = trunc_next;
+  assign ing_rxq_finish.status.upstream = chk_upstream_q;
+  assign ing_rxq_finish.status.truncated = chk_trunc_q;
 
   // Write whole words of the beat
   always_comb begin
@@ -205,8 +270,9 @@ module bmt_pkt_ingress
     end
   end
 
+  // Load the data of every beat, written or not, because the FCS check reads it
   always_ff @(posedge clk) begin
-    if (take && beat_write) begin
+    if (take) begin
       ing_ldm_addr <= beat_addr[DMEM_ADDR_W-1:0];
       ing_ldm_strb <= word_strb;
       ing_ldm_data <= rx_tdata;

@@ -1487,7 +1487,8 @@ void test_dr01(const char* name, uint32_t seed) {
          std::to_string(p.completed) + " frames, " + std::to_string(early) + " started before their tlast");
 }
 
-// Egress streams one beat per cycle with an always-ready memory, FCS appended
+// Egress streams one beat per cycle with an always-ready memory, FCS appended.
+// Each frame is in the ring before its descriptor, so ingress does not pace egress.
 void test_rate(const char* name, uint32_t seed) {
   Bench b(seed);
   b.mem_latency = 5;
@@ -1497,17 +1498,19 @@ void test_rate(const char* name, uint32_t seed) {
   std::vector<OutFrame> sent;
   for (const auto& f : list) {
     b.offer(f);
+    b.run_until([&] { return b.rx_idle_now(); }, 2000, "frame taken");
+    const int before = p.completed;
+    b.run_until(
+        [&] {
+          p.tick();
+          for (const auto& o : b.out()) {
+            sent.push_back(o);
+          }
+          p.check_outputs();
+          return p.completed > before;
+        },
+        4000, "frame forwarded");
   }
-  b.run_until(
-      [&] {
-        p.tick();
-        for (const auto& o : b.out()) {
-          sent.push_back(o);
-        }
-        p.check_outputs();
-        return static_cast<size_t>(p.completed) >= list.size();
-      },
-      200000, "jumbo frames forwarded");
   // Beats of each frame against the cycles from its first to its last beat
   double worst = 1.0;
   for (const auto& o : sent) {
