@@ -237,6 +237,8 @@ class Bench {
   bool order_perform_hold = false;
   bool order_drain = false;
   bool nothing_released = false;
+  // Frames up to this one are known to be released: their releasing frame has left
+  int released_upto = -1;
 
   uint64_t cycle() const { return cycle_; }
   int errors() const { return errors_ + static_cast<int>(ctx_->errorCount()); }
@@ -420,6 +422,7 @@ class Bench {
   // A reset of the core loses the queues, the ring bookkeeping and any read in flight
   void forget_core_state() {
     rx_.clear();
+    released_upto = -1;
     prev_end_ = kRingBase;
     next_start_ = kRingBase;
     std::fill(frame_at_.begin(), frame_at_.end(), -1);
@@ -622,6 +625,18 @@ class Bench {
     }
     if (rx_open_ && !ready && !core_in_reset_ && !rx_dropping_ && cycle_ > core_up_cycle_ + 1) {
       error("tready low inside a frame");
+    }
+    // Frames whose releasing descriptor has finished are surely released, so
+    // with room even when every later frame is held, tready must be high
+    if (!nothing_released && !ready && !rx_open_ && !core_in_reset_ && cycle_ > core_up_cycle_ + 1) {
+      std::vector<int> held;
+      for (size_t k = static_cast<size_t>(released_upto + 1); k < rx_.size(); k++) {
+        held.push_back(static_cast<int>(k));
+      }
+      if (room_for(next_start_, held) && held.size() < static_cast<size_t>(kRxqDepth)) {
+        error("tready low before frame %zu at 0x%05x with room in the ring and the queue", rx_.size(),
+              next_start_);
+      }
     }
     // With nothing released every frame taken is held, so the room is known exactly
     if (nothing_released && !rx_open_ && !core_in_reset_ && cycle_ > core_up_cycle_ + 1) {
@@ -1009,6 +1024,9 @@ class Program {
       out.erase(out.begin());
       b_.tx_expect().pop_front();
       completed++;
+      if (d.release) {
+        b_.released_upto = std::max(b_.released_upto, d.serial);
+      }
       const uint64_t want_meta = d.meta_staged ? d.meta : f.wire.meta;
       const bool one_beat = got.beats == 1;
       const uint64_t meta_mask = one_beat ? ~1ull : ~0ull;
@@ -1423,7 +1441,8 @@ void test_forward_random(const char* name, uint32_t seed, double tx_p, double me
   }
   run_forward(b, p, list, 4000000, "frames forwarded");
   report(name, b, p.completed > 0,
-         std::to_string(p.completed) + " frames sent, " + std::to_string(p.dropped) + " dropped");
+         std::to_string(p.completed) + " frames sent, " + std::to_string(p.dropped) + " dropped, tready low " +
+             std::to_string(b.tready_low_cycles) + " cycles");
 }
 
 // Error frames forwarded: bad FCS, upstream error and overlong frames leave stomped
