@@ -314,7 +314,7 @@ A read of a finished frame past its end does not wait, because ``wr_ptr`` moves 
 Queue instructions
 ~~~~~~~~~~~~~~~~~~
 
-The load-store unit hands the queue instructions of slot 1 to the port as a ``pktq_cmd_t`` with a valid/ready handshake. The port answers every command taken in the next cycle with a ``pktq_rsp_t`` that carries the command's tag and one 32-bit word per lane. A lane that is off in ``lane_en`` gets zero and changes nothing. ``TXPUSH`` is taken only when the tx queue has room for all its active lanes, and no command is taken during the core reset or in the cycle after it.
+The load-store unit hands the queue instructions of slot 1 to the port as a ``pktq_cmd_t`` with a valid/ready handshake. The port holds one command at a time. A command acts in the cycle after it is taken, and a ``TXPUSH`` waits longer while the tx queue lacks room for all its active lanes. In the cycle after it acts, the port answers with a ``pktq_rsp_t`` that carries the command's tag and one 32-bit word per lane. A lane that is off in ``lane_en`` gets zero and changes nothing. No command is taken during the core reset or in the cycle after it.
 
 .. list-table::
    :header-rows: 1
@@ -407,7 +407,7 @@ Ordering where requests meet
      - Outcome
    * - A load-store access or a CRC block and ring bytes not yet written
      - the access waits until ingress has written them; load-store accesses wait before the memory window with younger ones behind them, a CRC block waits alone
-   * - ``RXPOP`` in the cycle a first beat is taken
+   * - ``RXPOP`` that acts in the cycle a first beat is taken
      - the frame is seen by the next ``RXPOP``
    * - A store older than a ``TXPUSH`` to bytes the descriptor sends
      - the stored bytes are sent
@@ -448,4 +448,4 @@ The core reset empties both queues, resets the ring to frame 0 at the ring base 
 Checker
 ~~~~~~~
 
-``bmt_pkt_chk`` is bound into ``bmt_pkt_port`` by ``rtl/check/bmt_pkt_bind.sv`` and listed in ``rtl/check/pkt_chk.f``. It checks that both stream beats and the egress read are held until taken, that tkeep is full before ``tlast``, that no stream transfer happens in reset, that ingress stays ready inside a frame, that every command is answered in the next cycle, that ring writes and ring pointers stay in the ring and the write pointer never moves back inside a frame, and that the queue and buffer levels stay within their depths.
+``bmt_pkt_chk`` is bound into ``bmt_pkt_port`` by ``rtl/check/bmt_pkt_bind.sv`` and listed in ``rtl/check/pkt_chk.f``. It checks that both stream beats and the egress read are held until taken, that tkeep is full before ``tlast``, that no stream transfer happens in reset, that ingress stays ready inside a frame, that every command is answered in the cycle after it acts, that ring writes and ring pointers stay in the ring and the write pointer never moves back inside a frame, and that the queue and buffer levels stay within their depths.

@@ -283,7 +283,7 @@ Slot-1 opcodes 0x10 to 0x17 move descriptors between vector registers and the pa
      - none
      - reserved, ``ILLEGAL``
 
-``rxpop``, ``rxstat`` and ``rxmeta`` write ``vd`` through the scoreboard like a load. A ``txpush`` takes its age at issue like an engine command: egress reads its bytes only after every older store has entered the memory window, and a release that it carries waits for every older load-store and CRC access. ``txpush`` waits in the load-store unit while the tx queue lacks room for its active lanes.
+``rxpop``, ``rxstat`` and ``rxmeta`` write ``vd`` through the scoreboard like a load. A ``txpush`` takes its age at issue like an engine command: egress reads its bytes only after every older store has entered the memory window, and a release that it carries waits for every older load-store and CRC access. A ``txpush`` waits while the tx queue lacks room for its active lanes, and the queue instructions behind it wait too.
 
 Slot 2: vector ALU and permute
 ------------------------------

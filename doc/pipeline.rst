@@ -183,10 +183,10 @@ The packet port runs beside the pipeline and meets it only through the queue ins
      - 1
    * - Ingress ``tlast`` taken to the frame's length and status recorded
      - 2
-   * - Queue instruction taken to its answer
-     - 1
+   * - Queue instruction taken to its answer, no wait for room
+     - 2
    * - ``TXPUSH`` taken to the first egress read presented to data memory, frame already written
-     - 3
+     - 4
    * - Egress read answered to its first byte valid on ``tx``
      - 4
    * - Ingress ``tlast`` of frame *N* taken to egress seeing the frame done

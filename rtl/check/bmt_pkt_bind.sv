@@ -24,6 +24,7 @@ bind bmt_pkt_port bmt_pkt_chk #(
     .pkt_lsu_cmd_ready(pkt_lsu_cmd_ready),
     .lsu_pkt_cmd      (lsu_pkt_cmd),
     .pkt_lsu_rsp      (pkt_lsu_rsp),
+    .cmd_go           (cmd_go),
     .pkt_ldm_ing_valid(pkt_ldm_ing_valid),
     .pkt_ldm_ing_addr (pkt_ldm_ing_addr),
     .pkt_ldm_egr_valid(pkt_ldm_egr_valid),

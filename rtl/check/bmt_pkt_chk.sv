@@ -31,6 +31,7 @@ module bmt_pkt_chk
     input logic                          pkt_lsu_cmd_ready,
     input pktq_cmd_t                     lsu_pkt_cmd,
     input pktq_rsp_t                     pkt_lsu_rsp,
+    input logic                          cmd_go,
     input logic                          pkt_ldm_ing_valid,
     input logic        [DMEM_ADDR_W-1:0] pkt_ldm_ing_addr,
     input logic                          pkt_ldm_egr_valid,
@@ -122,10 +123,9 @@ module bmt_pkt_chk
     pkt_ldm_egr_valid |-> !pkt_ldm_egr_req.write && (pkt_ldm_egr_req.kind == LDM_BLOCK))
   else $error("bmt_pkt_chk: egress request is not a block read");
 
-  // Queue instructions are answered in the next cycle
+  // Queue instructions are answered in the cycle after they act
   a_cmd_answer :
-  assert property (@(posedge clk) disable iff (!core_rst_n)
-    lsu_pkt_cmd_valid && pkt_lsu_cmd_ready |=> pkt_lsu_rsp.valid)
+  assert property (@(posedge clk) disable iff (!core_rst_n) cmd_go |=> pkt_lsu_rsp.valid)
   else $error("bmt_pkt_chk: queue instruction not answered");
 
   a_cmd_stable :

@@ -64,6 +64,9 @@ module bmt_pkt_port
 
   // Queues
   logic                                           cmd_take;
+  logic                                           cmd_valid_q;
+  pktq_cmd_t                                      cmd_q;
+  logic                                           cmd_go;
   logic                                           cmd_rx;
   logic         [    NUM_LANES:0][PKT_RANK_W-1:0] cmd_rank;
   logic         [ PKT_RANK_W-1:0]                 cmd_lanes;
@@ -145,16 +148,31 @@ module bmt_pkt_port
       .ing_ldm_data    (pkt_ldm_ing_data)
   );
 
-  // Queue instructions: a push waits for room for all its lanes
-  assign cmd_rank = pkt_lane_rank(lsu_pkt_cmd.lane_en);
-  assign cmd_lanes = cmd_rank[NUM_LANES];
-
-  assign pkt_lsu_cmd_ready = core_up_q
-                           && ((lsu_pkt_cmd.op != PKTQ_TXPUSH)
-                               || ((PKT_TXQ_IDX_W + 1)'(cmd_lanes) <= txq_port_free));
+  // Register each queue instruction before it reaches the queues, so that the
+  // lane ranks and the queue lookups start from flops. A push waits in the
+  // register until the tx queue has room for all its lanes.
+  assign pkt_lsu_cmd_ready = core_up_q && (!cmd_valid_q || cmd_go);
   assign cmd_take = lsu_pkt_cmd_valid && pkt_lsu_cmd_ready;
-  assign cmd_rx = (lsu_pkt_cmd.op == PKTQ_RXPOP) || (lsu_pkt_cmd.op == PKTQ_RXSTAT)
-                || (lsu_pkt_cmd.op == PKTQ_RXMETA);
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      cmd_valid_q <= 1'b0;
+    end else if (cmd_take || cmd_go) begin
+      cmd_valid_q <= cmd_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_take) begin
+      cmd_q <= lsu_pkt_cmd;
+    end
+  end
+
+  assign cmd_rank = pkt_lane_rank(cmd_q.lane_en);
+  assign cmd_lanes = cmd_rank[NUM_LANES];
+  assign cmd_go = cmd_valid_q
+                && ((cmd_q.op != PKTQ_TXPUSH) || ((PKT_TXQ_IDX_W + 1)'(cmd_lanes) <= txq_port_free));
+  assign cmd_rx = (cmd_q.op == PKTQ_RXPOP) || (cmd_q.op == PKTQ_RXSTAT) || (cmd_q.op == PKTQ_RXMETA);
 
   bmt_pkt_rxq u_rxq (
       .clk             (clk),
@@ -164,11 +182,11 @@ module bmt_pkt_port
       .rxq_ing_full    (rxq_ing_full),
       .rxq_ing_held    (rxq_ing_held),
       .rxq_ing_oldest  (rxq_ing_oldest),
-      .port_rxq_valid  (cmd_take && cmd_rx),
-      .port_rxq_op     (lsu_pkt_cmd.op),
-      .port_rxq_high   (lsu_pkt_cmd.high),
-      .port_rxq_lane_en(lsu_pkt_cmd.lane_en),
-      .port_rxq_word   (lsu_pkt_cmd.word_a),
+      .port_rxq_valid  (cmd_go && cmd_rx),
+      .port_rxq_op     (cmd_q.op),
+      .port_rxq_high   (cmd_q.high),
+      .port_rxq_lane_en(cmd_q.lane_en),
+      .port_rxq_word   (cmd_q.word_a),
       .rxq_port_data   (rxq_port_data),
       .egr_rxq_fid     (egr_rxq_fid),
       .rxq_egr_lookup  (rxq_egr_lookup),
@@ -181,30 +199,30 @@ module bmt_pkt_port
   bmt_pkt_txq u_txq (
       .clk             (clk),
       .rst_n           (core_rst_n),
-      .port_txq_valid  (cmd_take && !cmd_rx),
-      .port_txq_op     (lsu_pkt_cmd.op),
-      .port_txq_seq    (lsu_pkt_cmd.seq),
-      .port_txq_lane_en(lsu_pkt_cmd.lane_en),
-      .port_txq_word_a (lsu_pkt_cmd.word_a),
-      .port_txq_word_b (lsu_pkt_cmd.word_b),
+      .port_txq_valid  (cmd_go && !cmd_rx),
+      .port_txq_op     (cmd_q.op),
+      .port_txq_seq    (cmd_q.seq),
+      .port_txq_lane_en(cmd_q.lane_en),
+      .port_txq_word_a (cmd_q.word_a),
+      .port_txq_word_b (cmd_q.word_b),
       .txq_port_free   (txq_port_free),
       .txq_egr_valid   (txq_egr_valid),
       .txq_egr_desc    (txq_egr_desc),
       .egr_txq_pop     (egr_txq_pop)
   );
 
-  // Answer every queue instruction in the next cycle
+  // Answer every queue instruction in the cycle after it acts
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       rsp_valid_q <= 1'b0;
     end else begin
-      rsp_valid_q <= cmd_take;
+      rsp_valid_q <= cmd_go;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cmd_take) begin
-      rsp_tag_q  <= lsu_pkt_cmd.tag;
+    if (cmd_go) begin
+      rsp_tag_q  <= cmd_q.tag;
       rsp_data_q <= cmd_rx ? rxq_port_data : '0;
     end
   end

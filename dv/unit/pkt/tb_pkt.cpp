@@ -396,6 +396,7 @@ class Bench {
   // Commands
   std::deque<Command> cmds_;
   bool rsp_wait_ = false;
+  uint64_t rsp_taken_cycle_ = 0;
   Command rsp_cmd_;
   int cmd_tag_ = 0;
 
@@ -805,10 +806,9 @@ class Bench {
   }
 
   void observe_cmd() {
-    if (rsp_wait_) {
-      if (!get_bits(dut_->pkt_lsu_rsp, kRspValid, 1)) {
-        error("queue instruction not answered in the cycle after it was taken");
-      } else if (static_cast<int>(get_bits(dut_->pkt_lsu_rsp, kRspTag, 4)) != cmd_tag_) {
+    // An instruction is answered after it acts; a push may wait for room first
+    if (rsp_wait_ && get_bits(dut_->pkt_lsu_rsp, kRspValid, 1)) {
+      if (static_cast<int>(get_bits(dut_->pkt_lsu_rsp, kRspTag, 4)) != cmd_tag_) {
         error("queue instruction answered with the wrong tag");
       }
       uint32_t data[kLanes];
@@ -820,11 +820,17 @@ class Bench {
       if (rsp_cmd_.done) {
         rsp_cmd_.done(data);
       }
+    } else if (rsp_wait_ && rsp_cmd_.op != kTxPush && cycle_ > rsp_taken_cycle_ + 2) {
+      error("queue instruction not answered two cycles after it was taken");
+      rsp_wait_ = false;
+    } else if (get_bits(dut_->pkt_lsu_rsp, kRspValid, 1)) {
+      error("queue instruction answered with none outstanding");
     }
     if (dut_->lsu_pkt_cmd_valid && dut_->pkt_lsu_cmd_ready) {
       rsp_cmd_ = cmds_.front();
       cmds_.pop_front();
       rsp_wait_ = true;
+      rsp_taken_cycle_ = cycle_;
     }
   }
 
@@ -1099,7 +1105,7 @@ void run_forward(Bench& b, Program& p, const std::vector<WireFrame>& frames, uin
         return static_cast<size_t>(p.completed + p.dropped) >= total;
       },
       limit, what);
-  b.run_until([&] { return !b.out_open(); }, 2000, "egress idle");
+  b.run_until([&] { return !b.out_open() && b.commands_idle(); }, 2000, "egress and commands idle");
   p.check_outputs();
   if (!b.out().empty()) {
     b.error("%zu egress frames without a descriptor", b.out().size());
