@@ -164,51 +164,53 @@ module bmt_pkt_port
 
   always_ff @(posedge clk) begin
     if (cmd_take) begin
-      cmd_q <= lsu_pkt_cmd;
+      cmd_q    <= lsu_pkt_cmd;
+      cmd_rank <= pkt_lane_rank(lsu_pkt_cmd.lane_en);
     end
   end
 
-  assign cmd_rank = pkt_lane_rank(cmd_q.lane_en);
   assign cmd_lanes = cmd_rank[NUM_LANES];
   assign cmd_go = cmd_valid_q
                 && ((cmd_q.op != PKTQ_TXPUSH) || ((PKT_TXQ_IDX_W + 1)'(cmd_lanes) <= txq_port_free));
   assign cmd_rx = (cmd_q.op == PKTQ_RXPOP) || (cmd_q.op == PKTQ_RXSTAT) || (cmd_q.op == PKTQ_RXMETA);
 
   bmt_pkt_rxq u_rxq (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .ing_rxq_alloc   (ing_rxq_alloc),
-      .ing_rxq_finish  (ing_rxq_finish),
-      .rxq_ing_full    (rxq_ing_full),
-      .rxq_ing_held    (rxq_ing_held),
-      .rxq_ing_oldest  (rxq_ing_oldest),
-      .port_rxq_valid  (cmd_go && cmd_rx),
-      .port_rxq_op     (cmd_q.op),
-      .port_rxq_high   (cmd_q.high),
-      .port_rxq_lane_en(cmd_q.lane_en),
-      .port_rxq_word   (cmd_q.word_a),
-      .rxq_port_data   (rxq_port_data),
-      .egr_rxq_fid     (egr_rxq_fid),
-      .rxq_egr_lookup  (rxq_egr_lookup),
-      .rel_rxq_fid     (rel_rxq_fid),
-      .rxq_rel_present (rxq_rel_present),
-      .rxq_rel_done    (rxq_rel_done),
-      .rel_rxq_release (rel_rxq_release)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .ing_rxq_alloc     (ing_rxq_alloc),
+      .ing_rxq_finish    (ing_rxq_finish),
+      .rxq_ing_full      (rxq_ing_full),
+      .rxq_ing_held      (rxq_ing_held),
+      .rxq_ing_oldest    (rxq_ing_oldest),
+      .port_rxq_valid    (cmd_go && cmd_rx),
+      .port_rxq_op       (cmd_q.op),
+      .port_rxq_high     (cmd_q.high),
+      .port_rxq_lane_en  (cmd_q.lane_en),
+      .port_rxq_lane_rank(cmd_rank),
+      .port_rxq_word     (cmd_q.word_a),
+      .rxq_port_data     (rxq_port_data),
+      .egr_rxq_fid       (egr_rxq_fid),
+      .rxq_egr_lookup    (rxq_egr_lookup),
+      .rel_rxq_fid       (rel_rxq_fid),
+      .rxq_rel_present   (rxq_rel_present),
+      .rxq_rel_done      (rxq_rel_done),
+      .rel_rxq_release   (rel_rxq_release)
   );
 
   bmt_pkt_txq u_txq (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .port_txq_valid  (cmd_go && !cmd_rx),
-      .port_txq_op     (cmd_q.op),
-      .port_txq_seq    (cmd_q.seq),
-      .port_txq_lane_en(cmd_q.lane_en),
-      .port_txq_word_a (cmd_q.word_a),
-      .port_txq_word_b (cmd_q.word_b),
-      .txq_port_free   (txq_port_free),
-      .txq_egr_valid   (txq_egr_valid),
-      .txq_egr_desc    (txq_egr_desc),
-      .egr_txq_pop     (egr_txq_pop)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .port_txq_valid    (cmd_go && !cmd_rx),
+      .port_txq_op       (cmd_q.op),
+      .port_txq_seq      (cmd_q.seq),
+      .port_txq_lane_en  (cmd_q.lane_en),
+      .port_txq_lane_rank(cmd_rank),
+      .port_txq_word_a   (cmd_q.word_a),
+      .port_txq_word_b   (cmd_q.word_b),
+      .txq_port_free     (txq_port_free),
+      .txq_egr_valid     (txq_egr_valid),
+      .txq_egr_desc      (txq_egr_desc),
+      .egr_txq_pop       (egr_txq_pop)
   );
 
   // Answer every queue instruction in the cycle after it acts

@@ -15,12 +15,13 @@ module bmt_pkt_rxq
     output logic       [DMEM_ADDR_W-1:0] rxq_ing_oldest,
 
     // Queue instructions
-    input  logic                                 port_rxq_valid,
-    input  pktq_op_e                             port_rxq_op,
-    input  logic                                 port_rxq_high,
-    input  logic     [NUM_LANES-1:0]             port_rxq_lane_en,
-    input  logic     [NUM_LANES-1:0][LANE_W-1:0] port_rxq_word,
-    output logic     [NUM_LANES-1:0][LANE_W-1:0] rxq_port_data,
+    input  logic                                     port_rxq_valid,
+    input  pktq_op_e                                 port_rxq_op,
+    input  logic                                     port_rxq_high,
+    input  logic     [NUM_LANES-1:0]                 port_rxq_lane_en,
+    input  logic     [  NUM_LANES:0][PKT_RANK_W-1:0] port_rxq_lane_rank,
+    input  logic     [NUM_LANES-1:0][    LANE_W-1:0] port_rxq_word,
+    output logic     [NUM_LANES-1:0][    LANE_W-1:0] rxq_port_data,
 
     // Frame lookups of egress and release
     input  logic       [PKT_FID_W-1:0] egr_rxq_fid,
@@ -109,7 +110,7 @@ module bmt_pkt_rxq
   end
 
   // Rank of each active lane among the active lanes below it
-  assign lane_rank = pkt_lane_rank(port_rxq_lane_en);
+  assign lane_rank = port_rxq_lane_rank;
   assign pop_count = lane_rank[NUM_LANES];
 
   assign pop_cmd   = port_rxq_valid && (port_rxq_op == PKTQ_RXPOP);

@@ -8,13 +8,14 @@ module bmt_pkt_txq
     input logic rst_n,
 
     // Queue instructions
-    input  logic                                   port_txq_valid,
-    input  pktq_op_e                               port_txq_op,
-    input  logic     [      SEQ_W-1:0]             port_txq_seq,
-    input  logic     [  NUM_LANES-1:0]             port_txq_lane_en,
-    input  logic     [  NUM_LANES-1:0][LANE_W-1:0] port_txq_word_a,
-    input  logic     [  NUM_LANES-1:0][LANE_W-1:0] port_txq_word_b,
-    output logic     [PKT_TXQ_IDX_W:0]             txq_port_free,
+    input  logic                                       port_txq_valid,
+    input  pktq_op_e                                   port_txq_op,
+    input  logic     [      SEQ_W-1:0]                 port_txq_seq,
+    input  logic     [  NUM_LANES-1:0]                 port_txq_lane_en,
+    input  logic     [    NUM_LANES:0][PKT_RANK_W-1:0] port_txq_lane_rank,
+    input  logic     [  NUM_LANES-1:0][    LANE_W-1:0] port_txq_word_a,
+    input  logic     [  NUM_LANES-1:0][    LANE_W-1:0] port_txq_word_b,
+    output logic     [PKT_TXQ_IDX_W:0]                 txq_port_free,
 
     // Head descriptor to egress
     output logic     txq_egr_valid,
@@ -50,7 +51,7 @@ module bmt_pkt_txq
   end
 
   // Rank of each active lane, which orders the pushed descriptors
-  assign lane_rank = pkt_lane_rank(port_txq_lane_en);
+  assign lane_rank = port_txq_lane_rank;
   assign push_count = lane_rank[NUM_LANES];
 
   assign push = port_txq_valid && (port_txq_op == PKTQ_TXPUSH);
@@ -74,11 +75,17 @@ module bmt_pkt_txq
     end
   end
 
-  // Write each active lane's descriptor behind the tail in lane order
+  // Write each active lane's descriptor behind the tail in lane order. Each
+  // entry compares its distance from the tail with the lane ranks, which keeps
+  // the tail adder off the path from the ranks to the entries.
   always_ff @(posedge clk) begin
-    for (int unsigned i = 0; i < NUM_LANES; i++) begin
-      if (push && port_txq_lane_en[i]) begin
-        desc_q[tail_q+PKT_TXQ_IDX_W'(lane_rank[i])] <= lane_desc[i];
+    for (int unsigned e = 0; e < PKT_TXQ_DEPTH; e++) begin
+      logic [PKT_TXQ_IDX_W-1:0] distance;
+      distance = PKT_TXQ_IDX_W'(e) - tail_q;
+      for (int unsigned i = 0; i < NUM_LANES; i++) begin
+        if (push && port_txq_lane_en[i] && (PKT_RANK_W'(distance) == lane_rank[i])) begin
+          desc_q[e] <= lane_desc[i];
+        end
       end
     end
   end

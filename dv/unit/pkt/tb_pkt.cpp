@@ -968,8 +968,17 @@ class Program {
     push.op = kTxPush;
     bool need_seg = false;
     bool need_meta = false;
-    int lane = 0;
+    // Spread the descriptors over random lanes, kept in lane order
+    std::vector<int> lanes(kLanes);
+    for (int i = 0; i < kLanes; i++) {
+      lanes[i] = i;
+    }
+    if (random_lanes) {
+      std::shuffle(lanes.begin(), lanes.end(), rng_);
+      std::sort(lanes.begin(), lanes.begin() + batch);
+    }
     for (int k = 0; k < batch; k++) {
+      const int lane = lanes[k];
       const int serial = pending_.front();
       pending_.pop_front();
       TxDesc d = make(serial);
@@ -993,7 +1002,6 @@ class Program {
       d.serial = serial;
       b_.push_tx(d);
       pushed.push_back(d);
-      lane++;
     }
     push.seq = seq;
     seq = (seq + 1) & 0xFF;
