@@ -105,15 +105,18 @@ module bmt_pkt_egr_rd
   // Release queue
   logic         [     PKT_RELEASES-1:0][PKT_FID_W-1:0] rel_fid_q;
   logic         [     PKT_RELEASES-1:0][    SEQ_W-1:0] rel_seq_q;
-  logic         [     PKT_RELEASES-1:0][   PEND_W-1:0] rel_pend_q;
+  logic         [     PKT_RELEASES-1:0][   PEND_W-1:0] rel_mark_q;
+  logic         [     PKT_RELEASES-1:0]                rel_read_q;
   logic         [PKT_RELEASE_IDX_W-1:0]                rel_head_q;
   logic         [PKT_RELEASE_IDX_W-1:0]                rel_tail_q;
   logic         [  PKT_RELEASE_IDX_W:0]                rel_count_q;
   logic                                                rel_push;
   logic                                                rel_pop;
   logic                                                rel_room;
-  logic         [           PEND_W-1:0]                outstanding_q;
-  logic         [           PEND_W-1:0]                outstanding_next;
+  logic         [           PEND_W-1:0]                issued_q;
+  logic         [           PEND_W-1:0]                answered_q;
+  logic         [     PKT_RELEASES-1:0]                rel_answered;
+  logic         [     PKT_RELEASES-1:0]                rel_done_q;
   logic                                                rsp_take;
   logic                                                rsp_tag_unused;
 
@@ -352,14 +355,19 @@ module bmt_pkt_egr_rd
   assign rd_asm_info = chunk_info_q[chunk_head_q];
   assign rd_asm_data = chunk_data_q[chunk_head_q];
 
-  // Reads issued and not yet answered
-  assign outstanding_next = outstanding_q + PEND_W'(issue) - PEND_W'(rsp_take);
-
+  // Count reads issued and answered. A release records the issue count that
+  // its last read reaches, so that no adder sits behind the issue decision.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      outstanding_q <= '0;
+      issued_q   <= '0;
+      answered_q <= '0;
     end else begin
-      outstanding_q <= outstanding_next;
+      if (issue) begin
+        issued_q <= issued_q + 1'b1;
+      end
+      if (rsp_take) begin
+        answered_q <= answered_q + 1'b1;
+      end
     end
   end
 
@@ -367,7 +375,17 @@ module bmt_pkt_egr_rd
   // answered, the frame is complete, and every older core access is performed
   assign rel_push = finish && release_q;
   assign rel_rxq_fid = rel_fid_q[rel_head_q];
-  assign rel_pop = (rel_count_q != '0) && (rel_pend_q[rel_head_q] == '0)
+  // Latch each entry's completion when the answer count reaches its mark,
+  // before the counter can wrap past it while the release waits
+  always_comb begin
+    for (int unsigned k = 0; k < PKT_RELEASES; k++) begin
+      logic [PEND_W-1:0] distance;
+      distance = answered_q - rel_mark_q[k] - PEND_W'(rel_read_q[k]);
+      rel_answered[k] = rel_done_q[k] || !distance[PEND_W-1];
+    end
+  end
+
+  assign rel_pop = (rel_count_q != '0) && rel_answered[rel_head_q]
                  && (!rxq_rel_present || rxq_rel_done)
                  && !core_egr_order.drain
                  && !(core_egr_order.perform_valid
@@ -378,23 +396,25 @@ module bmt_pkt_egr_rd
 
   always_ff @(posedge clk) begin
     if (rel_push) begin
-      rel_fid_q[rel_tail_q] <= fid_q;
-      rel_seq_q[rel_tail_q] <= seq_q;
+      rel_fid_q[rel_tail_q]  <= fid_q;
+      rel_seq_q[rel_tail_q]  <= seq_q;
+      rel_mark_q[rel_tail_q] <= issued_q;
+      rel_read_q[rel_tail_q] <= issue;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rel_pend_q  <= '0;
       rel_head_q  <= '0;
+      rel_done_q  <= '0;
       rel_tail_q  <= '0;
       rel_count_q <= '0;
     end else begin
       for (int unsigned k = 0; k < PKT_RELEASES; k++) begin
         if (rel_push && (rel_tail_q == PKT_RELEASE_IDX_W'(k))) begin
-          rel_pend_q[k] <= outstanding_next;
-        end else if (rsp_take && (rel_pend_q[k] != '0)) begin
-          rel_pend_q[k] <= rel_pend_q[k] - 1'b1;
+          rel_done_q[k] <= 1'b0;
+        end else begin
+          rel_done_q[k] <= rel_answered[k];
         end
       end
       if (rel_push) begin
@@ -409,6 +429,6 @@ module bmt_pkt_egr_rd
   end
 
   assign rd_busy = act_q || req_valid_q || (chunk_count_q != '0) || (rel_count_q != '0)
-                 || (outstanding_q != '0);
+                 || (issued_q != answered_q);
 
 endmodule

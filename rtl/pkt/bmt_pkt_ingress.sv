@@ -66,7 +66,6 @@ module bmt_pkt_ingress
   logic [              31:0]             crc_in;
   logic [              31:0]             crc_next;
   logic [     PKT_CNT_W-1:0]             kept;
-  logic [     PKT_LEN_W-1:0]             length_next;
   logic                                  trunc_next;
   logic [ STREAM_KEEP_W-1:0]             word_strb;
 
@@ -87,7 +86,8 @@ module bmt_pkt_ingress
   logic                                  chk_last_q;
   logic [     PKT_CNT_W-1:0]             chk_count_q;
   logic [     PKT_FID_W-1:0]             chk_fid_q;
-  logic [     PKT_LEN_W-1:0]             chk_length_q;
+  logic [     PKT_CNT_W-1:0]             chk_kept_q;
+  logic [     PKT_LEN_W-1:0]             length_next;
   logic                                  chk_trunc_q;
   logic                                  chk_upstream_q;
 
@@ -126,7 +126,6 @@ module bmt_pkt_ingress
   assign beat_addr = start_q + ADDR_W'({beat_idx, 6'b000000});
   assign beat_write = in_frame_max && (count != '0);
   assign kept = in_frame_max ? count : '0;
-  assign length_next = (first ? '0 : length_q) + PKT_LEN_W'(kept);
   assign trunc_next = (!first && trunc_q) || (!in_frame_max && (count != '0));
 
   // Place the next frame behind this one, or at the ring base when a largest
@@ -172,11 +171,9 @@ module bmt_pkt_ingress
       start_q    <= RING_BASE;
       prev_end_q <= RING_BASE;
       beat_idx_q <= '0;
-      length_q   <= '0;
       trunc_q    <= 1'b0;
     end else if (take) begin
-      length_q <= length_next;
-      trunc_q  <= trunc_next;
+      trunc_q <= trunc_next;
       if (rx_tlast) begin
         open_q     <= 1'b0;
         fid_q      <= next_fid;
@@ -225,13 +222,14 @@ module bmt_pkt_ingress
       chk_last_q     <= rx_tlast;
       chk_count_q    <= count;
       chk_fid_q      <= fid_q;
-      chk_length_q   <= length_next;
+      chk_kept_q     <= kept;
       chk_trunc_q    <= trunc_next;
       chk_upstream_q <= rx_tuser[0];
     end
   end
 
   assign crc_in = chk_first_q ? PKT_CRC_INIT : crc_q;
+  assign length_next = (chk_first_q ? '0 : length_q) + PKT_LEN_W'(chk_kept_q);
 
   bmt_pkt_crc32 u_crc (
       .crc_in (crc_in),
@@ -242,15 +240,17 @@ module bmt_pkt_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crc_q <= PKT_CRC_INIT;
+      crc_q    <= PKT_CRC_INIT;
+      length_q <= '0;
     end else if (chk_valid_q) begin
-      crc_q <= crc_next;
+      crc_q    <= crc_next;
+      length_q <= length_next;
     end
   end
 
   assign ing_rxq_finish.valid = chk_valid_q && chk_last_q;
   assign ing_rxq_finish.fid = chk_fid_q;
-  assign ing_rxq_finish.length = chk_length_q;
+  assign ing_rxq_finish.length = length_next;
   assign ing_rxq_finish.status.fcs_bad = crc_next != PKT_CRC_RESIDUE;
   assign ing_rxq_finish.status.upstream = chk_upstream_q;
   assign ing_rxq_finish.status.truncated = chk_trunc_q;

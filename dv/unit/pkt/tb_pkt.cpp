@@ -1622,8 +1622,34 @@ void test_release_order(const char* name, uint32_t seed) {
       b.error("free end 0x%05x is not the start of a later frame", free_end);
     }
   }
-  report(name, b, p.completed == 8 && sent_held >= 4,
-         std::to_string(sent_held) + " frames sent while release waited, " + std::to_string(p.completed) +
+  // Hold releases while many reads of non-releasing descriptors pass them
+  Program q(b, seed + 12);
+  q.popped = 8;
+  q.make = [&](int s) {
+    TxDesc d = forward_in_place(b, s);
+    d.release = s < 12;
+    return d;
+  };
+  // Twenty reads pass the last held release, enough to wrap a 5-bit count past its mark
+  for (int i = 8; i < 22; i++) {
+    b.offer(small[i]);
+  }
+  b.order_drain = true;
+  b.run_until(
+      [&] {
+        q.tick();
+        q.check_outputs();
+        return q.completed == 14;
+      },
+      20000, "frames sent behind held releases");
+  const uint32_t held_start = b.rx()[8].start;
+  if (b.ring_free != held_start) {
+    b.error("ring released to 0x%05x while the core drains", b.ring_free);
+  }
+  b.order_drain = false;
+  b.run_until([&] { return b.ring_free == b.rx()[12].start; }, 2000, "held releases taking effect");
+  report(name, b, p.completed == 8 && sent_held >= 4 && q.completed == 14,
+         std::to_string(sent_held) + " frames sent while release waited, " + std::to_string(p.completed + q.completed) +
              " in all");
 }
 
