@@ -237,6 +237,8 @@ class Bench {
   bool order_perform_hold = false;
   bool order_drain = false;
   bool nothing_released = false;
+  // Frames up to this one are known to be released: their releasing frame has left
+  int released_upto = -1;
 
   uint64_t cycle() const { return cycle_; }
   int errors() const { return errors_ + static_cast<int>(ctx_->errorCount()); }
@@ -394,6 +396,7 @@ class Bench {
   // Commands
   std::deque<Command> cmds_;
   bool rsp_wait_ = false;
+  uint64_t rsp_taken_cycle_ = 0;
   Command rsp_cmd_;
   int cmd_tag_ = 0;
 
@@ -420,6 +423,7 @@ class Bench {
   // A reset of the core loses the queues, the ring bookkeeping and any read in flight
   void forget_core_state() {
     rx_.clear();
+    released_upto = -1;
     prev_end_ = kRingBase;
     next_start_ = kRingBase;
     std::fill(frame_at_.begin(), frame_at_.end(), -1);
@@ -623,6 +627,18 @@ class Bench {
     if (rx_open_ && !ready && !core_in_reset_ && !rx_dropping_ && cycle_ > core_up_cycle_ + 1) {
       error("tready low inside a frame");
     }
+    // Frames whose releasing descriptor has finished are surely released, so
+    // with room even when every later frame is held, tready must be high
+    if (!nothing_released && !ready && !rx_open_ && !core_in_reset_ && cycle_ > core_up_cycle_ + 1) {
+      std::vector<int> held;
+      for (size_t k = static_cast<size_t>(released_upto + 1); k < rx_.size(); k++) {
+        held.push_back(static_cast<int>(k));
+      }
+      if (room_for(next_start_, held) && held.size() < static_cast<size_t>(kRxqDepth)) {
+        error("tready low before frame %zu at 0x%05x with room in the ring and the queue", rx_.size(),
+              next_start_);
+      }
+    }
     // With nothing released every frame taken is held, so the room is known exactly
     if (nothing_released && !rx_open_ && !core_in_reset_ && cycle_ > core_up_cycle_ + 1) {
       std::vector<int> held;
@@ -790,10 +806,9 @@ class Bench {
   }
 
   void observe_cmd() {
-    if (rsp_wait_) {
-      if (!get_bits(dut_->pkt_lsu_rsp, kRspValid, 1)) {
-        error("queue instruction not answered in the cycle after it was taken");
-      } else if (static_cast<int>(get_bits(dut_->pkt_lsu_rsp, kRspTag, 4)) != cmd_tag_) {
+    // An instruction is answered after it acts; a push may wait for room first
+    if (rsp_wait_ && get_bits(dut_->pkt_lsu_rsp, kRspValid, 1)) {
+      if (static_cast<int>(get_bits(dut_->pkt_lsu_rsp, kRspTag, 4)) != cmd_tag_) {
         error("queue instruction answered with the wrong tag");
       }
       uint32_t data[kLanes];
@@ -805,11 +820,17 @@ class Bench {
       if (rsp_cmd_.done) {
         rsp_cmd_.done(data);
       }
+    } else if (rsp_wait_ && rsp_cmd_.op != kTxPush && cycle_ > rsp_taken_cycle_ + 2) {
+      error("queue instruction not answered two cycles after it was taken");
+      rsp_wait_ = false;
+    } else if (get_bits(dut_->pkt_lsu_rsp, kRspValid, 1)) {
+      error("queue instruction answered with none outstanding");
     }
     if (dut_->lsu_pkt_cmd_valid && dut_->pkt_lsu_cmd_ready) {
       rsp_cmd_ = cmds_.front();
       cmds_.pop_front();
       rsp_wait_ = true;
+      rsp_taken_cycle_ = cycle_;
     }
   }
 
@@ -947,8 +968,17 @@ class Program {
     push.op = kTxPush;
     bool need_seg = false;
     bool need_meta = false;
-    int lane = 0;
+    // Spread the descriptors over random lanes, kept in lane order
+    std::vector<int> lanes(kLanes);
+    for (int i = 0; i < kLanes; i++) {
+      lanes[i] = i;
+    }
+    if (random_lanes) {
+      std::shuffle(lanes.begin(), lanes.end(), rng_);
+      std::sort(lanes.begin(), lanes.begin() + batch);
+    }
     for (int k = 0; k < batch; k++) {
+      const int lane = lanes[k];
       const int serial = pending_.front();
       pending_.pop_front();
       TxDesc d = make(serial);
@@ -972,7 +1002,6 @@ class Program {
       d.serial = serial;
       b_.push_tx(d);
       pushed.push_back(d);
-      lane++;
     }
     push.seq = seq;
     seq = (seq + 1) & 0xFF;
@@ -1009,6 +1038,9 @@ class Program {
       out.erase(out.begin());
       b_.tx_expect().pop_front();
       completed++;
+      if (d.release) {
+        b_.released_upto = std::max(b_.released_upto, d.serial);
+      }
       const uint64_t want_meta = d.meta_staged ? d.meta : f.wire.meta;
       const bool one_beat = got.beats == 1;
       const uint64_t meta_mask = one_beat ? ~1ull : ~0ull;
@@ -1081,7 +1113,7 @@ void run_forward(Bench& b, Program& p, const std::vector<WireFrame>& frames, uin
         return static_cast<size_t>(p.completed + p.dropped) >= total;
       },
       limit, what);
-  b.run_until([&] { return !b.out_open(); }, 2000, "egress idle");
+  b.run_until([&] { return !b.out_open() && b.commands_idle(); }, 2000, "egress and commands idle");
   p.check_outputs();
   if (!b.out().empty()) {
     b.error("%zu egress frames without a descriptor", b.out().size());
@@ -1423,7 +1455,8 @@ void test_forward_random(const char* name, uint32_t seed, double tx_p, double me
   }
   run_forward(b, p, list, 4000000, "frames forwarded");
   report(name, b, p.completed > 0,
-         std::to_string(p.completed) + " frames sent, " + std::to_string(p.dropped) + " dropped");
+         std::to_string(p.completed) + " frames sent, " + std::to_string(p.dropped) + " dropped, tready low " +
+             std::to_string(b.tready_low_cycles) + " cycles");
 }
 
 // Error frames forwarded: bad FCS, upstream error and overlong frames leave stomped
@@ -1487,7 +1520,8 @@ void test_dr01(const char* name, uint32_t seed) {
          std::to_string(p.completed) + " frames, " + std::to_string(early) + " started before their tlast");
 }
 
-// Egress streams one beat per cycle with an always-ready memory, FCS appended
+// Egress streams one beat per cycle with an always-ready memory, FCS appended.
+// Each frame is in the ring before its descriptor, so ingress does not pace egress.
 void test_rate(const char* name, uint32_t seed) {
   Bench b(seed);
   b.mem_latency = 5;
@@ -1497,17 +1531,19 @@ void test_rate(const char* name, uint32_t seed) {
   std::vector<OutFrame> sent;
   for (const auto& f : list) {
     b.offer(f);
+    b.run_until([&] { return b.rx_idle_now(); }, 2000, "frame taken");
+    const int before = p.completed;
+    b.run_until(
+        [&] {
+          p.tick();
+          for (const auto& o : b.out()) {
+            sent.push_back(o);
+          }
+          p.check_outputs();
+          return p.completed > before;
+        },
+        4000, "frame forwarded");
   }
-  b.run_until(
-      [&] {
-        p.tick();
-        for (const auto& o : b.out()) {
-          sent.push_back(o);
-        }
-        p.check_outputs();
-        return static_cast<size_t>(p.completed) >= list.size();
-      },
-      200000, "jumbo frames forwarded");
   // Beats of each frame against the cycles from its first to its last beat
   double worst = 1.0;
   for (const auto& o : sent) {
@@ -1586,8 +1622,34 @@ void test_release_order(const char* name, uint32_t seed) {
       b.error("free end 0x%05x is not the start of a later frame", free_end);
     }
   }
-  report(name, b, p.completed == 8 && sent_held >= 4,
-         std::to_string(sent_held) + " frames sent while release waited, " + std::to_string(p.completed) +
+  // Hold releases while many reads of non-releasing descriptors pass them
+  Program q(b, seed + 12);
+  q.popped = 8;
+  q.make = [&](int s) {
+    TxDesc d = forward_in_place(b, s);
+    d.release = s < 12;
+    return d;
+  };
+  // Twenty reads pass the last held release, enough to wrap a 5-bit count past its mark
+  for (int i = 8; i < 22; i++) {
+    b.offer(small[i]);
+  }
+  b.order_drain = true;
+  b.run_until(
+      [&] {
+        q.tick();
+        q.check_outputs();
+        return q.completed == 14;
+      },
+      20000, "frames sent behind held releases");
+  const uint32_t held_start = b.rx()[8].start;
+  if (b.ring_free != held_start) {
+    b.error("ring released to 0x%05x while the core drains", b.ring_free);
+  }
+  b.order_drain = false;
+  b.run_until([&] { return b.ring_free == b.rx()[12].start; }, 2000, "held releases taking effect");
+  report(name, b, p.completed == 8 && sent_held >= 4 && q.completed == 14,
+         std::to_string(sent_held) + " frames sent while release waited, " + std::to_string(p.completed + q.completed) +
              " in all");
 }
 
