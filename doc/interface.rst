@@ -222,6 +222,14 @@ Ordering where requests meet
      - the highest lane wins
    * - ``cctx`` behind a command that uses the context
      - the ``cctx`` waits until that command has finished
+   * - A DMA command and older program accesses to its data memory bytes
+     - the older accesses first
+   * - A DMA command and younger program accesses to its destination bytes, before ``dmwait``
+     - each byte is either the old or the new value; a younger store may be overwritten
+   * - A younger store to the unread source of a ``dmwr`` or ``dmtwr``
+     - the store waits until the DMA has read those bytes
+   * - Two DMA commands on the same bytes, in either memory
+     - the order is free unless the program waits on the first tag
 
 Interrupt causes
 ----------------
@@ -246,10 +254,44 @@ Interrupt causes
      - a ``halt`` bundle completes, or a ``STEP`` ends
    * - 4
      - DMA error
-     - a DMA command gets an error response
+     - a DMA command with an error response completes
    * - 5
      - job completion
      - a completion entry is posted (lookaside build)
+
+Memory master
+-------------
+
+The DMA drives the memory master. Every request is an INCR burst of 64-byte beats (``arsize`` and ``awsize`` 6) at a 64-byte aligned address. A burst has 1 to 16 beats and never crosses a 1 KB boundary, so it never crosses a 4 KB boundary. A transfer that starts or ends inside a beat reads the whole beat, and writes it with ``wstrb`` set only for its own bytes. A command is cut into bursts from its start address upwards, and a table command lane by lane from lane 0 upwards.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Read IDs
+     - 0 to 31, one per outstanding read burst, so at most 32 reads are outstanding
+   * - Write IDs
+     - 32 to 39, one per outstanding write burst, so at most 8 writes are outstanding
+   * - ID reuse
+     - an ID is issued again only after the last beat of its read or the response of its write has been accepted
+   * - Read data
+     - accepted in any order across IDs, beats of different IDs interleaved
+   * - Write data
+     - in the order of the write addresses, never interleaved; ``awvalid`` is not held back for data
+   * - Request order
+     - the read bursts of the read commands are issued in command order, and likewise the write bursts of the write commands
+
+Responses other than OKAY (SLVERR, DECERR) are taken as described for the DMA commands in the instruction set specification. EXOKAY is not expected and counts as OKAY.
+
+The core reset drops every DMA command without completing it. Bytes in data memory that a dropped read command was writing may be partly written. The memory master itself is reset only by ``rst_n``, and behaves as follows through a core reset:
+
+* A request whose valid is already asserted stays asserted, with its payload, until it is accepted.
+* Every write burst whose address has been issued gets all its remaining beats, with ``wstrb`` zero, and ``wlast`` on its last beat.
+* Read data and write responses of requests issued before the reset are accepted and dropped.
+* No new request is issued until every request issued before the reset has been answered, even when the core reset has ended.
+
+``rst_n`` resets the master with no regard to open bursts, so the memory and its interconnect must be reset with the block, as for the other AXI ports.
 
 Ingress ring rules
 ------------------

@@ -258,7 +258,7 @@ Slot 1: load-store
      - ``vs`` in 25:21, as ``vxtr``
      - field insert: the low ``w`` bits of active lane *i* of ``vs`` are written to that field
 
-Addresses are 32-bit sums. Scalar accesses are unmasked. ``vld`` and ``vst`` take bytes at any alignment, and byte *j* is active when bit *j* of ``mk`` and lane ``j/4`` of ``EXEC`` are set. A gather or scatter lane is active when bit ``4i`` of ``mk`` and lane *i* of ``EXEC`` are set, and accesses one 32-bit word. When several active scatter lanes write the same word, the highest lane wins. Opcodes 0x10 to 0x17 are reserved for the packet queue instructions and 0x18 to 0x1F for DMA commands, and raise ``ILLEGAL`` in this release.
+Addresses are 32-bit sums. Scalar accesses are unmasked. ``vld`` and ``vst`` take bytes at any alignment, and byte *j* is active when bit *j* of ``mk`` and lane ``j/4`` of ``EXEC`` are set. A gather or scatter lane is active when bit ``4i`` of ``mk`` and lane *i* of ``EXEC`` are set, and accesses one 32-bit word. When several active scatter lanes write the same word, the highest lane wins. Opcodes 0x10 to 0x17 are reserved for the packet queue instructions and raise ``ILLEGAL`` in this release. Opcodes 0x18 to 0x1C are the DMA commands described below, and 0x1D to 0x1F are reserved.
 
 Field extract and insert
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -272,6 +272,49 @@ A lane is active when bit ``4i`` of ``mk`` and lane *i* of ``EXEC`` are set. Ina
 A ``w`` of 0 or above 32 raises ``ILLEGAL``. An active lane whose touched bytes reach ``DMEM_BYTES`` or beyond raises ``RANGE``. There is no alignment fault. Bytes of the ingress ring that are not yet written make an extract or insert wait, as loads do.
 
 Faults of slot 1 are ``MISALIGNED`` for a halfword at an odd address, a word or an active gather or scatter lane at an address that is not a multiple of 4, and ``RANGE`` for any active byte at or beyond ``DMEM_BYTES``. Masked-off bytes and lanes are not checked. A vector access with no active byte performs no access.
+
+DMA commands
+~~~~~~~~~~~~
+
+The DMA moves data between data memory and host memory over the AXI4 memory master. A command names one of eight tags (``t0`` to ``t7``) in bits 2:0. Each tag has a scoreboard bit, which the command sets when it issues and clears when it completes. A command whose tag is pending waits in ID, as a bundle waits for a pending destination register, and ``dmwait`` waits for the tag as for a source.
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - Assembler
+     - Fields
+     - Operation
+   * - 0x18
+     - ``dmrd tag, ra, rb, rc``
+     - ``ra`` 20:16, ``rb`` 15:11, ``rc`` 10:6, tag 2:0
+     - block read: ``rc`` bytes from host address ``H`` to data memory from ``rb``
+   * - 0x19
+     - ``dmwr tag, ra, rb, rc``
+     - as ``dmrd``
+     - block write: ``rc`` bytes from data memory at ``rb`` to host address ``H``
+   * - 0x1A
+     - ``dmtrd tag, ra, va, vb, mk``
+     - ``ra`` 20:16, ``va`` 15:11, ``vb`` 10:6, ``mk`` 5:3, tag 2:0
+     - table read: for every active lane *i*, the 64 bytes at host address ``H + va.lane[i]`` go to data memory from ``vb.lane[i]``
+   * - 0x1B
+     - ``dmtwr tag, ra, va, vb, mk``
+     - as ``dmtrd``
+     - table write: for every active lane *i*, the 64 bytes of data memory from ``vb.lane[i]`` go to host address ``H + va.lane[i]``
+   * - 0x1C
+     - ``dmwait rd, tag``
+     - ``rd`` 25:21, tag 2:0
+     - waits until the tag has completed, then ``rd`` = the tag's status
+
+The host address ``H`` is the 64-bit value ``{r(ra+1), ra}``: ``ra`` holds bits 31:0 and the next register bits 63:32. The lane offsets ``va.lane[i]`` are unsigned. Both sides may start at any byte, and a block length is 0 to 65,535 bytes. A block of length zero and a table command with no active lane complete without a transfer. A lane is active when bit ``4i`` of ``mk`` and lane *i* of ``EXEC`` are set. When the destinations of two active lanes overlap, each shared byte receives the data of one of the two lanes.
+
+The status that ``dmwait`` returns is 0 when every response of the command was OKAY. Bit 0 is set when some response was SLVERR and bit 1 when some response was DECERR. An error response does not stop the command. The rest of its transfers are performed, its tag completes, and interrupt cause 4 (DMA error) is raised, but the core does not fault. A read beat that gets an error response writes nothing to data memory, so those destination bytes keep their old value. Writes that get an error response leave the host bytes of their burst undefined.
+
+A DMA command takes its age when it issues. It reads and writes data memory only after every older load-store access has entered the memory window, so a block write sends bytes that older stores wrote, and an older load of a destination returns the old value. Until its tag completes, a load or CRC read of a destination byte returns either the old or the new value, and a store to a destination byte may be overwritten by the command. A younger store that overlaps the part of a write command's source that the DMA has not read yet waits until it has been read. Two DMA commands are not ordered with each other in either memory, and a program that needs an order waits on the first command's tag.
+
+Faults, in this order: ``COMMAND`` for ``ra`` = ``r31``, a block length above 65,535, or a host range that passes the top of the 64-bit address space (a block ``H + rc`` above 2\ :sup:`64`, or an active lane's ``H + va.lane[i] + 64`` above it); ``RANGE`` when a block's ``rb + rc`` or an active lane's ``vb.lane[i] + 64`` exceeds ``DMEM_BYTES``. Inactive lanes are not checked.
+
+The decode and issue of these opcodes are not built in this release, and the opcodes raise ``ILLEGAL`` until they are. The DMA itself is built and is tested through its command port (see the interface specification).
 
 Slot 2: vector ALU and permute
 ------------------------------
@@ -423,7 +466,7 @@ A fault leaves the whole bundle uncommitted: no register, memory, loop, mask, do
      - a divergent branch with the stack full, ``dpop`` of an empty stack
    * - 7
      - ``COMMAND``
-     - bad CRC or checksum command
+     - bad CRC, checksum or DMA command
 
 Doorbells
 ---------

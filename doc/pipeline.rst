@@ -75,6 +75,43 @@ A bundle also waits in ID in these cases:
 
 A store in the same bundle as ``dbset`` is not waited for. Place the store in an earlier bundle when the host reads the stored data after the doorbell.
 
+DMA
+---
+
+The DMA ``bmt_dma`` takes the slot-1 DMA commands through its own command port, beside the load-store unit. It registers the micro-op in EX1, checks it there and reports any fault with the other EX1 faults, and queues the command when the bundle commits. The two vector operands of a table command come from the slot-1 vector read ports. The micro-op is the packed struct ``dma_uop_t`` in ``bmt_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``pipe_dma_uop``
+     - in
+     - command in ID: op, tag, host address, data memory address, length, mask, ``EXEC`` and age
+   * - ``vrf_dma_va``, ``vrf_dma_vb``
+     - in
+     - lane host offsets and lane data memory addresses of a table command
+   * - ``pipe_all_commit``
+     - in
+     - the bundle in EX1 commits
+   * - ``dma_pipe_ready``
+     - out
+     - the DMA can take a command in the next cycle
+   * - ``dma_pipe_fault``
+     - out
+     - ``COMMAND`` or ``RANGE`` of the command in EX1
+   * - ``dma_pipe_done``
+     - out
+     - one-cycle completion of a tag with its 2-bit status, at most one per cycle
+   * - ``dma_host_err``
+     - out
+     - one-cycle pulse with a completion whose status is not zero
+
+Each tag has one scoreboard bit. Issue sets it for a DMA command and ``dma_pipe_done`` clears it. ``dmwait`` reads the status that arrived with the completion, so the pipeline keeps one 2-bit status per tag. The DMA never receives a command on a pending tag, and its checker flags one.
+
+The decode and issue of the DMA opcodes are not built in this release, and they still raise ``ILLEGAL``.
+
 Faults
 ------
 
