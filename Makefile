@@ -12,11 +12,12 @@ include tools/tools.mk
 include dv/model/model.mk
 include dv/unit/ldm/ldm.mk
 include dv/unit/ccu/ccu.mk
+include dv/unit/dma/dma.mk
 include dv/tb/tb.mk
 include dv/tests/crc/crc.mk
 include formal/ccu_fold/ccu_fold.mk
 
-TEST_SUITES := test-model test-ldm test-ccu test-top test-crc
+TEST_SUITES := test-model test-ldm test-ccu test-dma test-top test-crc
 
 .PHONY: all lint test elab model formal mutants mutants-run $(addprefix lint-,$(BUILDS))
 

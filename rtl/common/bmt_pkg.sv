@@ -409,6 +409,38 @@ package bmt_pkg;
   localparam int unsigned LDM_REQ_HOST = 4;
   localparam int unsigned LDM_NUM_REQ = 5;
 
+  // DMA commands from slot 1
+  localparam int unsigned DMA_TAGS = 8;
+  localparam int unsigned DMA_TAG_W = 3;
+  localparam int unsigned DMA_MAX_LEN = 65535;
+  localparam int unsigned DMA_STATUS_W = 2;
+
+  typedef enum logic [1:0] {
+    DMA_BLOCK_READ  = 2'd0,
+    DMA_BLOCK_WRITE = 2'd1,
+    DMA_TABLE_READ  = 2'd2,
+    DMA_TABLE_WRITE = 2'd3
+  } dma_op_e;
+
+  typedef struct packed {
+    logic                  valid;
+    dma_op_e               op;
+    logic [DMA_TAG_W-1:0]  tag;
+    logic [MEM_ADDR_W-1:0] host_addr;
+    logic [XLEN-1:0]       dmem_addr;
+    logic [XLEN-1:0]       len;
+    logic [VBYTES-1:0]     mask;
+    logic [NUM_LANES-1:0]  exec;
+    logic [SEQ_W-1:0]      seq;
+  } dma_uop_t;
+
+  // Status bit 0 is SLVERR seen, bit 1 DECERR seen
+  typedef struct packed {
+    logic                    valid;
+    logic [DMA_TAG_W-1:0]    tag;
+    logic [DMA_STATUS_W-1:0] status;
+  } dma_done_t;
+
   // Core reset length in cycles
   localparam int unsigned CORE_RESET_CYCLES = 16;
 

@@ -1,0 +1,1 @@
+rtl/check/bmt_dma_chk.sv

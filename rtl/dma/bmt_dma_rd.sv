@@ -1,0 +1,203 @@
+// DMA read path: read bursts, read data into data memory
+
+module bmt_dma_rd
+  import bmt_pkg::*;
+  import bmt_dma_pkg::*;
+(
+  input  logic                             clk,
+  input  logic                             rst_n,
+
+  // Bursts from the walker
+  input  logic                             walk_rd_valid,
+  input  dma_burst_t                       walk_rd_burst,
+  output logic                             rd_walk_ready,
+
+  // Read address to the port
+  input  logic                             axi_rd_id_avail,
+  input  logic [DMA_RD_ID_W-1:0]           axi_rd_id_free,
+  input  logic                             axi_rd_ar_ready,
+  output logic                             rd_axi_ar_valid,
+  output logic [DMA_RD_ID_W-1:0]           rd_axi_ar_id,
+  output logic [MEM_ADDR_W-1:0]            rd_axi_ar_addr,
+  output logic [DMA_ALEN_W-1:0]            rd_axi_ar_len,
+
+  // Read data from the port
+  input  logic                             axi_rd_r_valid,
+  input  logic [DMA_RD_ID_W-1:0]           axi_rd_r_id,
+  input  logic [MEM_DATA_W-1:0]            axi_rd_r_data,
+  input  logic [1:0]                       axi_rd_r_resp,
+  output logic                             rd_axi_r_ready,
+
+  // Tag accounting
+  input  logic [DMA_TAGS-1:0]              cmd_rd_ordered,
+  output logic                             rd_cmd_inc_valid,
+  output logic [DMA_TAG_W-1:0]             rd_cmd_inc_tag,
+  output logic [DMA_INC_W-1:0]             rd_cmd_inc_beats,
+  output logic                             rd_cmd_issued_valid,
+  output logic [DMA_TAG_W-1:0]             rd_cmd_issued_tag,
+  output logic                             rd_cmd_dec_valid,
+  output logic [DMA_TAG_W-1:0]             rd_cmd_dec_tag,
+  output logic                             rd_cmd_skip_valid,
+  output logic [DMA_TAG_W-1:0]             rd_cmd_skip_tag,
+  output logic                             rd_cmd_err_valid,
+  output logic [DMA_TAG_W-1:0]             rd_cmd_err_tag,
+  output logic [DMA_STATUS_W-1:0]          rd_cmd_err_status,
+
+  // Data memory writes
+  output logic                             rd_ldm_valid,
+  output ldm_req_t                         rd_ldm_req,
+  input  logic                             ldm_rd_ready,
+  input  logic                             ldm_rd_rsp_valid,
+  input  logic [DMA_LDM_IDX_W-1:0]         ldm_rd_rsp_idx,
+
+  output logic                             rd_busy
+);
+
+  // Address issue
+  logic                                    burst_take;
+  logic                                    ar_issue;
+
+  // Per-ID progress
+  dma_ctx_t [DMA_RD_IDS-1:0]               ctx_q;
+  dma_ctx_t                                r_ctx;
+  logic [DMA_NBYTES_W-1:0]                 r_nbytes;
+  logic                                    r_take;
+
+  // Beat stage
+  logic                                    beat_valid_q;
+  logic [DMA_TAG_W-1:0]                    beat_tag_q;
+  logic [DMEM_ADDR_W-1:0]                  beat_dmem_q;
+  logic [DMA_OFF_W-1:0]                    beat_offset_q;
+  logic [DMA_NBYTES_W-1:0]                 beat_nbytes_q;
+  logic                                    beat_error_q;
+  logic [MEM_DATA_W-1:0]                   beat_data_q;
+  logic                                    beat_move;
+  logic                                    beat_write;
+
+  // Data memory write slots
+  logic                                    slot_idle;
+  logic [DMA_LDM_SLOTS-1:0][DMA_TAG_W-1:0] slot_tag_q;
+  logic                                    slot_avail;
+  logic [DMA_LDM_IDX_W-1:0]                slot_free;
+
+  // Issue a burst when the port has a free ID
+  assign rd_walk_ready = walk_rd_burst.empty || (axi_rd_ar_ready && axi_rd_id_avail);
+  assign burst_take = walk_rd_valid && rd_walk_ready;
+  assign ar_issue = burst_take && !walk_rd_burst.empty;
+
+  assign rd_axi_ar_valid = ar_issue;
+  assign rd_axi_ar_id = axi_rd_id_free;
+  assign rd_axi_ar_addr = {walk_rd_burst.host_addr[MEM_ADDR_W-1:DMA_OFF_W], {DMA_OFF_W{1'b0}}};
+  assign rd_axi_ar_len = walk_rd_burst.beats_m1;
+
+  assign rd_cmd_inc_valid = ar_issue;
+  assign rd_cmd_inc_tag = walk_rd_burst.tag;
+  assign rd_cmd_inc_beats = DMA_INC_W'(walk_rd_burst.beats_m1) + 1'b1;
+  assign rd_cmd_issued_valid = burst_take && walk_rd_burst.cmd_last;
+  assign rd_cmd_issued_tag = walk_rd_burst.tag;
+
+  // Look up the beat's place from its ID
+  assign r_take = axi_rd_r_valid && rd_axi_r_ready;
+  assign r_ctx = ctx_q[axi_rd_r_id];
+  assign r_nbytes = beat_bytes(r_ctx.offset, r_ctx.left);
+
+  for (genvar id = 0; id < DMA_RD_IDS; id++) begin : g_ctx
+    logic alloc_here;
+    logic beat_here;
+
+    assign alloc_here = ar_issue && (axi_rd_id_free == DMA_RD_ID_W'(id));
+    assign beat_here = r_take && (axi_rd_r_id == DMA_RD_ID_W'(id));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ctx_q[id] <= '0;
+      end else if (alloc_here) begin
+        ctx_q[id].tag <= walk_rd_burst.tag;
+        ctx_q[id].dmem_addr <= walk_rd_burst.dmem_addr;
+        ctx_q[id].offset <= walk_rd_burst.host_addr[DMA_OFF_W-1:0];
+        ctx_q[id].left <= walk_rd_burst.bytes;
+      end else if (beat_here) begin
+        ctx_q[id].dmem_addr <= ctx_q[id].dmem_addr + DMEM_ADDR_W'(r_nbytes);
+        ctx_q[id].offset <= '0;
+        ctx_q[id].left <= ctx_q[id].left - DMA_BBYTES_W'(r_nbytes);
+      end
+    end
+  end
+
+  // Record error responses against the tag
+  assign rd_cmd_err_valid = r_take && axi_rd_r_resp[1];
+  assign rd_cmd_err_tag = r_ctx.tag;
+  assign rd_cmd_err_status = {axi_rd_r_resp == DMA_RESP_DECERR, axi_rd_r_resp == DMA_RESP_SLVERR};
+
+  // Capture the beat
+  assign rd_axi_r_ready = !beat_valid_q || beat_move;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+    end else if (r_take || beat_move) begin
+      beat_valid_q <= r_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_take) begin
+      beat_tag_q <= r_ctx.tag;
+      beat_dmem_q <= r_ctx.dmem_addr;
+      beat_offset_q <= r_ctx.offset;
+      beat_nbytes_q <= r_nbytes;
+      beat_error_q <= axi_rd_r_resp[1];
+      beat_data_q <= axi_rd_r_data;
+    end
+  end
+
+  // Write the beat's bytes, or drop a beat with an error response
+  bmt_dma_idpool #(
+    .IDS  (DMA_LDM_SLOTS),
+    .ID_W (DMA_LDM_IDX_W)
+  ) u_slots (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .alloc_valid (beat_write && ldm_rd_ready),
+    .alloc_id    (slot_free),
+    .free_valid  (ldm_rd_rsp_valid),
+    .free_id     (ldm_rd_rsp_idx),
+    .pool_avail  (slot_avail),
+    .pool_free_id(slot_free),
+    .pool_empty  (slot_idle)
+  );
+  assign beat_write = beat_valid_q && !beat_error_q && cmd_rd_ordered[beat_tag_q] && slot_avail;
+  assign beat_move = beat_valid_q && (beat_error_q || (beat_write && ldm_rd_ready));
+
+  assign rd_ldm_valid = beat_write;
+
+  always_comb begin
+    rd_ldm_req = '0;
+    rd_ldm_req.kind = LDM_BLOCK;
+    rd_ldm_req.write = 1'b1;
+    rd_ldm_req.addr = beat_dmem_q;
+    rd_ldm_req.strb = low_strobes(beat_nbytes_q);
+    rd_ldm_req.wdata = beat_data_q >> (8 * beat_offset_q);
+    rd_ldm_req.tag = {1'b1, slot_free};
+  end
+
+  assign rd_cmd_skip_valid = beat_valid_q && beat_error_q;
+  assign rd_cmd_skip_tag = beat_tag_q;
+
+  // Remember the tag of each data memory write until its response
+  for (genvar s = 0; s < DMA_LDM_SLOTS; s++) begin : g_slot
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_tag_q[s] <= '0;
+      end else if (beat_write && ldm_rd_ready && (slot_free == DMA_LDM_IDX_W'(s))) begin
+        slot_tag_q[s] <= beat_tag_q;
+      end
+    end
+  end
+
+  assign rd_cmd_dec_valid = ldm_rd_rsp_valid;
+  assign rd_cmd_dec_tag = slot_tag_q[ldm_rd_rsp_idx];
+
+  assign rd_busy = walk_rd_valid || beat_valid_q || !slot_idle;
+
+endmodule
