@@ -20,6 +20,7 @@ UNITS = {
     "ldm": ("rtl/mem/ldm.f", "test-ldm"),
     "ccu": ("rtl/ccu/ccu.f", "test-ccu"),
     "host": ("rtl/host/host.f", "test-top"),
+    "dma": ("rtl/dma/dma.f", "test-dma"),
 }
 
 # Fixed operator list, tried in this order on each drawn line
@@ -104,7 +105,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=20261220)
+    parser.add_argument("--units", default="", help="comma-separated units to draw for, all by default")
     args = parser.parse_args()
+    units = args.units.split(",") if args.units else list(UNITS)
 
     existing = []
     if TABLE.exists():
@@ -113,12 +116,12 @@ def main():
     taken = {(row["file"], int(row["line"])) for row in existing}
 
     # Draw half control and half data lines, then spread them over the units
-    pool = [row for row in candidates() if (row[2], row[3]) not in taken]
+    pool = [row for row in candidates() if (row[2], row[3]) not in taken and row[0] in units]
     drawn = []
     for kind in ("control", "data"):
         picks = shuffled([row for row in pool if row[1] == kind], args.seed)
         per_unit = {}
-        quota = -(-args.count // 2 // len(UNITS))
+        quota = -(-args.count // 2 // len(units))
         for row in picks:
             if len([d for d in drawn if d[1] == kind]) == args.count // 2:
                 break
