@@ -4,184 +4,184 @@ module bmt_dma
   import bmt_pkg::*;
   import bmt_dma_pkg::*;
 #(
-  parameter int unsigned DMEM_BYTES = 262144
+    parameter int unsigned DMEM_BYTES = 262144
 ) (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic                          core_rst_n,
+    input logic clk,
+    input logic rst_n,
+    input logic core_rst_n,
 
-  // Commands from slot 1
-  input  dma_uop_t                      pipe_dma_uop,
-  input  logic [VLEN-1:0]               vrf_dma_va,
-  input  logic [VLEN-1:0]               vrf_dma_vb,
-  input  logic                          pipe_all_commit,
-  output logic                          dma_pipe_ready,
-  output fault_t                        dma_pipe_fault,
-  output dma_done_t                     dma_pipe_done,
-  output logic                          dma_host_err,
+    // Commands from slot 1
+    input  dma_uop_t             pipe_dma_uop,
+    input  logic      [VLEN-1:0] vrf_dma_va,
+    input  logic      [VLEN-1:0] vrf_dma_vb,
+    input  logic                 pipe_all_commit,
+    output logic                 dma_pipe_ready,
+    output fault_t               dma_pipe_fault,
+    output dma_done_t            dma_pipe_done,
+    output logic                 dma_host_err,
 
-  // Data memory window port
-  output logic                          dma_ldm_req_valid,
-  input  logic                          ldm_dma_req_ready,
-  output ldm_req_t                      dma_ldm_req,
-  input  ldm_rsp_t                      ldm_dma_rsp,
+    // Data memory window port
+    output logic     dma_ldm_req_valid,
+    input  logic     ldm_dma_req_ready,
+    output ldm_req_t dma_ldm_req,
+    input  ldm_rsp_t ldm_dma_rsp,
 
-  // Order against the load-store unit
-  input  logic                          lsu_dma_pending_valid,
-  input  logic [SEQ_W-1:0]              lsu_dma_pending_seq,
-  output engine_range_t [DMA_TAGS-1:0]  dma_lsu_unread,
+    // Order against the load-store unit
+    input  logic                         lsu_dma_pending_valid,
+    input  logic          [   SEQ_W-1:0] lsu_dma_pending_seq,
+    output engine_range_t [DMA_TAGS-1:0] dma_lsu_unread,
 
-  // Memory master
-  output logic [MEM_ID_W-1:0]           mem_awid,
-  output logic [MEM_ADDR_W-1:0]         mem_awaddr,
-  output logic [7:0]                    mem_awlen,
-  output logic [2:0]                    mem_awsize,
-  output logic [1:0]                    mem_awburst,
-  output logic                          mem_awvalid,
-  input  logic                          mem_awready,
-  output logic [MEM_DATA_W-1:0]         mem_wdata,
-  output logic [MEM_DATA_W/8-1:0]       mem_wstrb,
-  output logic                          mem_wlast,
-  output logic                          mem_wvalid,
-  input  logic                          mem_wready,
-  input  logic [MEM_ID_W-1:0]           mem_bid,
-  input  logic [1:0]                    mem_bresp,
-  input  logic                          mem_bvalid,
-  output logic                          mem_bready,
-  output logic [MEM_ID_W-1:0]           mem_arid,
-  output logic [MEM_ADDR_W-1:0]         mem_araddr,
-  output logic [7:0]                    mem_arlen,
-  output logic [2:0]                    mem_arsize,
-  output logic [1:0]                    mem_arburst,
-  output logic                          mem_arvalid,
-  input  logic                          mem_arready,
-  input  logic [MEM_ID_W-1:0]           mem_rid,
-  input  logic [MEM_DATA_W-1:0]         mem_rdata,
-  input  logic [1:0]                    mem_rresp,
-  input  logic                          mem_rlast,
-  input  logic                          mem_rvalid,
-  output logic                          mem_rready,
+    // Memory master
+    output logic [    MEM_ID_W-1:0] mem_awid,
+    output logic [  MEM_ADDR_W-1:0] mem_awaddr,
+    output logic [             7:0] mem_awlen,
+    output logic [             2:0] mem_awsize,
+    output logic [             1:0] mem_awburst,
+    output logic                    mem_awvalid,
+    input  logic                    mem_awready,
+    output logic [  MEM_DATA_W-1:0] mem_wdata,
+    output logic [MEM_DATA_W/8-1:0] mem_wstrb,
+    output logic                    mem_wlast,
+    output logic                    mem_wvalid,
+    input  logic                    mem_wready,
+    input  logic [    MEM_ID_W-1:0] mem_bid,
+    input  logic [             1:0] mem_bresp,
+    input  logic                    mem_bvalid,
+    output logic                    mem_bready,
+    output logic [    MEM_ID_W-1:0] mem_arid,
+    output logic [  MEM_ADDR_W-1:0] mem_araddr,
+    output logic [             7:0] mem_arlen,
+    output logic [             2:0] mem_arsize,
+    output logic [             1:0] mem_arburst,
+    output logic                    mem_arvalid,
+    input  logic                    mem_arready,
+    input  logic [    MEM_ID_W-1:0] mem_rid,
+    input  logic [  MEM_DATA_W-1:0] mem_rdata,
+    input  logic [             1:0] mem_rresp,
+    input  logic                    mem_rlast,
+    input  logic                    mem_rvalid,
+    output logic                    mem_rready,
 
-  output logic                          dma_busy
+    output logic dma_busy
 );
 
   localparam int unsigned HOST_END_W = MEM_ADDR_W + 2;
   localparam int unsigned DMEM_END_W = XLEN + 1;
 
   // EX1 stage
-  dma_uop_t                                      uop_ex1;
-  logic [NUM_LANES-1:0][LANE_W-1:0]              va_ex1;
-  logic [NUM_LANES-1:0][LANE_W-1:0]              vb_ex1;
-  logic                                          table_ex1;
-  logic [NUM_LANES-1:0]                          lane_active_ex1;
-  logic                                          len_bad_ex1;
-  logic                                          host_bad_ex1;
-  logic                                          dmem_bad_ex1;
-  logic [NUM_LANES-1:0]                          lane_host_bad_ex1;
-  logic [NUM_LANES-1:0]                          lane_dmem_bad_ex1;
-  logic [HOST_END_W-1:0]                         host_end_ex1;
-  logic [DMEM_END_W-1:0]                         dmem_end_ex1;
-  logic                                          push_ex1;
-  dma_cmd_t                                      cmd_ex1;
-  logic [NUM_LANES-1:0][XLEN-1:0]                lane_offset_ex1;
-  logic [NUM_LANES-1:0][DMEM_ADDR_W-1:0]         lane_dmem_ex1;
-  logic [DMEM_ADDR_W-1:0]                        src_lo_ex1;
-  logic [DMEM_ADDR_W:0]                          src_hi_ex1;
-  logic [DMEM_ADDR_W-1:0]                        lane_lo_ex1;
-  logic [DMEM_ADDR_W-1:0]                        lane_hi_ex1;
+  dma_uop_t                                                          uop_ex1;
+  logic       [     NUM_LANES-1:0][     LANE_W-1:0]                  va_ex1;
+  logic       [     NUM_LANES-1:0][     LANE_W-1:0]                  vb_ex1;
+  logic                                                              table_ex1;
+  logic       [     NUM_LANES-1:0]                                   lane_active_ex1;
+  logic                                                              len_bad_ex1;
+  logic                                                              host_bad_ex1;
+  logic                                                              dmem_bad_ex1;
+  logic       [     NUM_LANES-1:0]                                   lane_host_bad_ex1;
+  logic       [     NUM_LANES-1:0]                                   lane_dmem_bad_ex1;
+  logic       [    HOST_END_W-1:0]                                   host_end_ex1;
+  logic       [    DMEM_END_W-1:0]                                   dmem_end_ex1;
+  logic                                                              push_ex1;
+  dma_cmd_t                                                          cmd_ex1;
+  logic       [     NUM_LANES-1:0][       XLEN-1:0]                  lane_offset_ex1;
+  logic       [     NUM_LANES-1:0][DMEM_ADDR_W-1:0]                  lane_dmem_ex1;
+  logic       [   DMEM_ADDR_W-1:0]                                   src_lo_ex1;
+  logic       [     DMEM_ADDR_W:0]                                   src_hi_ex1;
+  logic       [   DMEM_ADDR_W-1:0]                                   lane_lo_ex1;
+  logic       [   DMEM_ADDR_W-1:0]                                   lane_hi_ex1;
 
   // Command table and walkers
-  logic                                          cmd_rdwalk_valid;
-  logic [DMA_TAG_W-1:0]                          cmd_rdwalk_tag;
-  logic                                          rdwalk_cmd_pop;
-  logic                                          cmd_wrwalk_valid;
-  logic [DMA_TAG_W-1:0]                          cmd_wrwalk_tag;
-  logic                                          wrwalk_cmd_pop;
-  dma_cmd_t [DMA_TAGS-1:0]                       cmd_all_cmd;
-  logic [DMA_TAGS-1:0][NUM_LANES-1:0][XLEN-1:0]  cmd_all_lane_offset;
-  logic [DMA_TAGS-1:0][NUM_LANES-1:0][DMEM_ADDR_W-1:0] cmd_all_lane_dmem;
-  logic [DMA_TAGS-1:0]                           cmd_all_ordered;
-  logic                                          cmd_busy;
-  logic                                          walk_rd_valid;
-  dma_burst_t                                    walk_rd_burst;
-  logic                                          rd_walk_ready;
-  logic                                          walk_wr_valid;
-  dma_burst_t                                    walk_wr_burst;
-  logic                                          wr_walk_ready;
-  logic                                          rdwalk_busy;
-  logic                                          wrwalk_busy;
+  logic                                                              cmd_rdwalk_valid;
+  logic       [     DMA_TAG_W-1:0]                                   cmd_rdwalk_tag;
+  logic                                                              rdwalk_cmd_pop;
+  logic                                                              cmd_wrwalk_valid;
+  logic       [     DMA_TAG_W-1:0]                                   cmd_wrwalk_tag;
+  logic                                                              wrwalk_cmd_pop;
+  dma_cmd_t   [      DMA_TAGS-1:0]                                   cmd_all_cmd;
+  logic       [      DMA_TAGS-1:0][  NUM_LANES-1:0][       XLEN-1:0] cmd_all_lane_offset;
+  logic       [      DMA_TAGS-1:0][  NUM_LANES-1:0][DMEM_ADDR_W-1:0] cmd_all_lane_dmem;
+  logic       [      DMA_TAGS-1:0]                                   cmd_all_ordered;
+  logic                                                              cmd_busy;
+  logic                                                              walk_rd_valid;
+  dma_burst_t                                                        walk_rd_burst;
+  logic                                                              rd_walk_ready;
+  logic                                                              walk_wr_valid;
+  dma_burst_t                                                        walk_wr_burst;
+  logic                                                              wr_walk_ready;
+  logic                                                              rdwalk_busy;
+  logic                                                              wrwalk_busy;
 
   // Engine events
-  logic                                          rd_cmd_inc_valid;
-  logic [DMA_TAG_W-1:0]                          rd_cmd_inc_tag;
-  logic [DMA_INC_W-1:0]                          rd_cmd_inc_beats;
-  logic                                          rd_cmd_issued_valid;
-  logic [DMA_TAG_W-1:0]                          rd_cmd_issued_tag;
-  logic                                          rd_cmd_dec_valid;
-  logic [DMA_TAG_W-1:0]                          rd_cmd_dec_tag;
-  logic                                          rd_cmd_skip_valid;
-  logic [DMA_TAG_W-1:0]                          rd_cmd_skip_tag;
-  logic                                          rd_cmd_err_valid;
-  logic [DMA_TAG_W-1:0]                          rd_cmd_err_tag;
-  logic [DMA_STATUS_W-1:0]                       rd_cmd_err_status;
-  logic                                          wr_cmd_inc_valid;
-  logic [DMA_TAG_W-1:0]                          wr_cmd_inc_tag;
-  logic                                          wr_cmd_issued_valid;
-  logic [DMA_TAG_W-1:0]                          wr_cmd_issued_tag;
-  logic                                          wr_cmd_dec_valid;
-  logic [DMA_TAG_W-1:0]                          wr_cmd_dec_tag;
-  logic                                          wr_cmd_err_valid;
-  logic [DMA_TAG_W-1:0]                          wr_cmd_err_tag;
-  logic [DMA_STATUS_W-1:0]                       wr_cmd_err_status;
-  logic                                          wr_cmd_read_valid;
-  logic [DMA_TAG_W-1:0]                          wr_cmd_read_tag;
-  logic [DMEM_ADDR_W-1:0]                        wr_cmd_read_lo;
-  logic                                          rd_busy;
-  logic                                          wr_busy;
+  logic                                                              rd_cmd_inc_valid;
+  logic       [     DMA_TAG_W-1:0]                                   rd_cmd_inc_tag;
+  logic       [     DMA_INC_W-1:0]                                   rd_cmd_inc_beats;
+  logic                                                              rd_cmd_issued_valid;
+  logic       [     DMA_TAG_W-1:0]                                   rd_cmd_issued_tag;
+  logic                                                              rd_cmd_dec_valid;
+  logic       [     DMA_TAG_W-1:0]                                   rd_cmd_dec_tag;
+  logic                                                              rd_cmd_skip_valid;
+  logic       [     DMA_TAG_W-1:0]                                   rd_cmd_skip_tag;
+  logic                                                              rd_cmd_err_valid;
+  logic       [     DMA_TAG_W-1:0]                                   rd_cmd_err_tag;
+  logic       [  DMA_STATUS_W-1:0]                                   rd_cmd_err_status;
+  logic                                                              wr_cmd_inc_valid;
+  logic       [     DMA_TAG_W-1:0]                                   wr_cmd_inc_tag;
+  logic                                                              wr_cmd_issued_valid;
+  logic       [     DMA_TAG_W-1:0]                                   wr_cmd_issued_tag;
+  logic                                                              wr_cmd_dec_valid;
+  logic       [     DMA_TAG_W-1:0]                                   wr_cmd_dec_tag;
+  logic                                                              wr_cmd_err_valid;
+  logic       [     DMA_TAG_W-1:0]                                   wr_cmd_err_tag;
+  logic       [  DMA_STATUS_W-1:0]                                   wr_cmd_err_status;
+  logic                                                              wr_cmd_read_valid;
+  logic       [     DMA_TAG_W-1:0]                                   wr_cmd_read_tag;
+  logic       [   DMEM_ADDR_W-1:0]                                   wr_cmd_read_lo;
+  logic                                                              rd_busy;
+  logic                                                              wr_busy;
 
   // Data memory port
-  logic                                          rd_ldm_valid;
-  ldm_req_t                                      rd_ldm_req;
-  logic                                          ldm_rd_ready;
-  logic                                          wr_ldm_valid;
-  ldm_req_t                                      wr_ldm_req;
-  logic                                          ldm_wr_ready;
-  logic                                          ldm_req_valid_q;
-  ldm_req_t                                      ldm_req_q;
-  logic                                          ldm_free;
-  logic                                          prefer_write_q;
-  logic                                          grant_rd;
-  logic                                          grant_wr;
+  logic                                                              rd_ldm_valid;
+  ldm_req_t                                                          rd_ldm_req;
+  logic                                                              ldm_rd_ready;
+  logic                                                              wr_ldm_valid;
+  ldm_req_t                                                          wr_ldm_req;
+  logic                                                              ldm_wr_ready;
+  logic                                                              ldm_req_valid_q;
+  ldm_req_t                                                          ldm_req_q;
+  logic                                                              ldm_free;
+  logic                                                              prefer_write_q;
+  logic                                                              grant_rd;
+  logic                                                              grant_wr;
 
   // Port
-  logic                                          rd_axi_ar_valid;
-  logic [DMA_RD_ID_W-1:0]                        rd_axi_ar_id;
-  logic [MEM_ADDR_W-1:0]                         rd_axi_ar_addr;
-  logic [DMA_ALEN_W-1:0]                         rd_axi_ar_len;
-  logic                                          axi_rd_ar_ready;
-  logic                                          axi_rd_id_avail;
-  logic [DMA_RD_ID_W-1:0]                        axi_rd_id_free;
-  logic                                          axi_rd_r_valid;
-  logic [DMA_RD_ID_W-1:0]                        axi_rd_r_id;
-  logic [MEM_DATA_W-1:0]                         axi_rd_r_data;
-  logic [1:0]                                    axi_rd_r_resp;
-  logic                                          rd_axi_r_ready;
-  logic                                          wr_axi_aw_valid;
-  logic [DMA_WR_ID_W-1:0]                        wr_axi_aw_id;
-  logic [MEM_ADDR_W-1:0]                         wr_axi_aw_addr;
-  logic [DMA_ALEN_W-1:0]                         wr_axi_aw_len;
-  logic                                          axi_wr_aw_ready;
-  logic                                          axi_wr_id_avail;
-  logic [DMA_WR_ID_W-1:0]                        axi_wr_id_free;
-  logic                                          wr_axi_w_valid;
-  logic [MEM_DATA_W-1:0]                         wr_axi_w_data;
-  logic [DMA_BEAT_BYTES-1:0]                     wr_axi_w_strb;
-  logic                                          axi_wr_w_ready;
-  logic                                          axi_wr_b_valid;
-  logic [DMA_WR_ID_W-1:0]                        axi_wr_b_id;
-  logic [1:0]                                    axi_wr_b_resp;
-  logic                                          axi_all_flush;
-  logic                                          core_live_q;
+  logic                                                              rd_axi_ar_valid;
+  logic       [   DMA_RD_ID_W-1:0]                                   rd_axi_ar_id;
+  logic       [    MEM_ADDR_W-1:0]                                   rd_axi_ar_addr;
+  logic       [    DMA_ALEN_W-1:0]                                   rd_axi_ar_len;
+  logic                                                              axi_rd_ar_ready;
+  logic                                                              axi_rd_id_avail;
+  logic       [   DMA_RD_ID_W-1:0]                                   axi_rd_id_free;
+  logic                                                              axi_rd_r_valid;
+  logic       [   DMA_RD_ID_W-1:0]                                   axi_rd_r_id;
+  logic       [    MEM_DATA_W-1:0]                                   axi_rd_r_data;
+  logic       [               1:0]                                   axi_rd_r_resp;
+  logic                                                              rd_axi_r_ready;
+  logic                                                              wr_axi_aw_valid;
+  logic       [   DMA_WR_ID_W-1:0]                                   wr_axi_aw_id;
+  logic       [    MEM_ADDR_W-1:0]                                   wr_axi_aw_addr;
+  logic       [    DMA_ALEN_W-1:0]                                   wr_axi_aw_len;
+  logic                                                              axi_wr_aw_ready;
+  logic                                                              axi_wr_id_avail;
+  logic       [   DMA_WR_ID_W-1:0]                                   axi_wr_id_free;
+  logic                                                              wr_axi_w_valid;
+  logic       [    MEM_DATA_W-1:0]                                   wr_axi_w_data;
+  logic       [DMA_BEAT_BYTES-1:0]                                   wr_axi_w_strb;
+  logic                                                              axi_wr_w_ready;
+  logic                                                              axi_wr_b_valid;
+  logic       [   DMA_WR_ID_W-1:0]                                   axi_wr_b_id;
+  logic       [               1:0]                                   axi_wr_b_resp;
+  logic                                                              axi_all_flush;
+  logic                                                              core_live_q;
 
   // Capture the command and its lane operands
   always_ff @(posedge clk or negedge core_rst_n) begin
@@ -276,167 +276,167 @@ module bmt_dma
   assign dma_pipe_ready = 1'b1;
 
   bmt_dma_cmd u_cmd (
-    .clk                  (clk),
-    .rst_n                (core_rst_n),
-    .ex1_cmd_push         (push_ex1),
-    .ex1_cmd_tag          (uop_ex1.tag),
-    .ex1_cmd_cmd          (cmd_ex1),
-    .ex1_cmd_seq          (uop_ex1.seq),
-    .ex1_cmd_lane_offset  (lane_offset_ex1),
-    .ex1_cmd_lane_dmem    (lane_dmem_ex1),
-    .ex1_cmd_src_lo       (src_lo_ex1),
-    .ex1_cmd_src_hi       (src_hi_ex1),
-    .cmd_rdwalk_valid     (cmd_rdwalk_valid),
-    .cmd_rdwalk_tag       (cmd_rdwalk_tag),
-    .rdwalk_cmd_pop       (rdwalk_cmd_pop),
-    .cmd_wrwalk_valid     (cmd_wrwalk_valid),
-    .cmd_wrwalk_tag       (cmd_wrwalk_tag),
-    .wrwalk_cmd_pop       (wrwalk_cmd_pop),
-    .cmd_all_cmd          (cmd_all_cmd),
-    .cmd_all_lane_offset  (cmd_all_lane_offset),
-    .cmd_all_lane_dmem    (cmd_all_lane_dmem),
-    .lsu_dma_pending_valid(lsu_dma_pending_valid),
-    .lsu_dma_pending_seq  (lsu_dma_pending_seq),
-    .cmd_all_ordered      (cmd_all_ordered),
-    .rd_cmd_inc_valid     (rd_cmd_inc_valid),
-    .rd_cmd_inc_tag       (rd_cmd_inc_tag),
-    .rd_cmd_inc_beats     (rd_cmd_inc_beats),
-    .rd_cmd_issued_valid  (rd_cmd_issued_valid),
-    .rd_cmd_issued_tag    (rd_cmd_issued_tag),
-    .rd_cmd_dec_valid     (rd_cmd_dec_valid),
-    .rd_cmd_dec_tag       (rd_cmd_dec_tag),
-    .rd_cmd_skip_valid    (rd_cmd_skip_valid),
-    .rd_cmd_skip_tag      (rd_cmd_skip_tag),
-    .rd_cmd_err_valid     (rd_cmd_err_valid),
-    .rd_cmd_err_tag       (rd_cmd_err_tag),
-    .rd_cmd_err_status    (rd_cmd_err_status),
-    .wr_cmd_inc_valid     (wr_cmd_inc_valid),
-    .wr_cmd_inc_tag       (wr_cmd_inc_tag),
-    .wr_cmd_issued_valid  (wr_cmd_issued_valid),
-    .wr_cmd_issued_tag    (wr_cmd_issued_tag),
-    .wr_cmd_dec_valid     (wr_cmd_dec_valid),
-    .wr_cmd_dec_tag       (wr_cmd_dec_tag),
-    .wr_cmd_err_valid     (wr_cmd_err_valid),
-    .wr_cmd_err_tag       (wr_cmd_err_tag),
-    .wr_cmd_err_status    (wr_cmd_err_status),
-    .wr_cmd_read_valid    (wr_cmd_read_valid),
-    .wr_cmd_read_tag      (wr_cmd_read_tag),
-    .wr_cmd_read_lo       (wr_cmd_read_lo),
-    .cmd_pipe_done        (dma_pipe_done),
-    .cmd_host_err         (dma_host_err),
-    .cmd_lsu_unread       (dma_lsu_unread),
-    .cmd_busy             (cmd_busy)
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .ex1_cmd_push         (push_ex1),
+      .ex1_cmd_tag          (uop_ex1.tag),
+      .ex1_cmd_cmd          (cmd_ex1),
+      .ex1_cmd_seq          (uop_ex1.seq),
+      .ex1_cmd_lane_offset  (lane_offset_ex1),
+      .ex1_cmd_lane_dmem    (lane_dmem_ex1),
+      .ex1_cmd_src_lo       (src_lo_ex1),
+      .ex1_cmd_src_hi       (src_hi_ex1),
+      .cmd_rdwalk_valid     (cmd_rdwalk_valid),
+      .cmd_rdwalk_tag       (cmd_rdwalk_tag),
+      .rdwalk_cmd_pop       (rdwalk_cmd_pop),
+      .cmd_wrwalk_valid     (cmd_wrwalk_valid),
+      .cmd_wrwalk_tag       (cmd_wrwalk_tag),
+      .wrwalk_cmd_pop       (wrwalk_cmd_pop),
+      .cmd_all_cmd          (cmd_all_cmd),
+      .cmd_all_lane_offset  (cmd_all_lane_offset),
+      .cmd_all_lane_dmem    (cmd_all_lane_dmem),
+      .lsu_dma_pending_valid(lsu_dma_pending_valid),
+      .lsu_dma_pending_seq  (lsu_dma_pending_seq),
+      .cmd_all_ordered      (cmd_all_ordered),
+      .rd_cmd_inc_valid     (rd_cmd_inc_valid),
+      .rd_cmd_inc_tag       (rd_cmd_inc_tag),
+      .rd_cmd_inc_beats     (rd_cmd_inc_beats),
+      .rd_cmd_issued_valid  (rd_cmd_issued_valid),
+      .rd_cmd_issued_tag    (rd_cmd_issued_tag),
+      .rd_cmd_dec_valid     (rd_cmd_dec_valid),
+      .rd_cmd_dec_tag       (rd_cmd_dec_tag),
+      .rd_cmd_skip_valid    (rd_cmd_skip_valid),
+      .rd_cmd_skip_tag      (rd_cmd_skip_tag),
+      .rd_cmd_err_valid     (rd_cmd_err_valid),
+      .rd_cmd_err_tag       (rd_cmd_err_tag),
+      .rd_cmd_err_status    (rd_cmd_err_status),
+      .wr_cmd_inc_valid     (wr_cmd_inc_valid),
+      .wr_cmd_inc_tag       (wr_cmd_inc_tag),
+      .wr_cmd_issued_valid  (wr_cmd_issued_valid),
+      .wr_cmd_issued_tag    (wr_cmd_issued_tag),
+      .wr_cmd_dec_valid     (wr_cmd_dec_valid),
+      .wr_cmd_dec_tag       (wr_cmd_dec_tag),
+      .wr_cmd_err_valid     (wr_cmd_err_valid),
+      .wr_cmd_err_tag       (wr_cmd_err_tag),
+      .wr_cmd_err_status    (wr_cmd_err_status),
+      .wr_cmd_read_valid    (wr_cmd_read_valid),
+      .wr_cmd_read_tag      (wr_cmd_read_tag),
+      .wr_cmd_read_lo       (wr_cmd_read_lo),
+      .cmd_pipe_done        (dma_pipe_done),
+      .cmd_host_err         (dma_host_err),
+      .cmd_lsu_unread       (dma_lsu_unread),
+      .cmd_busy             (cmd_busy)
   );
 
   bmt_dma_walk u_rdwalk (
-    .clk                 (clk),
-    .rst_n               (core_rst_n),
-    .queue_walk_valid    (cmd_rdwalk_valid),
-    .queue_walk_tag      (cmd_rdwalk_tag),
-    .walk_queue_pop      (rdwalk_cmd_pop),
-    .cmd_walk_cmd        (cmd_all_cmd[cmd_rdwalk_tag]),
-    .cmd_walk_lane_offset(cmd_all_lane_offset[cmd_rdwalk_tag]),
-    .cmd_walk_lane_dmem  (cmd_all_lane_dmem[cmd_rdwalk_tag]),
-    .walk_eng_valid      (walk_rd_valid),
-    .walk_eng_burst      (walk_rd_burst),
-    .eng_walk_ready      (rd_walk_ready),
-    .walk_busy           (rdwalk_busy)
+      .clk                 (clk),
+      .rst_n               (core_rst_n),
+      .queue_walk_valid    (cmd_rdwalk_valid),
+      .queue_walk_tag      (cmd_rdwalk_tag),
+      .walk_queue_pop      (rdwalk_cmd_pop),
+      .cmd_walk_cmd        (cmd_all_cmd[cmd_rdwalk_tag]),
+      .cmd_walk_lane_offset(cmd_all_lane_offset[cmd_rdwalk_tag]),
+      .cmd_walk_lane_dmem  (cmd_all_lane_dmem[cmd_rdwalk_tag]),
+      .walk_eng_valid      (walk_rd_valid),
+      .walk_eng_burst      (walk_rd_burst),
+      .eng_walk_ready      (rd_walk_ready),
+      .walk_busy           (rdwalk_busy)
   );
 
   bmt_dma_walk u_wrwalk (
-    .clk                 (clk),
-    .rst_n               (core_rst_n),
-    .queue_walk_valid    (cmd_wrwalk_valid),
-    .queue_walk_tag      (cmd_wrwalk_tag),
-    .walk_queue_pop      (wrwalk_cmd_pop),
-    .cmd_walk_cmd        (cmd_all_cmd[cmd_wrwalk_tag]),
-    .cmd_walk_lane_offset(cmd_all_lane_offset[cmd_wrwalk_tag]),
-    .cmd_walk_lane_dmem  (cmd_all_lane_dmem[cmd_wrwalk_tag]),
-    .walk_eng_valid      (walk_wr_valid),
-    .walk_eng_burst      (walk_wr_burst),
-    .eng_walk_ready      (wr_walk_ready),
-    .walk_busy           (wrwalk_busy)
+      .clk                 (clk),
+      .rst_n               (core_rst_n),
+      .queue_walk_valid    (cmd_wrwalk_valid),
+      .queue_walk_tag      (cmd_wrwalk_tag),
+      .walk_queue_pop      (wrwalk_cmd_pop),
+      .cmd_walk_cmd        (cmd_all_cmd[cmd_wrwalk_tag]),
+      .cmd_walk_lane_offset(cmd_all_lane_offset[cmd_wrwalk_tag]),
+      .cmd_walk_lane_dmem  (cmd_all_lane_dmem[cmd_wrwalk_tag]),
+      .walk_eng_valid      (walk_wr_valid),
+      .walk_eng_burst      (walk_wr_burst),
+      .eng_walk_ready      (wr_walk_ready),
+      .walk_busy           (wrwalk_busy)
   );
 
   bmt_dma_rd u_rd (
-    .clk                (clk),
-    .rst_n              (core_rst_n),
-    .walk_rd_valid      (walk_rd_valid),
-    .walk_rd_burst      (walk_rd_burst),
-    .rd_walk_ready      (rd_walk_ready),
-    .axi_rd_id_avail    (axi_rd_id_avail),
-    .axi_rd_id_free     (axi_rd_id_free),
-    .axi_rd_ar_ready    (axi_rd_ar_ready),
-    .rd_axi_ar_valid    (rd_axi_ar_valid),
-    .rd_axi_ar_id       (rd_axi_ar_id),
-    .rd_axi_ar_addr     (rd_axi_ar_addr),
-    .rd_axi_ar_len      (rd_axi_ar_len),
-    .axi_rd_r_valid     (axi_rd_r_valid),
-    .axi_rd_r_id        (axi_rd_r_id),
-    .axi_rd_r_data      (axi_rd_r_data),
-    .axi_rd_r_resp      (axi_rd_r_resp),
-    .rd_axi_r_ready     (rd_axi_r_ready),
-    .cmd_rd_ordered     (cmd_all_ordered),
-    .rd_cmd_inc_valid   (rd_cmd_inc_valid),
-    .rd_cmd_inc_tag     (rd_cmd_inc_tag),
-    .rd_cmd_inc_beats   (rd_cmd_inc_beats),
-    .rd_cmd_issued_valid(rd_cmd_issued_valid),
-    .rd_cmd_issued_tag  (rd_cmd_issued_tag),
-    .rd_cmd_dec_valid   (rd_cmd_dec_valid),
-    .rd_cmd_dec_tag     (rd_cmd_dec_tag),
-    .rd_cmd_skip_valid  (rd_cmd_skip_valid),
-    .rd_cmd_skip_tag    (rd_cmd_skip_tag),
-    .rd_cmd_err_valid   (rd_cmd_err_valid),
-    .rd_cmd_err_tag     (rd_cmd_err_tag),
-    .rd_cmd_err_status  (rd_cmd_err_status),
-    .rd_ldm_valid       (rd_ldm_valid),
-    .rd_ldm_req         (rd_ldm_req),
-    .ldm_rd_ready       (ldm_rd_ready),
-    .ldm_rd_rsp_valid   (ldm_dma_rsp.valid && ldm_dma_rsp.tag[DMA_LDM_IDX_W]),
-    .ldm_rd_rsp_idx     (ldm_dma_rsp.tag[DMA_LDM_IDX_W-1:0]),
-    .rd_busy            (rd_busy)
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .walk_rd_valid      (walk_rd_valid),
+      .walk_rd_burst      (walk_rd_burst),
+      .rd_walk_ready      (rd_walk_ready),
+      .axi_rd_id_avail    (axi_rd_id_avail),
+      .axi_rd_id_free     (axi_rd_id_free),
+      .axi_rd_ar_ready    (axi_rd_ar_ready),
+      .rd_axi_ar_valid    (rd_axi_ar_valid),
+      .rd_axi_ar_id       (rd_axi_ar_id),
+      .rd_axi_ar_addr     (rd_axi_ar_addr),
+      .rd_axi_ar_len      (rd_axi_ar_len),
+      .axi_rd_r_valid     (axi_rd_r_valid),
+      .axi_rd_r_id        (axi_rd_r_id),
+      .axi_rd_r_data      (axi_rd_r_data),
+      .axi_rd_r_resp      (axi_rd_r_resp),
+      .rd_axi_r_ready     (rd_axi_r_ready),
+      .cmd_rd_ordered     (cmd_all_ordered),
+      .rd_cmd_inc_valid   (rd_cmd_inc_valid),
+      .rd_cmd_inc_tag     (rd_cmd_inc_tag),
+      .rd_cmd_inc_beats   (rd_cmd_inc_beats),
+      .rd_cmd_issued_valid(rd_cmd_issued_valid),
+      .rd_cmd_issued_tag  (rd_cmd_issued_tag),
+      .rd_cmd_dec_valid   (rd_cmd_dec_valid),
+      .rd_cmd_dec_tag     (rd_cmd_dec_tag),
+      .rd_cmd_skip_valid  (rd_cmd_skip_valid),
+      .rd_cmd_skip_tag    (rd_cmd_skip_tag),
+      .rd_cmd_err_valid   (rd_cmd_err_valid),
+      .rd_cmd_err_tag     (rd_cmd_err_tag),
+      .rd_cmd_err_status  (rd_cmd_err_status),
+      .rd_ldm_valid       (rd_ldm_valid),
+      .rd_ldm_req         (rd_ldm_req),
+      .ldm_rd_ready       (ldm_rd_ready),
+      .ldm_rd_rsp_valid   (ldm_dma_rsp.valid && ldm_dma_rsp.tag[DMA_LDM_IDX_W]),
+      .ldm_rd_rsp_idx     (ldm_dma_rsp.tag[DMA_LDM_IDX_W-1:0]),
+      .rd_busy            (rd_busy)
   );
 
   bmt_dma_wr u_wr (
-    .clk                (clk),
-    .rst_n              (core_rst_n),
-    .walk_wr_valid      (walk_wr_valid),
-    .walk_wr_burst      (walk_wr_burst),
-    .wr_walk_ready      (wr_walk_ready),
-    .axi_wr_id_avail    (axi_wr_id_avail),
-    .axi_wr_id_free     (axi_wr_id_free),
-    .axi_wr_aw_ready    (axi_wr_aw_ready),
-    .wr_axi_aw_valid    (wr_axi_aw_valid),
-    .wr_axi_aw_id       (wr_axi_aw_id),
-    .wr_axi_aw_addr     (wr_axi_aw_addr),
-    .wr_axi_aw_len      (wr_axi_aw_len),
-    .wr_axi_w_valid     (wr_axi_w_valid),
-    .wr_axi_w_data      (wr_axi_w_data),
-    .wr_axi_w_strb      (wr_axi_w_strb),
-    .axi_wr_w_ready     (axi_wr_w_ready),
-    .axi_wr_b_valid     (axi_wr_b_valid),
-    .axi_wr_b_id        (axi_wr_b_id),
-    .axi_wr_b_resp      (axi_wr_b_resp),
-    .cmd_wr_ordered     (cmd_all_ordered),
-    .wr_cmd_inc_valid   (wr_cmd_inc_valid),
-    .wr_cmd_inc_tag     (wr_cmd_inc_tag),
-    .wr_cmd_issued_valid(wr_cmd_issued_valid),
-    .wr_cmd_issued_tag  (wr_cmd_issued_tag),
-    .wr_cmd_dec_valid   (wr_cmd_dec_valid),
-    .wr_cmd_dec_tag     (wr_cmd_dec_tag),
-    .wr_cmd_err_valid   (wr_cmd_err_valid),
-    .wr_cmd_err_tag     (wr_cmd_err_tag),
-    .wr_cmd_err_status  (wr_cmd_err_status),
-    .wr_cmd_read_valid  (wr_cmd_read_valid),
-    .wr_cmd_read_tag    (wr_cmd_read_tag),
-    .wr_cmd_read_lo     (wr_cmd_read_lo),
-    .wr_ldm_valid       (wr_ldm_valid),
-    .wr_ldm_req         (wr_ldm_req),
-    .ldm_wr_ready       (ldm_wr_ready),
-    .ldm_wr_rsp_valid   (ldm_dma_rsp.valid && !ldm_dma_rsp.tag[DMA_LDM_IDX_W]),
-    .ldm_wr_rsp_idx     (ldm_dma_rsp.tag[DMA_LDM_IDX_W-1:0]),
-    .ldm_wr_rsp_data    (ldm_dma_rsp.rdata),
-    .wr_busy            (wr_busy)
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .walk_wr_valid      (walk_wr_valid),
+      .walk_wr_burst      (walk_wr_burst),
+      .wr_walk_ready      (wr_walk_ready),
+      .axi_wr_id_avail    (axi_wr_id_avail),
+      .axi_wr_id_free     (axi_wr_id_free),
+      .axi_wr_aw_ready    (axi_wr_aw_ready),
+      .wr_axi_aw_valid    (wr_axi_aw_valid),
+      .wr_axi_aw_id       (wr_axi_aw_id),
+      .wr_axi_aw_addr     (wr_axi_aw_addr),
+      .wr_axi_aw_len      (wr_axi_aw_len),
+      .wr_axi_w_valid     (wr_axi_w_valid),
+      .wr_axi_w_data      (wr_axi_w_data),
+      .wr_axi_w_strb      (wr_axi_w_strb),
+      .axi_wr_w_ready     (axi_wr_w_ready),
+      .axi_wr_b_valid     (axi_wr_b_valid),
+      .axi_wr_b_id        (axi_wr_b_id),
+      .axi_wr_b_resp      (axi_wr_b_resp),
+      .cmd_wr_ordered     (cmd_all_ordered),
+      .wr_cmd_inc_valid   (wr_cmd_inc_valid),
+      .wr_cmd_inc_tag     (wr_cmd_inc_tag),
+      .wr_cmd_issued_valid(wr_cmd_issued_valid),
+      .wr_cmd_issued_tag  (wr_cmd_issued_tag),
+      .wr_cmd_dec_valid   (wr_cmd_dec_valid),
+      .wr_cmd_dec_tag     (wr_cmd_dec_tag),
+      .wr_cmd_err_valid   (wr_cmd_err_valid),
+      .wr_cmd_err_tag     (wr_cmd_err_tag),
+      .wr_cmd_err_status  (wr_cmd_err_status),
+      .wr_cmd_read_valid  (wr_cmd_read_valid),
+      .wr_cmd_read_tag    (wr_cmd_read_tag),
+      .wr_cmd_read_lo     (wr_cmd_read_lo),
+      .wr_ldm_valid       (wr_ldm_valid),
+      .wr_ldm_req         (wr_ldm_req),
+      .ldm_wr_ready       (ldm_wr_ready),
+      .ldm_wr_rsp_valid   (ldm_dma_rsp.valid && !ldm_dma_rsp.tag[DMA_LDM_IDX_W]),
+      .ldm_wr_rsp_idx     (ldm_dma_rsp.tag[DMA_LDM_IDX_W-1:0]),
+      .ldm_wr_rsp_data    (ldm_dma_rsp.rdata),
+      .wr_busy            (wr_busy)
   );
 
   // Share the window port between the two paths, alternating when both wait
@@ -481,65 +481,65 @@ module bmt_dma
   end
 
   bmt_dma_axi u_axi (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .core_axi_live  (core_live_q),
-    .rd_axi_ar_valid(rd_axi_ar_valid),
-    .rd_axi_ar_id   (rd_axi_ar_id),
-    .rd_axi_ar_addr (rd_axi_ar_addr),
-    .rd_axi_ar_len  (rd_axi_ar_len),
-    .axi_rd_ar_ready(axi_rd_ar_ready),
-    .axi_rd_id_avail(axi_rd_id_avail),
-    .axi_rd_id_free (axi_rd_id_free),
-    .axi_rd_r_valid (axi_rd_r_valid),
-    .axi_rd_r_id    (axi_rd_r_id),
-    .axi_rd_r_data  (axi_rd_r_data),
-    .axi_rd_r_resp  (axi_rd_r_resp),
-    .rd_axi_r_ready (rd_axi_r_ready),
-    .wr_axi_aw_valid(wr_axi_aw_valid),
-    .wr_axi_aw_id   (wr_axi_aw_id),
-    .wr_axi_aw_addr (wr_axi_aw_addr),
-    .wr_axi_aw_len  (wr_axi_aw_len),
-    .axi_wr_aw_ready(axi_wr_aw_ready),
-    .axi_wr_id_avail(axi_wr_id_avail),
-    .axi_wr_id_free (axi_wr_id_free),
-    .wr_axi_w_valid (wr_axi_w_valid),
-    .wr_axi_w_data  (wr_axi_w_data),
-    .wr_axi_w_strb  (wr_axi_w_strb),
-    .axi_wr_w_ready (axi_wr_w_ready),
-    .axi_wr_b_valid (axi_wr_b_valid),
-    .axi_wr_b_id    (axi_wr_b_id),
-    .axi_wr_b_resp  (axi_wr_b_resp),
-    .axi_all_flush  (axi_all_flush),
-    .mem_awid       (mem_awid),
-    .mem_awaddr     (mem_awaddr),
-    .mem_awlen      (mem_awlen),
-    .mem_awsize     (mem_awsize),
-    .mem_awburst    (mem_awburst),
-    .mem_awvalid    (mem_awvalid),
-    .mem_awready    (mem_awready),
-    .mem_wdata      (mem_wdata),
-    .mem_wstrb      (mem_wstrb),
-    .mem_wlast      (mem_wlast),
-    .mem_wvalid     (mem_wvalid),
-    .mem_wready     (mem_wready),
-    .mem_bid        (mem_bid),
-    .mem_bresp      (mem_bresp),
-    .mem_bvalid     (mem_bvalid),
-    .mem_bready     (mem_bready),
-    .mem_arid       (mem_arid),
-    .mem_araddr     (mem_araddr),
-    .mem_arlen      (mem_arlen),
-    .mem_arsize     (mem_arsize),
-    .mem_arburst    (mem_arburst),
-    .mem_arvalid    (mem_arvalid),
-    .mem_arready    (mem_arready),
-    .mem_rid        (mem_rid),
-    .mem_rdata      (mem_rdata),
-    .mem_rresp      (mem_rresp),
-    .mem_rlast      (mem_rlast),
-    .mem_rvalid     (mem_rvalid),
-    .mem_rready     (mem_rready)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .core_axi_live  (core_live_q && core_rst_n),
+      .rd_axi_ar_valid(rd_axi_ar_valid),
+      .rd_axi_ar_id   (rd_axi_ar_id),
+      .rd_axi_ar_addr (rd_axi_ar_addr),
+      .rd_axi_ar_len  (rd_axi_ar_len),
+      .axi_rd_ar_ready(axi_rd_ar_ready),
+      .axi_rd_id_avail(axi_rd_id_avail),
+      .axi_rd_id_free (axi_rd_id_free),
+      .axi_rd_r_valid (axi_rd_r_valid),
+      .axi_rd_r_id    (axi_rd_r_id),
+      .axi_rd_r_data  (axi_rd_r_data),
+      .axi_rd_r_resp  (axi_rd_r_resp),
+      .rd_axi_r_ready (rd_axi_r_ready),
+      .wr_axi_aw_valid(wr_axi_aw_valid),
+      .wr_axi_aw_id   (wr_axi_aw_id),
+      .wr_axi_aw_addr (wr_axi_aw_addr),
+      .wr_axi_aw_len  (wr_axi_aw_len),
+      .axi_wr_aw_ready(axi_wr_aw_ready),
+      .axi_wr_id_avail(axi_wr_id_avail),
+      .axi_wr_id_free (axi_wr_id_free),
+      .wr_axi_w_valid (wr_axi_w_valid),
+      .wr_axi_w_data  (wr_axi_w_data),
+      .wr_axi_w_strb  (wr_axi_w_strb),
+      .axi_wr_w_ready (axi_wr_w_ready),
+      .axi_wr_b_valid (axi_wr_b_valid),
+      .axi_wr_b_id    (axi_wr_b_id),
+      .axi_wr_b_resp  (axi_wr_b_resp),
+      .axi_all_flush  (axi_all_flush),
+      .mem_awid       (mem_awid),
+      .mem_awaddr     (mem_awaddr),
+      .mem_awlen      (mem_awlen),
+      .mem_awsize     (mem_awsize),
+      .mem_awburst    (mem_awburst),
+      .mem_awvalid    (mem_awvalid),
+      .mem_awready    (mem_awready),
+      .mem_wdata      (mem_wdata),
+      .mem_wstrb      (mem_wstrb),
+      .mem_wlast      (mem_wlast),
+      .mem_wvalid     (mem_wvalid),
+      .mem_wready     (mem_wready),
+      .mem_bid        (mem_bid),
+      .mem_bresp      (mem_bresp),
+      .mem_bvalid     (mem_bvalid),
+      .mem_bready     (mem_bready),
+      .mem_arid       (mem_arid),
+      .mem_araddr     (mem_araddr),
+      .mem_arlen      (mem_arlen),
+      .mem_arsize     (mem_arsize),
+      .mem_arburst    (mem_arburst),
+      .mem_arvalid    (mem_arvalid),
+      .mem_arready    (mem_arready),
+      .mem_rid        (mem_rid),
+      .mem_rdata      (mem_rdata),
+      .mem_rresp      (mem_rresp),
+      .mem_rlast      (mem_rlast),
+      .mem_rvalid     (mem_rvalid),
+      .mem_rready     (mem_rready)
   );
 
   assign dma_busy = uop_ex1.valid || cmd_busy || rdwalk_busy || wrwalk_busy || rd_busy || wr_busy

@@ -4,90 +4,90 @@ module bmt_dma_cmd
   import bmt_pkg::*;
   import bmt_dma_pkg::*;
 (
-  input  logic                                          clk,
-  input  logic                                          rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Committed command from EX1
-  input  logic                                          ex1_cmd_push,
-  input  logic [DMA_TAG_W-1:0]                          ex1_cmd_tag,
-  input  dma_cmd_t                                      ex1_cmd_cmd,
-  input  logic [SEQ_W-1:0]                              ex1_cmd_seq,
-  input  logic [NUM_LANES-1:0][XLEN-1:0]                ex1_cmd_lane_offset,
-  input  logic [NUM_LANES-1:0][DMEM_ADDR_W-1:0]         ex1_cmd_lane_dmem,
-  input  logic [DMEM_ADDR_W-1:0]                        ex1_cmd_src_lo,
-  input  logic [DMEM_ADDR_W:0]                          ex1_cmd_src_hi,
+    // Committed command from EX1
+    input logic                                        ex1_cmd_push,
+    input logic     [  DMA_TAG_W-1:0]                  ex1_cmd_tag,
+    input dma_cmd_t                                    ex1_cmd_cmd,
+    input logic     [      SEQ_W-1:0]                  ex1_cmd_seq,
+    input logic     [  NUM_LANES-1:0][       XLEN-1:0] ex1_cmd_lane_offset,
+    input logic     [  NUM_LANES-1:0][DMEM_ADDR_W-1:0] ex1_cmd_lane_dmem,
+    input logic     [DMEM_ADDR_W-1:0]                  ex1_cmd_src_lo,
+    input logic     [  DMEM_ADDR_W:0]                  ex1_cmd_src_hi,
 
-  // Queues of the two directions
-  output logic                                          cmd_rdwalk_valid,
-  output logic [DMA_TAG_W-1:0]                          cmd_rdwalk_tag,
-  input  logic                                          rdwalk_cmd_pop,
-  output logic                                          cmd_wrwalk_valid,
-  output logic [DMA_TAG_W-1:0]                          cmd_wrwalk_tag,
-  input  logic                                          wrwalk_cmd_pop,
-  output dma_cmd_t [DMA_TAGS-1:0]                       cmd_all_cmd,
-  output logic [DMA_TAGS-1:0][NUM_LANES-1:0][XLEN-1:0]  cmd_all_lane_offset,
-  output logic [DMA_TAGS-1:0][NUM_LANES-1:0][DMEM_ADDR_W-1:0] cmd_all_lane_dmem,
+    // Queues of the two directions
+    output logic                                                     cmd_rdwalk_valid,
+    output logic     [DMA_TAG_W-1:0]                                 cmd_rdwalk_tag,
+    input  logic                                                     rdwalk_cmd_pop,
+    output logic                                                     cmd_wrwalk_valid,
+    output logic     [DMA_TAG_W-1:0]                                 cmd_wrwalk_tag,
+    input  logic                                                     wrwalk_cmd_pop,
+    output dma_cmd_t [ DMA_TAGS-1:0]                                 cmd_all_cmd,
+    output logic     [ DMA_TAGS-1:0][NUM_LANES-1:0][       XLEN-1:0] cmd_all_lane_offset,
+    output logic     [ DMA_TAGS-1:0][NUM_LANES-1:0][DMEM_ADDR_W-1:0] cmd_all_lane_dmem,
 
-  // Order behind older load-store accesses
-  input  logic                                          lsu_dma_pending_valid,
-  input  logic [SEQ_W-1:0]                              lsu_dma_pending_seq,
-  output logic [DMA_TAGS-1:0]                           cmd_all_ordered,
+    // Order behind older load-store accesses
+    input  logic                lsu_dma_pending_valid,
+    input  logic [   SEQ_W-1:0] lsu_dma_pending_seq,
+    output logic [DMA_TAGS-1:0] cmd_all_ordered,
 
-  // Read path events
-  input  logic                                          rd_cmd_inc_valid,
-  input  logic [DMA_TAG_W-1:0]                          rd_cmd_inc_tag,
-  input  logic [DMA_INC_W-1:0]                          rd_cmd_inc_beats,
-  input  logic                                          rd_cmd_issued_valid,
-  input  logic [DMA_TAG_W-1:0]                          rd_cmd_issued_tag,
-  input  logic                                          rd_cmd_dec_valid,
-  input  logic [DMA_TAG_W-1:0]                          rd_cmd_dec_tag,
-  input  logic                                          rd_cmd_skip_valid,
-  input  logic [DMA_TAG_W-1:0]                          rd_cmd_skip_tag,
-  input  logic                                          rd_cmd_err_valid,
-  input  logic [DMA_TAG_W-1:0]                          rd_cmd_err_tag,
-  input  logic [DMA_STATUS_W-1:0]                       rd_cmd_err_status,
+    // Read path events
+    input logic                    rd_cmd_inc_valid,
+    input logic [   DMA_TAG_W-1:0] rd_cmd_inc_tag,
+    input logic [   DMA_INC_W-1:0] rd_cmd_inc_beats,
+    input logic                    rd_cmd_issued_valid,
+    input logic [   DMA_TAG_W-1:0] rd_cmd_issued_tag,
+    input logic                    rd_cmd_dec_valid,
+    input logic [   DMA_TAG_W-1:0] rd_cmd_dec_tag,
+    input logic                    rd_cmd_skip_valid,
+    input logic [   DMA_TAG_W-1:0] rd_cmd_skip_tag,
+    input logic                    rd_cmd_err_valid,
+    input logic [   DMA_TAG_W-1:0] rd_cmd_err_tag,
+    input logic [DMA_STATUS_W-1:0] rd_cmd_err_status,
 
-  // Write path events
-  input  logic                                          wr_cmd_inc_valid,
-  input  logic [DMA_TAG_W-1:0]                          wr_cmd_inc_tag,
-  input  logic                                          wr_cmd_issued_valid,
-  input  logic [DMA_TAG_W-1:0]                          wr_cmd_issued_tag,
-  input  logic                                          wr_cmd_dec_valid,
-  input  logic [DMA_TAG_W-1:0]                          wr_cmd_dec_tag,
-  input  logic                                          wr_cmd_err_valid,
-  input  logic [DMA_TAG_W-1:0]                          wr_cmd_err_tag,
-  input  logic [DMA_STATUS_W-1:0]                       wr_cmd_err_status,
-  input  logic                                          wr_cmd_read_valid,
-  input  logic [DMA_TAG_W-1:0]                          wr_cmd_read_tag,
-  input  logic [DMEM_ADDR_W-1:0]                        wr_cmd_read_lo,
+    // Write path events
+    input logic                    wr_cmd_inc_valid,
+    input logic [   DMA_TAG_W-1:0] wr_cmd_inc_tag,
+    input logic                    wr_cmd_issued_valid,
+    input logic [   DMA_TAG_W-1:0] wr_cmd_issued_tag,
+    input logic                    wr_cmd_dec_valid,
+    input logic [   DMA_TAG_W-1:0] wr_cmd_dec_tag,
+    input logic                    wr_cmd_err_valid,
+    input logic [   DMA_TAG_W-1:0] wr_cmd_err_tag,
+    input logic [DMA_STATUS_W-1:0] wr_cmd_err_status,
+    input logic                    wr_cmd_read_valid,
+    input logic [   DMA_TAG_W-1:0] wr_cmd_read_tag,
+    input logic [ DMEM_ADDR_W-1:0] wr_cmd_read_lo,
 
-  // Completion
-  output dma_done_t                                     cmd_pipe_done,
-  output logic                                          cmd_host_err,
-  output engine_range_t [DMA_TAGS-1:0]                  cmd_lsu_unread,
-  output logic                                          cmd_busy
+    // Completion
+    output dma_done_t                    cmd_pipe_done,
+    output logic                         cmd_host_err,
+    output engine_range_t [DMA_TAGS-1:0] cmd_lsu_unread,
+    output logic                         cmd_busy
 );
 
   localparam int unsigned QUEUE_W = DMA_TAG_W;
 
   // Per-tag state
-  logic [DMA_TAGS-1:0]                    active_q;
-  logic [DMA_TAGS-1:0]                    issued_q;
-  logic [DMA_TAGS-1:0]                    ordered_q;
-  logic [DMA_TAGS-1:0][DMA_PEND_W-1:0]    count_q;
-  logic [DMA_TAGS-1:0][DMA_STATUS_W-1:0]  status_q;
-  logic [DMA_TAGS-1:0][SEQ_W-1:0]         seq_q;
-  logic [DMA_TAGS-1:0][DMEM_ADDR_W-1:0]   src_lo_q;
-  logic [DMA_TAGS-1:0][DMEM_ADDR_W:0]     src_hi_q;
-  logic [DMA_TAGS-1:0]                    finished;
+  logic [ DMA_TAGS-1:0]                   active_q;
+  logic [ DMA_TAGS-1:0]                   issued_q;
+  logic [ DMA_TAGS-1:0]                   ordered_q;
+  logic [ DMA_TAGS-1:0][  DMA_PEND_W-1:0] count_q;
+  logic [ DMA_TAGS-1:0][DMA_STATUS_W-1:0] status_q;
+  logic [ DMA_TAGS-1:0][       SEQ_W-1:0] seq_q;
+  logic [ DMA_TAGS-1:0][ DMEM_ADDR_W-1:0] src_lo_q;
+  logic [ DMA_TAGS-1:0][   DMEM_ADDR_W:0] src_hi_q;
+  logic [ DMA_TAGS-1:0]                   finished;
 
   // Direction queues
-  logic [DMA_TAGS-1:0][DMA_TAG_W-1:0]     rdq_q;
-  logic [QUEUE_W:0]                       rdq_wr_q;
-  logic [QUEUE_W:0]                       rdq_rd_q;
-  logic [DMA_TAGS-1:0][DMA_TAG_W-1:0]     wrq_q;
-  logic [QUEUE_W:0]                       wrq_wr_q;
-  logic [QUEUE_W:0]                       wrq_rd_q;
+  logic [ DMA_TAGS-1:0][   DMA_TAG_W-1:0] rdq_q;
+  logic [    QUEUE_W:0]                   rdq_wr_q;
+  logic [    QUEUE_W:0]                   rdq_rd_q;
+  logic [ DMA_TAGS-1:0][   DMA_TAG_W-1:0] wrq_q;
+  logic [    QUEUE_W:0]                   wrq_wr_q;
+  logic [    QUEUE_W:0]                   wrq_rd_q;
   logic                                   push_write;
 
   // Completion pick
@@ -133,15 +133,15 @@ module bmt_dma_cmd
   end
 
   assign cmd_rdwalk_valid = rdq_wr_q != rdq_rd_q;
-  assign cmd_rdwalk_tag = rdq_q[rdq_rd_q[QUEUE_W-1:0]];
+  assign cmd_rdwalk_tag   = rdq_q[rdq_rd_q[QUEUE_W-1:0]];
   assign cmd_wrwalk_valid = wrq_wr_q != wrq_rd_q;
-  assign cmd_wrwalk_tag = wrq_q[wrq_rd_q[QUEUE_W-1:0]];
+  assign cmd_wrwalk_tag   = wrq_q[wrq_rd_q[QUEUE_W-1:0]];
 
   for (genvar t = 0; t < DMA_TAGS; t++) begin : g_tag
-    logic                  push_here;
-    logic                  done_here;
-    logic [DMA_INC_W-1:0]  add;
-    logic [1:0]            sub;
+    logic                 push_here;
+    logic                 done_here;
+    logic [DMA_INC_W-1:0] add;
+    logic [          1:0] sub;
 
     assign push_here = ex1_cmd_push && (ex1_cmd_tag == DMA_TAG_W'(t));
     assign done_here = done_pick_valid && (done_pick_tag == DMA_TAG_W'(t));
@@ -181,8 +181,9 @@ module bmt_dma_cmd
         ordered_q[t] <= 1'b0;
       end else if (push_here) begin
         ordered_q[t] <= 1'b0;
-      end else if (active_q[t] && (!lsu_dma_pending_valid
-                                   || seq_older(seq_q[t], lsu_dma_pending_seq))) begin
+      end else if (active_q[t] && (!lsu_dma_pending_valid || seq_older(
+              seq_q[t], lsu_dma_pending_seq
+          ))) begin
         ordered_q[t] <= 1'b1;
       end
     end
@@ -243,7 +244,7 @@ module bmt_dma_cmd
   // Complete one tag per cycle
   always_comb begin
     done_pick_valid = finished != '0;
-    done_pick_tag = '0;
+    done_pick_tag   = '0;
     for (int t = DMA_TAGS - 1; t >= 0; t--) begin
       if (finished[t]) begin
         done_pick_tag = DMA_TAG_W'(t);

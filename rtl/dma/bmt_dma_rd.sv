@@ -4,81 +4,81 @@ module bmt_dma_rd
   import bmt_pkg::*;
   import bmt_dma_pkg::*;
 (
-  input  logic                             clk,
-  input  logic                             rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Bursts from the walker
-  input  logic                             walk_rd_valid,
-  input  dma_burst_t                       walk_rd_burst,
-  output logic                             rd_walk_ready,
+    // Bursts from the walker
+    input  logic       walk_rd_valid,
+    input  dma_burst_t walk_rd_burst,
+    output logic       rd_walk_ready,
 
-  // Read address to the port
-  input  logic                             axi_rd_id_avail,
-  input  logic [DMA_RD_ID_W-1:0]           axi_rd_id_free,
-  input  logic                             axi_rd_ar_ready,
-  output logic                             rd_axi_ar_valid,
-  output logic [DMA_RD_ID_W-1:0]           rd_axi_ar_id,
-  output logic [MEM_ADDR_W-1:0]            rd_axi_ar_addr,
-  output logic [DMA_ALEN_W-1:0]            rd_axi_ar_len,
+    // Read address to the port
+    input  logic                   axi_rd_id_avail,
+    input  logic [DMA_RD_ID_W-1:0] axi_rd_id_free,
+    input  logic                   axi_rd_ar_ready,
+    output logic                   rd_axi_ar_valid,
+    output logic [DMA_RD_ID_W-1:0] rd_axi_ar_id,
+    output logic [ MEM_ADDR_W-1:0] rd_axi_ar_addr,
+    output logic [ DMA_ALEN_W-1:0] rd_axi_ar_len,
 
-  // Read data from the port
-  input  logic                             axi_rd_r_valid,
-  input  logic [DMA_RD_ID_W-1:0]           axi_rd_r_id,
-  input  logic [MEM_DATA_W-1:0]            axi_rd_r_data,
-  input  logic [1:0]                       axi_rd_r_resp,
-  output logic                             rd_axi_r_ready,
+    // Read data from the port
+    input  logic                   axi_rd_r_valid,
+    input  logic [DMA_RD_ID_W-1:0] axi_rd_r_id,
+    input  logic [ MEM_DATA_W-1:0] axi_rd_r_data,
+    input  logic [            1:0] axi_rd_r_resp,
+    output logic                   rd_axi_r_ready,
 
-  // Tag accounting
-  input  logic [DMA_TAGS-1:0]              cmd_rd_ordered,
-  output logic                             rd_cmd_inc_valid,
-  output logic [DMA_TAG_W-1:0]             rd_cmd_inc_tag,
-  output logic [DMA_INC_W-1:0]             rd_cmd_inc_beats,
-  output logic                             rd_cmd_issued_valid,
-  output logic [DMA_TAG_W-1:0]             rd_cmd_issued_tag,
-  output logic                             rd_cmd_dec_valid,
-  output logic [DMA_TAG_W-1:0]             rd_cmd_dec_tag,
-  output logic                             rd_cmd_skip_valid,
-  output logic [DMA_TAG_W-1:0]             rd_cmd_skip_tag,
-  output logic                             rd_cmd_err_valid,
-  output logic [DMA_TAG_W-1:0]             rd_cmd_err_tag,
-  output logic [DMA_STATUS_W-1:0]          rd_cmd_err_status,
+    // Tag accounting
+    input  logic [    DMA_TAGS-1:0] cmd_rd_ordered,
+    output logic                    rd_cmd_inc_valid,
+    output logic [   DMA_TAG_W-1:0] rd_cmd_inc_tag,
+    output logic [   DMA_INC_W-1:0] rd_cmd_inc_beats,
+    output logic                    rd_cmd_issued_valid,
+    output logic [   DMA_TAG_W-1:0] rd_cmd_issued_tag,
+    output logic                    rd_cmd_dec_valid,
+    output logic [   DMA_TAG_W-1:0] rd_cmd_dec_tag,
+    output logic                    rd_cmd_skip_valid,
+    output logic [   DMA_TAG_W-1:0] rd_cmd_skip_tag,
+    output logic                    rd_cmd_err_valid,
+    output logic [   DMA_TAG_W-1:0] rd_cmd_err_tag,
+    output logic [DMA_STATUS_W-1:0] rd_cmd_err_status,
 
-  // Data memory writes
-  output logic                             rd_ldm_valid,
-  output ldm_req_t                         rd_ldm_req,
-  input  logic                             ldm_rd_ready,
-  input  logic                             ldm_rd_rsp_valid,
-  input  logic [DMA_LDM_IDX_W-1:0]         ldm_rd_rsp_idx,
+    // Data memory writes
+    output logic                         rd_ldm_valid,
+    output ldm_req_t                     rd_ldm_req,
+    input  logic                         ldm_rd_ready,
+    input  logic                         ldm_rd_rsp_valid,
+    input  logic     [DMA_LDM_IDX_W-1:0] ldm_rd_rsp_idx,
 
-  output logic                             rd_busy
+    output logic rd_busy
 );
 
   // Address issue
-  logic                                    burst_take;
-  logic                                    ar_issue;
+  logic                                        burst_take;
+  logic                                        ar_issue;
 
   // Per-ID progress
-  dma_ctx_t [DMA_RD_IDS-1:0]               ctx_q;
-  dma_ctx_t                                r_ctx;
-  logic [DMA_NBYTES_W-1:0]                 r_nbytes;
-  logic                                    r_take;
+  dma_ctx_t [   DMA_RD_IDS-1:0]                ctx_q;
+  dma_ctx_t                                    r_ctx;
+  logic     [ DMA_NBYTES_W-1:0]                r_nbytes;
+  logic                                        r_take;
 
   // Beat stage
-  logic                                    beat_valid_q;
-  logic [DMA_TAG_W-1:0]                    beat_tag_q;
-  logic [DMEM_ADDR_W-1:0]                  beat_dmem_q;
-  logic [DMA_OFF_W-1:0]                    beat_offset_q;
-  logic [DMA_NBYTES_W-1:0]                 beat_nbytes_q;
-  logic                                    beat_error_q;
-  logic [MEM_DATA_W-1:0]                   beat_data_q;
-  logic                                    beat_move;
-  logic                                    beat_write;
+  logic                                        beat_valid_q;
+  logic     [    DMA_TAG_W-1:0]                beat_tag_q;
+  logic     [  DMEM_ADDR_W-1:0]                beat_dmem_q;
+  logic     [    DMA_OFF_W-1:0]                beat_offset_q;
+  logic     [ DMA_NBYTES_W-1:0]                beat_nbytes_q;
+  logic                                        beat_error_q;
+  logic     [   MEM_DATA_W-1:0]                beat_data_q;
+  logic                                        beat_move;
+  logic                                        beat_write;
 
   // Data memory write slots
-  logic                                    slot_idle;
-  logic [DMA_LDM_SLOTS-1:0][DMA_TAG_W-1:0] slot_tag_q;
-  logic                                    slot_avail;
-  logic [DMA_LDM_IDX_W-1:0]                slot_free;
+  logic                                        slot_idle;
+  logic     [DMA_LDM_SLOTS-1:0][DMA_TAG_W-1:0] slot_tag_q;
+  logic                                        slot_avail;
+  logic     [DMA_LDM_IDX_W-1:0]                slot_free;
 
   // Issue a burst when the port has a free ID
   assign rd_walk_ready = walk_rd_burst.empty || (axi_rd_ar_ready && axi_rd_id_avail);
@@ -106,7 +106,7 @@ module bmt_dma_rd
     logic beat_here;
 
     assign alloc_here = ar_issue && (axi_rd_id_free == DMA_RD_ID_W'(id));
-    assign beat_here = r_take && (axi_rd_r_id == DMA_RD_ID_W'(id));
+    assign beat_here  = r_take && (axi_rd_r_id == DMA_RD_ID_W'(id));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -153,18 +153,18 @@ module bmt_dma_rd
 
   // Write the beat's bytes, or drop a beat with an error response
   bmt_dma_idpool #(
-    .IDS  (DMA_LDM_SLOTS),
-    .ID_W (DMA_LDM_IDX_W)
+      .IDS (DMA_LDM_SLOTS),
+      .ID_W(DMA_LDM_IDX_W)
   ) u_slots (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .alloc_valid (beat_write && ldm_rd_ready),
-    .alloc_id    (slot_free),
-    .free_valid  (ldm_rd_rsp_valid),
-    .free_id     (ldm_rd_rsp_idx),
-    .pool_avail  (slot_avail),
-    .pool_free_id(slot_free),
-    .pool_empty  (slot_idle)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_valid (beat_write && ldm_rd_ready),
+      .alloc_id    (slot_free),
+      .free_valid  (ldm_rd_rsp_valid),
+      .free_id     (ldm_rd_rsp_idx),
+      .pool_avail  (slot_avail),
+      .pool_free_id(slot_free),
+      .pool_empty  (slot_idle)
   );
   assign beat_write = beat_valid_q && !beat_error_q && cmd_rd_ordered[beat_tag_q] && slot_avail;
   assign beat_move = beat_valid_q && (beat_error_q || (beat_write && ldm_rd_ready));
@@ -182,7 +182,7 @@ module bmt_dma_rd
   end
 
   assign rd_cmd_skip_valid = beat_valid_q && beat_error_q;
-  assign rd_cmd_skip_tag = beat_tag_q;
+  assign rd_cmd_skip_tag   = beat_tag_q;
 
   // Remember the tag of each data memory write until its response
   for (genvar s = 0; s < DMA_LDM_SLOTS; s++) begin : g_slot

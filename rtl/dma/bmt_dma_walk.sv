@@ -4,61 +4,61 @@ module bmt_dma_walk
   import bmt_pkg::*;
   import bmt_dma_pkg::*;
 (
-  input  logic                                     clk,
-  input  logic                                     rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Head of the direction's command queue and its operands
-  input  logic                                     queue_walk_valid,
-  input  logic [DMA_TAG_W-1:0]                     queue_walk_tag,
-  output logic                                     walk_queue_pop,
-  input  dma_cmd_t                                 cmd_walk_cmd,
-  input  logic [NUM_LANES-1:0][XLEN-1:0]           cmd_walk_lane_offset,
-  input  logic [NUM_LANES-1:0][DMEM_ADDR_W-1:0]    cmd_walk_lane_dmem,
+    // Head of the direction's command queue and its operands
+    input  logic                                      queue_walk_valid,
+    input  logic     [DMA_TAG_W-1:0]                  queue_walk_tag,
+    output logic                                      walk_queue_pop,
+    input  dma_cmd_t                                  cmd_walk_cmd,
+    input  logic     [NUM_LANES-1:0][       XLEN-1:0] cmd_walk_lane_offset,
+    input  logic     [NUM_LANES-1:0][DMEM_ADDR_W-1:0] cmd_walk_lane_dmem,
 
-  // Bursts to the engine
-  output logic                                     walk_eng_valid,
-  output dma_burst_t                               walk_eng_burst,
-  input  logic                                     eng_walk_ready,
+    // Bursts to the engine
+    output logic       walk_eng_valid,
+    output dma_burst_t walk_eng_burst,
+    input  logic       eng_walk_ready,
 
-  output logic                                     walk_busy
+    output logic walk_busy
 );
 
   // Lane selection
-  logic                                 fresh_q;
-  logic [NUM_LANES-1:0]                 lanes_left_q;
-  logic [NUM_LANES-1:0]                 lanes_left;
-  logic [NUM_LANES-1:0]                 lanes_rest;
-  logic [$clog2(NUM_LANES)-1:0]         lane_idx;
-  logic                                 table_cmd;
-  logic                                 select_last;
-  logic                                 select_move;
-  dma_seg_t                             select_seg;
+  logic                               fresh_q;
+  logic       [        NUM_LANES-1:0] lanes_left_q;
+  logic       [        NUM_LANES-1:0] lanes_left;
+  logic       [        NUM_LANES-1:0] lanes_rest;
+  logic       [$clog2(NUM_LANES)-1:0] lane_idx;
+  logic                               table_cmd;
+  logic                               select_last;
+  logic                               select_move;
+  dma_seg_t                           select_seg;
 
   // Selected segment
-  logic                                 sel_valid_q;
-  dma_seg_t                             sel_q;
-  logic                                 sel_take;
+  logic                               sel_valid_q;
+  dma_seg_t                           sel_q;
+  logic                               sel_take;
 
   // Segment being cut
-  logic                                 seg_valid_q;
-  logic                                 seg_empty_q;
-  logic                                 seg_last_q;
-  logic [DMA_TAG_W-1:0]                 seg_tag_q;
-  logic [MEM_ADDR_W-1:0]                seg_host_q;
-  logic [DMEM_ADDR_W-1:0]               seg_dmem_q;
-  logic [DMA_LEN_W-1:0]                 seg_left_q;
-  logic [DMA_BBYTES_W-1:0]              cut_room;
-  logic [DMA_BBYTES_W-1:0]              cut_bytes;
-  logic [DMA_ALEN_W-1:0]                cut_beats_m1;
-  logic                                 cut_done;
-  logic                                 cut_move;
+  logic                               seg_valid_q;
+  logic                               seg_empty_q;
+  logic                               seg_last_q;
+  logic       [        DMA_TAG_W-1:0] seg_tag_q;
+  logic       [       MEM_ADDR_W-1:0] seg_host_q;
+  logic       [      DMEM_ADDR_W-1:0] seg_dmem_q;
+  logic       [        DMA_LEN_W-1:0] seg_left_q;
+  logic       [     DMA_BBYTES_W-1:0] cut_room;
+  logic       [     DMA_BBYTES_W-1:0] cut_bytes;
+  logic       [       DMA_ALEN_W-1:0] cut_beats_m1;
+  logic                               cut_done;
+  logic                               cut_move;
 
   // Burst register
-  logic                                 out_valid_q;
-  dma_burst_t                           out_q;
+  logic                               out_valid_q;
+  dma_burst_t                         out_q;
 
   // Pick the lowest lane not yet walked
-  assign table_cmd = cmd_walk_cmd.op[1];
+  assign table_cmd  = cmd_walk_cmd.op[1];
   assign lanes_left = fresh_q ? cmd_walk_cmd.lane_en : lanes_left_q;
 
   always_comb begin
@@ -138,11 +138,11 @@ module bmt_dma_walk
   always_ff @(posedge clk) begin
     if (sel_take) begin
       seg_empty_q <= sel_q.empty;
-      seg_last_q <= sel_q.cmd_last;
-      seg_tag_q <= sel_q.tag;
-      seg_host_q <= sel_q.host_base + MEM_ADDR_W'(sel_q.host_offset);
-      seg_dmem_q <= sel_q.dmem_addr;
-      seg_left_q <= sel_q.len;
+      seg_last_q  <= sel_q.cmd_last;
+      seg_tag_q   <= sel_q.tag;
+      seg_host_q  <= sel_q.host_base + MEM_ADDR_W'(sel_q.host_offset);
+      seg_dmem_q  <= sel_q.dmem_addr;
+      seg_left_q  <= sel_q.len;
     end else if (cut_move) begin
       seg_host_q <= seg_host_q + MEM_ADDR_W'(cut_bytes);
       seg_dmem_q <= seg_dmem_q + DMEM_ADDR_W'(cut_bytes);

@@ -4,84 +4,84 @@ module bmt_dma_wr
   import bmt_pkg::*;
   import bmt_dma_pkg::*;
 (
-  input  logic                             clk,
-  input  logic                             rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Bursts from the walker
-  input  logic                             walk_wr_valid,
-  input  dma_burst_t                       walk_wr_burst,
-  output logic                             wr_walk_ready,
+    // Bursts from the walker
+    input  logic       walk_wr_valid,
+    input  dma_burst_t walk_wr_burst,
+    output logic       wr_walk_ready,
 
-  // Write address, data and response at the port
-  input  logic                             axi_wr_id_avail,
-  input  logic [DMA_WR_ID_W-1:0]           axi_wr_id_free,
-  input  logic                             axi_wr_aw_ready,
-  output logic                             wr_axi_aw_valid,
-  output logic [DMA_WR_ID_W-1:0]           wr_axi_aw_id,
-  output logic [MEM_ADDR_W-1:0]            wr_axi_aw_addr,
-  output logic [DMA_ALEN_W-1:0]            wr_axi_aw_len,
-  output logic                             wr_axi_w_valid,
-  output logic [MEM_DATA_W-1:0]            wr_axi_w_data,
-  output logic [DMA_BEAT_BYTES-1:0]        wr_axi_w_strb,
-  input  logic                             axi_wr_w_ready,
-  input  logic                             axi_wr_b_valid,
-  input  logic [DMA_WR_ID_W-1:0]           axi_wr_b_id,
-  input  logic [1:0]                       axi_wr_b_resp,
+    // Write address, data and response at the port
+    input  logic                      axi_wr_id_avail,
+    input  logic [   DMA_WR_ID_W-1:0] axi_wr_id_free,
+    input  logic                      axi_wr_aw_ready,
+    output logic                      wr_axi_aw_valid,
+    output logic [   DMA_WR_ID_W-1:0] wr_axi_aw_id,
+    output logic [    MEM_ADDR_W-1:0] wr_axi_aw_addr,
+    output logic [    DMA_ALEN_W-1:0] wr_axi_aw_len,
+    output logic                      wr_axi_w_valid,
+    output logic [    MEM_DATA_W-1:0] wr_axi_w_data,
+    output logic [DMA_BEAT_BYTES-1:0] wr_axi_w_strb,
+    input  logic                      axi_wr_w_ready,
+    input  logic                      axi_wr_b_valid,
+    input  logic [   DMA_WR_ID_W-1:0] axi_wr_b_id,
+    input  logic [               1:0] axi_wr_b_resp,
 
-  // Tag accounting
-  input  logic [DMA_TAGS-1:0]              cmd_wr_ordered,
-  output logic                             wr_cmd_inc_valid,
-  output logic [DMA_TAG_W-1:0]             wr_cmd_inc_tag,
-  output logic                             wr_cmd_issued_valid,
-  output logic [DMA_TAG_W-1:0]             wr_cmd_issued_tag,
-  output logic                             wr_cmd_dec_valid,
-  output logic [DMA_TAG_W-1:0]             wr_cmd_dec_tag,
-  output logic                             wr_cmd_err_valid,
-  output logic [DMA_TAG_W-1:0]             wr_cmd_err_tag,
-  output logic [DMA_STATUS_W-1:0]          wr_cmd_err_status,
-  output logic                             wr_cmd_read_valid,
-  output logic [DMA_TAG_W-1:0]             wr_cmd_read_tag,
-  output logic [DMEM_ADDR_W-1:0]           wr_cmd_read_lo,
+    // Tag accounting
+    input  logic [    DMA_TAGS-1:0] cmd_wr_ordered,
+    output logic                    wr_cmd_inc_valid,
+    output logic [   DMA_TAG_W-1:0] wr_cmd_inc_tag,
+    output logic                    wr_cmd_issued_valid,
+    output logic [   DMA_TAG_W-1:0] wr_cmd_issued_tag,
+    output logic                    wr_cmd_dec_valid,
+    output logic [   DMA_TAG_W-1:0] wr_cmd_dec_tag,
+    output logic                    wr_cmd_err_valid,
+    output logic [   DMA_TAG_W-1:0] wr_cmd_err_tag,
+    output logic [DMA_STATUS_W-1:0] wr_cmd_err_status,
+    output logic                    wr_cmd_read_valid,
+    output logic [   DMA_TAG_W-1:0] wr_cmd_read_tag,
+    output logic [ DMEM_ADDR_W-1:0] wr_cmd_read_lo,
 
-  // Data memory reads
-  output logic                             wr_ldm_valid,
-  output ldm_req_t                         wr_ldm_req,
-  input  logic                             ldm_wr_ready,
-  input  logic                             ldm_wr_rsp_valid,
-  input  logic [DMA_LDM_IDX_W-1:0]         ldm_wr_rsp_idx,
-  input  logic [MEM_DATA_W-1:0]            ldm_wr_rsp_data,
+    // Data memory reads
+    output logic                         wr_ldm_valid,
+    output ldm_req_t                     wr_ldm_req,
+    input  logic                         ldm_wr_ready,
+    input  logic                         ldm_wr_rsp_valid,
+    input  logic     [DMA_LDM_IDX_W-1:0] ldm_wr_rsp_idx,
+    input  logic     [   MEM_DATA_W-1:0] ldm_wr_rsp_data,
 
-  output logic                             wr_busy
+    output logic wr_busy
 );
 
   localparam int unsigned QUEUE_W = $clog2(DMA_WR_IDS);
 
   // Address issue and the bursts waiting for their data
-  logic                                    burst_take;
-  logic                                    aw_issue;
-  logic [DMA_WR_IDS-1:0][DMA_TAG_W-1:0]    id_tag_q;
-  dma_ctx_t [DMA_WR_IDS-1:0]               queue_q;
-  logic [QUEUE_W:0]                        queue_wr_q;
-  logic [QUEUE_W:0]                        queue_rd_q;
-  logic                                    queue_valid;
-  logic                                    queue_room;
-  dma_ctx_t                                head;
+  logic                                           burst_take;
+  logic                                           aw_issue;
+  logic       [   DMA_WR_IDS-1:0][ DMA_TAG_W-1:0] id_tag_q;
+  dma_ctx_t   [   DMA_WR_IDS-1:0]                 queue_q;
+  logic       [        QUEUE_W:0]                 queue_wr_q;
+  logic       [        QUEUE_W:0]                 queue_rd_q;
+  logic                                           queue_valid;
+  logic                                           queue_room;
+  dma_ctx_t                                       head;
 
   // Beat reads
-  logic [DMA_NBYTES_W-1:0]                 head_nbytes;
-  logic                                    head_last;
-  logic                                    read_valid;
-  logic                                    read_take;
+  logic       [ DMA_NBYTES_W-1:0]                 head_nbytes;
+  logic                                           head_last;
+  logic                                           read_valid;
+  logic                                           read_take;
 
   // Reorder buffer, indexed by data memory tag
-  logic [DMA_LDM_IDX_W:0]                  rob_wr_q;
-  logic [DMA_LDM_IDX_W:0]                  rob_rd_q;
-  logic [DMA_LDM_SLOTS-1:0]                rob_valid_q;
-  logic [DMA_LDM_SLOTS-1:0][MEM_DATA_W-1:0] rob_data_q;
-  dma_wbeat_t [DMA_LDM_SLOTS-1:0]          rob_beat_q;
-  logic                                    rob_room;
-  dma_wbeat_t                              rob_head;
-  logic                                    w_take;
+  logic       [  DMA_LDM_IDX_W:0]                 rob_wr_q;
+  logic       [  DMA_LDM_IDX_W:0]                 rob_rd_q;
+  logic       [DMA_LDM_SLOTS-1:0]                 rob_valid_q;
+  logic       [DMA_LDM_SLOTS-1:0][MEM_DATA_W-1:0] rob_data_q;
+  dma_wbeat_t [DMA_LDM_SLOTS-1:0]                 rob_beat_q;
+  logic                                           rob_room;
+  dma_wbeat_t                                     rob_head;
+  logic                                           w_take;
 
   // Issue a burst when the port has a free ID
   assign queue_valid = queue_wr_q != queue_rd_q;
@@ -192,7 +192,7 @@ module bmt_dma_wr
     logic pop_here;
 
     assign fill_here = ldm_wr_rsp_valid && (ldm_wr_rsp_idx == DMA_LDM_IDX_W'(s));
-    assign pop_here = w_take && (rob_rd_q[DMA_LDM_IDX_W-1:0] == DMA_LDM_IDX_W'(s));
+    assign pop_here  = w_take && (rob_rd_q[DMA_LDM_IDX_W-1:0] == DMA_LDM_IDX_W'(s));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -30,6 +30,12 @@ constexpr int kBurstBytes = 1024;
 constexpr int kEntry = 64;
 constexpr int kLdmLatency = 5;
 constexpr int kWatchdog = 20000;
+constexpr uint64_t kCycleLimit = 4000000;
+
+// Thrown at the first error, so a test stops where it failed
+struct Abort {
+  std::string what;
+};
 
 // Ops as the specification numbers them
 enum Op { kBlockRead = 0, kBlockWrite = 1, kTableRead = 2, kTableWrite = 3 };
@@ -226,6 +232,7 @@ class Bench {
       first_error = "cycle " + std::to_string(cycle) + ": " + what;
       std::printf("  error: %s\n", first_error.c_str());
     }
+    throw Abort{first_error};
   }
 
   bool tag_busy(int tag) const { return tag_cmd_[tag] != nullptr; }
@@ -410,6 +417,9 @@ class Bench {
     top_->eval();
     top_->clk = 0;
     cycle++;
+    if (cycle > kCycleLimit) {
+      error("cycle limit of " + std::to_string(kCycleLimit) + " reached");
+    }
     // Every checker failure fails the test
     if (context_->errorCount() != assertion_errors_) {
       assertion_errors_ = context_->errorCount();
@@ -1610,7 +1620,12 @@ int main(int argc, char** argv) {
       continue;
     }
     run++;
-    failed += fn() ? 0 : 1;
+    try {
+      failed += fn() ? 0 : 1;
+    } catch (const Abort& abort) {
+      std::printf("FAIL %s: %s\n", name.c_str(), abort.what.c_str());
+      failed++;
+    }
   }
   std::printf("dma: %d tests, %d failed\n", run, failed);
   return failed ? 1 : 0;
