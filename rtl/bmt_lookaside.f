@@ -4,6 +4,7 @@
 -f rtl/core/vector.f
 -f rtl/core/lsu.f
 -f rtl/ccu/ccu.f
+-f rtl/dma/dma.f
 -f rtl/host/host.f
 rtl/top/bmt_core.sv
 rtl/top/bmt_dsp_lookaside.sv

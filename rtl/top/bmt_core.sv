@@ -160,6 +160,17 @@ module bmt_core
   logic [SEQ_W-1:0]                     lsu_ccu_pending_seq;
   engine_range_t [3:0]                  ccu_lsu_unread;
 
+  // DMA. The issue side of its commands and the load-store unit's wait on its
+  // unread source are not built yet, so these outputs have no reader.
+  dma_uop_t                             pipe_dma_uop;
+  logic                                 dma_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                 dma_pipe_ready;
+  fault_t                               dma_pipe_fault;
+  dma_done_t                            dma_pipe_done;
+  engine_range_t [DMA_TAGS-1:0]         dma_lsu_unread;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bmt_host #(
     .DMEM_BYTES (DMEM_BYTES),
     .LOOKASIDE  (LOOKASIDE)
@@ -378,29 +389,64 @@ module bmt_core
   assign ldm_periph_egr_ready = ldm_all_req_ready[LDM_REQ_EGRESS];
   assign ldm_periph_egr_rsp = ldm_all_rsp[LDM_REQ_EGRESS];
 
-  // Table DMA is not built in this release: the master stays idle
-  assign all_ldm_req_valid[LDM_REQ_DMA] = 1'b0;
-  assign all_ldm_req[LDM_REQ_DMA] = '0;
-  assign dma_host_err = 1'b0;
-  assign mem_awid = '0;
-  assign mem_awaddr = '0;
-  assign mem_awlen = '0;
-  assign mem_awsize = '0;
-  assign mem_awburst = '0;
-  assign mem_awvalid = 1'b0;
-  assign mem_wdata = '0;
-  assign mem_wstrb = '0;
-  assign mem_wlast = 1'b0;
-  assign mem_wvalid = 1'b0;
-  assign mem_bready = 1'b1;
-  assign mem_arid = '0;
-  assign mem_araddr = '0;
-  assign mem_arlen = '0;
-  assign mem_arsize = '0;
-  assign mem_arburst = '0;
-  assign mem_arvalid = 1'b0;
-  assign mem_rready = 1'b1;
+  // Table DMA on the memory master. Slot-1 decode of the DMA opcodes is not
+  // built yet, so its command port is idle and its tag completions unread.
+  assign pipe_dma_uop = '0;
 
-  assign core_host_busy = pipe_busy | lsu_busy | ccu_busy | valu_busy | ldm_busy | periph_core_busy;
+  bmt_dma #(
+    .DMEM_BYTES (DMEM_BYTES)
+  ) u_dma (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .core_rst_n            (core_rst_n),
+    .pipe_dma_uop          (pipe_dma_uop),
+    .vrf_dma_va            (vrf_all_rd_data[0]),
+    .vrf_dma_vb            (vrf_all_rd_data[1]),
+    .pipe_all_commit       (pipe_all_commit),
+    .dma_pipe_ready        (dma_pipe_ready),
+    .dma_pipe_fault        (dma_pipe_fault),
+    .dma_pipe_done         (dma_pipe_done),
+    .dma_host_err          (dma_host_err),
+    .dma_ldm_req_valid     (all_ldm_req_valid[LDM_REQ_DMA]),
+    .ldm_dma_req_ready     (ldm_all_req_ready[LDM_REQ_DMA]),
+    .dma_ldm_req           (all_ldm_req[LDM_REQ_DMA]),
+    .ldm_dma_rsp           (ldm_all_rsp[LDM_REQ_DMA]),
+    .lsu_dma_pending_valid (lsu_ccu_pending_valid),
+    .lsu_dma_pending_seq   (lsu_ccu_pending_seq),
+    .dma_lsu_unread        (dma_lsu_unread),
+    .mem_awid              (mem_awid),
+    .mem_awaddr            (mem_awaddr),
+    .mem_awlen             (mem_awlen),
+    .mem_awsize            (mem_awsize),
+    .mem_awburst           (mem_awburst),
+    .mem_awvalid           (mem_awvalid),
+    .mem_awready           (mem_awready),
+    .mem_wdata             (mem_wdata),
+    .mem_wstrb             (mem_wstrb),
+    .mem_wlast             (mem_wlast),
+    .mem_wvalid            (mem_wvalid),
+    .mem_wready            (mem_wready),
+    .mem_bid               (mem_bid),
+    .mem_bresp             (mem_bresp),
+    .mem_bvalid            (mem_bvalid),
+    .mem_bready            (mem_bready),
+    .mem_arid              (mem_arid),
+    .mem_araddr            (mem_araddr),
+    .mem_arlen             (mem_arlen),
+    .mem_arsize            (mem_arsize),
+    .mem_arburst           (mem_arburst),
+    .mem_arvalid           (mem_arvalid),
+    .mem_arready           (mem_arready),
+    .mem_rid               (mem_rid),
+    .mem_rdata             (mem_rdata),
+    .mem_rresp             (mem_rresp),
+    .mem_rlast             (mem_rlast),
+    .mem_rvalid            (mem_rvalid),
+    .mem_rready            (mem_rready),
+    .dma_busy              (dma_busy)
+  );
+
+  assign core_host_busy = pipe_busy | lsu_busy | ccu_busy | valu_busy | ldm_busy | dma_busy
+                        | periph_core_busy;
 
 endmodule
