@@ -112,6 +112,55 @@ Each tag has one scoreboard bit. Issue sets it for a DMA command and ``dma_pipe_
 
 The decode and issue of the DMA opcodes are not built in this release, and they still raise ``ILLEGAL``.
 
+Inside the DMA, the commands wait in a table indexed by tag, and a walker per direction cuts them into bursts, one burst per cycle. The read path writes each read beat to data memory as it arrives, whatever its ID, so no beat waits for another. The write path reads one data memory block per write beat and sends the beats in burst order. The memory master port ``bmt_dma_axi`` runs on ``rst_n`` and holds the ID pools, so that it can drain requests across a core reset. The DMA shares its one data memory window slot between the two paths.
+
+DMA testbench
+~~~~~~~~~~~~~
+
+``make test-dma`` builds the DMA alone with its checker, at the 64 KB data memory size and with random initial state, and runs it against a C++ memory slave and a data memory model. The slave answers with random latency, returns beats of different IDs interleaved and out of order, applies random backpressure on every channel and injects SLVERR and DECERR. The testbench computes the bursts that each command must issue and the bytes it must move from the specification, checks every burst address and length, every write strobe and the memory contents at each completion, and fails on any checker error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+   * - ``dma_block_read_align``, ``dma_block_write_align``
+     - blocks at five host and four data memory alignments, lengths 0 to 1,025
+   * - ``dma_4k_crossings``
+     - blocks that cross 1 KB and 4 KB boundaries, and the longest block
+   * - ``dma_table_read``, ``dma_table_write``
+     - 16 lanes in one page and in 16 pages, lanes across 1 KB and 4 KB boundaries, masked lanes, no active lane
+   * - ``dma_faults``
+     - ``COMMAND`` and ``RANGE`` at issue, inactive lanes unchecked, no transfer from a faulted command
+   * - ``dma_error_responses``
+     - random commands with error responses, status and interrupt pulse per command
+   * - ``dma_tag_completion``
+     - all eight tags at once, completing out of order, and reused at once
+   * - ``dma_order_lsu``, ``dma_unread_range``
+     - no data memory access before older load-store accesses entered the window, and the reported unread source
+   * - ``dma_random_1`` to ``dma_random_3``
+     - 3,000 random commands each on fixed seeds, printing the largest number of reads outstanding, which must reach 32 in ``dma_random_3``
+   * - ``dma_rate_block``, ``dma_rate_block_one_slot``, ``dma_rate_table``
+     - block transfer rates with an always-ready and a one-slot data memory port, and the issue time of a 16-lane table read
+   * - ``dma_core_reset_traffic``, ``dma_rst_n_traffic``
+     - core resets and block resets with bursts open, the slave reset with the block, and a command in the first cycle after each reset
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured by ``make test-dma``
+   * - block read and block write, always-ready data memory port
+     - 1.000 beats per cycle each
+   * - block read and block write, one data memory window slot as in the core
+     - 0.50 beats per cycle each
+   * - 16-lane table read
+     - lane requests over 16 cycles, the last 21 cycles after commit, complete 69 to 85 cycles after commit with a 40-cycle memory
+   * - largest number of reads outstanding
+     - 32
+
+In the core the DMA has one data memory window slot, which takes a block every two cycles, so a block transfer runs at half a beat per cycle there. The requirement of one beat per cycle in each direction needs more window slots for the DMA.
+
 Faults
 ------
 
