@@ -117,7 +117,7 @@ Inside the DMA, the commands wait in a table indexed by tag, and a walker per di
 DMA testbench
 ~~~~~~~~~~~~~
 
-``make test-dma`` builds the DMA alone with its checker, at the 64 KB data memory size and with random initial state, and runs it against a C++ memory slave and a data memory model. The slave answers with random latency, returns beats of different IDs interleaved and out of order, applies random backpressure on every channel and injects SLVERR and DECERR. The testbench computes the bursts that each command must issue and the bytes it must move from the specification, checks every burst address and length, every write strobe and the memory contents at each completion, and fails on any checker error.
+``make test-dma`` builds the DMA alone with its checker, at the 64 KB and 256 KB data memory sizes and with random initial state, and runs it against a C++ memory slave and a data memory model. The slave answers with random latency, returns beats of different IDs interleaved and out of order, applies random backpressure on every channel and injects SLVERR and DECERR. The testbench computes the bursts that each command must issue and the bytes it must move from the specification, checks every burst address and length, every write strobe and the memory contents at each completion, and fails on any checker error.
 
 .. list-table::
    :header-rows: 1
@@ -155,7 +155,7 @@ DMA testbench
    * - block read and block write, one data memory window slot as in the core
      - 0.50 beats per cycle each
    * - 16-lane table read
-     - lane requests over 16 cycles, the last 21 cycles after commit, complete 69 to 85 cycles after commit with a 40-cycle memory
+     - lane requests over 16 cycles, the last 21 cycles after commit, complete 70 to 86 cycles after commit with a 40-cycle memory
    * - largest number of reads outstanding
      - 32
 

@@ -89,6 +89,8 @@ module bmt_dma
   logic       [     DMEM_ADDR_W:0]                                   src_hi_ex1;
   logic       [   DMEM_ADDR_W-1:0]                                   lane_lo_ex1;
   logic       [   DMEM_ADDR_W-1:0]                                   lane_hi_ex1;
+  logic       [     NUM_LANES-1:0][DMEM_ADDR_W-1:0]                  lane_lo_in_ex1;
+  logic       [     NUM_LANES-1:0][DMEM_ADDR_W-1:0]                  lane_hi_in_ex1;
 
   // Command table and walkers
   logic                                                              cmd_rdwalk_valid;
@@ -165,7 +167,14 @@ module bmt_dma
   logic       [   DMA_RD_ID_W-1:0]                                   axi_rd_r_id;
   logic       [    MEM_DATA_W-1:0]                                   axi_rd_r_data;
   logic       [               1:0]                                   axi_rd_r_resp;
-  logic                                                              rd_axi_r_ready;
+  logic                                                              rin_ready;
+  logic                                                              rd_rin_ready;
+  logic                                                              rin_valid_q;
+  logic       [   DMA_RD_ID_W-1:0]                                   rin_id_q;
+  logic       [    MEM_DATA_W-1:0]                                   rin_data_q;
+  logic       [               1:0]                                   rin_resp_q;
+  logic                                                              rin_last_q;
+  logic                                                              rd_id_avail;
   logic                                                              wr_axi_aw_valid;
   logic       [   DMA_WR_ID_W-1:0]                                   wr_axi_aw_id;
   logic       [    MEM_ADDR_W-1:0]                                   wr_axi_aw_addr;
@@ -182,6 +191,19 @@ module bmt_dma
   logic       [               1:0]                                   axi_wr_b_resp;
   logic                                                              axi_all_flush;
   logic                                                              core_live_q;
+
+  // Smallest or largest of the lanes, pairwise in log2(NUM_LANES) levels
+  function automatic logic [DMEM_ADDR_W-1:0] tree_pick(
+      input logic [NUM_LANES-1:0][DMEM_ADDR_W-1:0] values, input logic largest);
+    logic [NUM_LANES-1:0][DMEM_ADDR_W-1:0] stage;
+    stage = values;
+    for (int width = NUM_LANES >> 1; width >= 1; width = width >> 1) begin
+      for (int i = 0; i < width; i++) begin
+        stage[i] = ((stage[2*i+1] > stage[2*i]) == largest) ? stage[2*i+1] : stage[2*i];
+      end
+    end
+    return stage[0];
+  endfunction
 
   // Capture the command and its lane operands
   always_ff @(posedge clk or negedge core_rst_n) begin
@@ -233,19 +255,16 @@ module bmt_dma
     end
   end
 
-  // Bound the source of a write command for younger stores
+  // Bound the source of a write command for younger stores, as a tree of compares
   always_comb begin
-    lane_lo_ex1 = '1;
-    lane_hi_ex1 = '0;
     for (int i = 0; i < NUM_LANES; i++) begin
-      if (lane_active_ex1[i] && (lane_dmem_ex1[i] < lane_lo_ex1)) begin
-        lane_lo_ex1 = lane_dmem_ex1[i];
-      end
-      if (lane_active_ex1[i] && (lane_dmem_ex1[i] > lane_hi_ex1)) begin
-        lane_hi_ex1 = lane_dmem_ex1[i];
-      end
+      lane_lo_in_ex1[i] = lane_active_ex1[i] ? lane_dmem_ex1[i] : '1;
+      lane_hi_in_ex1[i] = lane_active_ex1[i] ? lane_dmem_ex1[i] : '0;
     end
   end
+
+  assign lane_lo_ex1 = tree_pick(lane_lo_in_ex1, 1'b0);
+  assign lane_hi_ex1 = tree_pick(lane_hi_in_ex1, 1'b1);
 
   always_comb begin
     if (!table_ex1) begin
@@ -358,24 +377,48 @@ module bmt_dma
       .walk_busy           (wrwalk_busy)
   );
 
+  // Register read data before its ID lookup. The port frees an ID with its last
+  // beat, so that ID is not handed out again while the beat waits here.
+  assign rin_ready = !rin_valid_q || rd_rin_ready;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      rin_valid_q <= 1'b0;
+    end else if (rin_ready) begin
+      rin_valid_q <= axi_rd_r_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rin_ready && axi_rd_r_valid) begin
+      rin_id_q   <= axi_rd_r_id;
+      rin_data_q <= axi_rd_r_data;
+      rin_resp_q <= axi_rd_r_resp;
+      rin_last_q <= mem_rlast;
+    end
+  end
+
+  assign rd_id_avail = axi_rd_id_avail
+                     && !(rin_valid_q && rin_last_q && (axi_rd_id_free == rin_id_q));
+
   bmt_dma_rd u_rd (
       .clk                (clk),
       .rst_n              (core_rst_n),
       .walk_rd_valid      (walk_rd_valid),
       .walk_rd_burst      (walk_rd_burst),
       .rd_walk_ready      (rd_walk_ready),
-      .axi_rd_id_avail    (axi_rd_id_avail),
+      .axi_rd_id_avail    (rd_id_avail),
       .axi_rd_id_free     (axi_rd_id_free),
       .axi_rd_ar_ready    (axi_rd_ar_ready),
       .rd_axi_ar_valid    (rd_axi_ar_valid),
       .rd_axi_ar_id       (rd_axi_ar_id),
       .rd_axi_ar_addr     (rd_axi_ar_addr),
       .rd_axi_ar_len      (rd_axi_ar_len),
-      .axi_rd_r_valid     (axi_rd_r_valid),
-      .axi_rd_r_id        (axi_rd_r_id),
-      .axi_rd_r_data      (axi_rd_r_data),
-      .axi_rd_r_resp      (axi_rd_r_resp),
-      .rd_axi_r_ready     (rd_axi_r_ready),
+      .axi_rd_r_valid     (rin_valid_q),
+      .axi_rd_r_id        (rin_id_q),
+      .axi_rd_r_data      (rin_data_q),
+      .axi_rd_r_resp      (rin_resp_q),
+      .rd_axi_r_ready     (rd_rin_ready),
       .cmd_rd_ordered     (cmd_all_ordered),
       .rd_cmd_inc_valid   (rd_cmd_inc_valid),
       .rd_cmd_inc_tag     (rd_cmd_inc_tag),
@@ -483,7 +526,7 @@ module bmt_dma
   bmt_dma_axi u_axi (
       .clk            (clk),
       .rst_n          (rst_n),
-      .core_axi_live  (core_live_q && core_rst_n),
+      .core_axi_live  (core_live_q),
       .rd_axi_ar_valid(rd_axi_ar_valid),
       .rd_axi_ar_id   (rd_axi_ar_id),
       .rd_axi_ar_addr (rd_axi_ar_addr),
@@ -495,7 +538,7 @@ module bmt_dma
       .axi_rd_r_id    (axi_rd_r_id),
       .axi_rd_r_data  (axi_rd_r_data),
       .axi_rd_r_resp  (axi_rd_r_resp),
-      .rd_axi_r_ready (rd_axi_r_ready),
+      .rd_axi_r_ready (rin_ready),
       .wr_axi_aw_valid(wr_axi_aw_valid),
       .wr_axi_aw_id   (wr_axi_aw_id),
       .wr_axi_aw_addr (wr_axi_aw_addr),
@@ -542,7 +585,7 @@ module bmt_dma
       .mem_rready     (mem_rready)
   );
 
-  assign dma_busy = uop_ex1.valid || cmd_busy || rdwalk_busy || wrwalk_busy || rd_busy || wr_busy
+  assign dma_busy = uop_ex1.valid || rin_valid_q || cmd_busy || rdwalk_busy || wrwalk_busy || rd_busy || wr_busy
                   || ldm_req_valid_q || axi_all_flush;
 
 endmodule

@@ -101,12 +101,15 @@ module bmt_dma_rd
   assign r_ctx = ctx_q[axi_rd_r_id];
   assign r_nbytes = beat_bytes(r_ctx.offset, r_ctx.left);
 
+  // Each ID computes its own next place, so the read ID only selects which one moves
   for (genvar id = 0; id < DMA_RD_IDS; id++) begin : g_ctx
-    logic alloc_here;
-    logic beat_here;
+    logic                    alloc_here;
+    logic                    beat_here;
+    logic [DMA_NBYTES_W-1:0] own_nbytes;
 
     assign alloc_here = ar_issue && (axi_rd_id_free == DMA_RD_ID_W'(id));
     assign beat_here  = r_take && (axi_rd_r_id == DMA_RD_ID_W'(id));
+    assign own_nbytes = beat_bytes(ctx_q[id].offset, ctx_q[id].left);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -117,9 +120,9 @@ module bmt_dma_rd
         ctx_q[id].offset <= walk_rd_burst.host_addr[DMA_OFF_W-1:0];
         ctx_q[id].left <= walk_rd_burst.bytes;
       end else if (beat_here) begin
-        ctx_q[id].dmem_addr <= ctx_q[id].dmem_addr + DMEM_ADDR_W'(r_nbytes);
+        ctx_q[id].dmem_addr <= ctx_q[id].dmem_addr + DMEM_ADDR_W'(own_nbytes);
         ctx_q[id].offset <= '0;
-        ctx_q[id].left <= ctx_q[id].left - DMA_BBYTES_W'(r_nbytes);
+        ctx_q[id].left <= ctx_q[id].left - DMA_BBYTES_W'(own_nbytes);
       end
     end
   end

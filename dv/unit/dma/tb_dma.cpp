@@ -23,6 +23,8 @@ namespace {
 #define DMA_DMEM_BYTES 65536
 #endif
 constexpr uint32_t kDmemBytes = DMA_DMEM_BYTES;
+// Test names carry the size when it is not the layout size
+const std::string kSizeSuffix = kDmemBytes == 65536 ? "" : "_" + std::to_string(kDmemBytes / 1024) + "k";
 constexpr int kLanes = 16;
 constexpr int kTags = 8;
 constexpr int kBeat = 64;
@@ -1066,7 +1068,7 @@ struct Gen {
 
 class Test {
  public:
-  Test(std::string name, uint64_t seed) : name_(std::move(name)), bench_(seed) {
+  Test(const std::string& name, uint64_t seed) : name_(name + kSizeSuffix), bench_(seed) {
     std::printf("test %s\n", name_.c_str());
     std::fflush(stdout);
   }
@@ -1407,6 +1409,37 @@ bool test_unread() {
   if (!seen_valid || b.unread_valid(5)) {
     t.fail("unread range not reported while the source was read, or kept after completion");
   }
+
+  // A table write reports the span of its active lanes until it completes
+  for (int round = 0; round < 20; round++) {
+    Command w;
+    w.op = kTableWrite;
+    w.host = 0x0000000800000000ull + 0x10000ull * round;
+    w.exec = static_cast<uint16_t>(b.rng()() | 1);
+    w.mask = b.rng()();
+    uint32_t lo = ~0u;
+    uint32_t hi = 0;
+    for (int i = 0; i < kLanes; i++) {
+      w.lane_off[i] = 0x100 * i;
+      w.lane_dmem[i] = static_cast<uint32_t>(b.rand_int(0, kDmemBytes - kEntry));
+    }
+    const uint16_t lanes = w.active_lanes();
+    for (int i = 0; i < kLanes; i++) {
+      if ((lanes >> i) & 1) {
+        lo = std::min(lo, w.lane_dmem[i]);
+        hi = std::max(hi, w.lane_dmem[i] + kEntry);
+      }
+    }
+    w.tag = 2;
+    Command* table = b.issue(w);
+    b.tick();
+    if (lanes != 0 && !table->done &&
+        (!b.unread_valid(2) || b.unread_lo(2) != lo || b.unread_hi(2) != hi)) {
+      t.fail("table write reports [" + std::to_string(b.unread_lo(2)) + ", " + std::to_string(b.unread_hi(2)) +
+             "), its active lanes span [" + std::to_string(lo) + ", " + std::to_string(hi) + ")");
+    }
+    b.run_until([table] { return table->done; });
+  }
   return t.finish();
 }
 
@@ -1623,7 +1656,7 @@ int main(int argc, char** argv) {
     try {
       failed += fn() ? 0 : 1;
     } catch (const Abort& abort) {
-      std::printf("FAIL %s: %s\n", name.c_str(), abort.what.c_str());
+      std::printf("FAIL %s%s: %s\n", name.c_str(), kSizeSuffix.c_str(), abort.what.c_str());
       failed++;
     }
   }
