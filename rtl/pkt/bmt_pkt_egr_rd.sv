@@ -283,6 +283,7 @@ module bmt_pkt_egr_rd
 
   always_ff @(posedge clk) begin
     if (issue) begin
+      req_q.field     <= '0;
       req_q.kind      <= LDM_BLOCK;
       req_q.write     <= 1'b0;
       req_q.addr      <= cur_q[DMEM_ADDR_W-1:0];
