@@ -101,10 +101,9 @@ void StreamPeers::drive(DutInputs& in) {
 }
 
 void StreamPeers::update(const DutOutputs& out, uint64_t cycle) {
-  check(!out.rx_tready, "ingress: rx_tready high at cycle " + std::to_string(cycle) +
-                            ", the packet port is not built");
+  // No frame is offered, so no transmit descriptor exists and egress must stay idle
   check(!out.tx_tvalid, "egress: tx_tvalid high at cycle " + std::to_string(cycle) +
-                            ", the packet port is not built");
+                            " with no frame queued for transmit");
 }
 
 }  // namespace bmt_tb

@@ -41,8 +41,8 @@ class MemSlave {
   DutInputs driven_{};
 };
 
-// Ingress held idle and egress sunk with random ready; neither port is
-// built in this release, so rx_tready and tx_tvalid must stay low.
+// Ingress held idle and egress sunk with random ready; no frame is offered,
+// so tx_tvalid must stay low.
 class StreamPeers {
  public:
   explicit StreamPeers(Rng& rng) : rng_(rng) {}
