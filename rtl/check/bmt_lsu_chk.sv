@@ -187,9 +187,11 @@ module bmt_lsu_chk
   a_request_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     request_taken |-> lsu_ccu_pending_valid && (lsu_ccu_pending_seq == order_seq_q[order_head_q]));
+  // Sequence numbers compare modulo their range, so an access is compared only
+  // with one still queued, whose age the issue hold keeps close
   a_commit_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    commit_ex1 && access_ex1 && commit_seen_q |-> seq_older(
+    commit_ex1 && access_ex1 && commit_seen_q && (order_count_q != '0) |-> seq_older(
       commit_seq_q, uop_ex1.seq
   ));
   a_pending_while_request :

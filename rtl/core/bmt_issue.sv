@@ -126,6 +126,8 @@ module bmt_issue
   output logic                                 pipe_all_commit,
   input  logic                                 lsu_pipe_ready,
   input  logic                                 ccu_pipe_ready,
+  output logic [SEQ_W-1:0]                     issue_guard_seq,
+  input  logic                                 guard_issue_hold,
   input  logic [NUM_CRC_CTX-1:0]               ccu_pipe_ctx_inuse,
   input  logic [NUM_CRC_CTX-1:0]               ccu_pipe_ctx_wide,
   input  fault_t                               lsu_pipe_fault,
@@ -327,6 +329,7 @@ module bmt_issue
 
   // Hold the whole bundle on any hazard
   assign stall_id = sb_issue_hazard_id
+      || guard_issue_hold
       || (dec_id.active[1] && !lsu_pipe_ready)
       || (dec_id.active[3] && !ccu_pipe_ready)
       || (dec_id.s3_cctx && ccu_pipe_ctx_inuse[dec_id.s3_ctx])
@@ -608,6 +611,8 @@ module bmt_issue
       ex1_q <= ex1_d;
     end
   end
+
+  assign issue_guard_seq = seq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -9,3 +9,4 @@ rtl/core/bmt_issue.sv
 rtl/core/bmt_pipe_run.sv
 rtl/core/bmt_debug.sv
 rtl/core/bmt_pipe.sv
+rtl/core/bmt_age_guard.sv

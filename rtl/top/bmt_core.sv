@@ -247,6 +247,38 @@ module bmt_core
     .irq                   (irq)
   );
 
+  // Hold issue while an age still compared lags far behind
+  localparam int unsigned NUM_AGES = 1 + 4 + DMA_TAGS;
+
+  logic [SEQ_W-1:0]                     pipe_guard_seq;
+  logic                                 guard_pipe_hold;
+  logic [NUM_AGES-1:0]                  core_guard_age_valid;
+  logic [NUM_AGES-1:0][SEQ_W-1:0]       core_guard_age_seq;
+
+  always_comb begin
+    core_guard_age_valid[0] = lsu_ccu_pending_valid;
+    core_guard_age_seq[0] = lsu_ccu_pending_seq;
+    for (int c = 0; c < 4; c++) begin
+      core_guard_age_valid[1+c] = ccu_lsu_unread[c].valid;
+      core_guard_age_seq[1+c] = ccu_lsu_unread[c].seq;
+    end
+    for (int t = 0; t < DMA_TAGS; t++) begin
+      core_guard_age_valid[5+t] = dma_lsu_unread[t].valid;
+      core_guard_age_seq[5+t] = dma_lsu_unread[t].seq;
+    end
+  end
+
+  bmt_age_guard #(
+    .NUM_AGES (NUM_AGES)
+  ) u_age_guard (
+    .clk                  (clk),
+    .rst_n                (core_rst_n),
+    .pipe_guard_seq       (pipe_guard_seq),
+    .core_guard_age_valid (core_guard_age_valid),
+    .core_guard_age_seq   (core_guard_age_seq),
+    .guard_pipe_hold      (guard_pipe_hold)
+  );
+
   bmt_pipe u_pipe (
     .clk                    (clk),
     .rst_n                  (core_rst_n),
@@ -288,6 +320,8 @@ module bmt_core
     .pipe_all_commit        (pipe_all_commit),
     .lsu_pipe_ready         (lsu_pipe_ready),
     .ccu_pipe_ready         (ccu_pipe_ready),
+    .pipe_guard_seq         (pipe_guard_seq),
+    .guard_pipe_hold        (guard_pipe_hold),
     .ccu_pipe_ctx_inuse     (ccu_pipe_ctx_inuse),
     .ccu_pipe_ctx_wide      (ccu_pipe_ctx_wide),
     .lsu_pipe_fault         (lsu_pipe_fault),
