@@ -91,7 +91,7 @@ The model takes the path switches and pops due at a reconvergence PC at the star
    * - a fault in slot 1 or slot 3 of a divergent branch's bundle leaves the stack unchanged, for a push, for lanes parked in the top entry and beside ``dpop``; a divergent branch at a loop end is ``ILLEGAL``
      - ``div_fault_s1``, ``div_fault_s3``, ``div_fault_park``, ``div_fault_pop``, ``div_fault_loopend``
    * - zero-overhead loops: an if-else joining at the loop's last bundle, a per-lane loop inside a hardware loop, ``dpop`` at a loop end, a hardware loop inside one path
-     - ``div_loops``, also single-stepped (``div_step_loops``) and halted at random (``div_halt_resume``); ``div_hw_loop_join`` for a per-lane loop whose join is the hardware loop's last bundle, followed by a store
+     - ``div_loops``, also single-stepped (``div_step_loops``) and halted at random (``div_halt_resume``); ``div_hw_loop_join`` for a per-lane loop whose join is the hardware loop's last bundle, followed by a store, and ``div_hw_loop_if`` for an if-else joining at the end of a loop of 25 rounds, followed by a store
    * - breakpoints at a reconvergence PC and at the start of a second path
      - ``div_bp_join``
    * - a ``halt`` whose next bundle is a reconvergence PC leaves the PC there with ``EXEC`` and the stack as before the switch or pops; the whole state is compared at every halt
@@ -100,8 +100,8 @@ The model takes the path switches and pops due at a reconvergence PC at the star
      - ``div_fault_switch``
    * - debug read and write of every stack entry and the depth while halted at depth two, then resuming with a changed restore mask
      - ``div_debug``
-   * - core reset during a per-lane loop, then ``RUN`` presented in the first cycle after the reset
-     - ``div_core_reset``
+   * - core reset during a per-lane loop or during an if-else in a hardware loop, then ``RUN`` presented in the first cycle after the reset; the stack is compared empty at the end
+     - ``div_core_reset``, ``div_core_reset_if``
    * - lanes off in ``EXEC`` or in the syllable's mask change no vector byte, mask bit or memory byte: vector and scatter stores, gathers, loads, ``vcupd``, compares, permutes and an ``EXEC`` write inside each path
      - ``div_masked``
    * - a path switch or a pop costs at most the one bundle of a mispredicted branch: an if-else, the R2-1 nest, and a switch that meets a divergent branch in ID, each bounded with ``;! measure_max`` to its bundles plus one cycle per switch or pop
