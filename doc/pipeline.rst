@@ -57,7 +57,7 @@ Branch and loop costs
    * - pop at a reconvergence PC
      - 1 for each pop
    * - switch to the second path at a reconvergence PC
-     - 1, or 2 when the bundle just ahead of the arrival is a divergent branch, a ``dpop`` or another step
+     - 1, or 2 when the bundle just ahead of the arrival is a ``dpop``, another step, or a divergent branch that can push
 
 Code without divergent branches pays nothing for the divergence stack. For ``dbany`` and ``dball``, the target that the hint names is ``T`` when the hint is set and ``F`` otherwise.
 
@@ -79,7 +79,7 @@ The stack is written in EX1 before the faults of slots 1 and 3 are known, so tha
 
 The steps at a reconvergence PC are prepared one cycle ahead. When a bundle enters ID, the match of its PC against the reconvergence PC of the top entry it will see, and of the entry below, is registered with it. A matching bundle does not issue. ID sends a step down the pipeline instead, which writes only ``EXEC`` and the stack at commit and is not reported in the trace. A pop leaves the bundle in ID, where it is checked again in the next cycle.
 
-Fetch keeps a registered copy of the top entry's reconvergence PC and second path. When the bundle in IF is at that PC and the entry has a second path, the next fetch goes to the path's start and the bundle is marked, so the switch costs one bundle. The compare uses only flops, as the loop-end compare does. While the bundle in ID is a divergent branch, a ``dpop`` or a step, the copy may be about to change, so fetch leaves the switch to ID, which redirects fetch itself and loses two bundles. A pop that uncovers an entry which joins at the same PC and has a second path redirects fetch at once, so the switch after it costs one bundle.
+Fetch keeps a registered copy of the top entry's reconvergence PC and second path. When the bundle in IF is at that PC and the entry has a second path, the next fetch goes to the path's start and the bundle is marked, so the switch costs one bundle. The compare uses only flops, as the loop-end compare does. While the bundle in ID is a ``dpop``, a step, or a divergent branch that can push, the copy may be about to change, so fetch leaves the switch to ID, which redirects fetch itself and loses two bundles. A divergent branch can push unless one of its targets is its join and that join is the top entry's, in which case it only parks lanes or changes nothing. A pop that uncovers an entry which joins at the same PC and has a second path redirects fetch at once, so the switch after it costs one bundle.
 
 Scoreboard
 ----------

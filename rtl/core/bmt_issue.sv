@@ -181,6 +181,7 @@ module bmt_issue
   logic                  act_switch_id;
   logic                  act_pop_id;
   logic                  act_redirect_id;
+  logic                  div_keeps_top_id;
   logic                  sent_q;
   logic [PC_W-1:0]       act_next_pc_id;
   logic [NUM_LANES-1:0]  div_lanes_id;
@@ -340,9 +341,13 @@ module bmt_issue
   assign act_next_pc_id = lane_issue_top_id.second ? lane_issue_top_id.second_pc : id_pc_q;
   assign act_redirect_id = (act_switch_id && !sent_q) || (act_pop_id && lane_issue_chain_id);
 
-  // Hold off the switch in IF while ID may change the stack
+  // Hold off the switch in IF while ID may change the top entry's join or second path. A
+  // divergent branch with a target at its own join, which is the top entry's join, can only
+  // park lanes or change nothing, so it does not hold the switch off.
+  assign div_keeps_top_id = (dec_raw_id.s0_div_t_is_j || dec_raw_id.s0_div_f_is_j) && lane_issue_join_top_id;
   assign issue_fetch_stack_busy_id = id_valid_q
-      && ((dec_raw_id.s0_ctl == CTL_DIV) || (dec_raw_id.s0_ctl == CTL_DPOP) || lane_issue_reconv_id);
+      && (((dec_raw_id.s0_ctl == CTL_DIV) && !div_keeps_top_id) || (dec_raw_id.s0_ctl == CTL_DPOP)
+          || lane_issue_reconv_id);
 
   assign issue_id = id_valid_q && run_issue_running && !run_issue_bp_id && !stall_id && !lane_issue_reconv_id;
 
