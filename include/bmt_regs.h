@@ -108,6 +108,7 @@
 #define BMT_DBG_CLASS_EXEC          3u
 #define BMT_DBG_CLASS_LOOP          4u
 #define BMT_DBG_CLASS_PC            5u
+#define BMT_DBG_CLASS_STACK         6u
 
 /* Loop class fields of DBG_DATA */
 #define BMT_DBG_LOOP_START_SHIFT    0
@@ -119,6 +120,18 @@
 #define BMT_DBG_LOOP_INNER          0u
 #define BMT_DBG_LOOP_OUTER          1u
 #define BMT_DBG_LOOP_ACTIVE         2u
+
+/* Divergence stack class fields of DBG_DATA: index 0 is the top entry */
+#define BMT_DBG_STACK_RECONV_SHIFT  0
+#define BMT_DBG_STACK_RECONV_MASK   (0xFFFull << BMT_DBG_STACK_RECONV_SHIFT)
+#define BMT_DBG_STACK_SECOND        (1ull << 15)
+#define BMT_DBG_STACK_START_SHIFT   16
+#define BMT_DBG_STACK_START_MASK    (0xFFFull << BMT_DBG_STACK_START_SHIFT)
+#define BMT_DBG_STACK_RESTORE_SHIFT 32
+#define BMT_DBG_STACK_RESTORE_MASK  (0xFFFFull << BMT_DBG_STACK_RESTORE_SHIFT)
+#define BMT_DBG_STACK_PATH_SHIFT    48
+#define BMT_DBG_STACK_PATH_MASK     (0xFFFFull << BMT_DBG_STACK_PATH_SHIFT)
+#define BMT_DBG_STACK_DEPTH_INDEX   8u
 
 /* Instruction memory seen through the aperture */
 #define BMT_IMEM_BYTES              0x10000u
