@@ -95,6 +95,9 @@ A bundle also waits in ID in these cases:
 * A ``cctx`` names a context that a command still uses.
 * A ``ccrc``, ``csum`` or ``ccrcsum`` names the context of a ``cctx`` in EX1.
 * A ``dbset`` follows a store that is in EX1 or not yet performed.
+* An access or command that the ordering logic still compares is 64 or more bundles older than the bundle in ID.
+
+Every issued bundle takes the next 8-bit sequence number, and the load-store unit, the CRC unit and the DMA order their memory accesses by comparing these numbers modulo 256. A comparison is right only while the two ages lie less than 128 apart. The last rule keeps them within 64 plus the pipeline depth: the oldest load-store access not yet in the memory window and every engine command whose source is not yet read hold issue once they lag 64 bundles behind. A long CRC with a store more than 128 bundles behind it into its unread source is the case that needs it (test ``age_wrap``). The hold costs nothing in code whose accesses complete within 64 bundles.
 
 A store in the same bundle as ``dbset`` is not waited for. Place the store in an earlier bundle when the host reads the stored data after the doorbell.
 
