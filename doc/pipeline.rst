@@ -114,6 +114,8 @@ The decode and issue of the DMA opcodes are not built in this release, and they 
 
 Inside the DMA, the commands wait in a table indexed by tag, and a walker per direction cuts them into bursts, one burst per cycle. The read path writes each read beat to data memory as it arrives, whatever its ID, so no beat waits for another. The write path reads one data memory block per write beat and sends the beats in burst order. The memory master port ``bmt_dma_axi`` runs on ``rst_n`` and holds the ID pools, so that it can drain requests across a core reset. The DMA shares its one data memory window slot between the two paths.
 
+For younger stores the DMA reports the unread source of each write command on ``dma_lsu_unread``, one range per tag. A block write reports the bytes from its next read to its end. A table write reports the span from its lowest to its highest active lane until it completes, which holds an overlapping store longer than needed but never too short. The load-store unit does not read these ranges yet.
+
 DMA testbench
 ~~~~~~~~~~~~~
 
