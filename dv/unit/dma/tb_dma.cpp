@@ -216,6 +216,8 @@ class Bench {
   uint8_t lsu_pending_seq = 0;
   uint64_t ldm_requests = 0;
   uint64_t irq_pulses = 0;
+  uint64_t zero_strobe_beats = 0;
+  uint64_t drained_read_beats = 0;
   uint64_t first_r_cycle = 0;
   uint64_t last_r_cycle = 0;
   uint64_t r_beats = 0;
@@ -852,6 +854,9 @@ class Bench {
           }
         }
       }
+      if (rb.dropped) {
+        drained_read_beats++;
+      }
       if (first_r_cycle == 0) {
         first_r_cycle = cycle;
       }
@@ -923,6 +928,9 @@ class Bench {
         error("write beat of a dropped burst has strobes set");
       }
       held_w_ = false;
+      if (wb.dropped && strb == 0) {
+        zero_strobe_beats++;
+      }
       if (wb.resp == 0) {
         for (int j = 0; j < kBeat; j++) {
           if ((strb >> j) & 1) {
@@ -1574,8 +1582,14 @@ bool test_core_reset() {
                 reads, writes, data);
   }
   b.drain_all();
+  std::printf("  %llu write beats sent with zero strobes and %llu read beats drained across the resets\n",
+              static_cast<unsigned long long>(b.zero_strobe_beats),
+              static_cast<unsigned long long>(b.drained_read_beats));
   if (total_open == 0 || total_data == 0) {
     t.fail("no round had bursts open at the core reset");
+  }
+  if (b.zero_strobe_beats == 0 || b.drained_read_beats == 0) {
+    t.fail("no write beat was completed with zero strobes, or no read beat drained, across the resets");
   }
   return t.finish();
 }
