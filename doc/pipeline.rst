@@ -140,8 +140,8 @@ DMA testbench
      - all eight tags at once, completing out of order, and reused at once
    * - ``dma_order_lsu``, ``dma_unread_range``
      - no data memory access before older load-store accesses entered the window, and the reported unread source
-   * - ``dma_random_1`` to ``dma_random_3``
-     - 3,000 random commands each on fixed seeds, printing the largest number of reads outstanding, which must reach 32 in ``dma_random_3``
+   * - ``dma_random_1`` to ``dma_random_3``, ``dma_random_one_slot``
+     - 3,000 random commands each on fixed seeds, printing the largest number of reads outstanding, which must reach 32 in ``dma_random_3``; the last with a data memory port that takes a request every two cycles, as the core's
    * - ``dma_rate_block``, ``dma_rate_block_one_slot``, ``dma_rate_table``
      - block transfer rates with an always-ready and a one-slot data memory port, and the issue time of a 16-lane table read
    * - ``dma_core_reset_traffic``, ``dma_rst_n_traffic``

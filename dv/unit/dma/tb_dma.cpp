@@ -1451,7 +1451,8 @@ bool test_unread() {
   return t.finish();
 }
 
-bool test_random(const char* name, uint64_t seed, int count, int lat_max, int ready, bool require_32) {
+bool test_random(const char* name, uint64_t seed, int count, int lat_max, int ready, bool require_32,
+                 bool one_slot = false) {
   Test t(name, seed);
   Bench& b = t.bench();
   b.slave.lat_min = 1;
@@ -1460,6 +1461,7 @@ bool test_random(const char* name, uint64_t seed, int count, int lat_max, int re
   b.slave.slverr = 5;
   b.slave.decerr = 5;
   b.ldm.ready = std::max(ready, 60);
+  b.ldm.one_slot = one_slot;
   Gen gen{b};
   gen.fault_percent = 3;
   gen.max_len = 2500;
@@ -1648,6 +1650,7 @@ int main(int argc, char** argv) {
       {"dma_random_1", [] { return test_random("dma_random_1", 101, 3000, 40, 90, false); }},
       {"dma_random_2", [] { return test_random("dma_random_2", 102, 3000, 200, 60, false); }},
       {"dma_random_3", [] { return test_random("dma_random_3", 103, 3000, 400, 95, true); }},
+      {"dma_random_one_slot", [] { return test_random("dma_random_one_slot", 104, 3000, 100, 80, false, true); }},
       {"dma_rate_block", [] { return test_rate_block(false); }},
       {"dma_rate_block_one_slot", [] { return test_rate_block(true); }},
       {"dma_rate_table", test_rate_table},
