@@ -169,6 +169,8 @@ The decode and issue of the DMA opcodes are not built in this release, and they 
 
 Inside the DMA, the commands wait in a table indexed by tag, and a walker per direction cuts them into bursts, one burst per cycle. The read path writes each read beat to data memory as it arrives, whatever its ID, so no beat waits for another. The write path reads one data memory block per write beat and sends the beats in burst order. The memory master port ``bmt_dma_axi`` runs on ``rst_n`` and holds the ID pools, so that it can drain requests across a core reset. The DMA shares its one data memory window slot between the two paths.
 
+For younger stores the DMA reports the unread source of each write command on ``dma_lsu_unread``, one range per tag. A block write reports the bytes from its next read to its end. A table write reports the span from its lowest to its highest active lane until it completes, which holds an overlapping store longer than needed but never too short. The load-store unit does not read these ranges yet.
+
 DMA testbench
 ~~~~~~~~~~~~~
 
@@ -193,8 +195,8 @@ DMA testbench
      - all eight tags at once, completing out of order, and reused at once
    * - ``dma_order_lsu``, ``dma_unread_range``
      - no data memory access before older load-store accesses entered the window, and the reported unread source
-   * - ``dma_random_1`` to ``dma_random_3``
-     - 3,000 random commands each on fixed seeds, printing the largest number of reads outstanding, which must reach 32 in ``dma_random_3``
+   * - ``dma_random_1`` to ``dma_random_3``, ``dma_random_one_slot``
+     - 3,000 random commands each on fixed seeds, printing the largest number of reads outstanding, which must reach 32 in ``dma_random_3``; the last with a data memory port that takes a request every two cycles, as the core's
    * - ``dma_rate_block``, ``dma_rate_block_one_slot``, ``dma_rate_table``
      - block transfer rates with an always-ready and a one-slot data memory port, and the issue time of a 16-lane table read
    * - ``dma_core_reset_traffic``, ``dma_rst_n_traffic``

@@ -216,6 +216,8 @@ class Bench {
   uint8_t lsu_pending_seq = 0;
   uint64_t ldm_requests = 0;
   uint64_t irq_pulses = 0;
+  uint64_t zero_strobe_beats = 0;
+  uint64_t drained_read_beats = 0;
   uint64_t first_r_cycle = 0;
   uint64_t last_r_cycle = 0;
   uint64_t r_beats = 0;
@@ -852,6 +854,9 @@ class Bench {
           }
         }
       }
+      if (rb.dropped) {
+        drained_read_beats++;
+      }
       if (first_r_cycle == 0) {
         first_r_cycle = cycle;
       }
@@ -923,6 +928,9 @@ class Bench {
         error("write beat of a dropped burst has strobes set");
       }
       held_w_ = false;
+      if (wb.dropped && strb == 0) {
+        zero_strobe_beats++;
+      }
       if (wb.resp == 0) {
         for (int j = 0; j < kBeat; j++) {
           if ((strb >> j) & 1) {
@@ -1443,7 +1451,8 @@ bool test_unread() {
   return t.finish();
 }
 
-bool test_random(const char* name, uint64_t seed, int count, int lat_max, int ready, bool require_32) {
+bool test_random(const char* name, uint64_t seed, int count, int lat_max, int ready, bool require_32,
+                 bool one_slot = false) {
   Test t(name, seed);
   Bench& b = t.bench();
   b.slave.lat_min = 1;
@@ -1452,6 +1461,7 @@ bool test_random(const char* name, uint64_t seed, int count, int lat_max, int re
   b.slave.slverr = 5;
   b.slave.decerr = 5;
   b.ldm.ready = std::max(ready, 60);
+  b.ldm.one_slot = one_slot;
   Gen gen{b};
   gen.fault_percent = 3;
   gen.max_len = 2500;
@@ -1574,8 +1584,14 @@ bool test_core_reset() {
                 reads, writes, data);
   }
   b.drain_all();
+  std::printf("  %llu write beats sent with zero strobes and %llu read beats drained across the resets\n",
+              static_cast<unsigned long long>(b.zero_strobe_beats),
+              static_cast<unsigned long long>(b.drained_read_beats));
   if (total_open == 0 || total_data == 0) {
     t.fail("no round had bursts open at the core reset");
+  }
+  if (b.zero_strobe_beats == 0 || b.drained_read_beats == 0) {
+    t.fail("no write beat was completed with zero strobes, or no read beat drained, across the resets");
   }
   return t.finish();
 }
@@ -1634,6 +1650,7 @@ int main(int argc, char** argv) {
       {"dma_random_1", [] { return test_random("dma_random_1", 101, 3000, 40, 90, false); }},
       {"dma_random_2", [] { return test_random("dma_random_2", 102, 3000, 200, 60, false); }},
       {"dma_random_3", [] { return test_random("dma_random_3", 103, 3000, 400, 95, true); }},
+      {"dma_random_one_slot", [] { return test_random("dma_random_one_slot", 104, 3000, 100, 80, false, true); }},
       {"dma_rate_block", [] { return test_rate_block(false); }},
       {"dma_rate_block_one_slot", [] { return test_rate_block(true); }},
       {"dma_rate_table", test_rate_table},
