@@ -75,9 +75,9 @@ The model's field instructions are checked in ``test-model`` against a separate 
    * - ``fault_field_width0``, ``fault_field_width33``, ``fault_field_range``, ``fault_field_range_ins``
      - ``test-top``
      - ``ILLEGAL`` for widths 0 and 33, ``RANGE`` one byte past the memory after an access that ends on its last byte, and an insert whose one faulting lane leaves every lane unwritten
-   * - ``random_field_12`` to ``random_field_16``
+   * - ``random_field_12`` to ``random_field_19``
      - ``test-top``
-     - random programs with extracts and inserts at random positions, widths and masks, half of the insert bases reaching across a 128-byte row; seed 16 runs single-stepped
+     - random programs with extracts and inserts at random positions, widths and masks, half of the insert bases reaching across a 128-byte row; seed 16 runs single-stepped, and seed 19 is halted and resumed
    * - ``parse_51``, ``parse_52``
      - ``test-parse``
      - the parse-and-rewrite program over 256 frames each of the scapy corpus (``dv/tests/parse/parse_ref.py``); the model's keys and frames must equal scapy's, scapy must find every IPv4, TCP and UDP checksum of the frames valid, and the design must match the model; prints cycles per packet against 4.0
