@@ -31,8 +31,11 @@ now states. Example: `vxtr v3, v5, 64, 8, m2` is 0x34654440.
   random_field_17 fails the same way at cycle 5021. Removing single bundles from the prologue
   moves the timing and hides it, so it looks timing-dependent; the RTL was not read to find out
   whether the checker or the unit is wrong.
-- Frequency: of gen_random.py --field seeds 20 to 39 run once on b95a730, seeds 31, 34, 35 and
-  37 fail with the same assertion between cycles 5016 and 5097; the other 16 pass.
+- Frequency: of gen_random.py --field seeds 20 to 79 (60 programs) run once on 66afa9a, seeds
+  31, 34, 35, 37, 61, 62, 66, 71, 72 and 76 fail with this assertion, all between cycles 5010 and
+  5128, a little after the prologue's two `crcctx` loads. No other kind of failure was seen. The
+  same seeds generated with --no-crc (no `crcctx`, `ccrc` or `csum`) all pass, so the CRC
+  commands in slot 3 take part.
 
 ## Parse-and-rewrite program, for reference
 - Program: written by `dv/tests/parse/gen_parse.py` from the loop body in
