@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Assembling a test source and building the model's memory image from its data directives"""
+"""Test programs: assembling, the model's memory image and testbench runs"""
 
 import re
 import subprocess
@@ -41,3 +41,30 @@ def model_image(source):
     path = Path(source).with_suffix(".dmem")
     path.write_text("\n".join(lines) + "\n")
     return path
+
+
+def run_testbench(binary, test_name, hex_path, source, seed, log_path, timeout):
+    """Runs one program on the testbench and logs it; returns (output, exit code or None on a time-out)"""
+    command = [str(binary), "--test", test_name, "--program", str(hex_path), "--source", str(source),
+               "--seed", str(seed)]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout)
+        output, code = result.stdout + result.stderr, result.returncode
+    except subprocess.TimeoutExpired as error:
+        output = error.stdout.decode(errors="replace") if isinstance(error.stdout, bytes) else (error.stdout or "")
+        code = None
+    Path(log_path).write_text(" ".join(command) + "\n" + output)
+    return output, code
+
+
+def testbench_verdict(output, code, timeout):
+    """Returns (passed, reason) from the testbench's last result line and exit code"""
+    verdict = [line for line in output.splitlines() if line.startswith(("PASS ", "FAIL "))]
+    if code is None:
+        return False, f"wall-clock time-out after {timeout} s"
+    if code == 0 and verdict and verdict[-1].startswith("PASS "):
+        return True, ""
+    if verdict and verdict[-1].startswith("FAIL "):
+        return False, verdict[-1].split(": ", 1)[1] if ": " in verdict[-1] else "failed"
+    tail = output.strip().splitlines()[-1] if output.strip() else "no output"
+    return False, f"testbench ended with code {code} and no result ({tail})"

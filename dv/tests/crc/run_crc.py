@@ -13,7 +13,7 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent))
-from program_files import assemble, model_image  # noqa: E402
+from program_files import assemble, model_image, run_testbench, testbench_verdict  # noqa: E402
 
 GENERATOR = HERE / "gen_crc.py"
 TIMEOUT_SECONDS = 900
@@ -60,38 +60,22 @@ def run_one(run, binary, model, logs):
         run.update(passed=False, reason=reason, model_passed=False, model_reason=reason, seconds=0.0)
         return run
     run["model_passed"], run["model_reason"] = run_model(run, hex_path, bundles, model, logs)
-    command = [str(binary), "--test", f"crc.{run['name']}", "--program", str(hex_path), "--source",
-               run["source"], "--seed", str(RUN_SEED)]
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=TIMEOUT_SECONDS)
-        output, code = result.stdout + result.stderr, result.returncode
-    except subprocess.TimeoutExpired as error:
-        output = error.stdout.decode(errors="replace") if isinstance(error.stdout, bytes) else (error.stdout or "")
-        code = None
-    (logs / f"{run['name']}.log").write_text(" ".join(command) + "\n" + output)
+    output, code = run_testbench(binary, f"crc.{run['name']}", hex_path, run["source"], RUN_SEED,
+                                 logs / f"{run['name']}.log", TIMEOUT_SECONDS)
     run["seconds"] = time.time() - start
 
     for line in output.splitlines():
         match = MEASURE.match(line)
         if match:
             run["measures"].append(int(match.group(2)))
-    verdict = [line for line in output.splitlines() if line.startswith(("PASS ", "FAIL "))]
-    if code is None:
-        run.update(passed=False, reason=f"wall-clock time-out after {TIMEOUT_SECONDS} s")
-    elif code == 0 and verdict and verdict[-1].startswith("PASS "):
-        run.update(passed=True, reason="")
-    elif verdict and verdict[-1].startswith("FAIL "):
-        reason = verdict[-1].split(": ", 1)[1] if ": " in verdict[-1] else "failed"
+    passed, reason = testbench_verdict(output, code, TIMEOUT_SECONDS)
 
-        # The last bundle is the self-check's illegal syllable
-        match = HALT_AT.search(reason)
-        if match and int(match.group(1)) == bundles - 1:
-            reference = run["meta"].get("reference", "the expected values")
-            reason = f"design and model agree but differ from {reference} (self-check fault at PC {bundles - 1})"
-        run.update(passed=False, reason=reason)
-    else:
-        tail = output.strip().splitlines()[-1] if output.strip() else "no output"
-        run.update(passed=False, reason=f"testbench ended with code {code} and no result ({tail})")
+    # The last bundle is the self-check's illegal syllable
+    match = HALT_AT.search(reason)
+    if match and int(match.group(1)) == bundles - 1:
+        reference = run["meta"].get("reference", "the expected values")
+        reason = f"design and model agree but differ from {reference} (self-check fault at PC {bundles - 1})"
+    run.update(passed=passed, reason=reason)
     return run
 
 

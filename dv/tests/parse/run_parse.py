@@ -15,7 +15,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parent))
 import parse_ref  # noqa: E402
-from program_files import assemble, model_image  # noqa: E402
+from program_files import assemble, model_image, run_testbench, testbench_verdict  # noqa: E402
 
 GENERATOR = HERE / "gen_parse.py"
 TIMEOUT_SECONDS = 900
@@ -100,30 +100,15 @@ def run_one(test, binary, model, logs):
             test["model_faults"] = check_parse_on_model(test, hex_path, model, logs)
         except (subprocess.TimeoutExpired, OSError, ValueError) as error:
             test["model_faults"] = [f"model check did not run: {error}"]
-    command = [str(binary), "--test", f"parse.{test['name']}", "--program", str(hex_path), "--source",
-               test["source"], "--seed", str(RUN_SEED)]
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=TIMEOUT_SECONDS)
-        output, code = result.stdout + result.stderr, result.returncode
-    except subprocess.TimeoutExpired as error:
-        output = error.stdout.decode(errors="replace") if isinstance(error.stdout, bytes) else (error.stdout or "")
-        code = None
-    (logs / f"{test['name']}.log").write_text(" ".join(command) + "\n" + output)
+    output, code = run_testbench(binary, f"parse.{test['name']}", hex_path, test["source"], RUN_SEED,
+                                 logs / f"{test['name']}.log", TIMEOUT_SECONDS)
     test["seconds"] = time.time() - start
     for line in output.splitlines():
         match = MEASURE.match(line)
         if match:
             test["measures"].append((match.group(1), int(match.group(2))))
-    verdict = [line for line in output.splitlines() if line.startswith(("PASS ", "FAIL "))]
-    if code is None:
-        test.update(passed=False, reason=f"wall-clock time-out after {TIMEOUT_SECONDS} s")
-    elif code == 0 and verdict and verdict[-1].startswith("PASS "):
-        test.update(passed=True, reason="")
-    elif verdict and verdict[-1].startswith("FAIL "):
-        test.update(passed=False, reason=verdict[-1].split(": ", 1)[1] if ": " in verdict[-1] else "failed")
-    else:
-        tail = output.strip().splitlines()[-1] if output.strip() else "no output"
-        test.update(passed=False, reason=f"testbench ended with code {code} and no result ({tail})")
+    passed, reason = testbench_verdict(output, code, TIMEOUT_SECONDS)
+    test.update(passed=passed, reason=reason)
     return test
 
 
