@@ -54,6 +54,7 @@ module bmt_lsu_chk
   logic [  ORDER_PTR_W:0]            order_count_q;
   logic                              commit_seen_q;
   logic [      SEQ_W-1:0]            commit_seq_q;
+  logic [      SEQ_W-2:0]            commit_age_q;
 
   logic                              issue_unwritten;
 
@@ -145,13 +146,20 @@ module bmt_lsu_chk
     end
   end
 
+  // Compare sequence numbers only within half their range. A bundle issues
+  // at most once per cycle, so two commits fewer than 2**(SEQ_W-1) cycles
+  // apart are also that close in sequence and the wrap-aware compare holds.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_seen_q <= 1'b0;
       commit_seq_q  <= '0;
+      commit_age_q  <= '0;
     end else if (commit_ex1 && access_ex1) begin
       commit_seen_q <= 1'b1;
       commit_seq_q  <= uop_ex1.seq;
+      commit_age_q  <= '0;
+    end else if (commit_age_q != '1) begin
+      commit_age_q <= commit_age_q + 1'b1;
     end
   end
 
@@ -189,7 +197,7 @@ module bmt_lsu_chk
     request_taken |-> lsu_ccu_pending_valid && (lsu_ccu_pending_seq == order_seq_q[order_head_q]));
   a_commit_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    commit_ex1 && access_ex1 && commit_seen_q |-> seq_older(
+    commit_ex1 && access_ex1 && commit_seen_q && (commit_age_q != '1) |-> seq_older(
       commit_seq_q, uop_ex1.seq
   ));
   a_pending_while_request :
