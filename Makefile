@@ -40,8 +40,10 @@ formal: formal-ccu
 mutants:
 	python3 dv/run_suites.py mutants-run
 
+MUTANT_OPTIONS ?=
+
 mutants-run:
-	python3 mutants/run.py --jobs 3
+	python3 mutants/run.py --jobs 3 $(MUTANT_OPTIONS)
 
 # Protocol model of the ingress ring, outside CI
 model:

@@ -3,8 +3,10 @@
 
 import argparse
 import csv
+import os
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -110,11 +112,15 @@ def run_one(row, args, survey):
 
     command = shlex.split(args.wrap) + command_for(row, args, survey)
     print(f"mutant {row['id']}: running {row['test']}{' (every top-level test)' if survey else ''}", flush=True)
+    # Run in a session of its own, so that a time-out ends the compilers and simulators too
+    proc = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True)
     try:
-        proc = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=args.timeout)
+        output, _ = proc.communicate(timeout=args.timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
         return row, "timeout", f"wall-clock limit of {args.timeout} s", time.time() - start
-    output = proc.stdout + proc.stderr
     (work / "run.log").write_text(" ".join(command) + "\n" + output)
     outcome, detail = judge(output, proc.returncode)
     build_log = work / "build" / "tb" / "build.log"
