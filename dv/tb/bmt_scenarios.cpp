@@ -656,6 +656,11 @@ void scenario_core_reset(Testbench& tb, const Program& program) {
   auto reset = tb.host.write(reg::kCtrl, {ctrl::kCoreReset}, {0xFF});
   tb.wait(reset, "CTRL.CORE_RESET write");
   tb.set_running(false);
+
+  // Nothing is in flight while the core is held in reset
+  uint64_t during = tb.reg_read(reg::kStatus);
+  check(during & status::kCoreReset, "STATUS.CORE_RESET not set just after the core reset was written");
+  check(!(during & status::kBusy), "STATUS.BUSY set during the core reset with no aperture access queued");
   const uint32_t scratch = 0x30000;
   std::vector<uint64_t> words(96);
   for (auto& word : words) word = tb.rng.next();
