@@ -135,7 +135,8 @@ module bmt_dma_axi
 
   assign drain = flush_q || !core_axi_live;
   assign open = live_q && rst_n && !drain;
-  assign axi_all_flush = flush_q;
+  // Count as busy only while a transfer issued before the core reset is still open
+  assign axi_all_flush = flush_q && !drained;
 
   // Allocate the lowest free read ID
   bmt_dma_idpool #(
