@@ -73,6 +73,7 @@ module bmt_pkt_egr_rd
   logic                                                last_seg;
   logic         [        PKT_CNT_W-1:0]                count;
   logic                                                final_read;
+  logic         [           VBYTES-1:0]                read_strb;
   logic         [           ADDR_W-1:0]                written_limit;
   logic                                                written_ok;
   logic                                                order_ok;
@@ -192,6 +193,14 @@ module bmt_pkt_egr_rd
   assign last_seg = seg_idx_q || !seg_valid_q[1];
   assign count = (end_known && (remaining < ADDR_W'(PKT_BEAT_BYTES))) ? PKT_CNT_W'(remaining)
                                                                          : PKT_CNT_W'(PKT_BEAT_BYTES);
+  // Strobe byte j when the segment has more than j bytes left, compared on
+  // the remaining length directly rather than through the count
+  always_comb begin
+    for (int unsigned j = 0; j < PKT_BEAT_BYTES; j++) begin
+      read_strb[j] = !end_known || (remaining[ADDR_W-2:6] != '0) || (remaining[5:0] > 6'(j));
+    end
+  end
+
   assign final_read = last_seg && end_known && (remaining <= ADDR_W'(PKT_BEAT_BYTES));
 
   // Read ring bytes only once written. Until tlast, a segment that ends at the
@@ -288,7 +297,7 @@ module bmt_pkt_egr_rd
       req_q.addr      <= cur_q[DMEM_ADDR_W-1:0];
       req_q.lane_en   <= '0;
       req_q.lane_word <= '0;
-      req_q.strb      <= pkt_count_mask(count);
+      req_q.strb      <= read_strb;
       req_q.wdata     <= '0;
       req_q.tag       <= tag_q;
     end

@@ -166,9 +166,11 @@ package bmt_pkt_pkg;
   function automatic logic [NUM_LANES:0][PKT_RANK_W-1:0] pkt_lane_rank(
       input logic [NUM_LANES-1:0] lane_en);
     logic [NUM_LANES:0][PKT_RANK_W-1:0] rank;
-    rank[0] = '0;
-    for (int unsigned i = 0; i < NUM_LANES; i++) begin
-      rank[i+1] = rank[i] + PKT_RANK_W'(lane_en[i]);
+    // Count each prefix on its own, which gives a tree per lane rather than one long chain
+    for (int unsigned i = 0; i <= NUM_LANES; i++) begin
+      logic [NUM_LANES-1:0] below;
+      below   = lane_en & NUM_LANES'((17'(1) << i) - 1'b1);
+      rank[i] = PKT_RANK_W'($countones(below));
     end
     return rank;
   endfunction
