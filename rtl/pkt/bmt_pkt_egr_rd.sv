@@ -74,6 +74,9 @@ module bmt_pkt_egr_rd
   logic         [        PKT_CNT_W-1:0]                count;
   logic                                                final_read;
   logic         [           VBYTES-1:0]                read_strb;
+  logic                                                short_read;
+  logic         [           ADDR_W-1:0]                cur_full;
+  logic         [           ADDR_W-1:0]                cur_next;
   logic         [           ADDR_W-1:0]                written_limit;
   logic                                                written_ok;
   logic                                                order_ok;
@@ -191,8 +194,12 @@ module bmt_pkt_egr_rd
   assign remaining = seg_end - cur_q;
   assign seg_over = !seg_valid_q[seg_idx_q] || (end_known && ($signed(remaining) <= 0));
   assign last_seg = seg_idx_q || !seg_valid_q[1];
-  assign count = (end_known && (remaining < ADDR_W'(PKT_BEAT_BYTES))) ? PKT_CNT_W'(remaining)
-                                                                         : PKT_CNT_W'(PKT_BEAT_BYTES);
+  // A short block ends at the segment end, so the next address and the written
+  // check select between results computed beside the length compare
+  assign short_read = end_known && (remaining < ADDR_W'(PKT_BEAT_BYTES));
+  assign count = short_read ? PKT_CNT_W'(remaining) : PKT_CNT_W'(PKT_BEAT_BYTES);
+  assign cur_full = cur_q + ADDR_W'(PKT_BEAT_BYTES);
+  assign cur_next = short_read ? seg_end : cur_full;
   // Strobe byte j when the segment has more than j bytes left, compared on
   // the remaining length directly rather than through the count
   always_comb begin
@@ -209,7 +216,7 @@ module bmt_pkt_egr_rd
   assign written_limit = ADDR_W'(progress_q.wr_end)
                        - ((seg_end_q[seg_idx_q] == SEG_END_LESS_FCS) ? ADDR_W'(PKT_FCS_BYTES) : '0);
   assign written_ok = !seg_ring_q[seg_idx_q] || frame_done
-                    || (frame_open && (cur_q + ADDR_W'(count) <= written_limit));
+                    || (frame_open && (short_read ? (seg_end <= written_limit) : (cur_full <= written_limit)));
 
   // Egress reads wait until every older load-store request is in the memory window
   assign order_ok = !(core_egr_order.enter_valid && seq_older(core_egr_order.enter_seq, seq_q));
@@ -259,7 +266,7 @@ module bmt_pkt_egr_rd
         sent_any_q <= 1'b1;
       end
     end else if (issue) begin
-      cur_q      <= cur_q + ADDR_W'(count);
+      cur_q      <= cur_next;
       sent_any_q <= 1'b1;
     end
   end
