@@ -12,36 +12,26 @@ module bmt_valu_xbar
   output logic [VBYTES-1:0][           7:0] dst
 );
 
-  logic [VBYTES-1:0][VBYTES-1:0] idx_onehot;
-  logic [VBYTES-1:0][VBYTES-1:0] route;
+  logic [VBYTES-1:0][7:0] gathered;
+  logic [VBYTES-1:0][7:0] scattered;
 
-  // Decode every index
-  always_comb begin
-    for (int unsigned x = 0; x < VBYTES; x++) begin
-      idx_onehot[x] = VBYTES'(1) << idx[x];
-    end
-  end
-
-  // Route source byte b to destination byte d
-  // In destination mode idx names the source of each destination byte. In
-  // source mode idx names the destination of each hit source byte, and a
-  // destination that no source reaches reads zero.
+  // Gather in destination mode, where idx names the source of each destination byte
   always_comb begin
     for (int unsigned d = 0; d < VBYTES; d++) begin
-      for (int unsigned b = 0; b < VBYTES; b++) begin
-        route[d][b] = dest_mode ? idx_onehot[d][b] : (hit[b] & idx_onehot[b][d]);
-      end
+      gathered[d] = src[idx[d]];
     end
   end
 
-  // Gather the routed bytes
+  // Scatter in source mode, where idx names the destination of each hit source byte
+  // Indexes of hit bytes differ, so the OR merges nothing, and a destination
+  // that no source reaches reads zero.
   always_comb begin
-    for (int unsigned d = 0; d < VBYTES; d++) begin
-      dst[d] = '0;
-      for (int unsigned b = 0; b < VBYTES; b++) begin
-        dst[d] = dst[d] | (src[b] & {8{route[d][b]}});
-      end
+    scattered = '0;
+    for (int unsigned b = 0; b < VBYTES; b++) begin
+      scattered[idx[b]] = scattered[idx[b]] | (src[b] & {8{hit[b]}});
     end
   end
+
+  assign dst = dest_mode ? gathered : scattered;
 
 endmodule
