@@ -12,26 +12,43 @@ module bmt_valu_xbar
   output logic [VBYTES-1:0][           7:0] dst
 );
 
-  logic [VBYTES-1:0][7:0] gathered;
-  logic [VBYTES-1:0][7:0] scattered;
+  // Hold bytes and selects as arrays of words
+  // A simulator then indexes them directly in its loops instead of cutting
+  // one byte out of a 512-bit vector for every term.
+  logic [       7:0] src_byte  [VBYTES];
+  logic [VBYTES-1:0] idx_onehot[VBYTES];
+  logic [VBYTES-1:0] route     [VBYTES];
+  logic [       7:0] dst_byte  [VBYTES];
 
-  // Gather in destination mode, where idx names the source of each destination byte
+  // Decode every index
+  always_comb begin
+    for (int unsigned x = 0; x < VBYTES; x++) begin
+      src_byte[x]   = src[x];
+      idx_onehot[x] = VBYTES'(1) << idx[x];
+    end
+  end
+
+  // Route source byte b to destination byte d
+  // In destination mode idx names the source of each destination byte. In
+  // source mode idx names the destination of each hit source byte, and a
+  // destination that no source reaches reads zero.
   always_comb begin
     for (int unsigned d = 0; d < VBYTES; d++) begin
-      gathered[d] = src[idx[d]];
+      for (int unsigned b = 0; b < VBYTES; b++) begin
+        route[d][b] = dest_mode ? idx_onehot[d][b] : (hit[b] & idx_onehot[b][d]);
+      end
     end
   end
 
-  // Scatter in source mode, where idx names the destination of each hit source byte
-  // Indexes of hit bytes differ, so the OR merges nothing, and a destination
-  // that no source reaches reads zero.
+  // Gather the routed bytes
   always_comb begin
-    scattered = '0;
-    for (int unsigned b = 0; b < VBYTES; b++) begin
-      scattered[idx[b]] = scattered[idx[b]] | (src[b] & {8{hit[b]}});
+    for (int unsigned d = 0; d < VBYTES; d++) begin
+      dst_byte[d] = '0;
+      for (int unsigned b = 0; b < VBYTES; b++) begin
+        dst_byte[d] = dst_byte[d] | (src_byte[b] & {8{route[d][b]}});
+      end
+      dst[d] = dst_byte[d];
     end
   end
-
-  assign dst = dest_mode ? gathered : scattered;
 
 endmodule
