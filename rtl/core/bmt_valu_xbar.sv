@@ -12,12 +12,18 @@ module bmt_valu_xbar
   output logic [VBYTES-1:0][           7:0] dst
 );
 
-  logic [VBYTES-1:0][VBYTES-1:0] idx_onehot;
-  logic [VBYTES-1:0][VBYTES-1:0] route;
+  // Hold bytes and selects as arrays of words
+  // A simulator then indexes them directly in its loops instead of cutting
+  // one byte out of a 512-bit vector for every term.
+  logic [       7:0] src_byte  [VBYTES];
+  logic [VBYTES-1:0] idx_onehot[VBYTES];
+  logic [VBYTES-1:0] route     [VBYTES];
+  logic [       7:0] dst_byte  [VBYTES];
 
   // Decode every index
   always_comb begin
     for (int unsigned x = 0; x < VBYTES; x++) begin
+      src_byte[x]   = src[x];
       idx_onehot[x] = VBYTES'(1) << idx[x];
     end
   end
@@ -37,10 +43,11 @@ module bmt_valu_xbar
   // Gather the routed bytes
   always_comb begin
     for (int unsigned d = 0; d < VBYTES; d++) begin
-      dst[d] = '0;
+      dst_byte[d] = '0;
       for (int unsigned b = 0; b < VBYTES; b++) begin
-        dst[d] = dst[d] | (src[b] & {8{route[d][b]}});
+        dst_byte[d] = dst_byte[d] | (src_byte[b] & {8{route[d][b]}});
       end
+      dst[d] = dst_byte[d];
     end
   end
 
