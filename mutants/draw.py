@@ -21,6 +21,7 @@ UNITS = {
     "ccu": ("rtl/ccu/ccu.f", "test-ccu"),
     "host": ("rtl/host/host.f", "test-top"),
     "dma": ("rtl/dma/dma.f", "test-dma"),
+    "pkt": ("rtl/pkt/pkt.f", "test-pkt"),
 }
 
 # Fixed operator list, tried in this order on each drawn line
