@@ -16,17 +16,17 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A frame of length 1 to 3 modulo 64 is forwarded cut-through, and bytes of the old FCS leave as payload under the new FCS.
      - high
      - Until tlast, a segment that ends at the frame end less its FCS uses only bytes at least 4 behind the write pointer.
-     - not yet covered (packet port not built)
+     - ``make test-pkt`` (``pkt_dr01_cut_through``: a segment ending at the frame end less its FCS uses only bytes 4 behind the write pointer until tlast); not yet at the top level (queue instructions not built)
    * - DR-02
      - A frame with a bad FCS or an upstream error known only at tlast leaves with a good FCS.
      - high
      - Ingress checks the FCS in line, tuser carries an error flag on the last beat, egress inverts the FCS of a bad frame.
-     - not yet covered (packet port not built)
+     - ``make test-pkt`` (``pkt_status``: bad FCS, upstream error and truncation recorded at tlast; ``pkt_stomp``: bad frames sent with an inverted FCS and the error flag)
    * - DR-03
      - A queued CRC over frame N still has to read it when N's tx descriptor releases its space, and ingress overwrites it.
      - high
      - Ring space is released only when every core read older than the releasing descriptor is performed.
-     - not yet covered (packet port not built)
+     - ``make test-pkt`` (``pkt_release_order``: release in frame order, held while an older core access is not performed)
    * - DR-04
      - A load waits for ingress while a younger store to the same frame proceeds, or a store to unwritten bytes is later overwritten by ingress.
      - high
@@ -41,7 +41,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A reset of the block alone in mid-traffic lets the upstream's frame tail, an open AXI burst or old read responses be taken as new.
      - high
      - A core reset behind the host port, and trackers on ``rst_n`` for ingress, egress and the memory master.
-     - core reset and block reset in mid-program and mid-burst: ``make test-top`` (``core_reset``, ``block_reset``); trackers not yet covered (packet port and DMA not built)
+     - core reset and block reset in mid-program and mid-burst: ``make test-top`` (``core_reset``, ``block_reset``); packet port trackers: ``make test-pkt`` (``pkt_core_reset``, ``pkt_block_reset``); memory master drain: ``make test-dma`` (``dma_core_reset_traffic``, ``dma_rst_n_traffic``)
    * - DR-07
      - Back-to-back 128-byte frames at line rate with a copied header need more data memory accesses than 4.74 cycles allow.
      - high
@@ -56,12 +56,12 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The bank arbiter's grant loop is about 23 logic levels, more than 2.5 ns.
      - high
      - Fixed window slots ordered by an age matrix, candidate sets and same-word groups computed before the window.
-     - implemented in the data memory; timing not yet measured (``make synth`` not yet run)
+     - implemented in the data memory; ``make synth-inline`` gives the data memory a worst slack of +150.9 ps at the slow corner (the whole design misses by 18.5 ps in the vector ALU)
    * - DR-10
      - With a 4-byte skew, same-offset fields of consecutive frames share sub-banks and each extract takes two cycles.
      - medium
      - Frame k starts at a 128-byte boundary plus 64 x ((k / 8) mod 2) + 8 x (k mod 8) bytes.
-     - not yet covered (packet port not built)
+     - ``make test-pkt`` (``pkt_placement``: placement with the skew and no wrap); ``make test-parse`` (``extract_ring``: 16-lane extracts at the ring placement, one per cycle)
    * - DR-11
      - A CRC queue of two at 512-byte packets completes one command every 9 cycles, 56.9 bytes per cycle.
      - medium
