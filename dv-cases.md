@@ -18,7 +18,7 @@ now states. Example: `vxtr v3, v5, 64, 8, m2` is 0x34654440.
   `make test-parse` 6 of 6 (parse_51 3.78 and parse_52 3.80 cycles per packet, gather_rate
   1.51 cycles per gather, extract_ring 1.00 cycles per extract).
 
-### C2: a_commit_in_order fires around a one-pass loop with a vector load
+### C2: a_commit_in_order fired around a one-pass loop with a vector load (closed)
 - Program: `dv/tests/cases/commit_order_loop.s` (test `commit_order_loop` in `test-top`), cut
   down from `random_field_17` (gen_random.py --seed 17 --field). No field instruction is left in
   it: 16 vector loads, 7 compares into masks, two `crcctx` context loads (32 `cctx` in slot 3),
@@ -49,3 +49,6 @@ now states. Example: `vxtr v3, v5, 64, 8, m2` is 0x34654440.
   latency-bound (about 76 cycles per batch). Overlapping two batches does not fit the register
   files: 7 usable mask registers and 18 free vector registers (10 hold constants, 4 carry values
   between passes) are used to the last register by the present body.
+- Closed by commit 0b62a40 (the checker compares commit sequence numbers within half their
+  range): on it `make test-top` passes 92 of 92 tests, commit_order_loop and random_field_17
+  included, and the ten failing seeds above pass.
