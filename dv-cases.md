@@ -37,6 +37,10 @@ now states. Example: `vxtr v3, v5, 64, 8, m2` is 0x34654440.
   same seeds generated with --no-crc (no `crcctx`, `ccrc` or `csum`) all pass, so the CRC
   commands in slot 3 take part.
 
+- Closed by commit 0b62a40 (the checker compares commit sequence numbers within half their
+  range): on it `make test-top` passes 92 of 92 tests, commit_order_loop and random_field_17
+  included, and the ten failing seeds above pass.
+
 ## Parse-and-rewrite program, for reference
 - Program: written by `dv/tests/parse/gen_parse.py` from the loop body in
   `dv/tests/parse/schedule.py`; one pass of the loop finishes batch n and starts batch n + 1.
@@ -49,6 +53,3 @@ now states. Example: `vxtr v3, v5, 64, 8, m2` is 0x34654440.
   latency-bound (about 76 cycles per batch). Overlapping two batches does not fit the register
   files: 7 usable mask registers and 18 free vector registers (10 hold constants, 4 carry values
   between passes) are used to the last register by the present body.
-- Closed by commit 0b62a40 (the checker compares commit sequence numbers within half their
-  range): on it `make test-top` passes 92 of 92 tests, commit_order_loop and random_field_17
-  included, and the ten failing seeds above pass.
