@@ -102,6 +102,7 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Job DMA and the lookaside periphery | not built; the lookaside build runs without a job source |
 | Setup slack of the vector ALU | `make synth-inline` misses the 2,500 ps clock by 18.5 ps on three EX2 result endpoints, after several restructurings (the first full run of the merged design; the vector ALU alone met it with 13.6 ps before the data memory, packet port and DMA were added) |
 | Constant register bits | synthesis finds about 17,000 constant register bits, nearly all in the data memory window: requester slots that carry load-store lane fields they never fill, and fields of the tied-off egress and DMA requests |
+| Parse-and-rewrite program | does not check IPv4 fragments, an IHL below 5 or the IPv4 total length (stated in doc/programs.rst); its figure rests on a schedule for the measured latencies, with slot 2 in 51 of 58 bundles per batch and every mask register in use |
 | Path switch cost | a switch to a second path costs two bundles instead of one when the bundle just ahead of the join is a `dpop`, a reconvergence step or a divergent branch that can push |
 | Divergence stack proof | the restore-mask proof of `make formal` is bounded at 20 cycles |
 | Insert with a partly covered byte | holds the sub-banks of its merged words for three cycles, so 16 lanes inserting into one such word take 48 cycles |
