@@ -151,4 +151,4 @@ The random programs come from ``dv/tests/gen_random.py --divergent``. Per-lane l
 Coverage, formal proofs and mutants
 -----------------------------------
 
-Line and branch coverage and the formal proofs are not yet part of CI. The proof of one CRC fold step is in ``formal/ccu_fold`` and runs with ``make formal``. The mutant table in ``mutants/table.csv`` lists deliberate test bugs that are applied to copies of the tree, never to the product. CI runs the rows of the units in ``mutants/ci_units.txt`` with ``make mutants``, which today are the data memory and the CRC unit, whose own testbenches build in seconds. The rows of the units tested at the top level each need a full top-level build and are run by hand with ``python3 mutants/run.py --all`` until they fit in CI.
+Line and branch coverage and the formal proofs are not yet part of CI. The proof of one CRC fold step is in ``formal/ccu_fold`` and the proofs of the divergence stack and the masked-lane write enables are in ``formal/lane``; both run with ``make formal``. The mutant table in ``mutants/table.csv`` lists deliberate test bugs that are applied to copies of the tree, never to the product. CI runs the rows of every unit listed in ``mutants/ci_units.txt`` with ``make mutants``. A row of a unit with its own testbench runs that testbench, and a row of a unit tested at the top level runs the one or two top-level tests named in its test column on a build without optimisation.
