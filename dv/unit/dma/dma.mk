@@ -11,7 +11,7 @@ DMA_TESTS ?=
 .PHONY: test-dma
 
 # Random initial state and assertions on, at the layout size and the default size
-$(DMA_BUILD)/%/Vbmt_dma: $(DMA_SOURCES) $(DMA_TB) dv/unit/dma/dma.mk
+$(DMA_BUILD)/%/Vbmt_dma: $(DMA_SOURCES) $(DMA_TB) dv/unit/bmt_wide_bits.h dv/unit/dma/dma.mk
 	@echo "test-dma: building the unit simulation, $* bytes of data memory"
 	@mkdir -p $(DMA_BUILD)/$*
 	verilator --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \

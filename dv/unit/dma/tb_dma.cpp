@@ -14,6 +14,7 @@
 #include <unordered_map>
 #include <vector>
 
+#include "../bmt_wide_bits.h"
 #include "Vbmt_dma.h"
 #include "verilated.h"
 
@@ -62,29 +63,6 @@ constexpr int kRspRdata = 0;
 constexpr int kRspTag = 512;
 constexpr int kRspValid = 516;
 constexpr int kRangeBits = 46;
-
-template <typename W>
-void put_bits(W& wide, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; i++) {
-    const int bit = lsb + i;
-    const uint32_t mask = 1u << (bit & 31);
-    if ((value >> i) & 1) {
-      wide[bit >> 5] |= mask;
-    } else {
-      wide[bit >> 5] &= ~mask;
-    }
-  }
-}
-
-template <typename W>
-uint64_t get_bits(const W& wide, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; i++) {
-    const int bit = lsb + i;
-    value |= static_cast<uint64_t>((wide[bit >> 5] >> (bit & 31)) & 1) << i;
-  }
-  return value;
-}
 
 template <typename W>
 uint8_t get_byte(const W& wide, int lsb) {

@@ -12,6 +12,7 @@
 #include <string>
 #include <vector>
 
+#include "../bmt_wide_bits.h"
 #include "Vbmt_ldm.h"
 #include "verilated.h"
 
@@ -58,29 +59,6 @@ constexpr uint32_t kMemWords = kMemBytes / 4;
 // Bound from the arbiter rules: three lane slots of at most 32 merges of three cycles, six block
 // slots of at most 17 accesses, and one retire cycle each
 constexpr int kStarveBound = 3 * (3 * 32 + 1) + 6 * 18;
-
-template <typename W>
-void put_bits(W& wide, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; i++) {
-    const int bit = lsb + i;
-    const uint32_t mask = 1u << (bit & 31);
-    if ((value >> i) & 1) {
-      wide[bit >> 5] |= mask;
-    } else {
-      wide[bit >> 5] &= ~mask;
-    }
-  }
-}
-
-template <typename W>
-uint64_t get_bits(const W& wide, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; i++) {
-    const int bit = lsb + i;
-    value |= static_cast<uint64_t>((wide[bit >> 5] >> (bit & 31)) & 1) << i;
-  }
-  return value;
-}
 
 struct Request {
   int requester = 0;

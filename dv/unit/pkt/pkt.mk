@@ -13,13 +13,13 @@ PKT_VFLAGS := --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style \
 .PHONY: test-pkt
 
 # The layout size fills the ring quickly; the default size checks placement at full depth
-$(PKT_BUILD)/small/Vbmt_pkt_port: $(PKT_SOURCES) $(PKT_TB) dv/unit/pkt/pkt.mk | $(PKT_BUILD)
+$(PKT_BUILD)/small/Vbmt_pkt_port: $(PKT_SOURCES) $(PKT_TB) dv/unit/bmt_wide_bits.h dv/unit/pkt/pkt.mk | $(PKT_BUILD)
 	@echo "pkt: building the testbench, 64 KB data memory"
 	verilator $(PKT_VFLAGS) -Mdir $(PKT_BUILD)/small -GDMEM_BYTES=65536 -GRING_BYTES=32768 \
 	  -CFLAGS -DPKT_DMEM_BYTES=65536 $(foreach list,$(PKT_LISTS),-f $(list)) $(abspath $(PKT_TB)) \
 	  >$(PKT_BUILD)/small.log 2>&1 || (tail -30 $(PKT_BUILD)/small.log; exit 1)
 
-$(PKT_BUILD)/full/Vbmt_pkt_port: $(PKT_SOURCES) $(PKT_TB) dv/unit/pkt/pkt.mk | $(PKT_BUILD)
+$(PKT_BUILD)/full/Vbmt_pkt_port: $(PKT_SOURCES) $(PKT_TB) dv/unit/bmt_wide_bits.h dv/unit/pkt/pkt.mk | $(PKT_BUILD)
 	@echo "pkt: building the testbench, 256 KB data memory"
 	verilator $(PKT_VFLAGS) -Mdir $(PKT_BUILD)/full -GDMEM_BYTES=262144 -GRING_BYTES=131072 \
 	  -CFLAGS -DPKT_DMEM_BYTES=262144 $(foreach list,$(PKT_LISTS),-f $(list)) $(abspath $(PKT_TB)) \

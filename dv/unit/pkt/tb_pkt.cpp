@@ -19,6 +19,7 @@
 #include <string>
 #include <vector>
 
+#include "../bmt_wide_bits.h"
 #include "Vbmt_pkt_port.h"
 #include "verilated.h"
 
@@ -80,29 +81,6 @@ constexpr int kRingActive = 36;
 
 int failures = 0;
 std::string name_suffix;
-
-template <typename W>
-void put_bits(W& wide, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; i++) {
-    const int bit = lsb + i;
-    const uint32_t mask = 1u << (bit & 31);
-    if ((value >> i) & 1) {
-      wide[bit >> 5] |= mask;
-    } else {
-      wide[bit >> 5] &= ~mask;
-    }
-  }
-}
-
-template <typename W>
-uint64_t get_bits(const W& wide, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; i++) {
-    const int bit = lsb + i;
-    value |= static_cast<uint64_t>((wide[bit >> 5] >> (bit & 31)) & 1) << i;
-  }
-  return value;
-}
 
 uint32_t fcs_of(const uint8_t* data, size_t len) {
   return static_cast<uint32_t>(crc32(0L, data, static_cast<uInt>(len)));
