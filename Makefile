@@ -21,6 +21,7 @@ include formal/ccu_fold/ccu_fold.mk
 include formal/lane/lane.mk
 
 TEST_SUITES := test-model test-ldm test-ccu test-pkt test-dma test-top test-crc test-parse
+TEST_SUITES += test-top-lookaside
 
 .PHONY: all lint test elab model formal mutants mutants-run $(addprefix lint-,$(BUILDS))
 

@@ -435,7 +435,8 @@ void scenario_host_regs(Testbench& tb, const Program&) {
   tb.block_reset();
   uint64_t id = tb.reg_read(reg::kId);
   check((id & 0xFFFFFFFF) == 0x424D5444, "ID bits 31:0 read " + hex(id & 0xFFFFFFFF, 8));
-  check(((id >> 32) & 1) == 0, "ID reports the lookaside build");
+  check(((id >> 32) & 1) == kLookasideBuild, std::string("ID bit 32 reads ") + std::to_string((id >> 32) & 1) +
+                                                 " on the " + (kLookasideBuild ? "lookaside" : "inline") + " build");
   check(((id >> 40) & 0xFF) == 18, "ID bits 47:40 read " + std::to_string((id >> 40) & 0xFF) + ", log2 of 262144 is 18");
   tb.expect_reg(reg::kCtrl, ~0ull, 0, "CTRL reads zero");
   uint64_t value = tb.reg_read(reg::kStatus);

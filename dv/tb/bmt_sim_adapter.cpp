@@ -2,14 +2,21 @@
 
 #include "bmt_sim_adapter.h"
 
-#include "Vbmt_dsp_inline.h"
 #include "verilated.h"
+
+#ifdef BMT_LOOKASIDE
+#include "Vbmt_dsp_lookaside.h"
+using DutTop = Vbmt_dsp_lookaside;
+#else
+#include "Vbmt_dsp_inline.h"
+using DutTop = Vbmt_dsp_inline;
+#endif
 
 namespace bmt_tb {
 
 struct SimAdapter::Impl {
   VerilatedContext context;
-  std::unique_ptr<Vbmt_dsp_inline> top;
+  std::unique_ptr<DutTop> top;
   bool error_seen = false;
 };
 
@@ -23,7 +30,7 @@ SimAdapter::SimAdapter(const std::vector<std::string>& plusargs, uint32_t seed)
   for (const auto& arg : args) argv.push_back(arg.c_str());
   impl_->context.commandArgs(static_cast<int>(argv.size()), argv.data());
   impl_->context.fatalOnError(false);
-  impl_->top.reset(new Vbmt_dsp_inline(&impl_->context, "top"));
+  impl_->top.reset(new DutTop(&impl_->context, "top"));
   // Start with rst_n high so that the first drive gives a falling edge
   impl_->top->clk = 0;
   impl_->top->rst_n = 1;
@@ -71,12 +78,14 @@ void SimAdapter::drive(const DutInputs& in) {
   top->mem_rlast = in.mem_rlast;
   top->mem_rvalid = in.mem_rvalid;
 
+#ifndef BMT_LOOKASIDE
   copy_wide(top->rx_tdata, in.rx_tdata);
   top->rx_tkeep = in.rx_tkeep;
   top->rx_tlast = in.rx_tlast;
   top->rx_tuser = in.rx_tuser;
   top->rx_tvalid = in.rx_tvalid;
   top->tx_tready = in.tx_tready;
+#endif
 }
 
 void SimAdapter::settle() {
@@ -113,9 +122,11 @@ void SimAdapter::sample(DutOutputs& out) {
   out.mem_arvalid = top->mem_arvalid;
   out.mem_rready = top->mem_rready;
 
+#ifndef BMT_LOOKASIDE
   out.rx_tready = top->rx_tready;
   out.tx_tvalid = top->tx_tvalid;
   out.tx_tlast = top->tx_tlast;
+#endif
   out.irq = top->irq;
 }
 

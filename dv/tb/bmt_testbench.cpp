@@ -124,7 +124,7 @@ namespace {
 bmt::Config model_config() {
   bmt::Config config;
   config.dmem_bytes = kDmemBytes;
-  config.lookaside = false;
+  config.lookaside = kLookasideBuild;
   return config;
 }
 

@@ -61,6 +61,11 @@ uint64_t div_entry_word(const bmt::DivEntry& entry);
 bmt::DivEntry div_entry_of(uint64_t word);
 bool uses_divergence(const std::vector<bmt::Bundle>& bundles);
 constexpr uint32_t kDmemBytes = 262144;
+#ifdef BMT_LOOKASIDE
+constexpr bool kLookasideBuild = true;
+#else
+constexpr bool kLookasideBuild = false;
+#endif
 constexpr uint64_t kPowerUpCycles = 2;
 
 struct Options {

@@ -63,8 +63,8 @@ def prepare(test, build, base_seed):
     return path, hex_path
 
 
-def run_one(test, binary, build, base_seed):
-    name = f"top.{test['name']}"
+def run_one(test, binary, build, base_seed, prefix="top"):
+    name = f"{prefix}.{test['name']}"
     log_path = build / "logs" / f"{test['name']}.log"
     log_path.parent.mkdir(parents=True, exist_ok=True)
     start = time.time()
@@ -104,11 +104,12 @@ def run_one(test, binary, build, base_seed):
 def main():
     parser = argparse.ArgumentParser(description="Runs the top-level tests.")
     parser.add_argument("--bin", required=True)
-    parser.add_argument("--list", required=True)
+    parser.add_argument("--list", required=True, nargs="+", help="one or more test lists")
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--only", nargs="*", help="run only these test names")
+    parser.add_argument("--prefix", default="top", help="prefix of the reported test names")
     args = parser.parse_args()
 
     binary = Path(args.bin).resolve()
@@ -116,14 +117,15 @@ def main():
         print(f"test-top: testbench {binary} is missing")
         return 2
     build = Path(args.build).resolve()
-    tests = read_list(args.list)
+    tests = [test for path in args.list for test in read_list(path)]
     if args.only:
         tests = [t for t in tests if t["name"] in args.only]
-    print(f"test-top: {len(tests)} tests on {args.jobs} jobs, logs in {build / 'logs'}", flush=True)
+    label = "test-top" if args.prefix == "top" else f"test-top ({args.prefix})"
+    print(f"{label}: {len(tests)} tests on {args.jobs} jobs, logs in {build / 'logs'}", flush=True)
 
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_one, t, binary, build, args.seed): t for t in tests}
+        futures = {pool.submit(run_one, t, binary, build, args.seed, args.prefix): t for t in tests}
         for future in concurrent.futures.as_completed(futures):
             name, passed, reason, elapsed = future.result()
             if passed:
@@ -131,7 +133,7 @@ def main():
             else:
                 failures += 1
                 print(f"FAIL {name}: {reason}", flush=True)
-    print(f"test-top: {len(tests) - failures} passed, {failures} failed", flush=True)
+    print(f"{label}: {len(tests) - failures} passed, {failures} failed", flush=True)
     return 0
 
 

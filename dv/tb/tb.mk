@@ -8,7 +8,10 @@ TB_SEED ?= 7
 TB_JOBS ?= $(JOBS)
 TB_BUILD_JOBS ?= 4
 
-TB_CHECK_LISTS := $(wildcard rtl/check/*_chk.f)
+# Checker lists that bind into a unit of one build only
+TB_INLINE_ONLY_CHECKS := rtl/check/pkt_chk.f
+TB_LOOKASIDE_ONLY_CHECKS := rtl/check/job_chk.f
+TB_CHECK_LISTS := $(filter-out $(TB_LOOKASIDE_ONLY_CHECKS),$(wildcard rtl/check/*_chk.f))
 TB_RTL := $(call flat_list,rtl/bmt_inline.f) $(foreach list,$(TB_CHECK_LISTS),$(call flat_list,$(list)))
 TB_SV := $(TB_DIR)/bmt_trace_probe.sv $(TB_DIR)/bmt_trace_bind.sv
 TB_CPP := bmt_tb_main.cpp bmt_testbench.cpp bmt_scenarios.cpp bmt_lockstep.cpp \
@@ -42,3 +45,28 @@ tb-build: $(TB_BIN)
 test-top: $(TB_BIN)
 	python3 $(TB_DIR)/run_top.py --bin $(TB_BIN) --list dv/tests/test_list.txt --build $(TB_BUILD) \
 	  --jobs $(TB_JOBS) --seed $(TB_SEED)
+
+# Lookaside build of the same testbench, in its own object folder
+TB_LA_BUILD := $(BUILD_DIR)/tb-lookaside
+TB_LA_OBJ := $(TB_LA_BUILD)/obj
+TB_LA_BIN := $(TB_LA_OBJ)/bmt_tb
+TB_LA_LIST ?= dv/tests/test_list.txt
+TB_LA_CHECK_LISTS := $(filter-out $(TB_INLINE_ONLY_CHECKS),$(wildcard rtl/check/*_chk.f))
+TB_LA_RTL := $(call flat_list,rtl/bmt_lookaside.f) $(foreach list,$(TB_LA_CHECK_LISTS),$(call flat_list,$(list)))
+TB_LA_VFLAGS := $(subst bmt_dsp_inline,bmt_dsp_lookaside,$(subst $(TB_OBJ),$(TB_LA_OBJ),$(TB_VFLAGS))) \
+                -CFLAGS -DBMT_LOOKASIDE
+
+.PHONY: test-top-lookaside tb-build-lookaside
+
+$(TB_LA_BIN): $(TB_LA_RTL) $(TB_SV) $(addprefix $(TB_DIR)/,$(TB_CPP)) $(TB_HDRS) $(MODEL_SRCS) $(TB_LA_CHECK_LISTS) rtl/bmt_lookaside.f
+	@mkdir -p $(TB_LA_OBJ)
+	@echo "test-top-lookaside: building the testbench on the lookaside build"
+	verilator $(TB_LA_VFLAGS) -f rtl/bmt_lookaside.f $(addprefix -f ,$(TB_LA_CHECK_LISTS)) $(TB_SV) \
+	  $(abspath $(addprefix $(TB_DIR)/,$(TB_CPP))) $(abspath $(MODEL_SRCS)) > $(TB_LA_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(TB_LA_BUILD)/build.log; exit 1; }
+
+tb-build-lookaside: $(TB_LA_BIN)
+
+test-top-lookaside: $(TB_LA_BIN)
+	python3 $(TB_DIR)/run_top.py --bin $(TB_LA_BIN) --list $(TB_LA_LIST) --build $(TB_LA_BUILD) \
+	  --jobs $(TB_JOBS) --seed $(TB_SEED) --prefix la
