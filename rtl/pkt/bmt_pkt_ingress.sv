@@ -5,7 +5,8 @@ module bmt_pkt_ingress
   import bmt_pkt_pkg::*;
 #(
     parameter int unsigned DMEM_BYTES = 262144,
-    parameter int unsigned RING_BYTES = 131072
+    parameter int unsigned RING_BYTES = 131072,
+    parameter bit          FCS_CHECK  = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -251,7 +252,7 @@ module bmt_pkt_ingress
   assign ing_rxq_finish.valid = chk_valid_q && chk_last_q;
   assign ing_rxq_finish.fid = chk_fid_q;
   assign ing_rxq_finish.length = length_next;
-  assign ing_rxq_finish.status.fcs_bad = crc_next != PKT_CRC_RESIDUE;
+  assign ing_rxq_finish.status.fcs_bad = FCS_CHECK && (crc_next != PKT_CRC_RESIDUE);
   assign ing_rxq_finish.status.upstream = chk_upstream_q;
   assign ing_rxq_finish.status.truncated = chk_trunc_q;
 

@@ -5,7 +5,8 @@ module bmt_pkt_port
   import bmt_pkt_pkg::*;
 #(
     parameter int unsigned DMEM_BYTES = 262144,
-    parameter int unsigned RING_BYTES = 131072
+    parameter int unsigned RING_BYTES = 131072,
+    parameter bit          FCS_CHECK  = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -126,7 +127,8 @@ module bmt_pkt_port
 
   bmt_pkt_ingress #(
       .DMEM_BYTES(DMEM_BYTES),
-      .RING_BYTES(RING_BYTES)
+      .RING_BYTES(RING_BYTES),
+      .FCS_CHECK (FCS_CHECK)
   ) u_ingress (
       .clk             (clk),
       .rst_n           (core_rst_n),
