@@ -81,6 +81,16 @@ module bmt_host
   input  logic                     core_host_busy,
   input  logic                     dma_host_err,
   input  logic                     job_host_done,
+  input  logic                     job_host_err,
+
+  // Registers of the build's periphery
+  output logic                          host_periph_reg_wr_valid,
+  output logic [PERIPH_REG_IDX_W-1:0]   host_periph_reg_wr_index,
+  output logic [HOST_DATA_W-1:0]        host_periph_reg_wr_data,
+  output logic [HOST_STRB_W-1:0]        host_periph_reg_wr_strb,
+  output logic [PERIPH_REG_IDX_W-1:0]   host_periph_reg_rd_index,
+  input  logic [HOST_DATA_W-1:0]        periph_host_reg_rd_data,
+
   output logic                     irq
 );
 
@@ -99,6 +109,7 @@ module bmt_host
   logic                   awr_runctl_dbg_start;
   logic [HOST_DATA_W-1:0] awr_runctl_dbg_wdata;
   logic [HOST_STRB_W-1:0] awr_runctl_dbg_strb;
+  logic                   runctl_awr_dbg_error;
   logic                   runctl_awr_dbg_done;
 
   host_reg_e              ard_regs_rd_index;
@@ -165,7 +176,8 @@ module bmt_host
   assign host_ready_enable = host_ready_enable_q && rst_n;
 
   bmt_host_axi_wr #(
-    .DMEM_BYTES(DMEM_BYTES)
+    .DMEM_BYTES(DMEM_BYTES),
+    .LOOKASIDE (LOOKASIDE)
   ) u_axi_wr (
     .clk                        (clk),
     .rst_n                      (rst_n),
@@ -200,10 +212,13 @@ module bmt_host
     .awr_runctl_dbg_start       (awr_runctl_dbg_start),
     .awr_runctl_dbg_wdata       (awr_runctl_dbg_wdata),
     .awr_runctl_dbg_strb        (awr_runctl_dbg_strb),
-    .runctl_awr_dbg_done        (runctl_awr_dbg_done)
+    .runctl_awr_dbg_done        (runctl_awr_dbg_done),
+    .runctl_awr_dbg_error       (runctl_awr_dbg_error)
   );
 
-  bmt_host_axi_rd u_axi_rd (
+  bmt_host_axi_rd #(
+    .LOOKASIDE (LOOKASIDE)
+  ) u_axi_rd (
     .clk                        (clk),
     .rst_n                      (rst_n),
     .host_ready_enable          (host_ready_enable),
@@ -309,6 +324,13 @@ module bmt_host
     .pipe_host_imem_rdata      (pipe_host_imem_rdata)
   );
 
+  // Pass register accesses above the host's own map to the periphery
+  assign host_periph_reg_wr_valid = awr_all_wr_valid && awr_all_wr_index[HREG_INDEX_W-1];
+  assign host_periph_reg_wr_index = awr_all_wr_index[PERIPH_REG_IDX_W-1:0];
+  assign host_periph_reg_wr_data = awr_all_wr_data;
+  assign host_periph_reg_wr_strb = awr_all_wr_strb;
+  assign host_periph_reg_rd_index = ard_regs_rd_index[PERIPH_REG_IDX_W-1:0];
+
   bmt_host_regs #(
     .DMEM_BYTES (DMEM_BYTES),
     .LOOKASIDE  (LOOKASIDE)
@@ -331,6 +353,7 @@ module bmt_host
     .runctl_regs_dbg_sel    (runctl_regs_dbg_sel),
     .awr_regs_wptr          (awr_regs_wptr),
     .rbuf_regs_rptr         (rbuf_regs_rptr),
+    .periph_host_reg_rd_data(periph_host_reg_rd_data),
     .pipe_host_db_set       (pipe_host_db_set),
     .pipe_host_db_clr       (pipe_host_db_clr),
     .host_pipe_db_h2c       (host_pipe_db_h2c),
@@ -361,6 +384,7 @@ module bmt_host
     .awr_runctl_dbg_wdata       (awr_runctl_dbg_wdata),
     .awr_runctl_dbg_strb        (awr_runctl_dbg_strb),
     .runctl_awr_dbg_done        (runctl_awr_dbg_done),
+    .runctl_awr_dbg_error       (runctl_awr_dbg_error),
     .ard_runctl_dbg_start       (ard_runctl_dbg_start),
     .runctl_ard_dbg_done        (runctl_ard_dbg_done),
     .runctl_ard_dbg_rdata       (runctl_ard_dbg_rdata),
@@ -397,6 +421,7 @@ module bmt_host
     .core_host_busy             (core_host_busy),
     .dma_host_err               (dma_host_err),
     .job_host_done              (job_host_done),
+    .job_host_err               (job_host_err),
     .irq                        (irq)
   );
 

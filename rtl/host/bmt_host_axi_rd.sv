@@ -3,7 +3,9 @@
 module bmt_host_axi_rd
   import bmt_pkg::*;
   import bmt_host_pkg::*;
-(
+#(
+  parameter bit LOOKASIDE = 1'b0
+) (
   input  logic                   clk,
   input  logic                   rst_n,
   input  logic                   host_ready_enable,
@@ -85,8 +87,8 @@ module bmt_host_axi_rd
   );
 
   // Classify the current beat and pick its data
-  assign beat_class = host_beat_class(beat_word, burst_type, 1'b0);
-  assign ard_regs_rd_index = host_reg_e'(beat_word[6:3]);
+  assign beat_class = host_beat_class(beat_word, burst_type, 1'b0, LOOKASIDE);
+  assign ard_regs_rd_index = host_reg_e'(beat_word[7:3]);
 
   always_comb begin
     beat_go = 1'b0;

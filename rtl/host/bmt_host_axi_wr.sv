@@ -4,7 +4,8 @@ module bmt_host_axi_wr
   import bmt_pkg::*;
   import bmt_host_pkg::*;
 #(
-  parameter int unsigned DMEM_BYTES = 262144
+  parameter int unsigned DMEM_BYTES = 262144,
+  parameter bit          LOOKASIDE  = 1'b0
 ) (
   input  logic                   clk,
   input  logic                   rst_n,
@@ -49,7 +50,8 @@ module bmt_host_axi_wr
   output logic                   awr_runctl_dbg_start,
   output logic [HOST_DATA_W-1:0] awr_runctl_dbg_wdata,
   output logic [HOST_STRB_W-1:0] awr_runctl_dbg_strb,
-  input  logic                   runctl_awr_dbg_done
+  input  logic                   runctl_awr_dbg_done,
+  input  logic                   runctl_awr_dbg_error
 );
 
   localparam int unsigned BRESP_W = $bits(host_bresp_t);
@@ -72,6 +74,7 @@ module bmt_host_axi_wr
   host_beat_e             beat_class;
   host_reg_e              beat_index;
   logic                   last_beat;
+  logic                   dbg_error_q;
   logic                   pipe_reg;
   logic                   aperture_error;
   logic                   beat_go;
@@ -101,9 +104,9 @@ module bmt_host_axi_wr
   );
 
   // Classify the current beat
-  assign beat_class = host_beat_class(beat_word, burst_type, 1'b1);
-  assign beat_index = host_reg_e'(beat_word[6:3]);
-  assign pipe_reg   = (beat_index == HREG_CTRL) || (beat_index == HREG_PC);
+  assign beat_class = host_beat_class(beat_word, burst_type, 1'b1, LOOKASIDE);
+  assign beat_index = host_reg_e'(beat_word[7:3]);
+  assign pipe_reg   = (beat_index == HREG_CTRL) || (beat_index == HREG_PC) || beat_index[4];
 
   always_comb begin
     if (wptr_q.imem) begin
@@ -128,7 +131,7 @@ module bmt_host_axi_wr
       end
       BEAT_DEBUG: begin
         beat_go = dbg_done_q || (runctl_all_running && !dbg_wait_q && wbuf_all_empty);
-        beat_error = !dbg_done_q;
+        beat_error = !dbg_done_q || dbg_error_q;
       end
       default: begin
         beat_go = 1'b1;
@@ -154,6 +157,7 @@ module bmt_host_axi_wr
     if (!rst_n) begin
       dbg_wait_q <= 1'b0;
       dbg_done_q <= 1'b0;
+      dbg_error_q <= 1'b0;
     end else begin
       if (awr_runctl_dbg_start) begin
         dbg_wait_q <= 1'b1;
@@ -162,8 +166,10 @@ module bmt_host_axi_wr
       end
       if (runctl_awr_dbg_done) begin
         dbg_done_q <= 1'b1;
+        dbg_error_q <= runctl_awr_dbg_error;
       end else if (accept) begin
         dbg_done_q <= 1'b0;
+        dbg_error_q <= 1'b0;
       end
     end
   end

@@ -4,25 +4,38 @@ package bmt_host_pkg;
 
   import bmt_pkg::*;
 
-  // Register index is the offset divided by 8
-  typedef enum logic [3:0] {
-    HREG_ID         = 4'd0,
-    HREG_CTRL       = 4'd1,
-    HREG_STATUS     = 4'd2,
-    HREG_PC         = 4'd3,
-    HREG_FAULT      = 4'd4,
-    HREG_BP0        = 4'd5,
-    HREG_BP1        = 4'd6,
-    HREG_IRQ_ENABLE = 4'd7,
-    HREG_IRQ_STATUS = 4'd8,
-    HREG_DB_H2C     = 4'd9,
-    HREG_DB_C2H     = 4'd10,
-    HREG_WPTR       = 4'd11,
-    HREG_RPTR       = 4'd12,
-    HREG_DBG_SEL    = 4'd13,
-    HREG_DBG_DATA   = 4'd14,
-    HREG_NONE       = 4'd15
+  // Register index is the offset divided by 8; indices from 16 up reach the job DMA
+  typedef enum logic [4:0] {
+    HREG_ID         = 5'd0,
+    HREG_CTRL       = 5'd1,
+    HREG_STATUS     = 5'd2,
+    HREG_PC         = 5'd3,
+    HREG_FAULT      = 5'd4,
+    HREG_BP0        = 5'd5,
+    HREG_BP1        = 5'd6,
+    HREG_IRQ_ENABLE = 5'd7,
+    HREG_IRQ_STATUS = 5'd8,
+    HREG_DB_H2C     = 5'd9,
+    HREG_DB_C2H     = 5'd10,
+    HREG_WPTR       = 5'd11,
+    HREG_RPTR       = 5'd12,
+    HREG_DBG_SEL    = 5'd13,
+    HREG_DBG_DATA   = 5'd14,
+    HREG_NONE       = 5'd15,
+    HREG_JQ_BASE    = 5'd16,
+    HREG_JQ_SIZE    = 5'd17,
+    HREG_JQ_PROD    = 5'd18,
+    HREG_JQ_CONS    = 5'd19,
+    HREG_CQ_BASE    = 5'd20,
+    HREG_CQ_SIZE    = 5'd21,
+    HREG_CQ_HEAD    = 5'd22,
+    HREG_CQ_TAIL    = 5'd23,
+    HREG_JOB_CTRL   = 5'd24,
+    HREG_JOB_STATUS = 5'd25
   } host_reg_e;
+
+  localparam int unsigned HREG_INDEX_W = 5;
+  localparam int unsigned PERIPH_REG_IDX_W = 4;
 
   // How a beat is served
   typedef enum logic [1:0] {
@@ -127,23 +140,29 @@ package bmt_host_pkg;
 
   // Classify a beat by its word address and burst type
   function automatic host_beat_e host_beat_class(input logic [HOST_ADDR_W-1:3] addr,
-                                                 input logic [1:0] burst, input logic write);
+                                                 input logic [1:0] burst, input logic write,
+                                                 input logic lookaside);
     host_reg_e index;
-    index = host_reg_e'(addr[6:3]);
+    index = host_reg_e'(addr[7:3]);
     if (burst != AXI_BURST_FIXED && burst != AXI_BURST_INCR) begin
       return BEAT_ERROR;
     end
     if (addr[HOST_ADDR_W-1:12] == HOST_APERTURE_BASE[HOST_ADDR_W-1:12]) begin
       return BEAT_APERTURE;
     end
-    if (addr[HOST_ADDR_W-1:7] != '0) begin
+    if (addr[HOST_ADDR_W-1:8] != '0) begin
       return BEAT_ERROR;
     end
     case (index)
       HREG_ID, HREG_STATUS, HREG_FAULT: return write ? BEAT_ERROR : BEAT_REG;
       HREG_DBG_DATA: return BEAT_DEBUG;
       HREG_NONE: return BEAT_ERROR;
-      default: return BEAT_REG;
+      HREG_JQ_CONS, HREG_CQ_TAIL: return (write || !lookaside) ? BEAT_ERROR : BEAT_REG;
+      HREG_JQ_BASE, HREG_JQ_SIZE, HREG_JQ_PROD, HREG_CQ_BASE, HREG_CQ_SIZE, HREG_CQ_HEAD,
+      HREG_JOB_CTRL, HREG_JOB_STATUS: return lookaside ? BEAT_REG : BEAT_ERROR;
+      HREG_CTRL, HREG_PC, HREG_BP0, HREG_BP1, HREG_IRQ_ENABLE, HREG_IRQ_STATUS, HREG_DB_H2C,
+      HREG_DB_C2H, HREG_WPTR, HREG_RPTR, HREG_DBG_SEL: return BEAT_REG;
+      default: return BEAT_ERROR;
     endcase
   endfunction
 

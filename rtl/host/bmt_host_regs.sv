@@ -31,6 +31,7 @@ module bmt_host_regs
   input  logic [HOST_DATA_W-1:0] runctl_regs_dbg_sel,
   input  host_ptr_t              awr_regs_wptr,
   input  host_ptr_t              rbuf_regs_rptr,
+  input  logic [HOST_DATA_W-1:0] periph_host_reg_rd_data,
 
   // Doorbells
   input  db_update_t             pipe_host_db_set,
@@ -100,7 +101,7 @@ module bmt_host_regs
       HREG_WPTR:       regs_ard_rd_data[PTR_IMEM_BIT:0] = awr_regs_wptr;
       HREG_RPTR:       regs_ard_rd_data[PTR_IMEM_BIT:0] = rbuf_regs_rptr;
       HREG_DBG_SEL:    regs_ard_rd_data = runctl_regs_dbg_sel;
-      default:         regs_ard_rd_data = '0;
+      default:         regs_ard_rd_data = ard_regs_rd_index[4] ? periph_host_reg_rd_data : '0;
     endcase
   end
 

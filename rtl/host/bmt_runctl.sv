@@ -18,6 +18,7 @@ module bmt_runctl
   input  logic [HOST_DATA_W-1:0] awr_runctl_dbg_wdata,
   input  logic [HOST_STRB_W-1:0] awr_runctl_dbg_strb,
   output logic                   runctl_awr_dbg_done,
+  output logic                   runctl_awr_dbg_error,
   input  logic                   ard_runctl_dbg_start,
   output logic                   runctl_ard_dbg_done,
   output logic [HOST_DATA_W-1:0] runctl_ard_dbg_rdata,
@@ -61,6 +62,7 @@ module bmt_runctl
   input  logic                   core_host_busy,
   input  logic                   dma_host_err,
   input  logic                   job_host_done,
+  input  logic                   job_host_err,
   output logic                   irq
 );
 
@@ -113,6 +115,10 @@ module bmt_runctl
   logic                   dbg_rd_error_q;
   logic                   dbg_merge_q;
   logic                   dbg_relaunch_q;
+  logic                   dbg_bad_index;
+  logic                   dbg_reject_q;
+  logic                   dbg_reject_write_q;
+  logic                   dbg_wr_error_q;
   logic [HOST_STRB_W-1:0] dbg_strb_q;
 
   // Decode CTRL; a core reset overrides the other bits of the same write
@@ -247,7 +253,7 @@ module bmt_runctl
   assign irq_set[IRQ_FAULT] = pipe_host_event.fault;
   assign irq_set[IRQ_BREAKPOINT] = pipe_host_event.bp_hit;
   assign irq_set[IRQ_HALT] = pipe_host_event.halt_instr || pipe_host_event.step_done;
-  assign irq_set[IRQ_DMA_ERROR] = dma_host_err;
+  assign irq_set[IRQ_DMA_ERROR] = dma_host_err || job_host_err;
   assign irq_set[IRQ_JOB_DONE] = job_host_done;
   assign irq_clear = (awr_all_wr_valid && (awr_all_wr_index == HREG_IRQ_STATUS)
                       && awr_all_wr_strb[0]) ? awr_all_wr_data[NUM_IRQ-1:1] : '0;
@@ -289,6 +295,19 @@ module bmt_runctl
   assign dbg_finish = dbg_q.valid && pipe_host_dbg.done;
   assign dbg_abort  = dbg_q.valid && !pipe_host_dbg.done && core_rst_start;
 
+  // Refuse a mask register index above 7 without reaching the pipeline
+  assign dbg_bad_index = (dbg_class_q == DBG_MASK) && (dbg_index_q[4:MREG_IDX_W] != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dbg_reject_q <= 1'b0;
+      dbg_reject_write_q <= 1'b0;
+    end else begin
+      dbg_reject_q <= (awr_runctl_dbg_start || ard_runctl_dbg_start) && dbg_bad_index;
+      dbg_reject_write_q <= awr_runctl_dbg_start;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dbg_q <= '0;
@@ -296,12 +315,13 @@ module bmt_runctl
       dbg_rd_done_q <= 1'b0;
       dbg_rdata_q <= '0;
       dbg_rd_error_q <= 1'b0;
+      dbg_wr_error_q <= 1'b0;
       dbg_merge_q <= 1'b0;
       dbg_relaunch_q <= 1'b0;
       dbg_strb_q <= '0;
     end else begin
       if (awr_runctl_dbg_start || ard_runctl_dbg_start) begin
-        dbg_q.valid <= 1'b1;
+        dbg_q.valid <= !dbg_bad_index;
         dbg_q.write <= awr_runctl_dbg_start && (&awr_runctl_dbg_strb);
         dbg_q.cls   <= dbg_class_q;
         dbg_q.idx   <= dbg_index_q;
@@ -320,21 +340,29 @@ module bmt_runctl
         end
       end
       dbg_relaunch_q <= dbg_finish && dbg_merge_q;
-      dbg_wr_done_q  <= (dbg_finish && dbg_q.write) || (dbg_abort && (dbg_q.write || dbg_merge_q));
-      dbg_rd_done_q  <= (dbg_finish || dbg_abort) && !dbg_q.write && !dbg_merge_q;
+      dbg_wr_done_q  <= (dbg_finish && dbg_q.write) || (dbg_abort && (dbg_q.write || dbg_merge_q))
+                        || (dbg_reject_q && dbg_reject_write_q);
+      dbg_wr_error_q <= dbg_reject_q && dbg_reject_write_q;
+      dbg_rd_done_q  <= ((dbg_finish || dbg_abort) && !dbg_q.write && !dbg_merge_q)
+                        || (dbg_reject_q && !dbg_reject_write_q);
       if ((dbg_finish || dbg_abort) && !dbg_q.write && !dbg_merge_q) begin
         dbg_rdata_q <= dbg_abort ? '0 : pipe_host_dbg.rdata;
         dbg_rd_error_q <= dbg_abort;
+      end else if (dbg_reject_q && !dbg_reject_write_q) begin
+        dbg_rdata_q <= '0;
+        dbg_rd_error_q <= 1'b1;
       end
     end
   end
 
   assign host_pipe_dbg = dbg_q;
   assign runctl_awr_dbg_done = dbg_wr_done_q;
+  assign runctl_awr_dbg_error = dbg_wr_error_q;
   assign runctl_ard_dbg_done = dbg_rd_done_q;
   assign runctl_ard_dbg_rdata = dbg_rdata_q;
   assign runctl_ard_dbg_error = dbg_rd_error_q;
-  assign runctl_all_dbg_idle = !dbg_q.valid && !dbg_relaunch_q && !dbg_wr_done_q && !dbg_rd_done_q;
+  assign runctl_all_dbg_idle = !dbg_q.valid && !dbg_relaunch_q && !dbg_wr_done_q && !dbg_rd_done_q
+                               && !dbg_reject_q;
 
   // Register read values
   always_comb begin

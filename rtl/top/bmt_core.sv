@@ -90,6 +90,13 @@ module bmt_core
   input  pktq_rsp_t                     pkt_lsu_rsp,
   output pkt_order_t                    core_pkt_order,
   input  logic                          periph_host_job_done,
+  input  logic                          periph_host_job_err,
+  output logic                          host_periph_reg_wr_valid,
+  output logic [bmt_host_pkg::PERIPH_REG_IDX_W-1:0] host_periph_reg_wr_index,
+  output logic [HOST_DATA_W-1:0]        host_periph_reg_wr_data,
+  output logic [HOST_DATA_W/8-1:0]      host_periph_reg_wr_strb,
+  output logic [bmt_host_pkg::PERIPH_REG_IDX_W-1:0] host_periph_reg_rd_index,
+  input  logic [HOST_DATA_W-1:0]        periph_host_reg_rd_data,
 
   output logic                          irq
 );
@@ -244,6 +251,13 @@ module bmt_core
     .core_host_busy        (core_host_busy),
     .dma_host_err          (dma_host_err),
     .job_host_done         (periph_host_job_done),
+    .job_host_err          (periph_host_job_err),
+    .host_periph_reg_wr_valid (host_periph_reg_wr_valid),
+    .host_periph_reg_wr_index (host_periph_reg_wr_index),
+    .host_periph_reg_wr_data  (host_periph_reg_wr_data),
+    .host_periph_reg_wr_strb  (host_periph_reg_wr_strb),
+    .host_periph_reg_rd_index (host_periph_reg_rd_index),
+    .periph_host_reg_rd_data  (periph_host_reg_rd_data),
     .irq                   (irq)
   );
 

@@ -110,6 +110,15 @@ module bmt_dsp_inline
   pktq_rsp_t              pkt_lsu_rsp;
   pkt_order_t             core_pkt_order;
 
+  // The inline build has no periphery registers
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   host_periph_reg_wr_valid;
+  logic [bmt_host_pkg::PERIPH_REG_IDX_W-1:0] host_periph_reg_wr_index;
+  logic [HOST_DATA_W-1:0] host_periph_reg_wr_data;
+  logic [HOST_DATA_W/8-1:0] host_periph_reg_wr_strb;
+  logic [bmt_host_pkg::PERIPH_REG_IDX_W-1:0] host_periph_reg_rd_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bmt_rst_sync u_rst_sync (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -199,6 +208,13 @@ module bmt_dsp_inline
     .pkt_lsu_rsp          (pkt_lsu_rsp),
     .core_pkt_order       (core_pkt_order),
     .periph_host_job_done (1'b0),
+    .periph_host_job_err  (1'b0),
+    .host_periph_reg_wr_valid (host_periph_reg_wr_valid),
+    .host_periph_reg_wr_index (host_periph_reg_wr_index),
+    .host_periph_reg_wr_data  (host_periph_reg_wr_data),
+    .host_periph_reg_wr_strb  (host_periph_reg_wr_strb),
+    .host_periph_reg_rd_index (host_periph_reg_rd_index),
+    .periph_host_reg_rd_data  ('0),
     .irq                  (irq)
   );
 
