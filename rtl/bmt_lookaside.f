@@ -6,5 +6,7 @@
 -f rtl/ccu/ccu.f
 -f rtl/dma/dma.f
 -f rtl/host/host.f
+-f rtl/pkt/pkt.f
+-f rtl/job/job.f
 rtl/top/bmt_core.sv
 rtl/top/bmt_dsp_lookaside.sv

@@ -1,0 +1,74 @@
+// Job slot table
+
+module bmt_job_slots
+  import bmt_pkg::*;
+  import bmt_job_pkg::*;
+(
+  input  logic                  clk,
+  input  logic                  core_rst_n,
+
+  // Allocation by the fetcher
+  output logic                  slots_fetch_free_valid,
+  output logic [JOB_SLOT_W-1:0] slots_fetch_free_slot,
+  input  logic                  fetch_slots_alloc,
+  input  job_slot_t             fetch_slots_entry,
+
+  // Read errors from the feeder
+  input  logic                  feed_slots_err_valid,
+  input  logic [JOB_SLOT_W-1:0] feed_slots_err_slot,
+
+  // Lookup and release by the result writer
+  input  logic [JOB_SLOT_W-1:0] result_slots_slot,
+  output logic                  slots_result_valid,
+  output job_slot_t             slots_result_entry,
+  output logic                  slots_result_err,
+  input  logic                  result_slots_free,
+
+  output logic                  slots_all_busy
+);
+
+  logic [JOB_SLOTS-1:0] valid_q;
+  logic [JOB_SLOTS-1:0] err_q;
+  job_slot_t            entry_q [JOB_SLOTS];
+  logic [JOB_SLOTS-1:0] alloc_onehot;
+  logic [JOB_SLOTS-1:0] free_onehot;
+  logic [JOB_SLOTS-1:0] err_onehot;
+
+  // Pick the lowest free slot
+  always_comb begin
+    slots_fetch_free_slot = '0;
+    for (int s = JOB_SLOTS - 1; s >= 0; s--) begin
+      if (!valid_q[s]) begin
+        slots_fetch_free_slot = JOB_SLOT_W'(s);
+      end
+    end
+  end
+
+  assign slots_fetch_free_valid = !(&valid_q);
+  assign alloc_onehot = fetch_slots_alloc ? (JOB_SLOTS'(1) << slots_fetch_free_slot) : '0;
+  assign free_onehot = result_slots_free ? (JOB_SLOTS'(1) << result_slots_slot) : '0;
+  assign err_onehot = feed_slots_err_valid ? (JOB_SLOTS'(1) << feed_slots_err_slot) : '0;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      valid_q <= '0;
+      err_q <= '0;
+    end else begin
+      valid_q <= (valid_q & ~free_onehot) | alloc_onehot;
+      err_q <= (err_q & ~alloc_onehot) | err_onehot;
+    end
+  end
+
+  // Entries carry no control state, so they are not reset
+  always_ff @(posedge clk) begin
+    if (fetch_slots_alloc) begin
+      entry_q[slots_fetch_free_slot] <= fetch_slots_entry;
+    end
+  end
+
+  assign slots_result_valid = valid_q[result_slots_slot];
+  assign slots_result_entry = entry_q[result_slots_slot];
+  assign slots_result_err = err_q[result_slots_slot];
+  assign slots_all_busy = |valid_q;
+
+endmodule
