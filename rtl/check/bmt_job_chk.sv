@@ -1,0 +1,162 @@
+// Job DMA invariants
+
+module bmt_job_chk
+  import bmt_pkg::*;
+  import bmt_job_pkg::*;
+(
+  input logic                       clk,
+  input logic                       core_rst_n,
+
+  // Memory master side
+  input logic                       job_mem_arvalid,
+  input logic                       mem_job_arready,
+  input logic [MEM_ID_W-1:0]        job_mem_arid,
+  input logic [MEM_ADDR_W-1:0]      job_mem_araddr,
+  input logic [7:0]                 job_mem_arlen,
+  input logic                       job_mem_rready,
+  input logic                       mem_job_rvalid,
+  input logic [MEM_ID_W-1:0]        mem_job_rid,
+  input logic                       job_mem_awvalid,
+  input logic                       mem_job_awready,
+  input logic [MEM_ID_W-1:0]        job_mem_awid,
+  input logic [MEM_ADDR_W-1:0]      job_mem_awaddr,
+  input logic [7:0]                 job_mem_awlen,
+  input logic [MEM_DATA_W-1:0]      job_mem_wdata,
+  input logic [MEM_DATA_W/8-1:0]    job_mem_wstrb,
+  input logic                       job_mem_wlast,
+  input logic                       job_mem_wvalid,
+  input logic                       mem_job_wready,
+  input logic                       job_mem_bready,
+  input logic                       mem_job_bvalid,
+  input logic [MEM_ID_W-1:0]        mem_job_bid,
+
+  // Ingress stream into the port
+  input logic [STREAM_KEEP_W-1:0]   feed_pkt_tkeep,
+  input logic                       feed_pkt_tlast,
+  input logic [STREAM_USER_W-1:0]   feed_pkt_tuser,
+  input logic                       feed_pkt_tvalid,
+  input logic                       pkt_feed_tready,
+
+  // Buffers
+  input logic                       desc_push,
+  input logic                       desc_in_ready,
+  input logic                       beat_push,
+  input logic                       beat_in_ready,
+  input logic                       cpl_push,
+  input logic                       cpl_ready,
+  input logic                       bq_valid,
+  input logic [4:0]                 desc_reserved,
+  input logic [5:0]                 pkt_reserved,
+  input logic [3:0]                 cpl_reserved,
+
+  // Slots
+  input logic                       slot_alloc,
+  input logic [JOB_SLOT_W-1:0]      slot_alloc_slot,
+  input logic                       slot_free,
+  input logic [JOB_SLOT_W-1:0]      slot_free_slot,
+  input logic [JOB_SLOTS-1:0]       slot_valid,
+
+  // Ring indices
+  input logic [JOB_IDX_W-1:0]       jq_prod,
+  input logic [JOB_IDX_W-1:0]       jq_cons,
+  input logic [JOB_IDX_W-1:0]       jq_fetch,
+  input logic [JOB_SIZE_W-1:0]      jq_size,
+  input logic [JOB_IDX_W-1:0]       cq_head,
+  input logic [JOB_IDX_W-1:0]       cq_issue,
+  input logic [JOB_IDX_W-1:0]       cq_tail,
+  input logic [JOB_SIZE_W-1:0]      cq_size
+);
+
+  logic [16:0] jq_entries;
+  logic [16:0] cq_entries;
+
+  assign jq_entries = 17'd1 << jq_size;
+  assign cq_entries = 17'd1 << cq_size;
+
+  // Requests are held until taken
+  a_ar_hold: assert property (@(posedge clk) disable iff (!core_rst_n)
+    job_mem_arvalid && !mem_job_arready |=> job_mem_arvalid
+      && $stable(job_mem_arid) && $stable(job_mem_araddr) && $stable(job_mem_arlen));
+  a_aw_hold: assert property (@(posedge clk) disable iff (!core_rst_n)
+    job_mem_awvalid && !mem_job_awready |=> job_mem_awvalid
+      && $stable(job_mem_awid) && $stable(job_mem_awaddr) && $stable(job_mem_awlen));
+  a_w_hold: assert property (@(posedge clk) disable iff (!core_rst_n)
+    job_mem_wvalid && !mem_job_wready |=> job_mem_wvalid
+      && $stable(job_mem_wdata) && $stable(job_mem_wstrb) && $stable(job_mem_wlast));
+
+  // Bursts are aligned, at most 16 beats and inside one 1 KB block
+  a_ar_burst: assert property (@(posedge clk) disable iff (!core_rst_n)
+    job_mem_arvalid |-> (job_mem_araddr[5:0] == '0) && (job_mem_arlen < 8'd16)
+      && ({1'b0, job_mem_araddr[9:6]} + job_mem_arlen[4:0] < 5'd16));
+  a_aw_burst: assert property (@(posedge clk) disable iff (!core_rst_n)
+    job_mem_awvalid |-> (job_mem_awaddr[5:0] == '0) && (job_mem_awlen < 8'd16)
+      && ({1'b0, job_mem_awaddr[9:6]} + job_mem_awlen[4:0] < 5'd16));
+  a_ar_id: assert property (@(posedge clk) disable iff (!core_rst_n)
+    job_mem_arvalid |-> (job_mem_arid == JOB_ID_DESC) || (job_mem_arid == JOB_ID_PKT));
+  a_aw_id: assert property (@(posedge clk) disable iff (!core_rst_n)
+    job_mem_awvalid |-> (job_mem_awid == JOB_ID_RESULT) || (job_mem_awid == JOB_ID_CPL));
+  a_cpl_single: assert property (@(posedge clk) disable iff (!core_rst_n)
+    job_mem_awvalid && (job_mem_awid == JOB_ID_CPL) |-> job_mem_awlen == '0);
+
+  // Responses are never held back
+  a_rready: assert property (@(posedge clk) disable iff (!core_rst_n) job_mem_rready);
+  a_bready: assert property (@(posedge clk) disable iff (!core_rst_n) job_mem_bready);
+  a_r_id: assert property (@(posedge clk) disable iff (!core_rst_n)
+    mem_job_rvalid |-> (mem_job_rid == JOB_ID_DESC) || (mem_job_rid == JOB_ID_PKT));
+  a_b_id: assert property (@(posedge clk) disable iff (!core_rst_n)
+    mem_job_bvalid |-> (mem_job_bid == JOB_ID_RESULT) || (mem_job_bid == JOB_ID_CPL));
+  a_b_known: assert property (@(posedge clk) disable iff (!core_rst_n)
+    mem_job_bvalid && (mem_job_bid == JOB_ID_RESULT) |-> bq_valid);
+
+  // Ingress beats are held, full before tlast, and carry no error flag mid-frame
+  a_rx_hold: assert property (@(posedge clk) disable iff (!core_rst_n)
+    feed_pkt_tvalid && !pkt_feed_tready |=> feed_pkt_tvalid && $stable(feed_pkt_tkeep)
+      && $stable(feed_pkt_tlast) && $stable(feed_pkt_tuser));
+  a_rx_keep: assert property (@(posedge clk) disable iff (!core_rst_n)
+    feed_pkt_tvalid && !feed_pkt_tlast |-> &feed_pkt_tkeep);
+  a_rx_keep_first: assert property (@(posedge clk) disable iff (!core_rst_n)
+    feed_pkt_tvalid |-> feed_pkt_tkeep[0]);
+
+  // Buffers never overflow, because room is reserved ahead
+  a_desc_room: assert property (@(posedge clk) disable iff (!core_rst_n)
+    desc_push |-> desc_in_ready);
+  a_beat_room: assert property (@(posedge clk) disable iff (!core_rst_n)
+    beat_push |-> beat_in_ready);
+  a_cpl_room: assert property (@(posedge clk) disable iff (!core_rst_n)
+    cpl_push |-> cpl_ready);
+  a_desc_level: assert property (@(posedge clk) disable iff (!core_rst_n)
+    desc_reserved <= 5'(JOB_DESC_DEPTH));
+  a_pkt_level: assert property (@(posedge clk) disable iff (!core_rst_n)
+    pkt_reserved <= 6'(JOB_PKT_DEPTH));
+  a_cpl_level: assert property (@(posedge clk) disable iff (!core_rst_n)
+    cpl_reserved <= 4'(JOB_CPL_DEPTH));
+
+  // Slots are taken only when free and freed only when taken
+  a_slot_alloc: assert property (@(posedge clk) disable iff (!core_rst_n)
+    slot_alloc |-> !slot_valid[slot_alloc_slot]);
+  a_slot_free: assert property (@(posedge clk) disable iff (!core_rst_n)
+    slot_free |-> slot_valid[slot_free_slot]);
+
+  // Indices move forward by one at most and stay within their rings
+  a_cons_step: assert property (@(posedge clk) disable iff (!core_rst_n)
+    ##1 (jq_cons == $past(jq_cons)) || (jq_cons == $past(jq_cons) + 1'b1));
+  a_cons_behind: assert property (@(posedge clk) disable iff (!core_rst_n)
+    (jq_fetch - jq_cons) <= 16'(JOB_DESC_DEPTH));
+  a_tail_step: assert property (@(posedge clk) disable iff (!core_rst_n)
+    ##1 (cq_tail == $past(cq_tail)) || (cq_tail == $past(cq_tail) + 1'b1));
+  a_tail_behind: assert property (@(posedge clk) disable iff (!core_rst_n)
+    (cq_issue - cq_tail) <= 16'd64);
+  a_cq_room: assert property (@(posedge clk) disable iff (!core_rst_n)
+    job_mem_awvalid && mem_job_awready && (job_mem_awid == JOB_ID_CPL)
+      |-> {1'b0, cq_issue - cq_head} <= cq_entries);
+  a_jq_room: assert property (@(posedge clk) disable iff (!core_rst_n)
+    desc_push |-> {1'b0, jq_fetch - jq_cons} <= jq_entries);
+
+  // Unknown values on a valid handshake
+  a_ar_known: assert property (@(posedge clk) disable iff (!core_rst_n)
+    !$isunknown(job_mem_arvalid) && !$isunknown(job_mem_awvalid) && !$isunknown(job_mem_wvalid)
+      && !$isunknown(feed_pkt_tvalid));
+  a_prod_known: assert property (@(posedge clk) disable iff (!core_rst_n)
+    !$isunknown(jq_prod));
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/check/bmt_job_chk.sv
+rtl/check/bmt_job_bind.sv
