@@ -178,12 +178,56 @@ Every host beat is taken as 8 bytes at the 8-byte aligned address below it, with
      - ``DBG_DATA``
      - RW
      - the selected register; allowed while halted, ``SLVERR`` otherwise
+   * - 0x0080
+     - ``JQ_BASE``
+     - RW
+     - 63:6 job ring base address, bits 5:0 read as zero (lookaside)
+   * - 0x0088
+     - ``JQ_SIZE``
+     - RW
+     - 3:0 log2 of the job ring entries (lookaside)
+   * - 0x0090
+     - ``JQ_PROD``
+     - RW
+     - 15:0 job ring producer index, the job doorbell (lookaside)
+   * - 0x0098
+     - ``JQ_CONS``
+     - RO
+     - 15:0 job ring consumer index (lookaside)
+   * - 0x00A0
+     - ``CQ_BASE``
+     - RW
+     - 63:6 completion ring base address, bits 5:0 read as zero (lookaside)
+   * - 0x00A8
+     - ``CQ_SIZE``
+     - RW
+     - 3:0 log2 of the completion ring entries (lookaside)
+   * - 0x00B0
+     - ``CQ_HEAD``
+     - RW
+     - 15:0 completion ring consumer index (lookaside)
+   * - 0x00B8
+     - ``CQ_TAIL``
+     - RO
+     - 15:0 completion ring producer index (lookaside)
+   * - 0x00C0
+     - ``JOB_CTRL``
+     - RW
+     - 0 ``ENABLE`` (lookaside)
+   * - 0x00C8
+     - ``JOB_STATUS``
+     - RW1C
+     - 0 ``DESC_ERROR``, 1 ``MALFORMED``, 2 ``READ_ERROR``, 3 ``WRITE_ERROR``, 4 ``CQ_FULL``, 5 ``CQ_WRITE_ERROR``, 6 ``STRAY``, all sticky; 16 ``BUSY``, read-only, set while a job is in flight (lookaside)
    * - 0x1000 to 0x1FFF
      - ``DATA``
      - RW
      - data aperture
 
-``STATUS.BUSY`` is set while any operation of the core is in flight, and also while a host aperture access is being performed in data memory. ``IRQ_STATUS`` bits 1 to 5 are set by their events and stay set until written with one. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+The registers marked lookaside exist only in the lookaside build, and the job DMA section describes them. In the inline build their offsets get ``SLVERR``. A write to a job register waits until a core reset has ended.
+
+``DBG_DATA`` with the mask class and an index above 7 is an error: the read returns zero with ``SLVERR``, and the write gets ``SLVERR`` and changes nothing.
+
+``STATUS.BUSY`` is set while any operation of the core is in flight, and also while a host aperture access is being performed in data memory. 
 
 The loop class of ``DBG_SEL`` reads index 0 and 1 as the inner and outer loop: bits 11:0 start, 27:16 end, 63:32 remaining count, and index 2 as the number of active loops. A debug read of a register that waits for an earlier result waits for it, so the read data is delayed.
 
@@ -270,6 +314,8 @@ Ordering where requests meet
 Interrupt causes
 ----------------
 
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero, and follows a change of either one cycle later. Every cause has its bit in ``IRQ_ENABLE`` and in ``IRQ_STATUS``. Bits 1 to 5 of ``IRQ_STATUS`` are set by their events, stay set until you write one to them, and a set in the cycle of the clear wins. Bit 0 follows ``DB_C2H``, so you clear it by writing one to the ``DB_C2H`` bits that are set, and writing to bit 0 of ``IRQ_STATUS`` does nothing. Both builds have every cause. In the inline build bit 5 is never set.
+
 .. list-table::
    :header-rows: 1
 
@@ -290,10 +336,10 @@ Interrupt causes
      - a ``halt`` bundle completes, or a ``STEP`` ends
    * - 4
      - DMA error
-     - a DMA command with an error response completes
+     - a DMA command with an error response completes, or the job DMA sets a sticky bit of ``JOB_STATUS`` (lookaside build)
    * - 5
      - job completion
-     - a completion entry is posted (lookaside build)
+     - ``CQ_TAIL`` advances (lookaside build)
 
 Memory master
 -------------
@@ -527,3 +573,211 @@ Checker
 ~~~~~~~
 
 ``bmt_pkt_chk`` is bound into ``bmt_pkt_port`` by ``rtl/check/bmt_pkt_bind.sv`` and listed in ``rtl/check/pkt_chk.f``. It checks that both stream beats and the egress read are held until taken, that tkeep is full before ``tlast``, that no stream transfer happens in reset, that ingress stays ready inside a frame, that every command is answered in the cycle after it acts, that ring writes and ring pointers stay in the ring and the write pointer never moves back inside a frame, and that the queue and buffer levels stay within their depths.
+
+Job DMA
+-------
+
+In the lookaside build the job DMA (``bmt_job_dma``) takes the place of the packet port. It reads job descriptors from a job ring in host memory, reads the packet of each job over the memory master and writes it into the ingress ring of data memory as one frame. The program sees these frames through the same queue instructions, ring state, words and ordering as in the inline build, so the packet port sections above hold for the lookaside build with the differences given here. Every frame that the program sends is the result of a job. The job DMA writes it to the result buffer of its job in host memory and then posts a completion entry to a completion ring.
+
+Rings
+~~~~~
+
+The job ring and the completion ring each hold 2\ :sup:`n` entries at a 64-byte aligned base address in host memory, with *n* from 0 to 15 set in ``JQ_SIZE`` and ``CQ_SIZE``. An index is a 16-bit counter that wraps at 65,536, and the entry of index *i* lies at the base plus the entry size times (*i* mod 2\ :sup:`n`). Job descriptors are 64 bytes and completion entries 16 bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Written by
+     - Meaning
+   * - ``JQ_PROD``
+     - host
+     - one past the last job the host has written
+   * - ``JQ_CONS``
+     - job DMA
+     - one past the last descriptor read; the host may reuse its ring entry, but not its buffers
+   * - ``CQ_TAIL``
+     - job DMA
+     - one past the last completion entry written and answered by the memory
+   * - ``CQ_HEAD``
+     - host
+     - one past the last completion entry the host has read
+
+To submit jobs, you write their descriptors to the job ring and then write the new producer index to ``JQ_PROD``, which acts as the doorbell. While ``JOB_CTRL.ENABLE`` is set the job DMA reads descriptors while (``JQ_PROD`` - fetched) mod 65,536 is not zero. A difference (``JQ_PROD`` - ``JQ_CONS``) mod 65,536 above 2\ :sup:`n` is taken as an empty ring, so a producer index written behind the descriptors already read starts no job. ``JQ_PROD`` can be written at any time, also while jobs are in flight. Descriptors are read in bursts of up to 16, and clearing ``ENABLE`` stops new reads while jobs already read go on. Change a base or a size only while ``ENABLE`` is clear and ``JOB_STATUS.BUSY`` is clear.
+
+The completion ring is full when ``CQ_TAIL`` - ``CQ_HEAD`` equals 2\ :sup:`n`. Read the entries up to ``CQ_TAIL``, or poll the phase bit of the next entry, and then write ``CQ_HEAD``.
+
+Job descriptor
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Bits
+     - Field
+   * - 0
+     - 63:0
+     - packet address, a multiple of 64
+   * - 8
+     - 63:0
+     - result buffer address, a multiple of 64
+   * - 16
+     - 13:0
+     - packet length in bytes, 1 to 9,216
+   * - 16
+     - 29:16
+     - result buffer size in bytes, 0 to 16,383
+   * - 24
+     - 63:16
+     - metadata handed to the program
+
+Other bits and bytes 32 to 63 are ignored. A descriptor is *malformed* when its packet length is 0 or above 9,216, or an address has one of its low six bits set. A malformed job, and a job whose descriptor read got an error response, does not reach the program. It takes no slot and gets a completion entry with ``MALFORMED`` or ``DESC_ERROR`` once the jobs read before it have been handed on.
+
+Jobs as frames
+~~~~~~~~~~~~~~
+
+The job DMA holds up to 64 jobs in flight, each in a slot numbered 0 to 63. A job takes a free slot when the reads of its packet are issued and frees it when its result has been taken. Jobs become frames in job ring order, and the frame numbers, placement and queues are those of the packet port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame field
+     - Value in the lookaside build
+   * - metadata
+     - bits 63:16 from the descriptor, bits 13:8 the slot of the job, the other bits zero
+   * - length
+     - the packet length; a job packet carries no FCS
+   * - ``FCS_BAD``, ``TRUNCATED``
+     - never set
+   * - ``UPSTREAM``
+     - a read of the packet got an error response
+
+With no FCS on a job packet, end kind 2 sends the whole packet, and end kind 1 leaves out its last four bytes.
+
+Results
+~~~~~~~
+
+Every job must end with exactly one result frame. The job DMA takes the frames of the egress stream in the order the tx descriptors were queued, and bits 13:8 of the frame's egress metadata name the slot whose job receives it. With word A bit 30 clear the egress metadata is that of frame *N*, so a result for frame *N* reaches its job with no further step. A program that stages metadata with ``TXMETA`` must copy bits 13:8 from the rx metadata of the job's frame. Bits 63:16 of the egress metadata are free, and are the usual place to return CRC and checksum values with the result.
+
+The frame's bytes are written to the result buffer from its start, whole 64-byte beats with ``wstrb`` for the bytes sent. Bytes beyond the buffer size are not written and set ``OVERFLOW``. An appended FCS is part of the result. A frame whose slot holds no job is dropped and sets ``JOB_STATUS.STRAY``.
+
+Completion entry
+~~~~~~~~~~~~~~~~
+
+The completion entry of a job is written once every write of its result has been answered. Entries are posted in the order the jobs finish, which can differ from job ring order when the program sends results out of order. ``CQ_TAIL`` advances, and ``IRQ_STATUS`` bit 5 is set, when the write of the entry has been answered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Bits
+     - Field
+   * - 0
+     - 63:0
+     - egress metadata of the result, or zero for a job that did not reach the program
+   * - 8
+     - 15:0
+     - job index, the index of the job's descriptor in the job ring
+   * - 8
+     - 31:16
+     - bytes written to the result buffer
+   * - 8
+     - 39:32
+     - status, below
+   * - 8
+     - 63
+     - phase, bit *n* of the completion index inverted, so the first pass writes one
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status bit
+     - Name
+     - Set when
+   * - 0
+     - ``DESC_ERROR``
+     - the descriptor read got an error response; the job did not run
+   * - 1
+     - ``MALFORMED``
+     - the descriptor is malformed; the job did not run
+   * - 2
+     - ``READ_ERROR``
+     - a read of the packet got an error response; the frame ran with ``UPSTREAM`` set
+   * - 3
+     - ``WRITE_ERROR``
+     - a write of the result got an error response
+   * - 4
+     - ``OVERFLOW``
+     - the result was longer than the buffer and was cut at its size
+   * - 5
+     - ``FLAGGED``
+     - the last beat of the result carried the error flag, because frame *N* was bad
+
+Errors
+~~~~~~
+
+No error stops the job DMA or holds up the core. Each status bit 0 to 3, a dropped completion and a stray result also set the matching sticky bit of ``JOB_STATUS`` and ``IRQ_STATUS`` bit 4 (DMA error).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Error response on a descriptor read
+     - a completion entry with ``DESC_ERROR`` for each descriptor of the failed beats; ``JQ_CONS`` advances past them
+   * - Malformed descriptor
+     - a completion entry with ``MALFORMED``
+   * - Error response on a packet read
+     - the frame is delivered whole with ``UPSTREAM`` set, the failed beats with the data returned; the entry carries ``READ_ERROR``
+   * - Error response on a result write
+     - the other beats are written; the entry carries ``WRITE_ERROR``
+   * - Completion ring full when an entry is due
+     - the entry is dropped, ``CQ_TAIL`` does not advance, ``JOB_STATUS.CQ_FULL`` is set and the slot is freed
+   * - Error response on a completion write
+     - ``CQ_TAIL`` advances and ``JOB_STATUS.CQ_WRITE_ERROR`` is set
+   * - Result frame for a slot with no job
+     - dropped, ``JOB_STATUS.STRAY`` set
+
+Memory master
+~~~~~~~~~~~~~
+
+The job DMA follows the burst rules of the memory master section and uses the IDs below. Each ID has many bursts outstanding, so the memory must return the read data and the write responses of one ID in the order of its requests, as AXI4 requires. The job DMA never holds ``rready`` or ``bready`` low, because it issues a read only when its buffer has room for the whole burst.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Use
+   * - 40
+     - result writes
+   * - 41
+     - completion writes, one beat with ``wstrb`` set for the 16 bytes of the entry
+   * - 42
+     - descriptor reads, up to 16 beats, one descriptor per beat
+   * - 43
+     - packet reads
+
+The table DMA and the job DMA share the master through an arbiter. Each address channel grants the two in turn when both request, and a granted request is held in a register until the memory takes it. A read is granted only while fewer than 32 read bursts of both are outstanding. Write data follows the order of the write addresses, and read data and write responses go to the owner of their ID.
+
+Resets
+~~~~~~
+
+The core reset drops every job in flight without a completion entry, clears ``JOB_CTRL.ENABLE`` and sets ``JQ_PROD``, ``JQ_CONS``, ``CQ_HEAD`` and ``CQ_TAIL`` to zero. The bases, the sizes and the sticky bits of ``JOB_STATUS`` are kept. Result bytes and completion entries of dropped jobs may be partly written. Through the core reset the arbiter keeps the rules of the memory master section for the job DMA's requests: a request already held is issued, a write burst already issued gets its remaining beats with ``wstrb`` zero, the responses of earlier requests are dropped, and no new job request is issued until every earlier one has been answered. A host write to a job register waits until the core reset has ended. ``rst_n`` resets the job DMA and the arbiter with no regard to open bursts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Core reset with jobs in flight
+     - the jobs are dropped; resubmit them after setting up the rings again
+   * - Write to ``JQ_PROD`` in the first cycle after the core reset ends
+     - taken; descriptor reads start once ``ENABLE`` is set and the earlier requests are answered
+   * - Memory transfer in the first cycle after the core reset ends
+     - the arbiter takes no job request while job responses from before the reset are due
+
+Checker
+~~~~~~~
+
+``bmt_job_chk`` is bound into ``bmt_job_dma`` and listed in ``rtl/check/job_chk.f``, which belongs to the lookaside build only. It checks that memory requests and stream beats are held until taken, that every burst keeps the burst rules, that the job DMA never holds ``rready`` or ``bready`` low, that no buffer overflows, that slots are taken only when free, and that ring indices move only forward and by at most the ring size.

@@ -137,6 +137,81 @@
 #define BMT_IMEM_BYTES              0x10000u
 #define BMT_IMEM_BUNDLE_BYTES       16u
 
+/* Job DMA registers, lookaside build */
+#define BMT_REG_JQ_BASE             0x0080u
+#define BMT_REG_JQ_SIZE             0x0088u
+#define BMT_REG_JQ_PROD             0x0090u
+#define BMT_REG_JQ_CONS             0x0098u
+#define BMT_REG_CQ_BASE             0x00A0u
+#define BMT_REG_CQ_SIZE             0x00A8u
+#define BMT_REG_CQ_HEAD             0x00B0u
+#define BMT_REG_CQ_TAIL             0x00B8u
+#define BMT_REG_JOB_CTRL            0x00C0u
+#define BMT_REG_JOB_STATUS          0x00C8u
+
+/* Ring base, size and indices */
+#define BMT_RING_BASE_MASK          0xFFFFFFFFFFFFFFC0ull
+#define BMT_RING_SIZE_MASK          0xFull
+#define BMT_RING_INDEX_MASK         0xFFFFull
+#define BMT_RING_MAX_LOG2           15u
+
+/* JOB_CTRL */
+#define BMT_JOB_CTRL_ENABLE         (1ull << 0)
+
+/* JOB_STATUS, sticky bits cleared by writing one */
+#define BMT_JOB_STATUS_DESC_ERROR   (1ull << 0)
+#define BMT_JOB_STATUS_MALFORMED    (1ull << 1)
+#define BMT_JOB_STATUS_READ_ERROR   (1ull << 2)
+#define BMT_JOB_STATUS_WRITE_ERROR  (1ull << 3)
+#define BMT_JOB_STATUS_CQ_FULL      (1ull << 4)
+#define BMT_JOB_STATUS_CQ_WR_ERROR  (1ull << 5)
+#define BMT_JOB_STATUS_STRAY        (1ull << 6)
+#define BMT_JOB_STATUS_STICKY       0x7Full
+#define BMT_JOB_STATUS_BUSY         (1ull << 16)
+
+/* Job descriptor, 64 bytes */
+#define BMT_JOB_DESC_BYTES          64u
+#define BMT_JOB_DESC_PKT_ADDR       0u
+#define BMT_JOB_DESC_RES_ADDR       8u
+#define BMT_JOB_DESC_LENGTHS        16u
+#define BMT_JOB_DESC_META           24u
+#define BMT_JOB_PKT_LEN_SHIFT       0
+#define BMT_JOB_PKT_LEN_MASK        (0x3FFFull << BMT_JOB_PKT_LEN_SHIFT)
+#define BMT_JOB_RES_SIZE_SHIFT      16
+#define BMT_JOB_RES_SIZE_MASK       (0x3FFFull << BMT_JOB_RES_SIZE_SHIFT)
+#define BMT_JOB_PKT_MAX             9216u
+#define BMT_JOB_ADDR_ALIGN          64u
+#define BMT_JOB_META_MASK           0xFFFFFFFFFFFF0000ull
+
+/* Job slot in frame metadata */
+#define BMT_JOB_SLOT_SHIFT          8
+#define BMT_JOB_SLOT_MASK           (0x3Full << BMT_JOB_SLOT_SHIFT)
+#define BMT_JOB_SLOTS               64u
+
+/* Completion entry, 16 bytes: word 0 the result metadata, word 1 below */
+#define BMT_JOB_CPL_BYTES           16u
+#define BMT_JOB_CPL_INDEX_SHIFT     0
+#define BMT_JOB_CPL_INDEX_MASK      (0xFFFFull << BMT_JOB_CPL_INDEX_SHIFT)
+#define BMT_JOB_CPL_LEN_SHIFT       16
+#define BMT_JOB_CPL_LEN_MASK        (0xFFFFull << BMT_JOB_CPL_LEN_SHIFT)
+#define BMT_JOB_CPL_STATUS_SHIFT    32
+#define BMT_JOB_CPL_STATUS_MASK     (0xFFull << BMT_JOB_CPL_STATUS_SHIFT)
+#define BMT_JOB_CPL_PHASE           (1ull << 63)
+
+/* Completion status bits */
+#define BMT_JOB_CPL_DESC_ERROR      (1u << 0)
+#define BMT_JOB_CPL_MALFORMED       (1u << 1)
+#define BMT_JOB_CPL_READ_ERROR      (1u << 2)
+#define BMT_JOB_CPL_WRITE_ERROR     (1u << 3)
+#define BMT_JOB_CPL_OVERFLOW        (1u << 4)
+#define BMT_JOB_CPL_FLAGGED         (1u << 5)
+
+/* Memory master IDs of the job DMA */
+#define BMT_JOB_ID_RESULT           40u
+#define BMT_JOB_ID_COMPLETION       41u
+#define BMT_JOB_ID_DESCRIPTOR       42u
+#define BMT_JOB_ID_PACKET           43u
+
 /* Core reset length in cycles */
 #define BMT_CORE_RESET_CYCLES       16u
 
