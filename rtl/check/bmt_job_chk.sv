@@ -45,9 +45,9 @@ module bmt_job_chk
   input logic                       cpl_push,
   input logic                       cpl_ready,
   input logic                       bq_valid,
-  input logic [4:0]                 desc_reserved,
-  input logic [5:0]                 pkt_reserved,
-  input logic [3:0]                 cpl_reserved,
+  input logic [JOB_DESC_CNT_W-1:0]  desc_reserved,
+  input logic [JOB_PKT_CNT_W-1:0]   pkt_reserved,
+  input logic [JOB_CPL_CNT_W-1:0]   cpl_reserved,
 
   // Slots
   input logic                       slot_alloc,
@@ -125,11 +125,11 @@ module bmt_job_chk
   a_cpl_room: assert property (@(posedge clk) disable iff (!core_rst_n)
     cpl_push |-> cpl_ready);
   a_desc_level: assert property (@(posedge clk) disable iff (!core_rst_n)
-    desc_reserved <= 5'(JOB_DESC_DEPTH));
+    desc_reserved <= JOB_DESC_CNT_W'(JOB_DESC_DEPTH));
   a_pkt_level: assert property (@(posedge clk) disable iff (!core_rst_n)
-    pkt_reserved <= 6'(JOB_PKT_DEPTH));
+    pkt_reserved <= JOB_PKT_CNT_W'(JOB_PKT_DEPTH));
   a_cpl_level: assert property (@(posedge clk) disable iff (!core_rst_n)
-    cpl_reserved <= 4'(JOB_CPL_DEPTH));
+    cpl_reserved <= JOB_CPL_CNT_W'(JOB_CPL_DEPTH));
 
   // Slots are taken only when free and freed only when taken
   a_slot_alloc: assert property (@(posedge clk) disable iff (!core_rst_n)
@@ -141,11 +141,11 @@ module bmt_job_chk
   a_cons_step: assert property (@(posedge clk) disable iff (!core_rst_n)
     ##1 (jq_cons == $past(jq_cons)) || (jq_cons == $past(jq_cons) + 1'b1));
   a_cons_behind: assert property (@(posedge clk) disable iff (!core_rst_n)
-    (jq_fetch - jq_cons) <= 16'(JOB_DESC_DEPTH));
+    (jq_fetch - jq_cons) <= JOB_IDX_W'(JOB_DESC_DEPTH));
   a_tail_step: assert property (@(posedge clk) disable iff (!core_rst_n)
     ##1 (cq_tail == $past(cq_tail)) || (cq_tail == $past(cq_tail) + 1'b1));
   a_tail_behind: assert property (@(posedge clk) disable iff (!core_rst_n)
-    (cq_issue - cq_tail) <= 16'd64);
+    (cq_issue - cq_tail) <= JOB_IDX_W'(JOB_CPL_WRITES));
   a_cq_room: assert property (@(posedge clk) disable iff (!core_rst_n)
     job_mem_awvalid && mem_job_awready && (job_mem_awid == JOB_ID_CPL)
       |-> {1'b0, cq_issue - cq_head} <= cq_entries);

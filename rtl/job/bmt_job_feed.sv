@@ -34,8 +34,6 @@ module bmt_job_feed
   output logic                     feed_all_busy
 );
 
-  localparam int unsigned FRAME_DEPTH = 4;
-
   logic                   beat_push;
   job_rbeat_t             beat_in;
   logic                   beat_in_ready;
@@ -75,7 +73,7 @@ module bmt_job_feed
 
   bmt_host_fifo #(
     .WIDTH ($bits(job_frame_t)),
-    .DEPTH (FRAME_DEPTH)
+    .DEPTH (JOB_FRAME_DEPTH)
   ) u_frame_fifo (
     .clk       (clk),
     .rst_n     (core_rst_n),

@@ -47,8 +47,8 @@ module bmt_job_fetch
   output logic                       fetch_all_busy
 );
 
-  localparam int unsigned DESC_CNT_W = $clog2(JOB_DESC_DEPTH) + 1;
-  localparam int unsigned PKT_CNT_W = $clog2(JOB_PKT_DEPTH) + 1;
+  localparam int unsigned DESC_CNT_W = JOB_DESC_CNT_W;
+  localparam int unsigned PKT_CNT_W = JOB_PKT_CNT_W;
   localparam int unsigned GEN_LEFT_W = 8;
 
   // Descriptor reads
@@ -63,7 +63,7 @@ module bmt_job_fetch
   logic [16:0]                to_end;
   logic [JOB_BEAT_ADDR_W-1:0] desc_beat;
   logic [4:0]                 to_boundary;
-  logic [4:0]                 desc_free;
+  logic [DESC_CNT_W-1:0]      desc_free;
   logic [4:0]                 desc_len;
   logic                       desc_want;
   logic                       desc_issue;
@@ -116,7 +116,7 @@ module bmt_job_fetch
   assign to_end = ring_entries - {1'b0, ring_pos};
   assign desc_beat = regs_all_jq_base + JOB_BEAT_ADDR_W'(ring_pos);
   assign to_boundary = 5'd16 - {1'b0, desc_beat[3:0]};
-  assign desc_free = 5'(JOB_DESC_DEPTH) - 5'(desc_reserved_q);
+  assign desc_free = DESC_CNT_W'(JOB_DESC_DEPTH) - desc_reserved_q;
 
   // Size a descriptor burst by the jobs posted, the ring end, the 1 KB boundary and room
   always_comb begin
@@ -127,8 +127,8 @@ module bmt_job_fetch
     if (to_boundary < desc_len) begin
       desc_len = to_boundary;
     end
-    if (desc_free < desc_len) begin
-      desc_len = desc_free;
+    if (desc_free < DESC_CNT_W'(desc_len)) begin
+      desc_len = 5'(desc_free);
     end
   end
 
@@ -140,7 +140,7 @@ module bmt_job_fetch
   assign gen_burst = (gen_left_q < GEN_LEFT_W'(gen_to_boundary)) ? gen_left_q
                                                                   : GEN_LEFT_W'(gen_to_boundary);
   assign pkt_free = PKT_CNT_W'(JOB_PKT_DEPTH) - pkt_reserved_q;
-  assign pkt_want = gen_active_q && ({1'b0, gen_burst} <= 9'(pkt_free));
+  assign pkt_want = gen_active_q && (9'(gen_burst) <= 9'(pkt_free));
 
   // Alternate between the two kinds of read when both wait
   assign ar_load = !ar_valid_q || mem_job_arready;

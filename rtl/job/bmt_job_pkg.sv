@@ -18,12 +18,17 @@ package bmt_job_pkg;
   localparam int unsigned JOB_NUM_REGS = 16;
 
   // Buffer depths
-  localparam int unsigned JOB_DESC_DEPTH = 16;
-  localparam int unsigned JOB_PKT_DEPTH = 32;
+  localparam int unsigned JOB_DESC_DEPTH = 32;
+  localparam int unsigned JOB_PKT_DEPTH = 64;
+  localparam int unsigned JOB_FRAME_DEPTH = 32;
   localparam int unsigned JOB_WDATA_DEPTH = 32;
-  localparam int unsigned JOB_CPL_DEPTH = 8;
+  localparam int unsigned JOB_CPL_DEPTH = 32;
   localparam int unsigned JOB_AWQ_DEPTH = 8;
-  localparam int unsigned JOB_BQ_DEPTH = 16;
+  localparam int unsigned JOB_BQ_DEPTH = 32;
+  localparam int unsigned JOB_DESC_CNT_W = $clog2(JOB_DESC_DEPTH) + 1;
+  localparam int unsigned JOB_PKT_CNT_W = $clog2(JOB_PKT_DEPTH) + 1;
+  localparam int unsigned JOB_CPL_CNT_W = $clog2(JOB_CPL_DEPTH) + 1;
+  localparam int unsigned JOB_CPL_WRITES = 32;
 
   // Memory master IDs
   localparam logic [MEM_ID_W-1:0] JOB_ID_RESULT = MEM_ID_W'(40);

@@ -54,7 +54,7 @@ module bmt_job_result
 );
 
   localparam int unsigned POS_W = 9;
-  localparam int unsigned RES_CNT_W = $clog2(JOB_CPL_DEPTH) + 1;
+  localparam int unsigned RES_CNT_W = JOB_CPL_CNT_W;
   localparam int unsigned WORDER_DEPTH = 16;
   localparam int unsigned CPL_BEAT_DEPTH = 4;
 
@@ -353,7 +353,8 @@ module bmt_job_result
   assign cq_pos = cq_issue_q & cq_mask;
   assign cq_full = {1'b0, cq_issue_q - regs_result_cq_head} >= cq_entries;
 
-  assign cpl_want = cpl_valid && !cq_full && worder_ready && cbeat_ready;
+  assign cpl_want = cpl_valid && !cq_full && worder_ready && cbeat_ready
+                    && ((cq_issue_q - cq_tail_q) < JOB_IDX_W'(JOB_CPL_WRITES));
   assign cpl_drop = cpl_valid && cq_full;
   assign burst_issue = aw_load && awq_valid && awq_head.burst && worder_ready && bq_ready
                        && !(cpl_want && prefer_cpl_q);
