@@ -95,38 +95,21 @@ module bmt_mem_arb
   localparam int unsigned READS_MAX = 32;
   localparam int unsigned OUT_W = 7;
   localparam int unsigned WROUTE_DEPTH = 16;
-  localparam logic [2:0] BEAT_SIZE = 3'd6;
-  localparam logic [1:0] BURST_INCR = 2'b01;
 
   typedef struct packed {
     logic       job;
     logic [7:0] len;
   } wroute_t;
 
-  // Read address
-  logic                  ar_load;
+  // Address grants; the valid outputs are gated with the reset, because flops under a
+  // reset that is low from time zero keep their power-up value until the first edge
+  logic                  ar_valid;
+  logic                  aw_valid;
   logic                  ar_room;
   logic                  ar_grant_job;
   logic                  ar_grant_dma;
-  logic                  ar_prefer_job_q;
-  logic                  ar_valid_q;
-  logic [MEM_ID_W-1:0]   ar_id_q;
-  logic [MEM_ADDR_W-1:0] ar_addr_q;
-  logic [7:0]            ar_len_q;
-  logic [2:0]            ar_size_q;
-  logic [1:0]            ar_burst_q;
-
-  // Write address
-  logic                  aw_load;
   logic                  aw_grant_job;
   logic                  aw_grant_dma;
-  logic                  aw_prefer_job_q;
-  logic                  aw_valid_q;
-  logic [MEM_ID_W-1:0]   aw_id_q;
-  logic [MEM_ADDR_W-1:0] aw_addr_q;
-  logic [7:0]            aw_len_q;
-  logic [2:0]            aw_size_q;
-  logic [1:0]            aw_burst_q;
 
   // Write data order
   logic                  wroute_ready;
@@ -151,6 +134,19 @@ module bmt_mem_arb
   logic                  drain_q;
   logic                  drain;
   logic                  arb_unused;
+  logic                  up_q;
+  logic                  ready_enable;
+
+  // Keep the response channels closed in reset and for the cycle after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_q <= 1'b0;
+    end else begin
+      up_q <= 1'b1;
+    end
+  end
+
+  assign ready_enable = up_q && rst_n;
 
   // Hold job requests from the core reset until every earlier job request is answered
   assign drain = drain_q || !core_rst_n;
@@ -168,94 +164,67 @@ module bmt_mem_arb
   assign arb_all_job_drain = drain;
   assign arb_unused = dma_arb_wlast ^ job_arb_wlast;
 
-  // Grant reads in turn while fewer than 32 are outstanding
-  assign ar_load = !ar_valid_q || mem_arready;
+  // Grant reads while fewer than 32 are outstanding
   assign ar_room = reads_q < OUT_W'(READS_MAX);
-  assign ar_grant_job = ar_load && ar_room && job_arb_arvalid && !drain
-                        && (!dma_arb_arvalid || ar_prefer_job_q);
-  assign ar_grant_dma = ar_load && ar_room && dma_arb_arvalid && !ar_grant_job;
+
+  bmt_mem_arb_req u_ar (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .room          (ar_room),
+    .dma_arb_valid (dma_arb_arvalid),
+    .arb_dma_ready (arb_dma_arready),
+    .dma_arb_id    (dma_arb_arid),
+    .dma_arb_addr  (dma_arb_araddr),
+    .dma_arb_len   (dma_arb_arlen),
+    .dma_arb_size  (dma_arb_arsize),
+    .dma_arb_burst (dma_arb_arburst),
+    .job_arb_valid (job_arb_arvalid && !drain),
+    .arb_job_ready (ar_grant_job),
+    .job_arb_id    (job_arb_arid),
+    .job_arb_addr  (job_arb_araddr),
+    .job_arb_len   (job_arb_arlen),
+    .arb_mem_valid (ar_valid),
+    .mem_arb_ready (mem_arready),
+    .arb_mem_id    (mem_arid),
+    .arb_mem_addr  (mem_araddr),
+    .arb_mem_len   (mem_arlen),
+    .arb_mem_size  (mem_arsize),
+    .arb_mem_burst (mem_arburst)
+  );
+
   assign arb_job_arready = ar_grant_job;
-  assign arb_dma_arready = ar_grant_dma;
+  assign mem_arvalid = ar_valid && rst_n;
+  assign ar_grant_dma = arb_dma_arready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_valid_q <= 1'b0;
-      ar_id_q <= '0;
-      ar_addr_q <= '0;
-      ar_len_q <= '0;
-      ar_size_q <= BEAT_SIZE;
-      ar_burst_q <= BURST_INCR;
-      ar_prefer_job_q <= 1'b0;
-    end else if (ar_load) begin
-      ar_valid_q <= ar_grant_job || ar_grant_dma;
-      if (ar_grant_job) begin
-        ar_id_q <= job_arb_arid;
-        ar_addr_q <= job_arb_araddr;
-        ar_len_q <= job_arb_arlen;
-        ar_size_q <= BEAT_SIZE;
-        ar_burst_q <= BURST_INCR;
-        ar_prefer_job_q <= 1'b0;
-      end else if (ar_grant_dma) begin
-        ar_id_q <= dma_arb_arid;
-        ar_addr_q <= dma_arb_araddr;
-        ar_len_q <= dma_arb_arlen;
-        ar_size_q <= dma_arb_arsize;
-        ar_burst_q <= dma_arb_arburst;
-        ar_prefer_job_q <= 1'b1;
-      end
-    end
-  end
+  // Grant write addresses while the data order has room
+  bmt_mem_arb_req u_aw (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .room          (wroute_ready),
+    .dma_arb_valid (dma_arb_awvalid),
+    .arb_dma_ready (arb_dma_awready),
+    .dma_arb_id    (dma_arb_awid),
+    .dma_arb_addr  (dma_arb_awaddr),
+    .dma_arb_len   (dma_arb_awlen),
+    .dma_arb_size  (dma_arb_awsize),
+    .dma_arb_burst (dma_arb_awburst),
+    .job_arb_valid (job_arb_awvalid && !drain),
+    .arb_job_ready (aw_grant_job),
+    .job_arb_id    (job_arb_awid),
+    .job_arb_addr  (job_arb_awaddr),
+    .job_arb_len   (job_arb_awlen),
+    .arb_mem_valid (aw_valid),
+    .mem_arb_ready (mem_awready),
+    .arb_mem_id    (mem_awid),
+    .arb_mem_addr  (mem_awaddr),
+    .arb_mem_len   (mem_awlen),
+    .arb_mem_size  (mem_awsize),
+    .arb_mem_burst (mem_awburst)
+  );
 
-  assign mem_arvalid = ar_valid_q;
-  assign mem_arid = ar_id_q;
-  assign mem_araddr = ar_addr_q;
-  assign mem_arlen = ar_len_q;
-  assign mem_arsize = ar_size_q;
-  assign mem_arburst = ar_burst_q;
-
-  // Grant write addresses in turn and note the order of their data
-  assign aw_load = !aw_valid_q || mem_awready;
-  assign aw_grant_job = aw_load && wroute_ready && job_arb_awvalid && !drain
-                        && (!dma_arb_awvalid || aw_prefer_job_q);
-  assign aw_grant_dma = aw_load && wroute_ready && dma_arb_awvalid && !aw_grant_job;
   assign arb_job_awready = aw_grant_job;
-  assign arb_dma_awready = aw_grant_dma;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_valid_q <= 1'b0;
-      aw_id_q <= '0;
-      aw_addr_q <= '0;
-      aw_len_q <= '0;
-      aw_size_q <= BEAT_SIZE;
-      aw_burst_q <= BURST_INCR;
-      aw_prefer_job_q <= 1'b0;
-    end else if (aw_load) begin
-      aw_valid_q <= aw_grant_job || aw_grant_dma;
-      if (aw_grant_job) begin
-        aw_id_q <= job_arb_awid;
-        aw_addr_q <= job_arb_awaddr;
-        aw_len_q <= job_arb_awlen;
-        aw_size_q <= BEAT_SIZE;
-        aw_burst_q <= BURST_INCR;
-        aw_prefer_job_q <= 1'b0;
-      end else if (aw_grant_dma) begin
-        aw_id_q <= dma_arb_awid;
-        aw_addr_q <= dma_arb_awaddr;
-        aw_len_q <= dma_arb_awlen;
-        aw_size_q <= dma_arb_awsize;
-        aw_burst_q <= dma_arb_awburst;
-        aw_prefer_job_q <= 1'b1;
-      end
-    end
-  end
-
-  assign mem_awvalid = aw_valid_q;
-  assign mem_awid = aw_id_q;
-  assign mem_awaddr = aw_addr_q;
-  assign mem_awlen = aw_len_q;
-  assign mem_awsize = aw_size_q;
-  assign mem_awburst = aw_burst_q;
+  assign mem_awvalid = aw_valid && rst_n;
+  assign aw_grant_dma = arb_dma_awready;
 
   assign wroute_in.job = aw_grant_job;
   assign wroute_in.len = aw_grant_job ? job_arb_awlen : dma_arb_awlen;
@@ -283,15 +252,15 @@ module bmt_mem_arb
   always_comb begin
     mem_wdata = dma_arb_wdata;
     mem_wstrb = dma_arb_wstrb;
-    mem_wvalid = wroute_valid && dma_arb_wvalid;
+    mem_wvalid = rst_n && wroute_valid && dma_arb_wvalid;
     if (w_orphan) begin
       mem_wdata = '0;
       mem_wstrb = '0;
-      mem_wvalid = wroute_valid;
+      mem_wvalid = rst_n && wroute_valid;
     end else if (wroute_head.job) begin
       mem_wdata = job_arb_wdata;
       mem_wstrb = job_arb_wstrb;
-      mem_wvalid = wroute_valid && job_arb_wvalid;
+      mem_wvalid = rst_n && wroute_valid && job_arb_wvalid;
     end
   end
 
@@ -318,13 +287,13 @@ module bmt_mem_arb
   assign arb_dma_rlast = mem_rlast;
   assign arb_dma_rvalid = mem_rvalid && !r_job;
   assign arb_job_rvalid = mem_rvalid && r_job && !drain;
-  assign mem_rready = r_job ? (drain || job_arb_rready) : dma_arb_rready;
+  assign mem_rready = ready_enable && (r_job ? (drain || job_arb_rready) : dma_arb_rready);
 
   assign arb_dma_bid = mem_bid;
   assign arb_dma_bresp = mem_bresp;
   assign arb_dma_bvalid = mem_bvalid && !b_job;
   assign arb_job_bvalid = mem_bvalid && b_job && !drain;
-  assign mem_bready = b_job ? (drain || job_arb_bready) : dma_arb_bready;
+  assign mem_bready = ready_enable && (b_job ? (drain || job_arb_bready) : dma_arb_bready);
 
   // Count outstanding bursts
   assign r_done = mem_rvalid && mem_rready && mem_rlast;
