@@ -1,2 +1,4 @@
 rtl/check/bmt_job_chk.sv
 rtl/check/bmt_job_bind.sv
+rtl/check/bmt_arb_chk.sv
+rtl/check/bmt_arb_bind.sv
