@@ -14,6 +14,7 @@ include dv/unit/ldm/ldm.mk
 include dv/unit/ccu/ccu.mk
 include dv/unit/pkt/pkt.mk
 include dv/unit/dma/dma.mk
+include dv/unit/job/job.mk
 include dv/tb/tb.mk
 include dv/tests/crc/crc.mk
 include dv/tests/parse/parse.mk
@@ -21,7 +22,7 @@ include formal/ccu_fold/ccu_fold.mk
 include formal/lane/lane.mk
 
 TEST_SUITES := test-model test-ldm test-ccu test-pkt test-dma test-top test-crc test-parse
-TEST_SUITES += test-top-lookaside
+TEST_SUITES += test-job test-top-lookaside
 
 .PHONY: all lint test elab model formal mutants mutants-run $(addprefix lint-,$(BUILDS))
 
