@@ -3,19 +3,19 @@
 JOB_BUILD := $(BUILD_DIR)/job
 JOB_TB := dv/unit/job/tb_job.cpp
 JOB_LISTS := rtl/common/common.f rtl/host/host.f rtl/pkt/pkt.f rtl/job/job.f rtl/check/pkt_chk.f rtl/check/job_chk.f
-JOB_SOURCES := $(foreach list,$(wildcard $(JOB_LISTS)),$(call flat_list,$(list)))
+JOB_SOURCES := $(foreach list,$(JOB_LISTS),$(call flat_list,$(list)))
 JOB_TESTS ?= all
 
 .PHONY: test-job
 
 # Random initial state and assertions on, at the layout size
-$(JOB_BUILD)/Vbmt_job_dma: $(JOB_SOURCES) $(wildcard $(JOB_LISTS)) $(JOB_TB) dv/unit/bmt_wide_bits.h include/bmt_regs.h dv/unit/job/job.mk
+$(JOB_BUILD)/Vbmt_job_dma: $(JOB_SOURCES) $(JOB_LISTS) $(JOB_TB) dv/unit/bmt_wide_bits.h include/bmt_regs.h dv/unit/job/job.mk
 	@echo "test-job: building the unit simulation, 64 KB data memory"
 	@mkdir -p $(JOB_BUILD)
 	verilator --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique --top-module bmt_job_dma -GDMEM_BYTES=65536 \
 	  -Mdir $(JOB_BUILD) -CFLAGS "-O2 -std=c++17 -DJOB_DMEM_BYTES=65536 -I$(abspath include)" -LDFLAGS -lz \
-	  $(foreach list,$(wildcard $(JOB_LISTS)),-f $(list)) $(abspath $(JOB_TB)) > $(JOB_BUILD)/build.log 2>&1 || \
+	  $(foreach list,$(JOB_LISTS),-f $(list)) $(abspath $(JOB_TB)) > $(JOB_BUILD)/build.log 2>&1 || \
 	  { tail -30 $(JOB_BUILD)/build.log; exit 1; }
 
 test-job: $(JOB_BUILD)/Vbmt_job_dma
