@@ -258,8 +258,9 @@ module bmt_job_result
   assign marker_reserve = in_valid_q && awq_in.closes;
   assign reserve_ok = reserved_q < RES_CNT_W'(JOB_CPL_DEPTH);
 
-  assign in_go = in_valid_q && (!write_beat || wdata_ready) && (!awq_push || awq_ready)
-                 && (!marker_reserve || reserve_ok);
+  // Wait for room of every kind whatever the beat needs, so that the egress ready does
+  // not hang on the slot lookup and the buffer compare
+  assign in_go = in_valid_q && wdata_ready && awq_ready && reserve_ok;
 
   assign wdata_in.data = in_data_q;
   assign wdata_in.strb = keep_written;
