@@ -780,4 +780,4 @@ The core reset drops every job in flight without a completion entry, clears ``JO
 Checker
 ~~~~~~~
 
-``bmt_job_chk`` is bound into ``bmt_job_dma`` and listed in ``rtl/check/job_chk.f``, which belongs to the lookaside build only. It checks that memory requests and stream beats are held until taken, that every burst keeps the burst rules, that the job DMA never holds ``rready`` or ``bready`` low, that no buffer overflows, that slots are taken only when free, and that ring indices move only forward and by at most the ring size.
+``bmt_job_chk`` is bound into ``bmt_job_dma`` and ``bmt_arb_chk`` into the arbiter ``bmt_mem_arb``. Both are listed in ``rtl/check/job_chk.f``, which belongs to the lookaside build only. They check that memory requests, write data and stream beats are held until taken, that every burst of the job DMA keeps the burst rules and its own IDs, that the job DMA never holds ``rready`` or ``bready`` low, that no buffer overflows, that slots are taken only when free, that the ring indices move forward by one at a time and stay within their rings, that at most 32 reads are outstanding, that no job request is granted while responses from before a core reset are due, and that the master is quiet in reset.
