@@ -110,6 +110,7 @@ def main():
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--only", nargs="*", help="run only these test names")
     parser.add_argument("--prefix", default="top", help="prefix of the reported test names")
+    parser.add_argument("--skip-kind", nargs="*", default=[], help="leave out the tests of these kinds")
     args = parser.parse_args()
 
     binary = Path(args.bin).resolve()
@@ -120,6 +121,7 @@ def main():
     tests = [test for path in args.list for test in read_list(path)]
     if args.only:
         tests = [t for t in tests if t["name"] in args.only]
+    tests = [t for t in tests if t["kind"] not in args.skip_kind]
     label = "test-top" if args.prefix == "top" else f"test-top ({args.prefix})"
     print(f"{label}: {len(tests)} tests on {args.jobs} jobs, logs in {build / 'logs'}", flush=True)
 
