@@ -8,8 +8,7 @@ TB_SEED ?= 7
 TB_JOBS ?= $(JOBS)
 TB_BUILD_JOBS ?= 4
 
-# Checker lists that bind into a unit of one build only
-TB_INLINE_ONLY_CHECKS := rtl/check/pkt_chk.f
+# The job DMA's checker list binds into units of the lookaside build only
 TB_LOOKASIDE_ONLY_CHECKS := rtl/check/job_chk.f
 TB_CHECK_LISTS := $(filter-out $(TB_LOOKASIDE_ONLY_CHECKS),$(wildcard rtl/check/*_chk.f))
 TB_RTL := $(call flat_list,rtl/bmt_inline.f) $(foreach list,$(TB_CHECK_LISTS),$(call flat_list,$(list)))
@@ -51,7 +50,7 @@ TB_LA_BUILD := $(BUILD_DIR)/tb-lookaside
 TB_LA_OBJ := $(TB_LA_BUILD)/obj
 TB_LA_BIN := $(TB_LA_OBJ)/bmt_tb
 TB_LA_LIST ?= dv/tests/test_list.txt
-TB_LA_CHECK_LISTS := $(filter-out $(TB_INLINE_ONLY_CHECKS),$(wildcard rtl/check/*_chk.f))
+TB_LA_CHECK_LISTS := $(wildcard rtl/check/*_chk.f)
 TB_LA_RTL := $(call flat_list,rtl/bmt_lookaside.f) $(foreach list,$(TB_LA_CHECK_LISTS),$(call flat_list,$(list)))
 TB_LA_VFLAGS := $(subst bmt_dsp_inline,bmt_dsp_lookaside,$(subst $(TB_OBJ),$(TB_LA_OBJ),$(TB_VFLAGS))) \
                 -CFLAGS -DBMT_LOOKASIDE
