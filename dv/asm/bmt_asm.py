@@ -506,6 +506,51 @@ ENCODERS = {
 }
 
 
+# DMA commands
+DMA_FORMATS = {"dma_block", "dma_table", "dma_wait"}
+
+
+def _dma_tag(ops, index):
+    text = ops.items[index].strip().lower()
+    match = re.match(r"^t([0-7])$", text)
+    if not match:
+        raise OperandError(f"operand {index + 1}: expected a tag t0 to t7, got '{ops.items[index]}'")
+    return int(match.group(1))
+
+
+def _encode_dma_block(ops, op, fn, _):
+    ops.count(4)
+    return (_field(op, 31, 26) | _field(ops.register(1, "r"), 20, 16) | _field(ops.register(2, "r"), 15, 11)
+            | _field(ops.register(3, "r"), 10, 6) | _field(_dma_tag(ops, 0), 2, 0))
+
+
+def _encode_dma_table(ops, op, fn, _):
+    ops.count(4, 5)
+    return (_field(op, 31, 26) | _field(ops.register(1, "r"), 20, 16) | _field(ops.register(2, "v"), 15, 11)
+            | _field(ops.register(3, "v"), 10, 6) | _field(ops.mask(4), 5, 3) | _field(_dma_tag(ops, 0), 2, 0))
+
+
+def _encode_dma_wait(ops, op, fn, _):
+    ops.count(2)
+    return _field(op, 31, 26) | _field(ops.register(0, "r"), 25, 21) | _field(_dma_tag(ops, 1), 2, 0)
+
+
+def _dma_text(name, fmt, syllable):
+    tag = syllable & 7
+    fields = [(syllable >> low) & 31 for low in (21, 16, 11, 6)]
+    if fmt == "dma_block":
+        return f"{name} t{tag}, r{fields[1]}, r{fields[2]}, r{fields[3]}"
+    if fmt == "dma_table":
+        return f"{name} t{tag}, r{fields[1]}, v{fields[2]}, v{fields[3]}, m{(syllable >> 3) & 7}"
+    return f"{name} r{fields[0]}, t{tag}"
+
+
+for _name, _op, _fmt in (("dmrd", 0x18, "dma_block"), ("dmwr", 0x19, "dma_block"), ("dmtrd", 0x1A, "dma_table"),
+                         ("dmtwr", 0x1B, "dma_table"), ("dmwait", 0x1C, "dma_wait")):
+    _define(_name, 1, _op, _fmt)
+ENCODERS.update({"dma_block": _encode_dma_block, "dma_table": _encode_dma_table, "dma_wait": _encode_dma_wait})
+
+
 def split_operands(text):
     text = text.strip()
     if not text:
@@ -947,6 +992,8 @@ def disassemble_syllable(slot, syllable, pc=None):
     if key not in REVERSE:
         return None
     name, fmt = REVERSE[key][0]
+    if fmt in DMA_FORMATS:
+        return _dma_text(name, fmt, syllable)
     hint = ".t" if syllable & (0x1000000 if fmt == "div_branch" else 0x8000) else ""
     sz = SIZE_NAMES.get(size)
     if fmt in SIZED_FORMATS and sz is None:

@@ -161,7 +161,18 @@ def test_crcctx_expansion():
     check("asm_crcctx_expansion", ok, f"calls {calls}, loaded {loaded}")
 
 
+def _random_dma_text(rng, fmt, name):
+    tag = f"t{rng.randrange(8)}"
+    if fmt == "dma_block":
+        return f"{name} {tag}, r{rng.randrange(32)}, r{rng.randrange(32)}, r{rng.randrange(32)}"
+    if fmt == "dma_table":
+        return f"{name} {tag}, r{rng.randrange(32)}, v{rng.randrange(32)}, v{rng.randrange(32)}, m{rng.randrange(8)}"
+    return f"{name} r{rng.randrange(32)}, {tag}"
+
+
 def _random_operand_text(rng, fmt, name, pc):
+    if fmt in bmt_asm.DMA_FORMATS:
+        return _random_dma_text(rng, fmt, name)
     r = lambda: f"r{rng.randrange(32)}"
     v = lambda: f"v{rng.randrange(32)}"
     m = lambda: f"m{rng.randrange(8)}"
@@ -473,11 +484,55 @@ def test_command_line():
         check("asm_command_line_error", ok, f"rc {run.returncode}, stderr {run.stderr.strip()}")
 
 
+# DMA command encodings worked out by hand from the field table, and operand errors
+DMA_ENCODINGS = [
+    ("dmrd t3, r2, r4, r5", 0x60022143),
+    ("dmwr t7, r30, r1, r31", 0x641E0FC7),
+    ("dmtrd t0, r2, v1, v2, m3", 0x68020898),
+    ("dmtwr t5, r31, v31, v0", 0x6C1FF805),
+    ("dmwait r9, t6", 0x71200006),
+    ("dmwait r31, t0", 0x73E00000),
+]
+
+DMA_ERRORS = [
+    ("dma_tag_range", "dmrd t8, r2, r4, r5", "tag t0 to t7"),
+    ("dma_tag_register", "dmwait r1, r2", "tag t0 to t7"),
+    ("dma_table_scalar_offsets", "dmtrd t1, r2, r3, v2", "expected a v register"),
+    ("dma_block_vector", "dmwr t1, r2, v3, r4", "expected a r register"),
+    ("dma_operand_count", "dmrd t1, r2, r3", "expected 4 operands"),
+]
+
+
+def test_dma_commands():
+    failures = []
+    for text, expected in DMA_ENCODINGS:
+        words = syllable(text)
+        if words[1] != expected or any(w for i, w in enumerate(words) if i != 1):
+            failures.append(f"{text}: {[hex(w) for w in words]}, expected {expected:#010x} in slot 1")
+        elif bmt_asm.assemble(bmt_asm.disassemble(expected << 32))[0] >> 32 != expected:
+            failures.append(f"{text}: disassembles to {bmt_asm.disassemble(expected << 32)}")
+    check("asm_dma_encodings", not failures, "; ".join(failures))
+    for case, source, fragment in DMA_ERRORS:
+        try:
+            bmt_asm.assemble(source, "case.s")
+            check(f"asm_error_{case}", False, "assembled without an error")
+        except bmt_asm.AsmError as error:
+            check(f"asm_error_{case}", error.line == 1 and fragment in error.reason, f"got '{error}'")
+    reserved = [(0x1D + index) << 26 for index in range(3)]
+    decoded = []
+    for word in reserved:
+        try:
+            decoded.append(bmt_asm.disassemble(word << 32))
+        except ValueError:
+            pass
+    check("asm_dma_reserved_rejected", not decoded, f"decoded {decoded}")
+
+
 def main():
     print("Running assembler self-tests", flush=True)
     for test in (test_hand_encodings, test_bundle_routing, test_labels_and_directives, test_li,
                  test_crcctx_expansion, test_round_trip, test_unknown_encodings, test_divergent_joins,
-                 test_errors, test_command_line):
+                 test_errors, test_command_line, test_dma_commands):
         try:
             test()
         except Exception as error:  # a crash is a failure of that test
