@@ -150,7 +150,11 @@ struct Model::State {
 
 // Construction and reset
 Model::Model(const Config& config)
-    : dmem_(config.dmem_bytes, 0), imem_(kImemBundles, Bundle{}), config_(config), state_(new State) {}
+    : dmem_(config.dmem_bytes, 0),
+      imem_(kImemBundles, Bundle{}),
+      config_(config),
+      state_(new State),
+      dma_(dma_create()) {}
 
 Model::~Model() { delete state_; }
 
@@ -161,6 +165,7 @@ void Model::reset() {
   *state_ = State{};
   state_->db_h2c = db_h2c;
   state_->db_c2h = db_c2h;
+  dma_reset(*dma_);
 }
 
 // Memories
@@ -276,6 +281,8 @@ StepResult Model::step() {
     const bool field_op = op1 == kVxtr || op1 == kVins;
     info.illegal = op1 > kVins || (field_op && !field_width_legal(syl1));
     if (op1 >= kLb && op1 <= kLw) info.dests.push_back({RegWrite::Kind::kScalar, field(syl1, 25, 21)});
+    if (dma_opcode(op1)) info.illegal = false;
+    if (dma_writes_rd(op1)) info.dests.push_back({RegWrite::Kind::kScalar, field(syl1, 25, 21)});
     const bool vector_dest = op1 == kVld || op1 == kVldg || (op1 == kVxtr && !info.illegal);
     if (vector_dest) info.dests.push_back({RegWrite::Kind::kVector, field(syl1, 25, 21)});
   }
@@ -348,7 +355,22 @@ StepResult Model::step() {
   const Vec& field_base1 = s.vregs[field(syl1, 20, 16)];
   auto byte_in_range = [&](uint32_t addr) { return addr < config_.dmem_bytes; };
 
+  // Operands of a DMA command
+  DmaOperands dma_in{};
+  if (dma_opcode(op1)) {
+    const unsigned host_reg = field(syl1, 20, 16);
+    dma_in.syllable = syl1;
+    dma_in.host = uint64_t{s.sreg(host_reg)} | (host_reg + 1 < kNumSregs ? uint64_t{s.sreg(host_reg + 1)} << 32 : 0);
+    dma_in.rb = s.sreg(field(syl1, 15, 11));
+    dma_in.rc = s.sreg(field(syl1, 10, 6));
+    dma_in.va = s.vregs[field(syl1, 15, 11)];
+    dma_in.vb = s.vregs[field(syl1, 10, 6)];
+    dma_in.mk = s.mreg(field(syl1, 5, 3));
+    dma_in.exec = s.exec;
+  }
+
   auto slot1_check = [&]() -> Fault {
+    if (dma_opcode(op1)) return dma_check(dma_in, config_.dmem_bytes);
     if (op1 >= kLb && op1 <= kSw) {
       const uint32_t addr = base1 + sign_extend(field(syl1, 15, 0), 16);
       const unsigned size = (op1 == kLw || op1 == kSw) ? 4 : (op1 == kLh || op1 == kLhu || op1 == kSh) ? 2 : 1;
@@ -592,6 +614,8 @@ StepResult Model::step() {
       writes.push_back(vector_write(rd, value));
     } else if (op1 == kVins) {
       field_insert(syl1, field_base1, s.vregs[rd], mask1, s.exec, &dmem_);
+    } else if (dma_opcode(op1)) {
+      dma_execute(*dma_, dma_in, &dmem_, &writes);
     }
   }
 

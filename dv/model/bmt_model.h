@@ -5,6 +5,8 @@
 #include <array>
 #include <cstddef>
 #include <cstdint>
+#include <functional>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -79,6 +81,8 @@ struct DivEntry {
   }
 };
 
+struct DmaState;
+
 struct Config {
   uint32_t dmem_bytes = 262144;
   bool lookaside = false;
@@ -130,6 +134,18 @@ class Model {
   uint32_t db_c2h() const;
   void host_clear_db_c2h(uint32_t bits);
 
+  // DMA commands: host memory, the injected responses (0 OKAY, 2 SLVERR,
+  // 3 DECERR, for a read beat or the 1 KB block of a write) and tag status
+  using DmaResponse = std::function<uint8_t(uint64_t addr, bool write)>;
+  void set_dma_response(DmaResponse response);
+  void write_host(uint64_t addr, const uint8_t* data, size_t len);
+  uint8_t read_host(uint64_t addr) const;
+  bool host_defined(uint64_t addr) const;
+  std::vector<uint64_t> host_pages() const;
+  uint8_t dma_status(unsigned tag) const;
+  bool dma_error_raised() const;
+  void clear_dma_error();
+
  private:
   struct State;
   std::vector<uint8_t> dmem_;
@@ -143,6 +159,7 @@ class Model {
 
  private:
   State* state_;
+  std::shared_ptr<DmaState> dma_;
 };
 
 // Reference CRC over a byte string, bit by bit, in the parametrized model

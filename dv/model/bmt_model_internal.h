@@ -4,6 +4,7 @@
 
 #include <array>
 #include <cstdint>
+#include <memory>
 #include <vector>
 
 #include "bmt_model.h"
@@ -111,5 +112,24 @@ DivergentOutcome divergent_branch(const DivergenceStack& stack, uint32_t syllabl
 
 // Path switches and pops due at pc, at most limit of them; returns how many were taken
 unsigned reconverge(DivergenceStack& stack, uint16_t& pc, uint16_t& exec, unsigned limit = kDivDepth * 2);
+
+// DMA commands of slot 1: legality, the faults at issue, and the effect on
+// both memories, performed whole when the command issues
+struct DmaOperands {
+  uint32_t syllable;
+  uint64_t host;
+  uint32_t rb;
+  uint32_t rc;
+  Vec va;
+  Vec vb;
+  uint64_t mk;
+  uint16_t exec;
+};
+bool dma_opcode(unsigned op);
+bool dma_writes_rd(unsigned op);
+std::shared_ptr<DmaState> dma_create();
+void dma_reset(DmaState& dma);
+Fault dma_check(const DmaOperands& in, uint32_t dmem_bytes);
+void dma_execute(DmaState& dma, const DmaOperands& in, std::vector<uint8_t>* dmem, std::vector<RegWrite>* writes);
 
 }  // namespace bmt

@@ -3,7 +3,7 @@
 MODEL_DIR := dv/model
 MODEL_BUILD := $(BUILD_DIR)/model
 MODEL_SRCS := $(MODEL_DIR)/bmt_model.cpp $(MODEL_DIR)/bmt_model_vector.cpp $(MODEL_DIR)/bmt_model_crc.cpp \
-              $(MODEL_DIR)/bmt_model_field.cpp $(MODEL_DIR)/bmt_model_lanes.cpp
+              $(MODEL_DIR)/bmt_model_field.cpp $(MODEL_DIR)/bmt_model_lanes.cpp $(MODEL_DIR)/bmt_model_dma.cpp
 MODEL_HDRS := $(MODEL_DIR)/bmt_model.h $(MODEL_DIR)/bmt_model_internal.h
 MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(MODEL_DIR)
 

@@ -1668,7 +1668,9 @@ TEST(illegal_encodings) {
   for (uint32_t syllable : slot0) EXPECT_FAULT(core.one(B(syllable)), Fault::kIllegal, 0);
   for (unsigned op = 0x2B; op <= 0x2F; ++op) EXPECT_FAULT(core.one(B(op << 26)), Fault::kIllegal, 0);
   EXPECT_EQ(core.one(B(0x035C8437u & 0x03FFFFFFu)).fault, Fault::kNone);
-  for (unsigned op = 0x0D; op < 0x40; ++op) EXPECT_FAULT(core.one(B(0, op << 26)), Fault::kIllegal, 1);
+  for (unsigned op = 0x0D; op < 0x40; ++op) {
+    if (op < 0x18 || op > 0x1C) EXPECT_FAULT(core.one(B(0, op << 26)), Fault::kIllegal, 1);
+  }
   const std::vector<uint32_t> slot2 = {0x0Fu << 26,
                                        0x3Fu << 26,
                                        vec(0x01, 1, 1, 1, 0, 0, 13),

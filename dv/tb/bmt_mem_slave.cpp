@@ -2,94 +2,412 @@
 
 #include "bmt_mem_slave.h"
 
+#include <algorithm>
+#include <cstdio>
+
 namespace bmt_tb {
 
+namespace {
+
+constexpr unsigned kBeatBytes = 64;
+constexpr uint64_t kBlockBytes = 1024;
+constexpr unsigned kMaxBeats = 16;
+constexpr unsigned kReadIds = 32;
+constexpr unsigned kWriteIdFirst = 32;
+constexpr unsigned kWriteIds = 8;
+constexpr unsigned kSizeBeat = 6;
+constexpr unsigned kBurstIncr = 1;
+// The core reset is seen through the trace a cycle or two away from the
+// master's own reset, so a request or beat presented that close to it may
+// belong to either side.
+constexpr uint64_t kResetSlack = 2;
+
+uint64_t mix(uint64_t value) {
+  value ^= value >> 33;
+  value *= 0xFF51AFD7ED558CCDull;
+  value ^= value >> 33;
+  value *= 0xC4CEB9FE1A85EC53ull;
+  value ^= value >> 33;
+  return value;
+}
+
+bool contiguous(uint64_t strb) {
+  if (strb == 0) return false;
+  uint64_t low = strb & (~strb + 1);
+  uint64_t run = strb + low;
+  return (run & strb) == 0;
+}
+
+std::string at(uint64_t cycle) { return " at cycle " + std::to_string(cycle); }
+
+}  // namespace
+
+MemProfile MemProfile::named(const std::string& name) {
+  MemProfile profile;
+  if (name == "fast") {
+    profile.awready_pct = profile.wready_pct = profile.arready_pct = 100;
+    profile.rvalid_pct = profile.bvalid_pct = 100;
+    profile.latency_min = profile.latency_max = 24;
+  } else if (name == "slow") {
+    profile.awready_pct = profile.wready_pct = profile.arready_pct = 30;
+    profile.rvalid_pct = profile.bvalid_pct = 40;
+    profile.latency_min = 20;
+    profile.latency_max = 300;
+  } else if (name == "deep") {
+    // Ready requests and a long latency keep many reads outstanding
+    profile.awready_pct = profile.wready_pct = profile.arready_pct = 100;
+    profile.rvalid_pct = 90;
+    profile.bvalid_pct = 90;
+    profile.latency_min = 150;
+    profile.latency_max = 400;
+  } else {
+    check(name == "random", "memory slave: unknown profile " + name);
+  }
+  return profile;
+}
+
+// Byte store
+uint8_t MemSlave::read_byte(uint64_t addr) const {
+  auto it = store_.find(addr & ~(kPageBytes - 1));
+  return it == store_.end() ? 0 : it->second[addr & (kPageBytes - 1)];
+}
+
+void MemSlave::write_byte(uint64_t addr, uint8_t value) {
+  auto it = store_.find(addr & ~(kPageBytes - 1));
+  if (it == store_.end()) {
+    it = store_.emplace(addr & ~(kPageBytes - 1), std::array<uint8_t, kPageBytes>{}).first;
+  }
+  it->second[addr & (kPageBytes - 1)] = value;
+}
+
+void MemSlave::fill(uint64_t addr, const std::vector<uint8_t>& bytes) {
+  for (size_t index = 0; index < bytes.size(); ++index) write_byte(addr + index, bytes[index]);
+}
+
+std::vector<uint8_t> MemSlave::read(uint64_t addr, size_t len) const {
+  std::vector<uint8_t> bytes(len);
+  for (size_t index = 0; index < len; ++index) bytes[index] = read_byte(addr + index);
+  return bytes;
+}
+
+std::vector<uint64_t> MemSlave::pages() const {
+  std::vector<uint64_t> bases;
+  for (const auto& page : store_) bases.push_back(page.first);
+  return bases;
+}
+
+// Injected responses: the worst range that overlaps the unit, or the rate
+uint8_t MemSlave::response(uint64_t unit, uint64_t bytes, bool write) const {
+  uint8_t resp = kMemOkay;
+  uint64_t last = unit + bytes - 1;
+  for (const auto& range : error_ranges) {
+    bool applies = write ? range.writes : range.reads;
+    if (applies && unit <= range.last && last >= range.first) resp = std::max(resp, range.resp);
+  }
+  if (error_rate_ppm) {
+    uint64_t hash = mix(error_seed * 0x9E3779B97F4A7C15ull ^ (unit / bytes) ^ uint64_t{write} << 63);
+    if (hash % 1000000 < error_rate_ppm) resp = std::max(resp, (hash >> 40 & 1) ? kMemDecerr : kMemSlverr);
+  }
+  return resp;
+}
+
+uint8_t MemSlave::read_response(uint64_t beat_addr) const {
+  return response(beat_addr & ~uint64_t{kBeatBytes - 1}, kBeatBytes, false);
+}
+
+uint8_t MemSlave::write_response(uint64_t addr) const {
+  return response(addr & ~(kBlockBytes - 1), kBlockBytes, true);
+}
+
+unsigned MemSlave::latency() {
+  return profile.latency_min + rng_.below(profile.latency_max - profile.latency_min + 1);
+}
+
+bool MemSlave::quiet() const {
+  return reads_.empty() && aw_.empty() && early_w_.empty() && responses_.empty() && !rvalid_ && !bvalid_;
+}
+
+unsigned MemSlave::pre_reset_left() const {
+  unsigned left = 0;
+  for (const auto& burst : reads_) left += burst.before_reset;
+  for (const auto& burst : aw_) left += burst.before_reset;
+  for (const auto& burst : responses_) left += burst.before_reset;
+  return left;
+}
+
+std::string MemSlave::stats() const {
+  auto rate = [](uint64_t beats, uint64_t first, uint64_t last) {
+    char text[32];
+    std::snprintf(text, sizeof text, "%.3f", beats ? double(beats) / double(last - first + 1) : 0.0);
+    return std::string(text);
+  };
+  return std::to_string(read_bursts) + " read bursts, " + std::to_string(write_bursts) + " write bursts, " +
+         std::to_string(read_beats) + " read beats at " + rate(read_beats, first_read_beat, last_read_beat) +
+         " per cycle, " + std::to_string(write_beats) + " write beats at " +
+         rate(write_beats, first_write_beat, last_write_beat) + " per cycle, " + std::to_string(error_responses) +
+         " error responses, largest number of reads outstanding " + std::to_string(max_reads_outstanding) +
+         ", of writes " + std::to_string(max_writes_outstanding);
+}
+
 void MemSlave::drive(DutInputs& in) {
-  awready_ = rng_.percent(ready_pct);
-  wready_ = rng_.percent(ready_pct);
-  arready_ = rng_.percent(ready_pct);
+  awready_ = rng_.percent(profile.awready_pct);
+  wready_ = rng_.percent(profile.wready_pct);
+  arready_ = rng_.percent(profile.arready_pct);
   in.mem_awready = awready_;
   in.mem_wready = wready_;
   in.mem_arready = arready_;
 
-  // Present the oldest write response
-  if (!bvalid_ && !b_.empty() && rng_.percent(ready_pct)) bvalid_ = true;
-  in.mem_bvalid = bvalid_;
-  in.mem_bid = bvalid_ ? b_.front().id : 0;
-  in.mem_bresp = 0;
-
-  // Present the next read beat
-  if (!rvalid_ && !ar_.empty() && rng_.percent(ready_pct)) rvalid_ = true;
-  in.mem_rvalid = rvalid_;
-  if (rvalid_) {
-    const Burst& burst = ar_.front();
-    uint64_t base = burst.addr + 64ull * burst.done;
-    for (unsigned word = 0; word < 16; ++word) {
-      uint32_t value = 0;
-      for (unsigned byte = 0; byte < 4; ++byte) {
-        auto it = bytes_.find(base + 4 * word + byte);
-        value |= uint32_t(it == bytes_.end() ? 0 : it->second) << (8 * byte);
-      }
-      in.mem_rdata[word] = value;
+  // Pick a due write response, in any order across IDs
+  if (!bvalid_ && rng_.percent(profile.bvalid_pct)) {
+    std::vector<size_t> due;
+    for (size_t index = 0; index < responses_.size(); ++index) {
+      if (responses_[index].due <= cycle_) due.push_back(index);
     }
-    in.mem_rid = burst.id;
-    in.mem_rlast = burst.done + 1 == burst.beats;
-    in.mem_rresp = 0;
+    if (!due.empty()) {
+      b_index_ = due[rng_.below(static_cast<uint32_t>(due.size()))];
+      bvalid_ = true;
+    }
   }
-  driven_ = in;
+  in.mem_bvalid = bvalid_;
+  in.mem_bid = bvalid_ ? responses_[b_index_].id : 0;
+  in.mem_bresp = bvalid_ ? responses_[b_index_].resp : 0;
+
+  // Pick the next read beat: any due burst when interleaving, else the open one first
+  if (!rvalid_ && rng_.percent(profile.rvalid_pct)) {
+    std::vector<size_t> due;
+    for (size_t index = 0; index < reads_.size(); ++index) {
+      if (reads_[index].due > cycle_) continue;
+      if (!profile.interleave && reads_[index].id == r_burst_id_) {
+        due.assign(1, index);
+        break;
+      }
+      due.push_back(index);
+    }
+    if (!due.empty()) {
+      size_t index = due[rng_.below(static_cast<uint32_t>(due.size()))];
+      const ReadBurst& burst = reads_[index];
+      uint64_t base = burst.addr + uint64_t{kBeatBytes} * burst.done;
+      r_beat_.index = index;
+      r_beat_.resp = read_response(base);
+      r_beat_.last = burst.done + 1 == burst.beats;
+      for (unsigned word = 0; word < 16; ++word) {
+        uint32_t value = 0;
+        for (unsigned byte = 0; byte < 4; ++byte) value |= uint32_t{read_byte(base + 4 * word + byte)} << (8 * byte);
+        r_beat_.data[word] = value;
+      }
+      r_burst_id_ = burst.id;
+      rvalid_ = true;
+    }
+  }
+  in.mem_rvalid = rvalid_;
+  in.mem_rid = rvalid_ ? reads_[r_beat_.index].id : 0;
+  in.mem_rdata = rvalid_ ? r_beat_.data : Wide512{};
+  in.mem_rresp = rvalid_ ? r_beat_.resp : 0;
+  in.mem_rlast = rvalid_ && r_beat_.last;
+}
+
+// Valid held and payload stable until the handshake
+void MemSlave::check_stable(const DutOutputs& out, uint64_t cycle) {
+  if (!have_last_) return;
+  if (last_.mem_awvalid && !last_awready_) {
+    check(out.mem_awvalid && out.mem_awid == last_.mem_awid && out.mem_awaddr == last_.mem_awaddr &&
+              out.mem_awlen == last_.mem_awlen && out.mem_awsize == last_.mem_awsize &&
+              out.mem_awburst == last_.mem_awburst,
+          "memory master: write address dropped or changed before mem_awready" + at(cycle));
+  }
+  if (last_.mem_arvalid && !last_arready_) {
+    check(out.mem_arvalid && out.mem_arid == last_.mem_arid && out.mem_araddr == last_.mem_araddr &&
+              out.mem_arlen == last_.mem_arlen && out.mem_arsize == last_.mem_arsize &&
+              out.mem_arburst == last_.mem_arburst,
+          "memory master: read address dropped or changed before mem_arready" + at(cycle));
+  }
+  if (last_.mem_wvalid && !last_wready_) {
+    check(out.mem_wvalid && out.mem_wdata == last_.mem_wdata && out.mem_wstrb == last_.mem_wstrb &&
+              out.mem_wlast == last_.mem_wlast,
+          "memory master: write beat dropped or changed before mem_wready" + at(cycle));
+  }
+}
+
+void MemSlave::check_request(uint8_t id, uint64_t addr, uint8_t len, uint8_t size, uint8_t burst, bool write,
+                             uint64_t cycle) {
+  std::string what = std::string("memory master: ") + (write ? "write" : "read") + " request ID " +
+                     std::to_string(id) + " at " + hex(addr) + " with " + std::to_string(len + 1u) + " beats";
+  check(size == kSizeBeat, what + " has size " + std::to_string(size) + ", 64-byte beats expected" + at(cycle));
+  check(burst == kBurstIncr, what + " has burst type " + std::to_string(burst) + ", INCR expected" + at(cycle));
+  check(addr % kBeatBytes == 0, what + " is not 64-byte aligned" + at(cycle));
+  check(len < kMaxBeats, what + " is longer than 16 beats" + at(cycle));
+  check(addr % kBlockBytes + (len + 1u) * uint64_t{kBeatBytes} <= kBlockBytes,
+        what + " crosses a 1 KB boundary" + at(cycle));
+  if (write) {
+    check(id >= kWriteIdFirst && id < kWriteIdFirst + kWriteIds, what + ": write IDs are 32 to 39" + at(cycle));
+    check(!(write_ids_ >> (id - kWriteIdFirst) & 1), what + " reuses an ID still outstanding" + at(cycle));
+  } else {
+    check(id < kReadIds, what + ": read IDs are 0 to 31" + at(cycle));
+    check(!(read_ids_ >> id & 1), what + " reuses an ID still outstanding" + at(cycle));
+  }
+}
+
+void MemSlave::write_burst_beat(WriteBurst& burst, const WriteBeat& beat, uint64_t cycle) {
+  std::string what = "memory master: write ID " + std::to_string(burst.id) + " beat " + std::to_string(burst.done) +
+                     " of " + std::to_string(burst.beats);
+  check(beat.last == (burst.done + 1 == burst.beats), what + " has mem_wlast " + std::to_string(beat.last) + at(cycle));
+  if (burst.before_reset && beat.drain) {
+    check(beat.strb == 0, what + " after the core reset has wstrb " + hex(beat.strb, 16) + ", zero expected" +
+                              at(cycle));
+  } else if (beat.strb != 0) {
+    check(contiguous(beat.strb), what + " has wstrb " + hex(beat.strb, 16) + ", not one run of bytes" + at(cycle));
+  } else {
+    fail(what + " has wstrb zero outside a core reset" + at(cycle));
+  }
+  if (beat.strb == 0) ++zero_strobe_beats;
+  uint64_t base = burst.addr + uint64_t{kBeatBytes} * burst.done;
+  if (burst.resp == kMemOkay) {
+    for (unsigned byte = 0; byte < kBeatBytes; ++byte) {
+      if (beat.strb >> byte & 1) write_byte(base + byte, static_cast<uint8_t>(beat.data[byte / 4] >> (8 * (byte % 4))));
+    }
+  }
+  if (++burst.done == burst.beats) {
+    burst.due = cycle + latency();
+    responses_.push_back(burst);
+  }
+}
+
+void MemSlave::accept_write_beat(const WriteBeat& beat, uint64_t cycle) {
+  ++write_beats;
+  if (first_write_beat == 0) first_write_beat = cycle;
+  last_write_beat = cycle;
+  if (aw_.empty()) {
+    check(early_w_.size() < 64, "memory master: more than 64 write beats ahead of their address" + at(cycle));
+    early_w_.push_back(beat);
+    return;
+  }
+  write_burst_beat(aw_.front(), beat, cycle);
+  if (aw_.front().done == aw_.front().beats) aw_.pop_front();
 }
 
 void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
   if (expect_idle) {
-    check(!out.mem_awvalid, "memory master: mem_awvalid at cycle " + std::to_string(cycle) +
-                                " (address " + hex(out.mem_awaddr) + "), no request is expected");
-    check(!out.mem_arvalid, "memory master: mem_arvalid at cycle " + std::to_string(cycle) +
-                                " (address " + hex(out.mem_araddr) + "), no request is expected");
-    check(!out.mem_wvalid,
-          "memory master: mem_wvalid at cycle " + std::to_string(cycle) + ", no request is expected");
+    check(!out.mem_awvalid, "memory master: mem_awvalid" + at(cycle) + " (address " + hex(out.mem_awaddr) +
+                                "), no request is expected");
+    check(!out.mem_arvalid, "memory master: mem_arvalid" + at(cycle) + " (address " + hex(out.mem_araddr) +
+                                "), no request is expected");
+    check(!out.mem_wvalid, "memory master: mem_wvalid" + at(cycle) + ", no request is expected");
+  }
+  check_stable(out, cycle);
+  bool after_reset = in_core_reset_ || draining_;
+  bool fresh_after_reset = after_reset && cycle > core_reset_cycle_ + kResetSlack;
+
+  // A request raised during the core reset, or before the requests from
+  // before it are answered, breaks the drain rule
+  if (fresh_after_reset) {
+    bool new_aw = out.mem_awvalid && !(last_.mem_awvalid && !last_awready_);
+    bool new_ar = out.mem_arvalid && !(last_.mem_arvalid && !last_arready_);
+    if (new_aw || new_ar) {
+      fail(std::string("memory master: new ") + (new_aw ? "write" : "read") + " request raised " +
+           (in_core_reset_ ? "during the core reset" : "before every request from before the core reset was answered") +
+           " (" + std::to_string(pre_reset_left()) + " left)" + at(cycle));
+    }
   }
 
-  // Accept requests
+  // Requests
   if (out.mem_awvalid && awready_) {
-    aw_.push_back(Burst{out.mem_awid, out.mem_awaddr, out.mem_awlen + 1u});
+    check_request(out.mem_awid, out.mem_awaddr, out.mem_awlen, out.mem_awsize, out.mem_awburst, true, cycle);
+    WriteBurst burst{out.mem_awid, out.mem_awaddr, out.mem_awlen + 1u};
+    burst.resp = write_response(out.mem_awaddr);
+    burst.before_reset = after_reset;
+    draining_ = draining_ || after_reset;
+    write_ids_ |= 1ull << (out.mem_awid - kWriteIdFirst);
+    ++writes_outstanding_;
+    max_writes_outstanding = std::max(max_writes_outstanding, writes_outstanding_);
     ++requests;
-  }
-  if (out.mem_wvalid && wready_) {
-    check(!aw_.empty(), "memory master: write data ahead of its address is not modelled");
-    Burst& burst = aw_.front();
-    uint64_t base = burst.addr + 64ull * burst.done;
-    for (unsigned byte = 0; byte < 64; ++byte) {
-      if (out.mem_wstrb >> byte & 1) {
-        bytes_[base + byte] = static_cast<uint8_t>(out.mem_wdata[byte / 4] >> (8 * (byte % 4)));
-      }
-    }
-    burst.done++;
-    if (burst.done == burst.beats) {
-      b_.push_back(burst);
-      aw_.pop_front();
+    ++write_bursts;
+    aw_.push_back(burst);
+    while (!early_w_.empty() && !aw_.empty()) {
+      WriteBeat beat = early_w_.front();
+      early_w_.pop_front();
+      write_burst_beat(aw_.front(), beat, cycle);
+      if (aw_.front().done == aw_.front().beats) aw_.pop_front();
     }
   }
   if (out.mem_arvalid && arready_) {
-    ar_.push_back(Burst{out.mem_arid, out.mem_araddr, out.mem_arlen + 1u});
+    check_request(out.mem_arid, out.mem_araddr, out.mem_arlen, out.mem_arsize, out.mem_arburst, false, cycle);
+    ReadBurst burst{out.mem_arid, out.mem_araddr, out.mem_arlen + 1u};
+    burst.due = cycle + latency();
+    burst.before_reset = after_reset;
+    draining_ = draining_ || after_reset;
+    read_ids_ |= 1ull << out.mem_arid;
     ++requests;
+    ++read_bursts;
+    ++reads_outstanding;
+    max_reads_outstanding = std::max(max_reads_outstanding, reads_outstanding);
+    read_request_cycles.push_back(cycle);
+    reads_.push_back(burst);
+  }
+  if (out.mem_wvalid && wready_) {
+    bool held = last_.mem_wvalid && !last_wready_;
+    bool drain = fresh_after_reset && !held;
+    accept_write_beat(WriteBeat{out.mem_wdata, out.mem_wstrb, out.mem_wlast, drain}, cycle);
   }
 
-  // Retire responses
+  // Responses
   if (bvalid_ && out.mem_bready) {
-    b_.pop_front();
+    const WriteBurst& burst = responses_[b_index_];
+    write_ids_ &= ~(1ull << (burst.id - kWriteIdFirst));
+    --writes_outstanding_;
+    if (burst.resp != kMemOkay) ++error_responses;
+    responses_.erase(responses_.begin() + static_cast<long>(b_index_));
     bvalid_ = false;
   }
   if (rvalid_ && out.mem_rready) {
-    if (++ar_.front().done == ar_.front().beats) ar_.pop_front();
+    ReadBurst& burst = reads_[r_beat_.index];
+    ++read_beats;
+    if (first_read_beat == 0) first_read_beat = cycle;
+    last_read_beat = cycle;
+    if (r_beat_.resp != kMemOkay) ++error_responses;
+    if (++burst.done == burst.beats) {
+      read_ids_ &= ~(1ull << burst.id);
+      --reads_outstanding;
+      r_burst_id_ = -1;
+      reads_.erase(reads_.begin() + static_cast<long>(r_beat_.index));
+    }
     rvalid_ = false;
   }
+  if (draining_ && pre_reset_left() == 0) draining_ = false;
+
+  last_ = out;
+  last_awready_ = awready_;
+  last_wready_ = wready_;
+  last_arready_ = arready_;
+  have_last_ = true;
+  cycle_ = cycle + 1;
+}
+
+void MemSlave::core_reset(bool active, uint64_t cycle) {
+  if (active && !in_core_reset_) {
+    core_reset_cycle_ = cycle;
+    for (auto& burst : reads_) burst.before_reset = true;
+    for (auto& burst : aw_) burst.before_reset = true;
+    for (auto& burst : responses_) burst.before_reset = true;
+    draining_ = pre_reset_left() > 0;
+    if (draining_) ++core_reset_drains;
+  }
+  in_core_reset_ = active;
 }
 
 void MemSlave::reset() {
+  reads_.clear();
   aw_.clear();
-  ar_.clear();
-  b_.clear();
+  early_w_.clear();
+  responses_.clear();
+  writes_outstanding_ = 0;
+  reads_outstanding = 0;
+  read_ids_ = write_ids_ = 0;
   bvalid_ = rvalid_ = false;
+  r_burst_id_ = -1;
+  have_last_ = false;
+  last_ = DutOutputs{};
+  draining_ = false;
+  in_core_reset_ = false;
 }
 
 void StreamPeers::drive(DutInputs& in) {

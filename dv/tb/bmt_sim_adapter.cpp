@@ -102,14 +102,19 @@ void SimAdapter::sample(DutOutputs& out) {
   out.mem_awid = top->mem_awid;
   out.mem_awaddr = top->mem_awaddr;
   out.mem_awlen = top->mem_awlen;
+  out.mem_awsize = top->mem_awsize;
+  out.mem_awburst = top->mem_awburst;
   out.mem_awvalid = top->mem_awvalid;
   for (unsigned i = 0; i < out.mem_wdata.size(); ++i) out.mem_wdata[i] = top->mem_wdata[i];
   out.mem_wstrb = top->mem_wstrb;
+  out.mem_wlast = top->mem_wlast;
   out.mem_wvalid = top->mem_wvalid;
   out.mem_bready = top->mem_bready;
   out.mem_arid = top->mem_arid;
   out.mem_araddr = top->mem_araddr;
   out.mem_arlen = top->mem_arlen;
+  out.mem_arsize = top->mem_arsize;
+  out.mem_arburst = top->mem_arburst;
   out.mem_arvalid = top->mem_arvalid;
   out.mem_rready = top->mem_rready;
 

@@ -70,14 +70,19 @@ struct DutOutputs {
   uint8_t mem_awid = 0;
   uint64_t mem_awaddr = 0;
   uint8_t mem_awlen = 0;
+  uint8_t mem_awsize = 0;
+  uint8_t mem_awburst = 0;
   bool mem_awvalid = false;
   Wide512 mem_wdata{};
   uint64_t mem_wstrb = 0;
+  bool mem_wlast = false;
   bool mem_wvalid = false;
   bool mem_bready = false;
   uint8_t mem_arid = 0;
   uint64_t mem_araddr = 0;
   uint8_t mem_arlen = 0;
+  uint8_t mem_arsize = 0;
+  uint8_t mem_arburst = 0;
   bool mem_arvalid = false;
   bool mem_rready = false;
 

@@ -2,6 +2,8 @@
 
 #include "bmt_testbench.h"
 
+#include "bmt_dma_host.h"
+
 #include <algorithm>
 #include <cstdio>
 #include <fstream>
@@ -158,6 +160,9 @@ Testbench::Testbench(const Options& opts)
       watchdog(opts.watchdog) {
   sim_.reset(new SimAdapter({}, static_cast<uint32_t>(opts.seed)));
   host.backpressure = backpressure_level(opts.backpressure);
+  model.set_dma_response([this](uint64_t addr, bool write) {
+    return write ? mem.write_response(addr) : mem.read_response(addr);
+  });
   trace_events().clear();
 }
 
@@ -200,6 +205,7 @@ void Testbench::tick(unsigned cycles) {
       in_.host_awvalid = in_.host_wvalid = in_.host_arvalid = false;
       in_.host_bready = in_.host_rready = false;
     }
+    mem.core_reset(lockstep.in_core_reset(), cycle_);
     mem.drive(in_);
     streams.drive(in_);
     sim_->drive(in_);
@@ -424,6 +430,7 @@ void Testbench::setup(const Program& program) {
   expect_reg(reg::kStatus, status::kHalted, status::kHalted, "after reset the core is halted");
   load_imem(program.bundles);
   for (const auto& region : program.data) load_dmem(region.addr, fill_bytes(region));
+  setup_host_memory(*this, program);
   arm_measures(program);
   reg_write(reg::kPc, 0);
 }
@@ -620,6 +627,7 @@ void Testbench::finish(const Program& program, const std::string& expect_overrid
   check((c2h & 0xFFFFFFFF) == model.db_c2h(), "DB_C2H reads " + hex(c2h, 8) + ", model " + hex(model.db_c2h(), 8));
   check_irq(lockstep.last_halt, faulted);
   for (const auto& region : program.checks) compare_dmem(region.addr, region.len);
+  finish_host_memory(*this, program);
   if (uses_divergence(program.bundles)) {
     reg_write(reg::kDbgSel, 3);
     uint64_t exec = reg_read(reg::kDbgData);
@@ -635,6 +643,10 @@ void Testbench::check_irq(bool halted_by_instr, bool faulted) {
   if (halted_by_instr) check(causes & 8, "IRQ_STATUS " + hex(causes, 2) + " lacks the halt cause after a halt bundle");
   if (faulted) check(causes & 2, "IRQ_STATUS " + hex(causes, 2) + " lacks the fault cause after a fault");
   bool doorbell = model.db_c2h() != 0;
+  check(((causes >> 4) & 1) == model.dma_error_raised(), "IRQ_STATUS " + hex(causes, 2) + " DMA error bit, model " +
+                                                             (model.dma_error_raised() ? "raised" : "did not raise") +
+                                                             " the cause");
+  model.clear_dma_error();
   check(((causes & 1) != 0) == doorbell, "IRQ_STATUS doorbell bit " + std::to_string(causes & 1) +
                                               " with DB_C2H " + hex(model.db_c2h(), 8));
 

@@ -1,0 +1,22 @@
+// Host memory set-up and checks of DMA tests
+
+#pragma once
+
+#include <vector>
+
+#include "bmt_model.h"
+
+namespace bmt_tb {
+
+class Testbench;
+struct Program;
+
+bool uses_dma(const std::vector<bmt::Bundle>& bundles);
+
+// Host memory regions, slave profile and injected errors from the source
+void setup_host_memory(Testbench& tb, const Program& program);
+
+// Host memory against the model, the slave's figures and their bounds
+void finish_host_memory(Testbench& tb, const Program& program);
+
+}  // namespace bmt_tb
