@@ -157,7 +157,7 @@ struct SlaveConfig {
 
 struct LdmConfig {
   int ready = 100;     // percent
-  bool one_slot = false;
+  int slots = 0;       // window slots of the port, each taking a request every two cycles; 0 for no limit
 };
 
 class Bench {
@@ -562,7 +562,7 @@ class Bench {
   bool awready_ = false;
   bool wready_ = false;
   bool ldm_ready_ = false;
-  uint64_t ldm_last_accept_ = 0;
+  std::deque<uint64_t> ldm_accepts_;
   int reads_out_ = 0;
   int writes_out_ = 0;
   int pre_reset_reads_ = 0;
@@ -722,9 +722,13 @@ class Bench {
       top_->mem_bresp = b_[b_cur_].resp;
     }
 
-    // Data memory: ready low in reset and the cycle after, one request per two cycles with one slot
+    // Data memory: ready low in reset and the cycle after, and while every window slot turns over
     const bool core_live = top_->core_rst_n && prev_core_rst_n_;
-    ldm_ready_ = core_live && chance(ldm.ready) && !(ldm.one_slot && ldm_last_accept_ + 1 == cycle);
+    int slots_turning = 0;
+    for (uint64_t accepted : ldm_accepts_) {
+      slots_turning += accepted + 1 == cycle;
+    }
+    ldm_ready_ = core_live && chance(ldm.ready) && !(ldm.slots > 0 && slots_turning >= ldm.slots);
     top_->ldm_dma_req_ready = ldm_ready_;
     put_bits(top_->ldm_dma_rsp, kRspValid, 1, 0);
     if (!ldm_rsp_.empty() && ldm_rsp_.front().at <= cycle) {
@@ -959,7 +963,10 @@ class Bench {
     if (top_->dma_ldm_req_valid && ldm_ready_) {
       progress_++;
       ldm_requests++;
-      ldm_last_accept_ = cycle;
+      ldm_accepts_.push_back(cycle);
+      while (ldm_accepts_.size() > 4) {
+        ldm_accepts_.pop_front();
+      }
       const uint32_t addr = static_cast<uint32_t>(get_bits(top_->dma_ldm_req, kReqAddr, 18));
       const bool write = get_bits(top_->dma_ldm_req, kReqWrite, 1);
       const uint64_t strb = get_bits(top_->dma_ldm_req, kReqStrb, 64);
@@ -1430,7 +1437,7 @@ bool test_unread() {
 }
 
 bool test_random(const char* name, uint64_t seed, int count, int lat_max, int ready, bool require_32,
-                 bool one_slot = false) {
+                 int slots = 0) {
   Test t(name, seed);
   Bench& b = t.bench();
   b.slave.lat_min = 1;
@@ -1439,7 +1446,7 @@ bool test_random(const char* name, uint64_t seed, int count, int lat_max, int re
   b.slave.slverr = 5;
   b.slave.decerr = 5;
   b.ldm.ready = std::max(ready, 60);
-  b.ldm.one_slot = one_slot;
+  b.ldm.slots = slots;
   Gen gen{b};
   gen.fault_percent = 3;
   gen.max_len = 2500;
@@ -1458,12 +1465,12 @@ bool test_random(const char* name, uint64_t seed, int count, int lat_max, int re
   return t.finish();
 }
 
-bool test_rate_block(bool one_slot) {
-  Test t(one_slot ? "dma_rate_block_one_slot" : "dma_rate_block", 21);
+bool test_rate_block(int slots) {
+  Test t(slots > 0 ? "dma_rate_block_window" : "dma_rate_block", 21);
   Bench& b = t.bench();
   b.slave.lat_min = 20;
   b.slave.lat_max = 20;
-  b.ldm.one_slot = one_slot;
+  b.ldm.slots = slots;
   const uint32_t len = std::min<uint32_t>(65535, kDmemBytes - 64);
   double rate[2] = {};
   for (int op = 0; op < 2; op++) {
@@ -1482,8 +1489,8 @@ bool test_rate_block(bool one_slot) {
     }
   }
   std::printf("  block read %.3f beats per cycle, block write %.3f beats per cycle (%u bytes, %s data memory port)\n",
-              rate[0], rate[1], len, one_slot ? "one-slot" : "always-ready");
-  if (!one_slot && (rate[0] < 0.98 || rate[1] < 0.98)) {
+              rate[0], rate[1], len, slots > 0 ? "three-slot" : "always-ready");
+  if (rate[0] < 0.98 || rate[1] < 0.98) {
     t.fail("block transfers below one beat per cycle");
   }
   return t.finish();
@@ -1628,9 +1635,9 @@ int main(int argc, char** argv) {
       {"dma_random_1", [] { return test_random("dma_random_1", 101, 3000, 40, 90, false); }},
       {"dma_random_2", [] { return test_random("dma_random_2", 102, 3000, 200, 60, false); }},
       {"dma_random_3", [] { return test_random("dma_random_3", 103, 3000, 400, 95, true); }},
-      {"dma_random_one_slot", [] { return test_random("dma_random_one_slot", 104, 3000, 100, 80, false, true); }},
-      {"dma_rate_block", [] { return test_rate_block(false); }},
-      {"dma_rate_block_one_slot", [] { return test_rate_block(true); }},
+      {"dma_random_window", [] { return test_random("dma_random_window", 104, 3000, 100, 80, false, 3); }},
+      {"dma_rate_block", [] { return test_rate_block(0); }},
+      {"dma_rate_block_window", [] { return test_rate_block(3); }},
       {"dma_rate_table", test_rate_table},
       {"dma_core_reset_traffic", test_core_reset},
       {"dma_rst_n_traffic", test_block_reset},

@@ -56,9 +56,9 @@ constexpr int kRspValid = 516;
 constexpr uint32_t kMemBytes = LDM_DMEM_BYTES;
 constexpr uint32_t kMemWords = kMemBytes / 4;
 
-// Bound from the arbiter rules: three lane slots of at most 32 merges of three cycles, six block
+// Bound from the arbiter rules: three lane slots of at most 32 merges of three cycles, eight block
 // slots of at most 17 accesses, and one retire cycle each
-constexpr int kStarveBound = 3 * (3 * 32 + 1) + 6 * 18;
+constexpr int kStarveBound = 3 * (3 * 32 + 1) + 8 * 18;
 
 struct Request {
   int requester = 0;
@@ -1162,15 +1162,15 @@ void test_gather_rate() {
           "average " + std::to_string(per_gather) + " cycles per gather");
 }
 
-void test_stream_rate(int requester, const char* name) {
-  std::printf("test %s: back-to-back 64-byte reads at random offsets\n", name);
+void test_stream_rate(int requester, const char* name, bool write = false) {
+  std::printf("test %s: back-to-back 64-byte %s at random offsets\n", name, write ? "writes" : "reads");
   Bench bench;
   bench.rng.seed(19);
   const int assertions = bench.assertion_errors();
   Shapes shapes{bench.rng, 0, kMemBytes};
   constexpr int kBlocks = 4000;
   const double per_block =
-      back_to_back(bench, requester, kBlocks, [&](Request& req) { shapes.block(req, false, 0); });
+      back_to_back(bench, requester, kBlocks, [&](Request& req) { shapes.block(req, write, 0); });
   std::printf("  %.3f cycles per block\n", per_block);
   verdict(name, bench, assertions, per_block <= 1.0, "average " + std::to_string(per_block) + " cycles per block");
 }
@@ -1496,6 +1496,8 @@ int main(int argc, char** argv) {
     test_gather_rate();
     test_stream_rate(kCcu, "ldm_crc_stream_rate");
     test_stream_rate(kLsu, "ldm_lsu_stream_rate");
+    test_stream_rate(kDma, "ldm_dma_read_stream_rate");
+    test_stream_rate(kDma, "ldm_dma_write_stream_rate", true);
   }
   if (want("ingress")) {
     test_ingress_stream();
