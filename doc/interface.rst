@@ -320,7 +320,7 @@ The DMA drives the memory master. Every request is an INCR burst of 64-byte beat
 
 Responses other than OKAY (SLVERR, DECERR) are taken as described for the DMA commands in the instruction set specification. EXOKAY is not expected and counts as OKAY.
 
-The core reset drops every DMA command without completing it. Bytes in data memory that a dropped read command was writing may be partly written. The memory master itself is reset only by ``rst_n``, and behaves as follows through a core reset:
+The core reset drops every DMA command without completing it, and clears every tag and its status, so a ``dmwait`` after the reset returns 0 at once. Bytes in data memory that a dropped read command was writing may be partly written. The memory master itself is reset only by ``rst_n``, and behaves as follows through a core reset:
 
 * A request whose valid is already asserted stays asserted, with its payload, until it is accepted.
 * Every write burst whose address has been issued gets all its remaining beats, with ``wstrb`` zero, and ``wlast`` on its last beat.

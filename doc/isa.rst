@@ -258,7 +258,7 @@ Slot 1: load-store
      - ``vs`` in 25:21, as ``vxtr``
      - field insert: the low ``w`` bits of active lane *i* of ``vs`` are written to that field
 
-Addresses are 32-bit sums. Scalar accesses are unmasked. ``vld`` and ``vst`` take bytes at any alignment, and byte *j* is active when bit *j* of ``mk`` and lane ``j/4`` of ``EXEC`` are set. A gather or scatter lane is active when bit ``4i`` of ``mk`` and lane *i* of ``EXEC`` are set, and accesses one 32-bit word. When several active scatter lanes write the same word, the highest lane wins. Opcodes 0x10 to 0x17 are reserved for the packet queue instructions and raise ``ILLEGAL`` in this release. Opcodes 0x18 to 0x1C are the DMA commands described below, and 0x1D to 0x1F are reserved.
+Addresses are 32-bit sums. Scalar accesses are unmasked. ``vld`` and ``vst`` take bytes at any alignment, and byte *j* is active when bit *j* of ``mk`` and lane ``j/4`` of ``EXEC`` are set. A gather or scatter lane is active when bit ``4i`` of ``mk`` and lane *i* of ``EXEC`` are set, and accesses one 32-bit word. When several active scatter lanes write the same word, the highest lane wins. Opcodes 0x10 to 0x17 are reserved for the packet queue instructions and raise ``ILLEGAL`` in this release. Opcodes 0x18 to 0x1C are the DMA commands described below, and 0x1D to 0x1F are reserved and raise ``ILLEGAL``.
 
 Field extract and insert
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -357,7 +357,7 @@ A DMA command takes its age when it issues. It reads and writes data memory only
 
 Faults, in this order: ``COMMAND`` for ``ra`` = ``r31``, a block length above 65,535, or a host range that passes the top of the 64-bit address space (a block ``H + rc`` above 2\ :sup:`64`, or an active lane's ``H + va.lane[i] + 64`` above it); ``RANGE`` when a block's ``rb + rc`` or an active lane's ``vb.lane[i] + 64`` exceeds ``DMEM_BYTES``. Inactive lanes are not checked.
 
-The decode and issue of these opcodes are not built in this release, and the opcodes raise ``ILLEGAL`` until they are. The DMA itself is built and is tested through its command port (see the interface specification).
+``dmwait`` writes ``rd`` through the scoreboard. A tag that no command has used since the last reset has status 0, so a ``dmwait`` on it returns 0 at once.
 
 Slot 2: vector ALU and permute
 ------------------------------
@@ -481,7 +481,7 @@ Bundle rules and faults
 
 Two syllables of one bundle that write the same register (other than ``r0`` and ``m0``) raise ``CONFLICT``. This counts both results of a CRC command. A bundle issues only when none of its source or destination registers is waiting for an earlier result, so programs need no knowledge of latencies.
 
-A fault leaves the whole bundle uncommitted: no register, memory, loop, mask, doorbell or engine state changes. The core records the PC, the cause and the slot, and halts with PC at the faulting bundle. When several syllables fault, the lowest slot is recorded. Within one slot ``ILLEGAL`` comes first, then ``CONFLICT``, then the slot's own checks in this order: ``LOOP`` in slot 0, ``MISALIGNED`` before ``RANGE`` in slot 1, and ``COMMAND`` before ``RANGE`` in slot 3. A ``CONFLICT`` belongs to the lower of the two slots that write the register. An illegal syllable writes no register, so it never takes part in a ``CONFLICT``.
+A fault leaves the whole bundle uncommitted: no register, memory, loop, mask, doorbell or engine state changes. The core records the PC, the cause and the slot, and halts with PC at the faulting bundle. When several syllables fault, the lowest slot is recorded. Within one slot ``ILLEGAL`` comes first, then ``CONFLICT``, then the slot's own checks in this order: ``LOOP`` in slot 0, ``MISALIGNED`` before ``RANGE`` in slot 1 (``COMMAND`` before ``RANGE`` for a DMA command), and ``COMMAND`` before ``RANGE`` in slot 3. A ``CONFLICT`` belongs to the lower of the two slots that write the register. An illegal syllable writes no register, so it never takes part in a ``CONFLICT``.
 
 .. list-table::
    :header-rows: 1

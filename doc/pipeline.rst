@@ -95,6 +95,7 @@ A bundle also waits in ID in these cases:
 * A ``cctx`` names a context that a command still uses.
 * A ``ccrc``, ``csum`` or ``ccrcsum`` names the context of a ``cctx`` in EX1.
 * A ``dbset`` follows a store that is in EX1 or not yet performed.
+* A DMA command names a tag that is pending, or a ``dmwait`` names a tag that is pending.
 * An access or command that the ordering logic still compares is 64 or more bundles older than the bundle in ID.
 
 Every issued bundle takes the next 8-bit sequence number, and the load-store unit, the CRC unit and the DMA order their memory accesses by comparing these numbers modulo 256. A comparison is right only while the two ages lie less than 128 apart. The last rule keeps them within 64 plus the pipeline depth: the oldest load-store access not yet in the memory window and every engine command whose source is not yet read hold issue once they lag 64 bundles behind. A long CRC with a store more than 128 bundles behind it into its unread source is the case that needs it (test ``age_wrap``). The hold costs nothing in code whose accesses complete within 64 bundles.
@@ -163,13 +164,31 @@ The DMA ``bmt_dma`` takes the slot-1 DMA commands through its own command port, 
      - out
      - one-cycle pulse with a completion whose status is not zero
 
-Each tag has one scoreboard bit. Issue sets it for a DMA command and ``dma_pipe_done`` clears it. ``dmwait`` reads the status that arrived with the completion, so the pipeline keeps one 2-bit status per tag. The DMA never receives a command on a pending tag, and its checker flags one.
+Each tag has one scoreboard bit. Issue sets it for a DMA command, a kill of the command's bundle in EX1 clears it again, and ``dma_pipe_done`` clears it when the command completes. A DMA command waits in ID while its tag is pending, as for a pending destination, and ``dmwait`` waits as for a pending source. The scoreboard keeps the 2-bit status of each tag's last completion, and ``dmwait`` reads it in ID and writes it to ``rd`` at commit through a write port of its own. The core reset clears the tag bits and the statuses together with the commands that the DMA drops. The DMA never receives a command on a pending tag, and its checker flags one.
 
-The decode and issue of the DMA opcodes are not built in this release, and they still raise ``ILLEGAL``.
+A block command reads four scalar registers (``ra``, ``ra+1``, ``rb`` and ``rc``), and the other slot-1 syllables read at most two. The scalar register file therefore has two read ports that only DMA commands use (``SRD_S1_HIGH`` for ``ra+1`` and ``SRD_S1_LEN`` for ``rc``), ten in all. They cost two 32-bit read multiplexers with their forwarding compares, and no cycle: a DMA command issues in one cycle beside any other syllables. A table command reads ``va`` and ``vb`` through the two slot-1 vector read ports and ``mk`` through the slot-1 mask read port.
 
-Inside the DMA, the commands wait in a table indexed by tag, and a walker per direction cuts them into bursts, one burst per cycle. The read path writes each read beat to data memory as it arrives, whatever its ID, so no beat waits for another. The write path reads one data memory block per write beat and sends the beats in burst order. The memory master port ``bmt_dma_axi`` runs on ``rst_n`` and holds the ID pools, so that it can drain requests across a core reset. The DMA shares its one data memory window slot between the two paths.
+.. list-table::
+   :header-rows: 1
 
-For younger stores the DMA reports the unread source of each write command on ``dma_lsu_unread``, one range per tag. A block write reports the bytes from its next read to its end. A table write reports the span from its lowest to its highest active lane until it completes, which holds an overlapping store longer than needed but never too short. The load-store unit does not read these ranges yet.
+   * - Event
+     - Cycle
+   * - DMA command issues in ID
+     - *t*
+   * - command checked in EX1 and queued by the DMA when the bundle commits
+     - *t* + 1
+   * - ``dmwait`` on the tag issues, at the earliest
+     - one cycle after ``dma_pipe_done``
+   * - ``rd`` of ``dmwait`` written at commit
+     - one cycle after the ``dmwait`` issues
+   * - a bundle that reads that ``rd`` issues, at the earliest
+     - two cycles after the ``dmwait`` issues
+
+The result of ``dmwait`` is not forwarded, so a bundle that reads it directly behind the ``dmwait`` waits one cycle.
+
+Inside the DMA, the commands wait in a table indexed by tag, and a walker per direction cuts them into bursts, one burst per cycle. The read path writes each read beat to data memory as it arrives, whatever its ID, so no beat waits for another. The write path reads one data memory block per write beat and sends the beats in burst order. The memory master port ``bmt_dma_axi`` runs on ``rst_n`` and holds the ID pools, so that it can drain requests across a core reset. Both paths reach data memory through one port with three window slots. A slot takes a request every two cycles, so three slots let either path alone move one block per cycle, with a spare slot for a block that waits a cycle for a sub-bank. When both paths have a block to move, the port alternates between them, and the two together move one block per cycle.
+
+For younger stores the DMA reports the unread source of each write command on ``dma_lsu_unread``, one range per tag. A block write reports the bytes from its next read to its end. A table write reports the span from its lowest to its highest active lane until it completes, which holds an overlapping store longer than needed but never too short. The load-store unit compares the store at the head of its queue with every range of an older command (``bmt_lsu_unread``), as it does for the CRC unit, and holds the store while they overlap. Loads never wait for these ranges.
 
 DMA testbench
 ~~~~~~~~~~~~~
@@ -195,10 +214,10 @@ DMA testbench
      - all eight tags at once, completing out of order, and reused at once
    * - ``dma_order_lsu``, ``dma_unread_range``
      - no data memory access before older load-store accesses entered the window, and the reported unread source
-   * - ``dma_random_1`` to ``dma_random_3``, ``dma_random_one_slot``
-     - 3,000 random commands each on fixed seeds, printing the largest number of reads outstanding, which must reach 32 in ``dma_random_3``; the last with a data memory port that takes a request every two cycles, as the core's
-   * - ``dma_rate_block``, ``dma_rate_block_one_slot``, ``dma_rate_table``
-     - block transfer rates with an always-ready and a one-slot data memory port, and the issue time of a 16-lane table read
+   * - ``dma_random_1`` to ``dma_random_3``, ``dma_random_window``
+     - 3,000 random commands each on fixed seeds, printing the largest number of reads outstanding, which must reach 32 in ``dma_random_3``; the last with a data memory port of three slots that each take a request every two cycles, as the core's
+   * - ``dma_rate_block``, ``dma_rate_block_window``, ``dma_rate_table``
+     - block transfer rates with an always-ready and a three-slot data memory port, failing below 0.98 beats per cycle, and the issue time of a 16-lane table read
    * - ``dma_core_reset_traffic``, ``dma_rst_n_traffic``
      - core resets and block resets with bursts open, the slave reset with the block, and a command in the first cycle after each reset
 
@@ -209,14 +228,14 @@ DMA testbench
      - Measured by ``make test-dma``
    * - block read and block write, always-ready data memory port
      - 1.000 beats per cycle each
-   * - block read and block write, one data memory window slot as in the core
-     - 0.50 beats per cycle each
+   * - block read and block write, data memory port of three window slots as in the core
+     - 1.000 beats per cycle each
    * - 16-lane table read
      - lane requests over 16 cycles, the last 21 cycles after commit, complete 70 to 86 cycles after commit with a 40-cycle memory
    * - largest number of reads outstanding
      - 32
 
-In the core the DMA has one data memory window slot, which takes a block every two cycles, so a block transfer runs at half a beat per cycle there. The requirement of one beat per cycle in each direction needs more window slots for the DMA.
+Each direction is measured alone. The window itself takes one DMA block per cycle, read or write, at random offsets (``make test-ldm``, ``ldm_dma_read_stream_rate`` and ``ldm_dma_write_stream_rate``: 1.000 cycles per block each). A block read and a block write that run at the same time share the one port, which alternates between them, so together they move at most one block per cycle. That case is not measured, and one beat per cycle in each direction at the same time is not reached. A second DMA port would not reach it either in general, because two 64-byte blocks fit in the 32 sub-banks in one cycle only when their words fall in different sub-banks.
 
 Faults
 ------
@@ -242,9 +261,15 @@ Faults
    * - ``COMMAND``
      - ID
      - both results with a context wider than 32 bits, or a second result beyond ``r31``
+   * - ``COMMAND``
+     - ID
+     - a DMA command with ``ra`` = ``r31``
    * - ``COMMAND``, ``RANGE``
      - EX1, CRC unit
      - length above 65,535, region beyond the data memory
+   * - ``COMMAND``, ``RANGE``
+     - EX1, DMA
+     - block length above 65,535, host range past the top of the address space, data memory range beyond ``DMEM_BYTES``, each for active lanes only in a table command
    * - ``RANGE``, ``MISALIGNED``
      - EX1, load-store unit
      - access beyond the data memory or off its natural alignment; for ``vxtr`` and ``vins`` an active lane whose last field byte is beyond the data memory, and never ``MISALIGNED``

@@ -7,6 +7,7 @@ bind bmt_core bmt_trace_probe u_trace_probe (
   .pipe_host_fault   (pipe_host_fault),
   .pipe_host_event   (pipe_host_event),
   .pipe_trace_sreg_wr(pipe_trace_sreg_wr),
+  .pipe_trace_dmwait_wr(pipe_trace_dmwait_wr),
   .lsu_pipe_sreg_wr  (lsu_pipe_sreg_wr),
   .valu_pipe_sreg_wr (valu_pipe_sreg_wr),
   .ccu_pipe_sreg_wr_0(ccu_pipe_sreg_wr[0]),

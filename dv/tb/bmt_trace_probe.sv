@@ -9,6 +9,7 @@ module bmt_trace_probe
   input fault_rec_t pipe_host_fault,
   input run_event_t pipe_host_event,
   input sreg_wr_t   pipe_trace_sreg_wr,
+  input sreg_wr_t   pipe_trace_dmwait_wr,
   input sreg_wr_t   lsu_pipe_sreg_wr,
   input sreg_wr_t   valu_pipe_sreg_wr,
   input sreg_wr_t   ccu_pipe_sreg_wr_0,
@@ -91,6 +92,9 @@ module bmt_trace_probe
       end
       if (lsu_pipe_sreg_wr.valid) begin
         bmt_tb_sreg_write(PortLsu, 32'(lsu_pipe_sreg_wr.idx), lsu_pipe_sreg_wr.data);
+      end
+      if (pipe_trace_dmwait_wr.valid) begin
+        bmt_tb_sreg_write(PortLsu, 32'(pipe_trace_dmwait_wr.idx), pipe_trace_dmwait_wr.data);
       end
       if (valu_pipe_sreg_wr.valid) begin
         bmt_tb_sreg_write(PortValu, 32'(valu_pipe_sreg_wr.idx), valu_pipe_sreg_wr.data);

@@ -1,1 +1,2 @@
 rtl/check/bmt_pipe_chk.sv
+rtl/check/bmt_tag_chk.sv

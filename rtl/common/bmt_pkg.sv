@@ -433,6 +433,13 @@ package bmt_pkg;
   localparam int unsigned DMA_MAX_LEN = 65535;
   localparam int unsigned DMA_STATUS_W = 2;
 
+  // Slot-1 DMA opcodes; the low two bits of a command give its dma_op_e
+  localparam logic [5:0] OP1_DMRD = 6'h18;
+  localparam logic [5:0] OP1_DMWR = 6'h19;
+  localparam logic [5:0] OP1_DMTRD = 6'h1A;
+  localparam logic [5:0] OP1_DMTWR = 6'h1B;
+  localparam logic [5:0] OP1_DMWAIT = 6'h1C;
+
   typedef enum logic [1:0] {
     DMA_BLOCK_READ  = 2'd0,
     DMA_BLOCK_WRITE = 2'd1,

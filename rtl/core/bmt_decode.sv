@@ -220,6 +220,9 @@ module bmt_decode
     dec_issue_id.mrd_idx[MRD_S0] = syl0[23:21];
     dec_issue_id.mrd_idx[MRD_S1] = syl1[15:13];
     dec_issue_id.s1_offset = {{16{syl1[15]}}, syl1[15:0]};
+    dec_issue_id.srd_idx[SRD_S1_HIGH] = syl1[20:16] + 5'd1;
+    dec_issue_id.srd_idx[SRD_S1_LEN] = syl1[10:6];
+    dec_issue_id.s1_tag = syl1[2:0];
     case (op1)
       OP1_NOP: begin
       end
@@ -266,6 +269,31 @@ module bmt_decode
         dec_issue_id.vrd_used[0] = op1 == OP1_VINS;
         dec_issue_id.vrd_used[1] = 1'b1;
         dec_issue_id.vwr_used[0] = op1 == OP1_VXTR;
+      end
+      OP1_DMRD, OP1_DMWR: begin
+        dec_issue_id.active[1] = 1'b1;
+        dec_issue_id.s1_dma = 1'b1;
+        dec_issue_id.srd_idx[SRD_S1_DATA] = syl1[15:11];
+        dec_issue_id.srd_used[SRD_S1_BASE] = 1'b1;
+        dec_issue_id.srd_used[SRD_S1_HIGH] = 1'b1;
+        dec_issue_id.srd_used[SRD_S1_DATA] = 1'b1;
+        dec_issue_id.srd_used[SRD_S1_LEN] = 1'b1;
+      end
+      OP1_DMTRD, OP1_DMTWR: begin
+        dec_issue_id.active[1] = 1'b1;
+        dec_issue_id.s1_dma = 1'b1;
+        dec_issue_id.vrd_idx[0] = syl1[15:11];
+        dec_issue_id.vrd_idx[1] = syl1[10:6];
+        dec_issue_id.mrd_idx[MRD_S1] = syl1[5:3];
+        dec_issue_id.srd_used[SRD_S1_BASE] = 1'b1;
+        dec_issue_id.srd_used[SRD_S1_HIGH] = 1'b1;
+        dec_issue_id.vrd_used[1:0] = 2'b11;
+        dec_issue_id.mrd_used[MRD_S1] = 1'b1;
+      end
+      OP1_DMWAIT: begin
+        dec_issue_id.active[1] = 1'b1;
+        dec_issue_id.s1_dmwait = 1'b1;
+        dec_issue_id.swr_used[SWR_S1] = 1'b1;
       end
       default: begin
         dec_issue_id.illegal[1] = 1'b1;
@@ -394,6 +422,9 @@ module bmt_decode
       dec_issue_id.active[1] = 1'b0;
       dec_issue_id.s1_store = 1'b0;
       dec_issue_id.srd_used[SRD_S1_DATA:SRD_S1_BASE] = '0;
+      dec_issue_id.srd_used[SRD_S1_LEN:SRD_S1_HIGH] = '0;
+      dec_issue_id.s1_dma = 1'b0;
+      dec_issue_id.s1_dmwait = 1'b0;
       dec_issue_id.swr_used[SWR_S1] = 1'b0;
       dec_issue_id.vrd_used[1:0] = '0;
       dec_issue_id.vwr_used[0] = 1'b0;

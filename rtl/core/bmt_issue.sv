@@ -47,6 +47,8 @@ module bmt_issue
   output logic [NUM_SREGS-1:0]                 issue_sb_kill_sreg_ex1,
   output logic [NUM_VREGS-1:0]                 issue_sb_kill_vreg_ex1,
   output logic [NUM_MREGS-1:0]                 issue_sb_kill_mreg_ex1,
+  output logic [DMA_TAGS-1:0]                  issue_sb_kill_tag_ex1,
+  input  logic [DMA_STATUS_W-1:0]              sb_issue_tag_status_id,
 
   // Scalar registers and slot-0 ALU
   output logic [NUM_SRD-1:0][SREG_IDX_W-1:0]   issue_scalar_rd_idx_id,
@@ -123,9 +125,13 @@ module bmt_issue
   output lsu_uop_t                             pipe_lsu_uop,
   output valu_uop_t                            pipe_valu_uop,
   output ccu_uop_t                             pipe_ccu_uop,
+  output dma_uop_t                             pipe_dma_uop,
+  output sreg_wr_t                             issue_all_dmwait_wr_ex1,
   output logic                                 pipe_all_commit,
   input  logic                                 lsu_pipe_ready,
   input  logic                                 ccu_pipe_ready,
+  input  logic                                 dma_pipe_ready,
+  input  fault_t                               dma_pipe_fault,
   output logic [SEQ_W-1:0]                     issue_guard_seq,
   input  logic                                 guard_issue_hold,
   input  logic [NUM_CRC_CTX-1:0]               ccu_pipe_ctx_inuse,
@@ -160,6 +166,7 @@ module bmt_issue
   logic                  s3_wide_id;
   logic                  s3_two_id;
   logic                  s3_command_id;
+  logic                  s1_engine_id;
   logic [NUM_SLOTS-1:0]  conflict_id;
   logic                  ctl_at_end_id;
   fault_t [NUM_SLOTS-1:0] slot_fault_id;
@@ -321,6 +328,9 @@ module bmt_issue
         slot_fault_id[slot] = '{valid: 1'b1, cause: FAULT_CONFLICT};
       end
     end
+    if (!slot_fault_id[1].valid && dec_id.s1_dma && (syl1_id[20:16] == 5'd31)) begin
+      slot_fault_id[1] = '{valid: 1'b1, cause: FAULT_COMMAND};
+    end
     if (dec_id.illegal[3]) begin
       slot_fault_id[3] = '{valid: 1'b1, cause: FAULT_ILLEGAL};
     end else if (s3_command_id) begin
@@ -331,7 +341,8 @@ module bmt_issue
   // Hold the whole bundle on any hazard
   assign stall_id = sb_issue_hazard_id
       || guard_issue_hold
-      || (dec_id.active[1] && !lsu_pipe_ready)
+      || (dec_id.active[1] && !s1_engine_id && !lsu_pipe_ready)
+      || (dec_id.s1_dma && !dma_pipe_ready)
       || (dec_id.active[3] && !ccu_pipe_ready)
       || (dec_id.s3_cctx && ccu_pipe_ctx_inuse[dec_id.s3_ctx])
       || (dec_id.s3_ccmd && ex1_valid_q && ex1_q.cctx && (ex1_q.cctx_ctx == dec_id.s3_ctx))
@@ -481,9 +492,11 @@ module bmt_issue
     end
   end
 
-  // Slot-1 micro-op
+  // Slot-1 micro-op, for the load-store unit unless it is a DMA command or dmwait
+  assign s1_engine_id = dec_id.s1_dma || dec_id.s1_dmwait;
+
   always_comb begin
-    pipe_lsu_uop.valid = issue_id && dec_id.active[1];
+    pipe_lsu_uop.valid = issue_id && dec_id.active[1] && !s1_engine_id;
     pipe_lsu_uop.op = op1_e'(syl1_id[31:26]);
     pipe_lsu_uop.dst = syl1_id[25:21];
     pipe_lsu_uop.base = scalar_issue_rd_data_id[SRD_S1_BASE];
@@ -492,6 +505,19 @@ module bmt_issue
     pipe_lsu_uop.mask = vrf_pipe_mrd_data[MRD_S1];
     pipe_lsu_uop.exec = lane_issue_exec_id;
     pipe_lsu_uop.seq = seq_q;
+  end
+
+  // DMA command, with the host address from a register pair
+  always_comb begin
+    pipe_dma_uop.valid = issue_id && dec_id.s1_dma;
+    pipe_dma_uop.op = dma_op_e'(syl1_id[27:26]);
+    pipe_dma_uop.tag = dec_id.s1_tag;
+    pipe_dma_uop.host_addr = {scalar_issue_rd_data_id[SRD_S1_HIGH], scalar_issue_rd_data_id[SRD_S1_BASE]};
+    pipe_dma_uop.dmem_addr = dec_id.srd_used[SRD_S1_LEN] ? scalar_issue_rd_data_id[SRD_S1_DATA] : '0;
+    pipe_dma_uop.len = dec_id.srd_used[SRD_S1_LEN] ? scalar_issue_rd_data_id[SRD_S1_LEN] : '0;
+    pipe_dma_uop.mask = vrf_pipe_mrd_data[MRD_S1];
+    pipe_dma_uop.exec = lane_issue_exec_id;
+    pipe_dma_uop.seq = seq_q;
   end
 
   // Slot-2 micro-op
@@ -544,7 +570,12 @@ module bmt_issue
     ex1_d.step = run_issue_step_q;
     ex1_d.halt = dec_id.s0_ctl == CTL_HALT;
     ex1_d.slot_fault = slot_fault_id;
-    ex1_d.has_s1 = dec_id.active[1];
+    ex1_d.has_s1 = dec_id.active[1] && !s1_engine_id;
+    ex1_d.has_dma = dec_id.s1_dma;
+    ex1_d.dmwait_wr = dec_id.s1_dmwait && (dec_id.swr_idx[SWR_S1] != '0);
+    ex1_d.dmwait_rd = dec_id.swr_idx[SWR_S1];
+    ex1_d.dmwait_status = sb_issue_tag_status_id;
+    ex1_d.sb_tag = dec_id.s1_dma ? (DMA_TAGS'(1) << dec_id.s1_tag) : '0;
     ex1_d.has_s3 = dec_id.active[3];
     ex1_d.has_store = dec_id.s1_store;
     ex1_d.cctx = dec_id.s3_cctx;
@@ -633,6 +664,9 @@ module bmt_issue
     if (!slot_fault_ex1[1].valid && ex1_q.has_s1 && lsu_pipe_fault.valid) begin
       slot_fault_ex1[1] = lsu_pipe_fault;
     end
+    if (!slot_fault_ex1[1].valid && ex1_q.has_dma && dma_pipe_fault.valid) begin
+      slot_fault_ex1[1] = dma_pipe_fault;
+    end
     if (!slot_fault_ex1[3].valid && ex1_q.has_s3 && ccu_pipe_fault.valid) begin
       slot_fault_ex1[3] = ccu_pipe_fault;
     end
@@ -663,6 +697,12 @@ module bmt_issue
   assign issue_sb_kill_sreg_ex1 = kill_ex1 ? ex1_q.sb_sreg : '0;
   assign issue_sb_kill_vreg_ex1 = kill_ex1 ? ex1_q.sb_vreg : '0;
   assign issue_sb_kill_mreg_ex1 = kill_ex1 ? ex1_q.sb_mreg : '0;
+  assign issue_sb_kill_tag_ex1 = kill_ex1 ? ex1_q.sb_tag : '0;
+
+  // Write the status of dmwait at commit
+  assign issue_all_dmwait_wr_ex1.valid = commit_ex1 && ex1_q.dmwait_wr;
+  assign issue_all_dmwait_wr_ex1.idx = ex1_q.dmwait_rd;
+  assign issue_all_dmwait_wr_ex1.data = XLEN'(ex1_q.dmwait_status);
 
   // Slot 0 in EX1
   assign issue_scalar_wr_ex1 = ex1_valid_q && ex1_q.s0_wr;

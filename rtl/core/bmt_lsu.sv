@@ -29,6 +29,7 @@ module bmt_lsu
     output logic                      lsu_ccu_pending_valid,
     output logic          [SEQ_W-1:0] lsu_ccu_pending_seq,
     input  engine_range_t [      3:0] ccu_lsu_unread,
+    input  engine_range_t [DMA_TAGS-1:0] dma_lsu_unread,
     input  ring_state_t               periph_lsu_ring,
 
     output logic lsu_busy
@@ -109,6 +110,7 @@ module bmt_lsu
       .entry_ex1    (entry_ex1),
       .ring         (periph_lsu_ring),
       .unread       (ccu_lsu_unread),
+      .dma_unread   (dma_lsu_unread),
       .req_valid    (lsu_ldm_req_valid),
       .req_ready    (ldm_lsu_req_ready),
       .req          (lsu_ldm_req),

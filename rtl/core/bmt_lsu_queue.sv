@@ -17,6 +17,7 @@ module bmt_lsu_queue
     // Ordering against ingress and the CRC reader
     input ring_state_t         ring,
     input engine_range_t [3:0] unread,
+    input engine_range_t [DMA_TAGS-1:0] dma_unread,
 
     // Data memory request
     output logic     req_valid,
@@ -71,6 +72,7 @@ module bmt_lsu_queue
   logic        [                3:0]                unread_block_hit;
   logic        [                3:0][NUM_LANES-1:0] unread_lane_hit;
   logic                                             unread_hit;
+  logic                                             dma_unread_hit;
 
   logic                                             head_wait;
   logic                                             tag_free;
@@ -231,7 +233,16 @@ module bmt_lsu_queue
     unread_hit &= head.write;
   end
 
-  assign head_wait = ring_hit | (ring_moved & head_in_ring) | unread_hit;
+  // Unread sources of older DMA write commands, against stores only
+  bmt_lsu_unread #(
+      .NUM_RANGES(DMA_TAGS)
+  ) u_dma_unread (
+      .head      (head),
+      .unread    (dma_unread),
+      .unread_hit(dma_unread_hit)
+  );
+
+  assign head_wait = ring_hit | (ring_moved & head_in_ring) | unread_hit | dma_unread_hit;
 
   // Lowest free tag
   always_comb begin

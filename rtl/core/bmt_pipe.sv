@@ -55,9 +55,13 @@ module bmt_pipe
   output lsu_uop_t                     pipe_lsu_uop,
   output valu_uop_t                    pipe_valu_uop,
   output ccu_uop_t                     pipe_ccu_uop,
+  output dma_uop_t                     pipe_dma_uop,
   output logic                         pipe_all_commit,
   input  logic                         lsu_pipe_ready,
   input  logic                         ccu_pipe_ready,
+  input  logic                         dma_pipe_ready,
+  input  fault_t                       dma_pipe_fault,
+  input  dma_done_t                    dma_pipe_done,
   output logic [SEQ_W-1:0]             pipe_guard_seq,
   input  logic                         guard_pipe_hold,
   input  logic [NUM_CRC_CTX-1:0]       ccu_pipe_ctx_inuse,
@@ -69,6 +73,7 @@ module bmt_pipe
   // Trace
   output commit_t                      pipe_trace_commit,
   output sreg_wr_t                     pipe_trace_sreg_wr,
+  output sreg_wr_t                     pipe_trace_dmwait_wr,
 
   output logic                         pipe_busy
 );
@@ -123,6 +128,10 @@ module bmt_pipe
   logic [NUM_SREGS-1:0]                issue_sb_kill_sreg_ex1;
   logic [NUM_VREGS-1:0]                issue_sb_kill_vreg_ex1;
   logic [NUM_MREGS-1:0]                issue_sb_kill_mreg_ex1;
+  logic [DMA_TAGS-1:0]                 issue_sb_kill_tag_ex1;
+  logic [DMA_STATUS_W-1:0]             sb_issue_tag_status_id;
+  logic [DMA_TAGS-1:0]                 sb_all_tag_q;
+  sreg_wr_t                            issue_all_dmwait_wr_ex1;
   logic [NUM_SREGS-1:0]                sb_all_sreg_q;
   logic [NUM_VREGS-1:0]                sb_all_vreg_q;
   logic [NUM_MREGS-1:0]                sb_all_mreg_q;
@@ -265,6 +274,8 @@ module bmt_pipe
     .issue_sb_kill_sreg_ex1   (issue_sb_kill_sreg_ex1),
     .issue_sb_kill_vreg_ex1   (issue_sb_kill_vreg_ex1),
     .issue_sb_kill_mreg_ex1   (issue_sb_kill_mreg_ex1),
+    .issue_sb_kill_tag_ex1    (issue_sb_kill_tag_ex1),
+    .sb_issue_tag_status_id   (sb_issue_tag_status_id),
     .issue_scalar_rd_idx_id   (issue_scalar_rd_idx_id),
     .issue_scalar_rs_sel_id   (issue_scalar_rs_sel_id),
     .issue_scalar_rt_sel_id   (issue_scalar_rt_sel_id),
@@ -325,9 +336,13 @@ module bmt_pipe
     .pipe_lsu_uop             (pipe_lsu_uop),
     .pipe_valu_uop            (pipe_valu_uop),
     .pipe_ccu_uop             (pipe_ccu_uop),
+    .pipe_dma_uop             (pipe_dma_uop),
+    .issue_all_dmwait_wr_ex1  (issue_all_dmwait_wr_ex1),
     .pipe_all_commit          (pipe_all_commit),
     .lsu_pipe_ready           (lsu_pipe_ready),
     .ccu_pipe_ready           (ccu_pipe_ready),
+    .dma_pipe_ready           (dma_pipe_ready),
+    .dma_pipe_fault           (dma_pipe_fault),
     .issue_guard_seq          (pipe_guard_seq),
     .guard_issue_hold         (guard_pipe_hold),
     .ccu_pipe_ctx_inuse       (ccu_pipe_ctx_inuse),
@@ -354,6 +369,7 @@ module bmt_pipe
     .issue_sb_kill_sreg_ex1 (issue_sb_kill_sreg_ex1),
     .issue_sb_kill_vreg_ex1 (issue_sb_kill_vreg_ex1),
     .issue_sb_kill_mreg_ex1 (issue_sb_kill_mreg_ex1),
+    .issue_sb_kill_tag_ex1  (issue_sb_kill_tag_ex1),
     .scalar_sb_wr_ex1       (scalar_all_wr_ex1),
     .lsu_pipe_sreg_wr       (lsu_pipe_sreg_wr),
     .valu_pipe_sreg_wr      (valu_pipe_sreg_wr),
@@ -362,9 +378,13 @@ module bmt_pipe
     .valu_vrf_wr            (valu_vrf_wr),
     .ccu_vrf_wr             (ccu_vrf_wr),
     .valu_vrf_mwr           (valu_vrf_mwr),
+    .issue_sb_dmwait_wr_ex1 (issue_all_dmwait_wr_ex1),
+    .dma_pipe_done          (dma_pipe_done),
+    .sb_issue_tag_status_id (sb_issue_tag_status_id),
     .sb_all_sreg_q          (sb_all_sreg_q),
     .sb_all_vreg_q          (sb_all_vreg_q),
-    .sb_all_mreg_q          (sb_all_mreg_q)
+    .sb_all_mreg_q          (sb_all_mreg_q),
+    .sb_all_tag_q           (sb_all_tag_q)
   );
 
   bmt_scalar u_scalar (
@@ -388,6 +408,7 @@ module bmt_pipe
     .lsu_pipe_sreg_wr        (lsu_pipe_sreg_wr),
     .valu_pipe_sreg_wr       (valu_pipe_sreg_wr),
     .ccu_pipe_sreg_wr        (ccu_pipe_sreg_wr),
+    .issue_all_dmwait_wr_ex1 (issue_all_dmwait_wr_ex1),
     .debug_scalar_idx        (debug_scalar_idx),
     .scalar_debug_rdata      (scalar_debug_rdata),
     .debug_scalar_wr         (debug_scalar_wr)
@@ -520,8 +541,9 @@ module bmt_pipe
 
   // Trace every slot-0 register write
   assign pipe_trace_sreg_wr = scalar_all_wr_ex1;
+  assign pipe_trace_dmwait_wr = issue_all_dmwait_wr_ex1;
 
   assign pipe_busy = issue_all_busy || fetch_issue_valid_if || (|sb_all_sreg_q) || (|sb_all_vreg_q)
-      || (|sb_all_mreg_q);
+      || (|sb_all_mreg_q) || (|sb_all_tag_q);
 
 endmodule

@@ -4,7 +4,7 @@ package bmt_pipe_pkg;
 
   import bmt_pkg::*;
 
-  localparam int unsigned NUM_SRD = 8;
+  localparam int unsigned NUM_SRD = 10;
   localparam int unsigned NUM_SWR = 5;
   localparam int unsigned NUM_VRD = 6;
   localparam int unsigned NUM_MRD = 6;
@@ -21,6 +21,8 @@ package bmt_pipe_pkg;
   localparam int unsigned SRD_S3_A = 5;
   localparam int unsigned SRD_S3_B = 6;
   localparam int unsigned SRD_S3_C = 7;
+  localparam int unsigned SRD_S1_HIGH = 8;
+  localparam int unsigned SRD_S1_LEN = 9;
 
   // Scalar destinations of a bundle
   localparam int unsigned SWR_S0 = 0;
@@ -139,6 +141,9 @@ package bmt_pipe_pkg;
     logic [1:0]                             s3_ctx;
     logic                                   s3_crc;
     logic                                   s3_both;
+    logic                                   s1_dma;
+    logic                                   s1_dmwait;
+    logic [DMA_TAG_W-1:0]                   s1_tag;
   } id_dec_t;
 
   // Bundle held in EX1
@@ -172,6 +177,11 @@ package bmt_pipe_pkg;
     logic [NUM_SREGS-1:0]          sb_sreg;
     logic [NUM_VREGS-1:0]          sb_vreg;
     logic [NUM_MREGS-1:0]          sb_mreg;
+    logic                          has_dma;
+    logic                          dmwait_wr;
+    logic [SREG_IDX_W-1:0]         dmwait_rd;
+    logic [DMA_STATUS_W-1:0]       dmwait_status;
+    logic [DMA_TAGS-1:0]           sb_tag;
   } ex1_t;
 
 endpackage

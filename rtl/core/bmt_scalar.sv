@@ -32,6 +32,7 @@ module bmt_scalar
   input  sreg_wr_t                             lsu_pipe_sreg_wr,
   input  sreg_wr_t                             valu_pipe_sreg_wr,
   input  sreg_wr_t [1:0]                       ccu_pipe_sreg_wr,
+  input  sreg_wr_t                             issue_all_dmwait_wr_ex1,
 
   // Debug access while halted
   input  logic [SREG_IDX_W-1:0]                debug_scalar_idx,
@@ -40,6 +41,7 @@ module bmt_scalar
 );
 
   localparam int unsigned SHAMT_W = $clog2(XLEN);
+  localparam int unsigned NUM_WR_PORTS = 7;
 
   logic [XLEN-1:0]                regs_q[NUM_SREGS];
   logic [XLEN-1:0]                alu_result_ex1;
@@ -49,7 +51,7 @@ module bmt_scalar
   logic                           lt_unsigned_ex1;
   logic                           bypass_valid_ex1;
   logic [NUM_SRD-1:0][XLEN-1:0]   read_id;
-  sreg_wr_t [NUM_SWR:0]           wr_ports;
+  sreg_wr_t [NUM_WR_PORTS-1:0]    wr_ports;
 
   // Slot-0 ALU
   assign shamt_ex1 = issue_scalar_opb_ex1[SHAMT_W-1:0];
@@ -111,6 +113,7 @@ module bmt_scalar
 
   // Write ports never meet on one register, the scoreboard keeps one writer
   assign wr_ports = {
+    issue_all_dmwait_wr_ex1,
     debug_scalar_wr,
     ccu_pipe_sreg_wr[1],
     ccu_pipe_sreg_wr[0],
@@ -129,7 +132,7 @@ module bmt_scalar
     always_comb begin
       wr_en = 1'b0;
       wr_data = '0;
-      for (int port = 0; port <= NUM_SWR; port++) begin
+      for (int port = 0; port < NUM_WR_PORTS; port++) begin
         if (wr_ports[port].valid && (wr_ports[port].idx == SREG_IDX_W'(index))) begin
           wr_en = 1'b1;
           wr_data = wr_ports[port].data;

@@ -23,6 +23,7 @@ module bmt_scoreboard
   input  logic [NUM_SREGS-1:0] issue_sb_kill_sreg_ex1,
   input  logic [NUM_VREGS-1:0] issue_sb_kill_vreg_ex1,
   input  logic [NUM_MREGS-1:0] issue_sb_kill_mreg_ex1,
+  input  logic [DMA_TAGS-1:0]  issue_sb_kill_tag_ex1,
 
   // Register writes, of which only valid and index matter here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -34,11 +35,17 @@ module bmt_scoreboard
   input  vreg_wr_t             valu_vrf_wr,
   input  vreg_wr_t             ccu_vrf_wr,
   input  mreg_wr_t             valu_vrf_mwr,
+  input  sreg_wr_t             issue_sb_dmwait_wr_ex1,
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // DMA tag completions and the status that dmwait returns
+  input  dma_done_t            dma_pipe_done,
+  output logic [DMA_STATUS_W-1:0] sb_issue_tag_status_id,
 
   output logic [NUM_SREGS-1:0] sb_all_sreg_q,
   output logic [NUM_VREGS-1:0] sb_all_vreg_q,
-  output logic [NUM_MREGS-1:0] sb_all_mreg_q
+  output logic [NUM_MREGS-1:0] sb_all_mreg_q,
+  output logic [DMA_TAGS-1:0]  sb_all_tag_q
 );
 
   logic [NUM_SREGS-1:0] src_sreg;
@@ -49,6 +56,10 @@ module bmt_scoreboard
   logic [NUM_VREGS-1:0] clr_vreg;
   logic [NUM_MREGS-1:0] clr_mreg;
   logic [NUM_SREGS-1:0] pending_sreg_bypassed;
+  logic [DMA_TAGS-1:0]  set_tag;
+  logic [DMA_TAGS-1:0]  clr_tag;
+  logic                 tag_hazard_id;
+  logic [DMA_TAGS-1:0][DMA_STATUS_W-1:0] tag_status_q;
 
   // Sources and destinations as register masks
   always_comb begin
@@ -95,12 +106,17 @@ module bmt_scoreboard
     sb_issue_set_mreg_id[0] = 1'b0;
   end
 
+  // A DMA command waits for its tag as for a destination, dmwait as for a source
+  assign tag_hazard_id = (issue_sb_dec_id.s1_dma || issue_sb_dec_id.s1_dmwait)
+      && sb_all_tag_q[issue_sb_dec_id.s1_tag];
+
   // Check sources and destinations against pending bits
   assign pending_sreg_bypassed = sb_all_sreg_q & ~issue_sb_bypass_id;
   assign sb_issue_hazard_id = |(src_sreg_nobypass & sb_all_sreg_q)
       || |((src_sreg | sb_issue_set_sreg_id) & pending_sreg_bypassed)
       || |((src_vreg | sb_issue_set_vreg_id) & sb_all_vreg_q)
-      || |((src_mreg | sb_issue_set_mreg_id) & sb_all_mreg_q);
+      || |((src_mreg | sb_issue_set_mreg_id) & sb_all_mreg_q)
+      || tag_hazard_id;
 
   // Collect clears from every write port
   always_comb begin
@@ -133,6 +149,9 @@ module bmt_scoreboard
     if (valu_vrf_mwr.valid) begin
       clr_mreg[valu_vrf_mwr.idx] = 1'b1;
     end
+    if (issue_sb_dmwait_wr_ex1.valid) begin
+      clr_sreg[issue_sb_dmwait_wr_ex1.idx] = 1'b1;
+    end
   end
 
   // Update pending bits, a set wins over a clear
@@ -147,5 +166,38 @@ module bmt_scoreboard
       sb_all_mreg_q <= (sb_all_mreg_q & ~clr_mreg) | (issue_sb_issue_id ? sb_issue_set_mreg_id : '0);
     end
   end
+
+  // Update tag bits: set by an issuing command, cleared by its kill or its completion
+  always_comb begin
+    set_tag = '0;
+    clr_tag = issue_sb_kill_tag_ex1;
+    if (issue_sb_issue_id && issue_sb_dec_id.s1_dma) begin
+      set_tag[issue_sb_dec_id.s1_tag] = 1'b1;
+    end
+    if (dma_pipe_done.valid) begin
+      clr_tag[dma_pipe_done.tag] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sb_all_tag_q <= '0;
+    end else if ((set_tag | clr_tag) != '0) begin
+      sb_all_tag_q <= (sb_all_tag_q & ~clr_tag) | set_tag;
+    end
+  end
+
+  // Keep the status of each tag's last completion
+  for (genvar tag = 0; tag < DMA_TAGS; tag++) begin : g_tag_status
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tag_status_q[tag] <= '0;
+      end else if (dma_pipe_done.valid && (dma_pipe_done.tag == DMA_TAG_W'(tag))) begin
+        tag_status_q[tag] <= dma_pipe_done.status;
+      end
+    end
+  end
+
+  assign sb_issue_tag_status_id = tag_status_q[issue_sb_dec_id.s1_tag];
 
 endmodule

@@ -154,6 +154,7 @@ module bmt_core
   // Trace of commits and slot-0 writes, bound by the testbench
   commit_t                              pipe_trace_commit;
   sreg_wr_t                             pipe_trace_sreg_wr;
+  sreg_wr_t                             pipe_trace_dmwait_wr;
 
   // Data memory requesters
   logic [LDM_NUM_REQ-1:0]               all_ldm_req_valid;
@@ -169,16 +170,13 @@ module bmt_core
   // Packet port queue instructions
   logic                                 pkt_rsp_unused;
 
-  // DMA. The issue side of its commands and the load-store unit's wait on its
-  // unread source are not built yet, so these outputs have no reader.
+  // DMA commands
   dma_uop_t                             pipe_dma_uop;
   logic                                 dma_busy;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                 dma_pipe_ready;
   fault_t                               dma_pipe_fault;
   dma_done_t                            dma_pipe_done;
   engine_range_t [DMA_TAGS-1:0]         dma_lsu_unread;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   bmt_host #(
     .DMEM_BYTES (DMEM_BYTES),
@@ -317,9 +315,13 @@ module bmt_core
     .pipe_lsu_uop           (pipe_lsu_uop),
     .pipe_valu_uop          (pipe_valu_uop),
     .pipe_ccu_uop           (pipe_ccu_uop),
+    .pipe_dma_uop           (pipe_dma_uop),
     .pipe_all_commit        (pipe_all_commit),
     .lsu_pipe_ready         (lsu_pipe_ready),
     .ccu_pipe_ready         (ccu_pipe_ready),
+    .dma_pipe_ready         (dma_pipe_ready),
+    .dma_pipe_fault         (dma_pipe_fault),
+    .dma_pipe_done          (dma_pipe_done),
     .pipe_guard_seq         (pipe_guard_seq),
     .guard_pipe_hold        (guard_pipe_hold),
     .ccu_pipe_ctx_inuse     (ccu_pipe_ctx_inuse),
@@ -329,6 +331,7 @@ module bmt_core
     .lsu_pipe_store_pending (lsu_pipe_store_pending),
     .pipe_trace_commit      (pipe_trace_commit),
     .pipe_trace_sreg_wr     (pipe_trace_sreg_wr),
+    .pipe_trace_dmwait_wr   (pipe_trace_dmwait_wr),
     .pipe_busy              (pipe_busy)
   );
 
@@ -381,6 +384,7 @@ module bmt_core
     .lsu_ccu_pending_valid  (lsu_ccu_pending_valid),
     .lsu_ccu_pending_seq    (lsu_ccu_pending_seq),
     .ccu_lsu_unread         (ccu_lsu_unread),
+    .dma_lsu_unread         (dma_lsu_unread),
     .periph_lsu_ring        (periph_core_ring),
     .lsu_busy               (lsu_busy)
   );
@@ -448,10 +452,7 @@ module bmt_core
   assign core_pkt_order.perform_seq = '0;
   assign core_pkt_order.drain = lsu_busy | ccu_busy;
 
-  // Table DMA on the memory master. Slot-1 decode of the DMA opcodes is not
-  // built yet, so its command port is idle and its tag completions unread.
-  assign pipe_dma_uop = '0;
-
+  // Table DMA on the memory master
   bmt_dma #(
     .DMEM_BYTES (DMEM_BYTES)
   ) u_dma (
