@@ -340,6 +340,8 @@ The bound checker ``bmt_lane_chk`` follows the mask pushed at every level of the
 
 The bound checker ``bmt_lane_write_chk`` asserts that a lane that is off writes nothing: the byte enables of every vector ALU write of a vector or mask register lie inside the lanes of ``EXEC`` and the elements of the mask that the micro-op issued with, the byte strobes of ``vld`` and ``vst`` and the lane enables of ``vldg`` and ``vsts`` lie inside ``EXEC`` and the mask, and ``vcupd`` enables only the low two bytes of its active lanes. The bound checker ``bmt_lane_bank_chk`` asserts in every lane bank of the vector register file that a byte changes only under its write enable and then takes the write data.
 
+The bound checker ``bmt_tag_chk`` follows the DMA tag scoreboard. It asserts that a DMA command or ``dmwait`` issues only on an idle tag, that an issuing command sets its tag, that a completion or a kill comes only for a pending tag and clears it, and that a tag rises and falls by no other event.
+
 ``make formal-lane`` runs three SymbiYosys proofs, which ``make formal`` includes and CI does not run.
 
 .. list-table::
