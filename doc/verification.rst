@@ -88,6 +88,85 @@ The model's field instructions are checked in ``test-model`` against a separate 
      - ``test-parse``
      - 1,024 back-to-back gathers to random words, then one gather with every lane in one bank and one with every lane in one sub-bank; prints the cycles per gather against 3 and the cycles of the two single gathers
 
+DMA commands
+------------
+
+The testbench answers the memory master with an AXI4 slave model (``dv/tb/bmt_mem_slave.cpp``) that holds host memory as sparse 4 KB pages. Bytes that nothing has written read as zero. The slave takes each request after a random latency, returns read beats of different IDs in any order and interleaved, answers write bursts in any order, and drops ready and valid at random on every channel. It accepts write data ahead of its address. A program names its behaviour with ``;! mem_profile``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - Ready on AW, W, AR
+     - Chance of a due R or B beat
+     - Latency (cycles)
+   * - ``random`` (default)
+     - 70 %
+     - 80 %
+     - 4 to 60
+   * - ``fast``
+     - always
+     - always
+     - 24
+   * - ``slow``
+     - 30 %
+     - 40 %
+     - 20 to 300
+   * - ``deep``
+     - always
+     - 90 %
+     - 150 to 400
+
+Error responses are a function of the address, so the model predicts them. A read beat takes the response of its 64-byte beat, and a write burst takes the response of its 1 KB block, because a burst never crosses one. ``;! mem_error ADDR LEN slverr|decerr [read|write]`` marks a range, and ``;! mem_error_rate PPM`` marks beats and blocks at random from the test seed. The slave writes nothing for a write burst with an error response.
+
+The slave checks the rules of the memory master in the interface specification, section Memory master. It fails a test on a request that is not an INCR burst of 64-byte beats at a 64-byte aligned address, on more than 16 beats or a burst across a 1 KB boundary, on a read ID outside 0 to 31 or a write ID outside 32 to 39, on an ID reused while outstanding, on a valid dropped or a payload changed before its handshake, on a misplaced ``wlast``, and on write strobes that are not one run of bytes. At a core reset it notes every request still open. From two cycles after the reset is seen, a beat of an open write burst must have zero strobes, and no new request may be raised until every open request has been answered. A zero-strobe beat outside a core reset fails. The testbench's own reset check covers outputs during ``rst_n``, and ``rst_n`` resets the slave's channels but keeps its memory. The slave counts the largest number of reads outstanding and the beats of each direction.
+
+The model performs a DMA command whole when it issues, on its own copy of host memory. The instruction set specification lets a destination byte read as old or new until the tag completes, lets a command overwrite a younger store to its destination, makes a younger store to an unread source wait, and leaves two commands in flight on the same bytes unordered. The tests therefore never access a destination before its ``dmwait`` and never let two commands in flight share a destination byte, and under these rules the design must end with exactly the model's bytes. Stores to the source of a write are allowed at any time. The model checks the faults at issue, returns a tag's status at ``dmwait`` from the predicted responses, leaves the data memory bytes of a failed read beat unchanged, and marks the host bytes of a failed write burst as undefined. When two active lanes of one table read share a destination byte, the model keeps the higher lane, which the specification does not require, so no test does that.
+
+Data memory is compared in the regions that ``;! check`` names. At the end of every program that has a DMA opcode, the slave must be idle, and every byte of every page that the slave or the model holds is compared, except undefined ones. Host memory is filled in both from ``;! host ADDR LEN [random|zero|ramp]``. The end of every program also compares interrupt cause 4 (DMA error) with the model. A program without a DMA opcode must leave the memory master idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Make target
+     - What it does
+   * - ``dma_align``
+     - ``test-top``
+     - block read then block write at host offsets 0, 1, 17 and 63, data memory offsets 0, 1, 2, 3 and 62, lengths 1, 3, 64, 65 and 200, and length zero, eight tags in flight (written by ``dv/tests/dma/gen_dma.py --align``)
+   * - ``dma_4k``
+     - ``test-top``
+     - blocks across 1 KB, 4 KB and 4 GB host boundaries, ending exactly at the top of the 64-bit space, exactly one 1 KB burst, and 65,535 bytes both ways
+   * - ``dma_table``
+     - ``test-top``
+     - table reads and writes with 16 lanes in one host page, in 16 pages and across 16 page ends, lanes off in ``mk`` and in ``EXEC`` with addresses far out of range, and no active lane
+   * - ``dma_tags``
+     - ``test-top``
+     - ``dmwait`` on a tag never used, commands on a pending tag, ``dmwait`` into ``r0`` and into a register read by the next bundle, loads and gathers of destinations after ``dmwait``
+   * - ``dma_errors``
+     - ``test-top``
+     - SLVERR, DECERR and both in one command, on reads, writes and one table lane; the statuses against the values the specification gives, the interrupt cause, no fault, and a clean command on the same tag
+   * - ``dma_order``
+     - ``test-top``
+     - older stores reach a block write and a table write, an older load and gather of a destination get the old bytes, younger stores to the unread end and start of a long write wait
+   * - ``fault_dma_r31``, ``fault_dma_len``, ``fault_dma_wrap``, ``fault_dma_lane_wrap``, ``fault_dma_range``, ``fault_dma_lane_range``, ``fault_dma_order``, ``fault_dma_bundle``, ``fault_dma_reserved``
+     - ``test-top``
+     - ``COMMAND`` for ``r31``, a length of 65,536 and host ranges one byte past the top, ``RANGE`` one byte past ``DMEM_BYTES`` after a command that ends on it, ``COMMAND`` before ``RANGE``, masked-off lanes not checked, a slot-0 fault beside a block write that then sends nothing, and ``ILLEGAL`` for opcodes 0x1D to 0x1F
+   * - ``dma_resets``
+     - ``test-top``
+     - a core reset with reads and writes open, ``RUN`` in the first cycle after it and a read request in the program's second bundle during the drain, then ``rst_n`` with bursts open and a host write in the first cycle after it, and the program run again in lockstep
+   * - ``random_dma_1`` to ``random_dma_10``
+     - ``test-top``
+     - random block and table commands with random tags, lengths, alignments, lane masks and host pages, with stores, loads and waits between them, in lockstep (``dv/tests/dma/gen_dma.py``); seeds 3, 6 and 9 keep the reads deep and must reach 32 outstanding, odd seeds inject errors at 2 %
+   * - ``dma_rate``
+     - ``test-top``
+     - a 32 KB block read and a 32 KB block write with the ``fast`` profile; prints the beats per cycle of each direction from its first beat to its last and requires the target of one
+   * - ``dma_table_span``
+     - ``test-top``
+     - one 16-lane table read with the ``fast`` profile; prints the cycles from the first lane request to the last, and to the last beat, and requires 16 cycles at most
+
+Every program with a DMA opcode prints the slave's counts, among them the largest number of reads outstanding. The model's DMA instructions, faults, statuses and reset are checked in ``test-model`` (``dma_block_commands``, ``dma_error_responses``, ``dma_table_lanes``, ``dma_faults``).
+
 Test plan for units not yet built
 ---------------------------------
 

@@ -1808,6 +1808,162 @@ TEST(random_bundle_properties) {
 
 }  // namespace
 
+// DMA commands: effects at issue, statuses from injected responses, faults
+uint32_t dma_block(unsigned op, unsigned tag, unsigned ra, unsigned rb, unsigned rc) {
+  return (op << 26) | (ra << 16) | (rb << 11) | (rc << 6) | tag;
+}
+uint32_t dma_table(unsigned op, unsigned tag, unsigned ra, unsigned va, unsigned vb, unsigned mk) {
+  return (op << 26) | (ra << 16) | (va << 11) | (vb << 6) | (mk << 3) | tag;
+}
+uint32_t dmwait(unsigned rd, unsigned tag) { return (0x1Cu << 26) | (rd << 21) | tag; }
+
+TEST(dma_block_commands) {
+  Core core;
+  std::vector<uint8_t> host(300);
+  for (size_t index = 0; index < host.size(); ++index) host[index] = uint8_t(index * 7 + 1);
+  core.model.write_host(0x1FFFFFFF0ull, host.data(), host.size());
+  core.model.set_sreg(2, 0xFFFFFFF0u);
+  core.model.set_sreg(3, 1);
+  core.model.set_sreg(4, 0x1003);
+  core.model.set_sreg(5, 300);
+  StepResult read = core.one(B(0, dma_block(0x18, 3, 2, 4, 5)));
+  EXPECT_EQ(read.fault, Fault::kNone);
+  EXPECT(read.writes.empty());
+  EXPECT_EQ(core.peek(0x1003), 1);
+  EXPECT_EQ(core.peek(0x1003 + 299), uint8_t(299 * 7 + 1));
+  EXPECT_EQ(core.peek(0x1003 + 300), 0);
+  core.model.set_sreg(2, 0x40);
+  core.model.set_sreg(3, 0x20);
+  StepResult write = core.one(B(0, dma_block(0x19, 4, 2, 4, 5)));
+  EXPECT_EQ(write.fault, Fault::kNone);
+  EXPECT_EQ(core.model.read_host(0x2000000040ull), 1);
+  EXPECT_EQ(core.model.read_host(0x2000000040ull + 299), uint8_t(299 * 7 + 1));
+  EXPECT_EQ(core.model.read_host(0x2000000040ull + 300), 0);
+  StepResult wait = core.one(B(0, dmwait(9, 4)));
+  EXPECT_EQ(wait.writes.size(), 1);
+  EXPECT_EQ(wait.writes[0].idx, 9);
+  EXPECT_EQ(wait.writes[0].scalar, 0);
+  EXPECT_EQ(core.one(B(0, dmwait(0, 4))).writes.size(), 0);
+  StepResult conflict = core.one(B(alu(0, 9, 1, 1), dmwait(9, 4)));
+  EXPECT_FAULT(conflict, Fault::kConflict, 0);
+}
+
+TEST(dma_error_responses) {
+  Core core;
+  core.model.set_dma_response([](uint64_t addr, bool write) -> uint8_t {
+    if (!write && addr == 0x100000040ull) return 2;
+    if (!write && addr == 0x100000080ull) return 3;
+    if (write && addr == 0x300000400ull) return 3;
+    return 0;
+  });
+  std::vector<uint8_t> host(256, 0xAB);
+  core.model.write_host(0x100000000ull, host.data(), host.size());
+  core.poke(0x2000, std::vector<uint8_t>(256, 0x11));
+  core.model.set_sreg(2, 0);
+  core.model.set_sreg(3, 1);
+  core.model.set_sreg(4, 0x2000);
+  core.model.set_sreg(5, 0x60);
+  core.one(B(0, dma_block(0x18, 1, 2, 4, 5)));
+  EXPECT_EQ(core.peek(0x203F), 0xAB);
+  EXPECT_EQ(core.peek(0x2040), 0x11);
+  EXPECT_EQ(core.peek(0x205F), 0x11);
+  EXPECT_EQ(core.one(B(0, dmwait(6, 1))).writes[0].scalar, 1);
+  EXPECT(core.model.dma_error_raised());
+  core.model.clear_dma_error();
+  core.model.set_sreg(5, 0xC0);
+  core.one(B(0, dma_block(0x18, 1, 2, 4, 5)));
+  EXPECT_EQ(core.one(B(0, dmwait(6, 1))).writes[0].scalar, 3);
+  core.model.set_sreg(2, 0x3F0);
+  core.model.set_sreg(3, 3);
+  core.model.set_sreg(5, 0x20);
+  core.one(B(0, dma_block(0x19, 2, 2, 4, 5)));
+  EXPECT_EQ(core.one(B(0, dmwait(6, 2))).writes[0].scalar, 2);
+  EXPECT(core.model.host_defined(0x3000003FFull));
+  EXPECT(!core.model.host_defined(0x300000400ull));
+  core.model.set_sreg(5, 0x10);
+  core.one(B(0, dma_block(0x19, 2, 2, 4, 5)));
+  EXPECT_EQ(core.one(B(0, dmwait(6, 2))).writes[0].scalar, 0);
+  core.model.reset();
+  EXPECT_EQ(core.model.dma_status(1), 0);
+  EXPECT_EQ(core.model.read_host(0x100000000ull), 0xAB);
+}
+
+TEST(dma_table_lanes) {
+  Core core;
+  std::vector<uint8_t> host(0x10000);
+  for (size_t index = 0; index < host.size(); ++index) host[index] = uint8_t(index ^ (index >> 8));
+  core.model.write_host(0x500000000ull, host.data(), host.size());
+  Vec offsets{};
+  Vec locals{};
+  for (unsigned lane = 0; lane < 16; ++lane) {
+    bmt::set_lane(offsets, lane, lane * 4096 + 4040 + lane);
+    bmt::set_lane(locals, lane, 0x8000 + lane * 128 + 1);
+  }
+  core.model.set_vreg(1, offsets);
+  core.model.set_vreg(2, locals);
+  core.model.set_sreg(2, 0);
+  core.model.set_sreg(3, 5);
+  core.model.set_mreg(1, 0x0F0F0F0F0F0F0F0Full);
+  core.model.set_exec(0x7FFF);
+  EXPECT_EQ(core.one(B(0, dma_table(0x1A, 0, 2, 1, 2, 1))).fault, Fault::kNone);
+  for (unsigned lane = 0; lane < 16; ++lane) {
+    bool active = lane % 2 == 0 && lane != 15;
+    uint32_t source = lane * 4096 + 4040 + lane;
+    EXPECT_EQ(core.peek(0x8000 + lane * 128 + 1), active ? host[source] : 0);
+    EXPECT_EQ(core.peek(0x8000 + lane * 128 + 64), active ? host[source + 63] : 0);
+  }
+  core.model.set_exec(0xFFFF);
+  for (unsigned lane = 0; lane < 16; ++lane) bmt::set_lane(offsets, lane, lane * 64);
+  core.model.set_vreg(1, offsets);
+  bmt::set_lane(locals, 15, 0x40000 - 63);
+  core.model.set_vreg(2, locals);
+  EXPECT_FAULT(core.one(B(0, dma_table(0x1B, 0, 2, 1, 2, 0))), Fault::kRange, 1);
+  bmt::set_lane(locals, 15, 0x40000 - 64);
+  core.model.set_vreg(2, locals);
+  EXPECT_EQ(core.one(B(0, dma_table(0x1B, 0, 2, 1, 2, 0))).fault, Fault::kNone);
+  EXPECT_EQ(core.model.read_host(0x500000000ull + 15 * 64), core.peek(0x40000 - 64));
+}
+
+TEST(dma_faults) {
+  Core core;
+  const uint32_t read = dma_block(0x18, 0, 2, 4, 5);
+  core.model.set_sreg(2, 0xFFFFFF00u);
+  core.model.set_sreg(3, 0xFFFFFFFFu);
+  core.model.set_sreg(4, 0x100);
+  core.model.set_sreg(5, 256);
+  EXPECT_EQ(core.one(B(0, read)).fault, Fault::kNone);
+  core.model.set_sreg(5, 257);
+  EXPECT_FAULT(core.one(B(0, read)), Fault::kCommand, 1);
+  core.model.set_sreg(2, 0);
+  core.model.set_sreg(5, 65536);
+  EXPECT_FAULT(core.one(B(0, read)), Fault::kCommand, 1);
+  core.model.set_sreg(5, 65535);
+  core.model.set_sreg(4, 0x40000 - 65535);
+  EXPECT_EQ(core.one(B(0, read)).fault, Fault::kNone);
+  core.model.set_sreg(4, 0x40000 - 65534);
+  EXPECT_FAULT(core.one(B(0, read)), Fault::kRange, 1);
+  core.model.set_sreg(5, 0x20000);
+  EXPECT_FAULT(core.one(B(0, read)), Fault::kCommand, 1);
+  EXPECT_FAULT(core.one(B(0, dma_block(0x19, 0, 31, 4, 0))), Fault::kCommand, 1);
+  EXPECT_FAULT(core.one(B(0, dma_table(0x1A, 0, 31, 1, 2, 0))), Fault::kCommand, 1);
+  EXPECT_EQ(core.one(B(0, dmwait(1, 0))).fault, Fault::kNone);
+
+  // One lane past the top of the host space, then masked off
+  Vec offsets{};
+  Vec locals{};
+  bmt::set_lane(offsets, 9, 0xC1);
+  bmt::set_lane(locals, 4, 0x3FFFF);
+  core.model.set_vreg(1, offsets);
+  core.model.set_vreg(2, locals);
+  core.model.set_sreg(2, 0xFFFFFF00u);
+  EXPECT_FAULT(core.one(B(0, dma_table(0x1A, 0, 2, 1, 2, 0))), Fault::kCommand, 1);
+  core.model.set_mreg(3, ~(uint64_t{1} << 36));
+  EXPECT_FAULT(core.one(B(0, dma_table(0x1A, 0, 2, 1, 2, 3))), Fault::kRange, 1);
+  core.model.set_mreg(3, ~((uint64_t{1} << 36) | (uint64_t{1} << 16)));
+  EXPECT_EQ(core.one(B(0, dma_table(0x1A, 0, 2, 1, 2, 3))).fault, Fault::kNone);
+  for (unsigned op = 0x1D; op <= 0x1F; ++op) EXPECT_FAULT(core.one(B(0, op << 26)), Fault::kIllegal, 1);
+}
+
 int main() {
   std::printf("Running %zu model self-tests\n", registry().size());
   unsigned failed = 0;

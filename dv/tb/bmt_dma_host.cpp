@@ -7,6 +7,7 @@
 #include <iostream>
 #include <set>
 
+#include "bmt_scenarios.h"
 #include "bmt_testbench.h"
 
 namespace bmt_tb {
@@ -129,10 +130,64 @@ void finish_host_memory(Testbench& tb, const Program& program) {
     const auto& cycles = mem.read_request_cycles;
     check(!cycles.empty(), "no read request seen");
     uint64_t span = cycles.back() - cycles.front() + 1;
-    std::cout << "  read request span: " << cycles.size() << " requests in " << span << " cycles\n";
+    std::cout << "  read request span: " << cycles.size() << " requests in " << span << " cycles, last read beat "
+              << mem.last_read_beat - cycles.front() << " cycles after the first request\n";
     check(span <= parse_number(span_bound[0]), "read requests spread over " + std::to_string(span) +
                                                    " cycles, at most " + span_bound[0] + " expected");
   }
+}
+
+// Open bursts when a reset comes, from a run of the program
+static void run_until_bursts_open(Testbench& tb, const Program& program, const std::string& which) {
+  tb.run();
+  tb.tick(static_cast<unsigned>(program.number("reset_after", 300)));
+  const MemSlave& mem = tb.mem;
+  check(!mem.quiet(), "testbench: no burst is open when the " + which + " comes; make reset_after smaller");
+  std::cout << "  " << which << " at model PC " << tb.model.pc() << " with " << mem.reads_outstanding
+            << " reads outstanding\n";
+}
+
+// Present a host access in the first cycle after a reset ends
+static TxnPtr first_cycle_write(Testbench& tb, uint16_t addr, uint64_t value) {
+  auto saved = tb.host.backpressure;
+  tb.host.backpressure.valid_gap_pct = 0;
+  auto txn = tb.host.write(addr, {value}, {0xFF});
+  tb.host.backpressure = saved;
+  return txn;
+}
+
+void scenario_dma_resets(Testbench& tb, const Program& program) {
+  tb.block_reset();
+  tb.setup(program);
+
+  // Core reset with bursts open, then RUN in the first cycle after it
+  run_until_bursts_open(tb, program, "core reset");
+  uint64_t drains = tb.mem.core_reset_drains;
+  core_reset_then_run(tb);
+  tb.finish(program);
+  check(tb.mem.core_reset_drains > drains, "the core reset found no request outstanding at the memory");
+  std::cout << "  after the core reset: " << tb.mem.zero_strobe_beats << " write beats with zero strobes\n";
+
+  // rst_n with bursts open; the slave is reset with the block
+  tb.reg_write(reg::kPc, 0);
+  tb.model.set_pc(0);
+  run_until_bursts_open(tb, program, "rst_n");
+  tb.set_rst_n(false);
+  tb.tick(6);
+  tb.set_rst_n(true);
+  auto first = first_cycle_write(tb, reg::kBp1, 0x10123);
+  tb.wait(first, "BP1 write right after rst_n");
+  check(first->all_okay(), "BP1 write in the first cycle after rst_n got SLVERR");
+  tb.expect_reg(reg::kBp1, 0x10FFF, 0x10123, "BP1 written in the first cycle after rst_n");
+  tb.reg_write(reg::kBp1, 0);
+  check(tb.mem.quiet(), "memory slave not idle after rst_n");
+
+  // The block runs the program again from a fresh load
+  tb.model.reset();
+  tb.lockstep.clear_shadows();
+  tb.setup(program);
+  tb.run();
+  tb.finish(program);
 }
 
 }  // namespace bmt_tb

@@ -256,8 +256,9 @@ void MemSlave::write_burst_beat(WriteBurst& burst, const WriteBeat& beat, uint64
                               at(cycle));
   } else if (beat.strb != 0) {
     check(contiguous(beat.strb), what + " has wstrb " + hex(beat.strb, 16) + ", not one run of bytes" + at(cycle));
-  } else {
-    fail(what + " has wstrb zero outside a core reset" + at(cycle));
+  } else if (!in_core_reset_ && !draining_) {
+    // A core reset seen a cycle or two later explains it
+    zero_beats_unexplained_.push_back(cycle);
   }
   if (beat.strb == 0) ++zero_strobe_beats;
   uint64_t base = burst.addr + uint64_t{kBeatBytes} * burst.done;
@@ -373,6 +374,10 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
     rvalid_ = false;
   }
   if (draining_ && pre_reset_left() == 0) draining_ = false;
+  if (!zero_beats_unexplained_.empty() && zero_beats_unexplained_.front() + 2 * kResetSlack < cycle) {
+    fail("memory master: write beat with wstrb zero outside a core reset at cycle " +
+         std::to_string(zero_beats_unexplained_.front()));
+  }
 
   last_ = out;
   last_awready_ = awready_;
@@ -390,6 +395,7 @@ void MemSlave::core_reset(bool active, uint64_t cycle) {
     for (auto& burst : responses_) burst.before_reset = true;
     draining_ = pre_reset_left() > 0;
     if (draining_) ++core_reset_drains;
+    zero_beats_unexplained_.clear();
   }
   in_core_reset_ = active;
 }
@@ -408,6 +414,7 @@ void MemSlave::reset() {
   last_ = DutOutputs{};
   draining_ = false;
   in_core_reset_ = false;
+  zero_beats_unexplained_.clear();
 }
 
 void StreamPeers::drive(DutInputs& in) {

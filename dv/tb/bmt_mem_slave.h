@@ -167,6 +167,7 @@ class MemSlave {
   bool in_core_reset_ = false;
   uint64_t core_reset_cycle_ = 0;
   bool draining_ = false;
+  std::deque<uint64_t> zero_beats_unexplained_;
   uint64_t cycle_ = 0;
 };
 

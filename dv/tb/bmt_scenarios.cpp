@@ -2,6 +2,8 @@
 
 #include "bmt_scenarios.h"
 
+#include "bmt_dma_host.h"
+
 #include <algorithm>
 #include <functional>
 #include <iostream>
@@ -331,28 +333,7 @@ void scenario_core_reset_div(Testbench& tb, const Program& program) {
   tb.tick(static_cast<unsigned>(program.number("reset_after", 120)));
   check(tb.model.div_depth() > 0 || tb.model.issue_pc() != 0, "testbench: the reset lands before divergent code");
   std::cout << "  core reset at model PC " << tb.model.pc() << ", stack depth " << tb.model.div_depth() << "\n";
-  auto reset = tb.host.write(reg::kCtrl, {ctrl::kCoreReset}, {0xFF});
-  tb.wait(reset, "CTRL.CORE_RESET write");
-  tb.set_running(false);
-  uint64_t limit = tb.cycle() + 200;
-  while (!tb.lockstep.in_core_reset()) {
-    check(tb.cycle() < limit, "the core reset never started");
-    tb.tick();
-  }
-  while (tb.lockstep.in_core_reset()) {
-    check(tb.cycle() < limit, "the core reset never ended");
-    tb.tick();
-  }
-
-  // RUN presented in the first cycle after the release
-  auto saved = tb.host.backpressure;
-  tb.host.backpressure.valid_gap_pct = 0;
-  auto run = tb.host.write(reg::kCtrl, {ctrl::kRun}, {0xFF});
-  tb.host.backpressure = saved;
-  tb.lockstep.last_commit_cycle = tb.cycle();
-  tb.set_running(true);
-  tb.wait(run, "RUN right after the core reset");
-  check(run->all_okay(), "RUN right after the core reset got SLVERR");
+  core_reset_then_run(tb);
   tb.finish(program);
   tb.compare_debug_state();
 }
@@ -750,11 +731,37 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"power_up", scenario_power_up},     {"halt_resume", scenario_halt_resume},
       {"halts", scenario_halts},           {"div_debug", scenario_div_debug},
       {"core_reset_div", scenario_core_reset_div},
+      {"dma_resets", scenario_dma_resets},
   };
   auto it = table.find(name);
   check(it != table.end(), "testbench: unknown scenario " + name);
   it->second(tb, program);
   return true;
+}
+
+void core_reset_then_run(Testbench& tb) {
+  auto reset = tb.host.write(reg::kCtrl, {ctrl::kCoreReset}, {0xFF});
+  tb.wait(reset, "CTRL.CORE_RESET write");
+  tb.set_running(false);
+  uint64_t limit = tb.cycle() + 200;
+  while (!tb.lockstep.in_core_reset()) {
+    check(tb.cycle() < limit, "the core reset never started");
+    tb.tick();
+  }
+  while (tb.lockstep.in_core_reset()) {
+    check(tb.cycle() < limit, "the core reset never ended");
+    tb.tick();
+  }
+
+  // RUN presented in the first cycle after the release
+  auto saved = tb.host.backpressure;
+  tb.host.backpressure.valid_gap_pct = 0;
+  auto run = tb.host.write(reg::kCtrl, {ctrl::kRun}, {0xFF});
+  tb.host.backpressure = saved;
+  tb.lockstep.last_commit_cycle = tb.cycle();
+  tb.set_running(true);
+  tb.wait(run, "RUN right after the core reset");
+  check(run->all_okay(), "RUN right after the core reset got SLVERR");
 }
 
 }  // namespace bmt_tb

@@ -10,4 +10,7 @@ namespace bmt_tb {
 
 bool run_scenario(Testbench& tb, const std::string& name, const Program& program);
 
+// CTRL.CORE_RESET, wait through the reset, then RUN in the first cycle after it
+void core_reset_then_run(Testbench& tb);
+
 }  // namespace bmt_tb

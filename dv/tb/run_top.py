@@ -13,6 +13,7 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 ASSEMBLER = ROOT / "dv" / "asm" / "bmt_asm.py"
 GENERATOR = ROOT / "dv" / "tests" / "gen_random.py"
 CASES = ROOT / "dv" / "tests" / "cases"
+DMA_GENERATOR = ROOT / "dv" / "tests" / "dma" / "gen_dma.py"
 TIMEOUT_SECONDS = 600
 
 
@@ -42,7 +43,11 @@ def prepare(test, build, base_seed):
         return None, None
     work = build / "cases"
     work.mkdir(parents=True, exist_ok=True)
-    if source.startswith(("random:", "random-crc:", "random-field:", "random-div:")):
+    if source.startswith("random-dma:"):
+        path = work / f"{test['name']}.s"
+        command = [sys.executable, str(DMA_GENERATOR), "--seed", str(int(source.split(":", 1)[1], 0)), "-o", str(path)]
+        subprocess.run(command, check=True, capture_output=True, text=True)
+    elif source.startswith(("random:", "random-crc:", "random-field:", "random-div:")):
         kind, seed = source.split(":", 1)
         path = work / f"{test['name']}.s"
         command = [sys.executable, str(GENERATOR), "--seed", str(int(seed, 0)), "-o", str(path)]

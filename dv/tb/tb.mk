@@ -31,6 +31,12 @@ TB_VFLAGS := --cc --exe --build -j $(TB_BUILD_JOBS) --assert --x-assign unique -
 
 .PHONY: test-top tb-build
 
+# Memory slave self-tests, run ahead of the top-level tests
+TB_SLAVE_TEST := $(TB_BUILD)/test_mem_slave
+$(TB_SLAVE_TEST): $(TB_DIR)/test_mem_slave.cpp $(TB_DIR)/bmt_mem_slave.cpp $(TB_HDRS)
+	@mkdir -p $(TB_BUILD)
+	g++ -std=c++17 -O1 -Wall -Wextra -I$(TB_DIR) -o $@ $(TB_DIR)/test_mem_slave.cpp $(TB_DIR)/bmt_mem_slave.cpp
+
 $(TB_BIN): $(TB_RTL) $(TB_SV) $(addprefix $(TB_DIR)/,$(TB_CPP)) $(TB_HDRS) $(MODEL_SRCS) $(TB_CHECK_LISTS) rtl/bmt_inline.f
 	@mkdir -p $(TB_OBJ)
 	@echo "test-top: building the testbench"
@@ -40,6 +46,7 @@ $(TB_BIN): $(TB_RTL) $(TB_SV) $(addprefix $(TB_DIR)/,$(TB_CPP)) $(TB_HDRS) $(MOD
 
 tb-build: $(TB_BIN)
 
-test-top: $(TB_BIN)
+test-top: $(TB_BIN) $(TB_SLAVE_TEST)
+	$(TB_SLAVE_TEST)
 	python3 $(TB_DIR)/run_top.py --bin $(TB_BIN) --list dv/tests/test_list.txt --build $(TB_BUILD) \
 	  --jobs $(TB_JOBS) --seed $(TB_SEED)
