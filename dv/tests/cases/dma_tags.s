@@ -11,19 +11,19 @@
         li r3, 0x5
         li r4, 0x10003
         li r5, 0x1000
-; two reads on one tag: the second waits in ID for the first
+; two reads on one tag to the same bytes: the second waits in ID for the
+; first, so its data is what remains
         dmrd t1, r2, r4, r5
-        li r6, 0x11100
         li r24, 0x2001
         li r25, 0x5
-        dmrd t1, r24, r6, r5
+        dmrd t1, r24, r4, r5
         dmwait r8, t1
         addi r9, r8, 7
-        lw r10, 0(r6)
+        lw r10, 0xfd(r4)
         lbu r11, 0(r4)
         li r12, 0x11000
         vld v1, 0x103(r12)
-; a write on a pending tag, then dmwait into r0 and a load of the source
+; two writes on one tag to the same host bytes, then dmwait into r0
         li r13, 0x3000
         dmwr t2, r13, r4, r5
         dmwr t2, r13, r0, r5

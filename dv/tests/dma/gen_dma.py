@@ -231,14 +231,14 @@ class RandomProgram:
                    f"vxor.32 v{vector}, v{vector}, v{self.rng.choice(FILLER_VECTORS)}")
 
     def burst_of_reads(self):
-        """Long block reads back to back, to fill the read IDs"""
-        for _ in range(4):
+        """Long block reads back to back on distinct tags, to fill the read IDs"""
+        for tag in self.rng.sample(range(8), 4):
             length = self.rng.randrange(14000, 16384)
             local = self.take_dest(length)
             if local is None:
                 return
             host = HOST_SOURCE + self.rng.randrange(HOST_SOURCE_BYTES - length)
-            self.program.block("dmrd", self.rng.randrange(8), host, local, length)
+            self.program.block("dmrd", tag, host, local, length)
 
     def build(self, commands):
         p = self.program
