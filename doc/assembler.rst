@@ -60,6 +60,8 @@ Operands
      - ``offset(rN)``, where the offset can be left out for zero
    * - target
      - a label or a bundle number from 0 to 4095
+   * - DMA tag
+     - ``t0`` to ``t7``
 
 Every immediate is checked against its field, including the field width of ``vxtr`` and ``vins``, so a width of 0 or above 32 can only be written with ``.raw``. Signed fields (``addi``, ``slti``, ``sltiu``, loads and stores) take -32,768 to 32,767, and the vector memory offset takes -4,096 to 4,095. Zero-extended fields (``andi``, ``ori``, ``xori``, ``lui``) take 0 to 65,535. A value outside the field is an error, never truncated.
 
