@@ -155,12 +155,15 @@ Data memory is compared in the regions that ``;! check`` names. At the end of ev
    * - ``dma_resets``
      - ``test-top``
      - a core reset with reads and writes open, ``RUN`` in the first cycle after it and a read request in the program's second bundle during the drain, then ``rst_n`` with bursts open and a host write in the first cycle after it, and the program run again in lockstep
-   * - ``random_dma_1`` to ``random_dma_10``
+   * - ``random_dma_1`` to ``random_dma_10``, ``random_dma_step_4``, ``random_dma_halt_7``
      - ``test-top``
-     - random block and table commands with random tags, lengths, alignments, lane masks and host pages, with stores, loads and waits between them, in lockstep (``dv/tests/dma/gen_dma.py``); seeds 3, 6 and 9 keep the reads deep and must reach 32 outstanding, odd seeds inject errors at 2 %
+     - random block and table commands with random tags, lengths, alignments, lane masks and host pages, with stores, loads and waits between them, in lockstep (``dv/tests/dma/gen_dma.py``); seeds 3, 6 and 9 keep the reads deep and must reach 32 outstanding, odd seeds inject errors at 2 %; seed 4 runs single-stepped and seed 7 is halted and resumed at random
    * - ``dma_rate``
      - ``test-top``
      - a 32 KB block read and a 32 KB block write with the ``fast`` profile; prints the beats per cycle of each direction from its first beat to its last and requires the target of one
+   * - ``dma_rate_both``
+     - ``test-top``
+     - a 32 KB block read and a 32 KB block write at the same time with the ``fast`` profile; prints the beats per cycle of each direction and requires one in each
    * - ``dma_table_span``
      - ``test-top``
      - one 16-lane table read with the ``fast`` profile; prints the cycles from the first lane request to the last, and to the last beat, and requires 16 cycles at most
