@@ -142,13 +142,16 @@ Data memory is compared in the regions that ``;! check`` names. At the end of ev
      - table reads and writes with 16 lanes in one host page, in 16 pages and across 16 page ends, lanes off in ``mk`` and in ``EXEC`` with addresses far out of range, and no active lane
    * - ``dma_tags``
      - ``test-top``
-     - ``dmwait`` on a tag never used, commands on a pending tag, ``dmwait`` into ``r0`` and into a register read by the next bundle, loads and gathers of destinations after ``dmwait``
+     - ``dmwait`` on a tag never used, two reads and two writes on one pending tag to the same bytes, ``dmwait`` into ``r0`` and into a register read by the next bundle, loads, gathers and a checksum of destinations after ``dmwait``
    * - ``dma_errors``
      - ``test-top``
      - SLVERR, DECERR and both in one command, on reads, writes and one table lane; the statuses against the values the specification gives, the interrupt cause, no fault, and a clean command on the same tag
    * - ``dma_order``
      - ``test-top``
      - older stores reach a block write and a table write, an older load and gather of a destination get the old bytes, younger stores to the unread end and start of a long write wait
+   * - ``dma_age_wrap``
+     - ``test-top``
+     - a store to the unread end of a 65,535-byte write issues about 300 bundles after it, across the wrap of the 8-bit ages, and must still wait
    * - ``fault_dma_r31``, ``fault_dma_len``, ``fault_dma_wrap``, ``fault_dma_lane_wrap``, ``fault_dma_range``, ``fault_dma_lane_range``, ``fault_dma_order``, ``fault_dma_bundle``, ``fault_dma_reserved``
      - ``test-top``
      - ``COMMAND`` for ``r31``, a length of 65,536 and host ranges one byte past the top, ``RANGE`` one byte past ``DMEM_BYTES`` after a command that ends on it, ``COMMAND`` before ``RANGE``, masked-off lanes not checked, a slot-0 fault beside a block write that then sends nothing, and ``ILLEGAL`` for opcodes 0x1D to 0x1F

@@ -44,6 +44,7 @@
         vbcst.32 v6, r13
         vadd.32 v6, v6, v5
         li r14, 0x300000
+        sw r21, 0x7104(r0)
         dmtwr t3, r14, v5, v6
         vst v1, 0xf00(r13)
         sw r20, 0x7010(r0)

@@ -1,6 +1,6 @@
 ; Tag waits: a never-used tag, a command on a pending tag waits for it,
-; dmwait results feed the next bundle, r0 as the result, and loads of a
-; destination after its dmwait see the new bytes
+; dmwait results feed the next bundle, r0 as the result, and loads, gathers
+; and a checksum of a destination after its dmwait see the new bytes
 ;! mem_profile slow
 ;! data 0x0 0x1000 random
 ;! data 0x10000 0x3000 zero
@@ -48,6 +48,7 @@
         dmwait r17, t3
         dmwait r18, t4
         dmwait r19, t0
+        csum r27, r4, r5, r0
         vldg v5, r0, v4
         vldg v10, r0, v9
         lw r20, 0(r26)
