@@ -119,7 +119,7 @@ The testbench answers the memory master with an AXI4 slave model (``dv/tb/bmt_me
 
 Error responses are a function of the address, so the model predicts them. A read beat takes the response of its 64-byte beat, and a write burst takes the response of its 1 KB block, because a burst never crosses one. ``;! mem_error ADDR LEN slverr|decerr [read|write]`` marks a range, and ``;! mem_error_rate PPM`` marks beats and blocks at random from the test seed. The slave writes nothing for a write burst with an error response.
 
-The slave checks the rules of the memory master in the interface specification, section Memory master. It fails a test on a request that is not an INCR burst of 64-byte beats at a 64-byte aligned address, on more than 16 beats or a burst across a 1 KB boundary, on a read ID outside 0 to 31 or a write ID outside 32 to 39, on an ID reused while outstanding, on a valid dropped or a payload changed before its handshake, on a misplaced ``wlast``, and on write strobes that are not one run of bytes. At a core reset it notes every request still open. From two cycles after the reset is seen, a beat of an open write burst must have zero strobes, and no new request may be raised until every open request has been answered. A zero-strobe beat outside a core reset fails. The testbench's own reset check covers outputs during ``rst_n``, and ``rst_n`` resets the slave's channels but keeps its memory. The slave counts the largest number of reads outstanding and the beats of each direction.
+The slave checks the rules of the memory master in the interface specification, section Memory master. It fails a test on a request that is not an INCR burst of 64-byte beats at a 64-byte aligned address, on more than 16 beats or a burst across a 1 KB boundary, on a read ID outside 0 to 31 or a write ID outside 32 to 39, on an ID reused while outstanding, on a valid dropped or a payload changed before its handshake, on a misplaced ``wlast``, and on write strobes that are not one run of bytes. At a core reset it notes every request still open. From two cycles after the reset is seen, a beat of an open write burst must have zero strobes, and no new request may be raised until every open request has been answered. A zero-strobe beat outside a core reset fails. The model hands the testbench the host range of every command, and of every active lane of a table command, as it issues, and the slave requires the read requests to cut the read ranges into bursts from each range's start upwards with the ranges in issue order, and the write requests likewise. A core reset drops the ranges of the commands it drops, and requests from before it are not matched. The testbench's own reset check covers outputs during ``rst_n``, and ``rst_n`` resets the slave's channels but keeps its memory. The slave counts the largest number of reads outstanding and the beats of each direction.
 
 The model performs a DMA command whole when it issues, on its own copy of host memory. The instruction set specification lets a destination byte read as old or new until the tag completes, lets a command overwrite a younger store to its destination, makes a younger store to an unread source wait, and leaves two commands in flight on the same bytes unordered. The tests therefore never access a destination before its ``dmwait`` and never let two commands in flight share a destination byte, and under these rules the design must end with exactly the model's bytes. Stores to the source of a write are allowed at any time. The model checks the faults at issue, returns a tag's status at ``dmwait`` from the predicted responses, leaves the data memory bytes of a failed read beat unchanged, and marks the host bytes of a failed write burst as undefined. When two active lanes of one table read share a destination byte, the model keeps the higher lane, which the specification does not require, so no test does that.
 

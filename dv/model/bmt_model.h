@@ -146,6 +146,15 @@ class Model {
   bool dma_error_raised() const;
   void clear_dma_error();
 
+  // Host ranges moved by the DMA commands since the last call, in issue
+  // order and lane order; write is data memory to host
+  struct DmaTransfer {
+    bool write;
+    uint64_t host;
+    uint32_t len;
+  };
+  std::vector<DmaTransfer> take_dma_transfers();
+
  private:
   struct State;
   std::vector<uint8_t> dmem_;

@@ -46,6 +46,7 @@ struct DmaState {
   std::array<uint8_t, kNumTags> status{};
   bool error_raised = false;
   Model::DmaResponse response;
+  std::vector<Model::DmaTransfer> transfers;
 
   uint8_t read(uint64_t addr) const {
     auto it = pages.find(addr & ~(kPageBytes - 1));
@@ -63,7 +64,8 @@ struct DmaState {
   uint8_t write_resp(uint64_t addr) const { return response ? response(addr & ~(kBlockBytes - 1), true) : 0; }
 
   // Host to data memory; a byte whose beat gets an error keeps its old value
-  uint8_t copy_in(uint64_t host, uint32_t local, uint32_t len, std::vector<uint8_t>* dmem) const {
+  uint8_t copy_in(uint64_t host, uint32_t local, uint32_t len, std::vector<uint8_t>* dmem) {
+    if (len) transfers.push_back({false, host, len});
     uint8_t status = 0;
     for (uint32_t index = 0; index < len; ++index) {
       uint8_t resp = read_resp(host + index);
@@ -75,6 +77,7 @@ struct DmaState {
 
   // Data memory to host; the bytes of a burst that gets an error are undefined
   uint8_t copy_out(uint64_t host, uint32_t local, uint32_t len, const std::vector<uint8_t>& dmem) {
+    if (len) transfers.push_back({true, host, len});
     uint8_t status = 0;
     for (uint32_t index = 0; index < len; ++index) {
       uint8_t resp = write_resp(host + index);
@@ -165,5 +168,11 @@ std::vector<uint64_t> Model::host_pages() const {
 uint8_t Model::dma_status(unsigned tag) const { return dma_->status.at(tag); }
 bool Model::dma_error_raised() const { return dma_->error_raised; }
 void Model::clear_dma_error() { dma_->error_raised = false; }
+
+std::vector<Model::DmaTransfer> Model::take_dma_transfers() {
+  std::vector<DmaTransfer> taken;
+  taken.swap(dma_->transfers);
+  return taken;
+}
 
 }  // namespace bmt

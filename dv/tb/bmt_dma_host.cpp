@@ -41,6 +41,7 @@ bool uses_dma(const std::vector<bmt::Bundle>& bundles) {
 void setup_host_memory(Testbench& tb, const Program& program) {
   MemSlave& mem = tb.mem;
   mem.expect_idle = !uses_dma(program.bundles);
+  mem.check_order = !mem.expect_idle;
 
   // Slave behaviour
   auto profile = program.directive("mem_profile");
@@ -89,6 +90,8 @@ void finish_host_memory(Testbench& tb, const Program& program) {
   MemSlave& mem = tb.mem;
   if (!uses_dma(program.bundles)) return;
   check(mem.quiet(), "memory slave: requests still outstanding after the program ended (" + mem.stats() + ")");
+  std::string pending = mem.order_pending();
+  check(pending.empty(), "memory master: requests and commands do not match at the end:" + pending);
 
   // Every byte either side holds, except those of write bursts that got an error
   std::set<uint64_t> pages;

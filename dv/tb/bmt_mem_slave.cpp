@@ -119,6 +119,52 @@ uint8_t MemSlave::write_response(uint64_t addr) const {
   return response(addr & ~(kBlockBytes - 1), kBlockBytes, true);
 }
 
+// Request order
+void MemSlave::expect_transfer(bool write, uint64_t host, uint64_t len) {
+  if (!check_order || len == 0) return;
+  uint64_t first = host & ~uint64_t{kBeatBytes - 1};
+  uint64_t last = (host + len - 1) & ~uint64_t{kBeatBytes - 1};
+  plan_[write].push_back(Span{first, last});
+  match_order(write);
+}
+
+void MemSlave::match_order(bool write) {
+  auto& plan = plan_[write];
+  auto& seen = seen_[write];
+  while (!plan.empty() && !seen.empty()) {
+    Span& span = plan.front();
+    const Seen& request = seen.front();
+    uint64_t request_last = request.addr + uint64_t{kBeatBytes} * (request.beats - 1);
+    std::string what = std::string("memory master: ") + (write ? "write" : "read") + " request at " +
+                       hex(request.addr) + " with " + std::to_string(request.beats) + " beats" + at(request.cycle);
+    check(request.addr == span.next, what + ", the next beat of the commands in order is " + hex(span.next));
+    check(request_last <= span.last, what + " runs past the range it belongs to, which ends with the beat at " +
+                                         hex(span.last));
+    if (request_last == span.last) {
+      plan.pop_front();
+    } else {
+      span.next = request_last + kBeatBytes;
+    }
+    seen.pop_front();
+  }
+}
+
+std::string MemSlave::order_pending() const {
+  std::string text;
+  for (bool write : {false, true}) {
+    const char* kind = write ? "write" : "read";
+    if (!plan_[write].empty()) {
+      text += " " + std::to_string(plan_[write].size()) + " " + kind + " ranges never requested, the first from " +
+              hex(plan_[write].front().next);
+    }
+    if (!seen_[write].empty()) {
+      text += " " + std::to_string(seen_[write].size()) + " " + kind + " requests of no command, the first at " +
+              hex(seen_[write].front().addr);
+    }
+  }
+  return text;
+}
+
 unsigned MemSlave::latency() {
   return profile.latency_min + rng_.below(profile.latency_max - profile.latency_min + 1);
 }
@@ -317,6 +363,10 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
     burst.resp = write_response(out.mem_awaddr);
     burst.before_reset = after_reset;
     draining_ = draining_ || after_reset;
+    if (check_order && !after_reset) {
+      seen_[1].push_back(Seen{out.mem_awaddr, out.mem_awlen + 1u, cycle});
+      match_order(true);
+    }
     write_ids_ |= 1ull << (out.mem_awid - kWriteIdFirst);
     ++writes_outstanding_;
     max_writes_outstanding = std::max(max_writes_outstanding, writes_outstanding_);
@@ -336,6 +386,10 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
     burst.due = cycle + latency();
     burst.before_reset = after_reset;
     draining_ = draining_ || after_reset;
+    if (check_order && !after_reset) {
+      seen_[0].push_back(Seen{out.mem_araddr, out.mem_arlen + 1u, cycle});
+      match_order(false);
+    }
     read_ids_ |= 1ull << out.mem_arid;
     ++requests;
     ++read_bursts;
@@ -395,6 +449,8 @@ void MemSlave::core_reset(bool active, uint64_t cycle) {
     for (auto& burst : responses_) burst.before_reset = true;
     draining_ = pre_reset_left() > 0;
     if (draining_) ++core_reset_drains;
+    for (auto& plan : plan_) plan.clear();
+    for (auto& seen : seen_) seen.clear();
     zero_beats_unexplained_.clear();
   }
   in_core_reset_ = active;
@@ -415,6 +471,8 @@ void MemSlave::reset() {
   draining_ = false;
   in_core_reset_ = false;
   zero_beats_unexplained_.clear();
+  for (auto& plan : plan_) plan.clear();
+  for (auto& seen : seen_) seen.clear();
 }
 
 void StreamPeers::drive(DutInputs& in) {

@@ -78,6 +78,13 @@ class MemSlave {
   unsigned error_rate_ppm = 0;  // per read beat and per write block
   uint64_t error_seed = 1;
 
+  // Request order: with check_order set, the requests must cut the expected
+  // host ranges into bursts from each range's start upwards, ranges in the
+  // order given, reads and writes apart. A core reset drops the ranges.
+  bool check_order = false;
+  void expect_transfer(bool write, uint64_t host, uint64_t len);
+  std::string order_pending() const;  // empty when every range was requested
+
   // True when no request is outstanding and no write data is pending
   bool quiet() const;
   std::string stats() const;
@@ -137,6 +144,19 @@ class MemSlave {
                      uint64_t cycle);
   void accept_write_beat(const WriteBeat& beat, uint64_t cycle);
   void write_burst_beat(WriteBurst& burst, const WriteBeat& beat, uint64_t cycle);
+  struct Span {
+    uint64_t next;  // next beat address expected
+    uint64_t last;  // last beat address of the range
+  };
+  struct Seen {
+    uint64_t addr;
+    unsigned beats;
+    uint64_t cycle;
+  };
+  void match_order(bool write);
+  std::array<std::deque<Span>, 2> plan_;
+  std::array<std::deque<Seen>, 2> seen_;
+
   unsigned latency();
   uint8_t response(uint64_t unit, uint64_t bytes, bool write) const;
   unsigned pre_reset_left() const;

@@ -236,6 +236,7 @@ void Testbench::tick(unsigned cycles) {
     }
     note_measures(trace_events());
     lockstep.consume(trace_events(), cycle_);
+    for (const auto& transfer : model.take_dma_transfers()) mem.expect_transfer(transfer.write, transfer.host, transfer.len);
 
     // End a run on halt, fault, breakpoint or step
     if (lockstep.last_run_event &

@@ -241,6 +241,23 @@ int main() {
     }
   }
 
+  // Request order against the ranges of the commands
+  for (bool good : {true, false}) {
+    Bench bench(8, "fast");
+    bench.slave.check_order = true;
+    bench.slave.expect_transfer(false, 0x1010, 0x500);
+    bench.slave.expect_transfer(false, 0x8000, 0x40);
+    if (good) {
+      bench.master.reads = {Request{1, 0x1000, 15}, Request{2, 0x1400, 4}, Request{3, 0x8000, 0}};
+      bench.run(200);
+      std::string pending = bench.slave.order_pending();
+      expect("slave_takes_request_order", bench.seen.empty() && pending.empty(), bench.seen + pending);
+    } else {
+      bench.master.reads = {Request{1, 0x1000, 15}, Request{3, 0x8000, 0}, Request{2, 0x1400, 4}};
+      expect_failure("slave_rejects_request_order", bench.run(200), "the next beat of the commands in order");
+    }
+  }
+
   // Injected responses and the count of reads outstanding
   {
     Bench bench(7, "deep");
