@@ -91,7 +91,7 @@ The model's field instructions are checked in ``test-model`` against a separate 
 DMA commands
 ------------
 
-The testbench answers the memory master with an AXI4 slave model (``dv/tb/bmt_mem_slave.cpp``) that holds host memory as sparse 4 KB pages. Bytes that nothing has written read as zero. The slave takes each request after a random latency, returns read beats of different IDs in any order and interleaved, answers write bursts in any order, and drops ready and valid at random on every channel. It accepts write data ahead of its address. A program names its behaviour with ``;! mem_profile``:
+The testbench answers the memory master with an AXI4 slave model (``dv/tb/bmt_mem_slave.cpp``) that holds host memory as sparse 4 KB pages. Bytes that nothing has written read as zero. The slave takes each request after a random latency, returns read beats of different IDs in any order and interleaved, answers write bursts in any order, and drops ready and valid at random on every channel. It accepts write data ahead of its address. Responses keep their order within an ID, which matters only for IDs named as shared (those of the job DMA), since every table DMA request has an ID of its own. A program names its behaviour with ``;! mem_profile``:
 
 .. list-table::
    :header-rows: 1

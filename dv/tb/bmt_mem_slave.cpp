@@ -203,11 +203,14 @@ void MemSlave::drive(DutInputs& in) {
   in.mem_wready = wready_;
   in.mem_arready = arready_;
 
-  // Pick a due write response, in any order across IDs
+  // Pick a due write response, in any order across IDs and in order within one
   if (!bvalid_ && rng_.percent(profile.bvalid_pct)) {
     std::vector<size_t> due;
+    uint64_t older = 0;
     for (size_t index = 0; index < responses_.size(); ++index) {
-      if (responses_[index].due <= cycle_) due.push_back(index);
+      uint64_t id_bit = 1ull << responses_[index].id;
+      if (responses_[index].due <= cycle_ && !(older & id_bit)) due.push_back(index);
+      older |= id_bit;
     }
     if (!due.empty()) {
       b_index_ = due[rng_.below(static_cast<uint32_t>(due.size()))];
@@ -221,8 +224,12 @@ void MemSlave::drive(DutInputs& in) {
   // Pick the next read beat: any due burst when interleaving, else the open one first
   if (!rvalid_ && rng_.percent(profile.rvalid_pct)) {
     std::vector<size_t> due;
+    uint64_t older = 0;
     for (size_t index = 0; index < reads_.size(); ++index) {
-      if (reads_[index].due > cycle_) continue;
+      uint64_t id_bit = 1ull << reads_[index].id;
+      bool behind = older & id_bit;
+      older |= id_bit;
+      if (reads_[index].due > cycle_ || behind) continue;
       if (!profile.interleave && reads_[index].id == r_burst_id_) {
         due.assign(1, index);
         break;
@@ -284,9 +291,10 @@ void MemSlave::check_request(uint8_t id, uint64_t addr, uint8_t len, uint8_t siz
   check(len < kMaxBeats, what + " is longer than 16 beats" + at(cycle));
   check(addr % kBlockBytes + (len + 1u) * uint64_t{kBeatBytes} <= kBlockBytes,
         what + " crosses a 1 KB boundary" + at(cycle));
+  if (shared_ids >> id & 1) return;
   if (write) {
     check(id >= kWriteIdFirst && id < kWriteIdFirst + kWriteIds, what + ": write IDs are 32 to 39" + at(cycle));
-    check(!(write_ids_ >> (id - kWriteIdFirst) & 1), what + " reuses an ID still outstanding" + at(cycle));
+    check(!(write_ids_ >> id & 1), what + " reuses an ID still outstanding" + at(cycle));
   } else {
     check(id < kReadIds, what + ": read IDs are 0 to 31" + at(cycle));
     check(!(read_ids_ >> id & 1), what + " reuses an ID still outstanding" + at(cycle));
@@ -363,11 +371,12 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
     burst.resp = write_response(out.mem_awaddr);
     burst.before_reset = after_reset;
     draining_ = draining_ || after_reset;
-    if (check_order && !after_reset) {
+    bool shared = shared_ids >> out.mem_awid & 1;
+    if (check_order && !after_reset && !shared) {
       seen_[1].push_back(Seen{out.mem_awaddr, out.mem_awlen + 1u, cycle});
       match_order(true);
     }
-    write_ids_ |= 1ull << (out.mem_awid - kWriteIdFirst);
+    if (!shared) write_ids_ |= 1ull << out.mem_awid;
     ++writes_outstanding_;
     max_writes_outstanding = std::max(max_writes_outstanding, writes_outstanding_);
     ++requests;
@@ -386,11 +395,12 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
     burst.due = cycle + latency();
     burst.before_reset = after_reset;
     draining_ = draining_ || after_reset;
-    if (check_order && !after_reset) {
+    bool shared = shared_ids >> out.mem_arid & 1;
+    if (check_order && !after_reset && !shared) {
       seen_[0].push_back(Seen{out.mem_araddr, out.mem_arlen + 1u, cycle});
       match_order(false);
     }
-    read_ids_ |= 1ull << out.mem_arid;
+    if (!shared) read_ids_ |= 1ull << out.mem_arid;
     ++requests;
     ++read_bursts;
     ++reads_outstanding;
@@ -407,7 +417,7 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
   // Responses
   if (bvalid_ && out.mem_bready) {
     const WriteBurst& burst = responses_[b_index_];
-    write_ids_ &= ~(1ull << (burst.id - kWriteIdFirst));
+    write_ids_ &= ~(1ull << burst.id);
     --writes_outstanding_;
     if (burst.resp != kMemOkay) ++error_responses;
     responses_.erase(responses_.begin() + static_cast<long>(b_index_));

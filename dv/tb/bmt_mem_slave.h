@@ -89,6 +89,10 @@ class MemSlave {
   bool quiet() const;
   std::string stats() const;
 
+  // IDs outside the table DMA's (job DMA in the lookaside build) may have
+  // several bursts outstanding; responses keep their order within an ID
+  uint64_t shared_ids = 0;
+
   bool expect_idle = true;  // no request may come
   MemProfile profile;
 

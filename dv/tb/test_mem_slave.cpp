@@ -241,6 +241,28 @@ int main() {
     }
   }
 
+  // Shared IDs: several bursts outstanding, answered in order within the ID
+  {
+    Bench bench(9);
+    bench.slave.shared_ids = 1ull << 40 | 1ull << 41;
+    bool ordered = true;
+    for (unsigned round = 0; round < 20; ++round) {
+      bench.slave.fill(0x4000, std::vector<uint8_t>(64, 0xA0));
+      bench.slave.fill(0x4040, std::vector<uint8_t>(64, 0xB0));
+      bench.master.rdata.clear();
+      bench.master.bresp.clear();
+      bench.master.reads = {Request{40, 0x4000, 0}, Request{40, 0x4040, 0}};
+      bench.master.writes = {Request{41, 0x8000, 0}, Request{41, 0x0, 0}};
+      bench.master.beats = {beat(1, true), beat(2, true)};
+      bench.slave.error_ranges = {MemErrorRange{0x8000, 0x8000, kMemDecerr, false, true}};
+      bench.run(800);
+      ordered = ordered && bench.master.rdata.size() == 2 && bench.master.rdata[0][0] == 0xA0A0A0A0u &&
+                bench.master.rdata[1][0] == 0xB0B0B0B0u && bench.master.bresp.size() == 2 &&
+                bench.master.bresp[0] == kMemDecerr && bench.master.bresp[1] == kMemOkay;
+    }
+    expect("slave_keeps_order_within_shared_id", bench.seen.empty() && ordered, bench.seen);
+  }
+
   // Request order against the ranges of the commands
   for (bool good : {true, false}) {
     Bench bench(8, "fast");
