@@ -68,6 +68,9 @@ module bmt_dma_chk
   logic [            7:0]      wbeats_q;
   logic [            7:0]      w_expect_len;
   logic                        w_expect_valid;
+  logic [      QUEUE_W:0]      awq_count;
+  logic                        awq_ahead;
+  logic                        awq_held;
   logic                        ar_take;
   logic                        aw_take;
   logic                        w_take;
@@ -134,9 +137,14 @@ module bmt_dma_chk
     end
   end
 
-  // Data may run ahead of its address handshake, so the pending address counts too
-  assign w_expect_valid = (awq_wr_q != awq_rd_q) || mem_awvalid;
-  assign w_expect_len   = (awq_wr_q != awq_rd_q) ? awq_q[awq_rd_q[QUEUE_W-1:0]] : mem_awlen;
+  // Data may run ahead of its address handshake, so the pending address counts too. A
+  // whole burst may even end before its address is taken, and the read pointer then
+  // runs one entry ahead until the address arrives; no data can follow before that.
+  assign awq_count      = awq_wr_q - awq_rd_q;
+  assign awq_ahead      = awq_count[QUEUE_W];
+  assign awq_held       = (awq_count != '0) && !awq_ahead;
+  assign w_expect_valid = awq_held || (mem_awvalid && !awq_ahead);
+  assign w_expect_len   = awq_held ? awq_q[awq_rd_q[QUEUE_W-1:0]] : mem_awlen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,7 +152,7 @@ module bmt_dma_chk
       wbeats_q <= '0;
     end else if (w_take) begin
       wbeats_q <= mem_wlast ? '0 : wbeats_q + 1'b1;
-      if (mem_wlast && (awq_wr_q != awq_rd_q)) begin
+      if (mem_wlast) begin
         awq_rd_q <= awq_rd_q + 1'b1;
       end
     end

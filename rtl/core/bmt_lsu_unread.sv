@@ -16,9 +16,9 @@ module bmt_lsu_unread
     output logic unread_hit
 );
 
-  logic [NUM_RANGES-1:0]                older;
-  logic [NUM_RANGES-1:0]                block_hit;
-  logic [NUM_RANGES-1:0][NUM_LANES-1:0] lane_hit;
+  logic [NUM_RANGES-1:0]                 older;
+  logic [NUM_RANGES-1:0]                 block_hit;
+  logic [NUM_RANGES-1:0][ NUM_LANES-1:0] lane_hit;
   logic [ NUM_LANES-1:0][LSU_SPAN_W-1:0] word_lo;
   logic [ NUM_LANES-1:0][LSU_SPAN_W-1:0] word_hi;
 
