@@ -104,7 +104,7 @@ void finish_host_memory(Testbench& tb, const Program& program) {
       uint8_t seen = mem.read_byte(addr);
       uint8_t expect = tb.model.read_host(addr);
       check(seen == expect, "host memory at " + hex(addr) + ": design wrote " + hex(seen, 2) + ", model " +
-                                hex(expect, 2));
+                                hex(expect, 2) + " (" + mem.who_wrote(addr) + ")");
       ++compared;
     }
   }

@@ -125,7 +125,26 @@ void MemSlave::expect_transfer(bool write, uint64_t host, uint64_t len) {
   uint64_t first = host & ~uint64_t{kBeatBytes - 1};
   uint64_t last = (host + len - 1) & ~uint64_t{kBeatBytes - 1};
   plan_[write].push_back(Span{first, last});
+  if (write) write_ranges_.push_back({Span{host, host + len - 1}, cycle_});
   match_order(write);
+}
+
+std::string MemSlave::who_wrote(uint64_t addr) const {
+  std::string text;
+  for (const auto& range : write_ranges_) {
+    if (addr >= range.first.next && addr <= range.first.last) {
+      text += " model range " + hex(range.first.next) + " to " + hex(range.first.last) + " at cycle " +
+              std::to_string(range.second) + ";";
+    }
+  }
+  for (const auto& request : write_requests_) {
+    uint64_t last = request.addr + uint64_t{kBeatBytes} * request.beats - 1;
+    if (addr >= request.addr && addr <= last) {
+      text += " write burst at " + hex(request.addr) + " with " + std::to_string(request.beats) + " beats at cycle " +
+              std::to_string(request.cycle) + ";";
+    }
+  }
+  return text.empty() ? " no range or burst covers it" : text;
 }
 
 void MemSlave::match_order(bool write) {
@@ -372,6 +391,7 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
     burst.before_reset = after_reset;
     draining_ = draining_ || after_reset;
     bool shared = shared_ids >> out.mem_awid & 1;
+    write_requests_.push_back(Seen{out.mem_awaddr, out.mem_awlen + 1u, cycle});
     if (check_order && !after_reset && !shared) {
       seen_[1].push_back(Seen{out.mem_awaddr, out.mem_awlen + 1u, cycle});
       match_order(true);

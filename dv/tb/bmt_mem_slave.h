@@ -85,6 +85,9 @@ class MemSlave {
   void expect_transfer(bool write, uint64_t host, uint64_t len);
   std::string order_pending() const;  // empty when every range was requested
 
+  // The expected ranges and the write bursts that cover a host address
+  std::string who_wrote(uint64_t addr) const;
+
   // True when no request is outstanding and no write data is pending
   bool quiet() const;
   std::string stats() const;
@@ -160,6 +163,8 @@ class MemSlave {
   void match_order(bool write);
   std::array<std::deque<Span>, 2> plan_;
   std::array<std::deque<Seen>, 2> seen_;
+  std::vector<std::pair<Span, uint64_t>> write_ranges_;  // with the cycle they were expected
+  std::vector<Seen> write_requests_;
 
   unsigned latency();
   uint8_t response(uint64_t unit, uint64_t bytes, bool write) const;

@@ -189,7 +189,7 @@ class RandomProgram:
                 self.lane_vector(LANE_HOST, 12, 0xFBF)
                 base = HOST_SOURCE + self.rng.randrange(HOST_SOURCE_BYTES - 16 * 4096)
             else:
-                self.lane_vector(LANE_HOST, 0, 0x1FFF)
+                self.lane_vector(LANE_HOST, 0, 0x1FEF)
                 base = HOST_SOURCE + self.rng.randrange(HOST_SOURCE_BYTES - 0x2000 - 64)
             mask = self.lane_mask()
             p.host(base)
@@ -202,7 +202,8 @@ class RandomProgram:
             else:
                 self.lane_vector(LANE_HOST, 7, 63)
                 base = self.take_host(16 * 128 + 64)
-            self.lane_vector(LANE_LOCAL, 0, 0x3FBF)
+            # Lane i adds i, so the random part leaves 15 bytes of room
+            self.lane_vector(LANE_LOCAL, 0, 0x3F8F)
             mask = self.lane_mask()
             p.host(base)
             p.emit(f"dmtwr t{tag}, r{HOST_LOW}, v{LANE_HOST}, v{LANE_LOCAL}, m{mask}")
