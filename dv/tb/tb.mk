@@ -14,7 +14,8 @@ TB_CHECK_LISTS := $(filter-out $(TB_LOOKASIDE_ONLY_CHECKS),$(wildcard rtl/check/
 TB_RTL := $(call flat_list,rtl/bmt_inline.f) $(foreach list,$(TB_CHECK_LISTS),$(call flat_list,$(list)))
 TB_SV := $(TB_DIR)/bmt_trace_probe.sv $(TB_DIR)/bmt_trace_bind.sv
 TB_CPP := bmt_tb_main.cpp bmt_testbench.cpp bmt_scenarios.cpp bmt_lockstep.cpp \
-          bmt_host_driver.cpp bmt_mem_slave.cpp bmt_trace_dpi.cpp bmt_sim_adapter.cpp
+          bmt_host_driver.cpp bmt_mem_slave.cpp bmt_trace_dpi.cpp bmt_sim_adapter.cpp \
+          bmt_dma_host.cpp
 TB_HDRS := $(wildcard $(TB_DIR)/*.h)
 
 # Random initial state comes from the seed given to the simulator at run time.
@@ -32,6 +33,12 @@ TB_VFLAGS := --cc --exe --build -j $(TB_BUILD_JOBS) --assert --x-assign unique -
 
 .PHONY: test-top tb-build
 
+# Memory slave self-tests, run ahead of the top-level tests
+TB_SLAVE_TEST := $(TB_BUILD)/test_mem_slave
+$(TB_SLAVE_TEST): $(TB_DIR)/test_mem_slave.cpp $(TB_DIR)/bmt_mem_slave.cpp $(TB_HDRS)
+	@mkdir -p $(TB_BUILD)
+	g++ -std=c++17 -O1 -Wall -Wextra -I$(TB_DIR) -o $@ $(TB_DIR)/test_mem_slave.cpp $(TB_DIR)/bmt_mem_slave.cpp
+
 $(TB_BIN): $(TB_RTL) $(TB_SV) $(addprefix $(TB_DIR)/,$(TB_CPP)) $(TB_HDRS) $(MODEL_SRCS) $(TB_CHECK_LISTS) rtl/bmt_inline.f
 	@mkdir -p $(TB_OBJ)
 	@echo "test-top: building the testbench"
@@ -41,7 +48,8 @@ $(TB_BIN): $(TB_RTL) $(TB_SV) $(addprefix $(TB_DIR)/,$(TB_CPP)) $(TB_HDRS) $(MOD
 
 tb-build: $(TB_BIN)
 
-test-top: $(TB_BIN)
+test-top: $(TB_BIN) $(TB_SLAVE_TEST)
+	$(TB_SLAVE_TEST)
 	python3 $(TB_DIR)/run_top.py --bin $(TB_BIN) --list dv/tests/test_list.txt --build $(TB_BUILD) \
 	  --jobs $(TB_JOBS) --seed $(TB_SEED)
 
