@@ -86,6 +86,14 @@ def _build_table():
     _define("vxtr", 1, 0x0D, "field")
     _define("vins", 1, 0x0E, "field")
 
+    # Packet queue
+    _define("rxpop", 1, 0x10, "queue_pop")
+    _define("rxstat", 1, 0x11, "queue_read")
+    _define("rxmeta", 1, 0x12, "queue_meta")
+    _define("txseg", 1, 0x13, "queue_stage")
+    _define("txmeta", 1, 0x14, "queue_pair")
+    _define("txpush", 1, 0x15, "queue_pair")
+
     for fn, name in enumerate(VECTOR_FUNCTIONS):
         _define("v" + name, 2, 0x01, "vop", fn)
         _define("v" + name + "i", 2, 0x02, "vopi", fn)
@@ -491,6 +499,37 @@ def _encode_vcupd(ops, op, fn, _):
             | _field(ops.register(1, "v"), 20, 16) | _field(ops.mask(2), 10, 8))
 
 
+# Packet queue
+def _queue(op, vd=0, va=0, vb=0, mk=0, half=0):
+    return _field(op, 31, 26) | _field(vd, 25, 21) | _field(va, 20, 16) | _field(vb, 15, 11) | _field(mk, 10, 8) | half
+
+
+def _encode_queue_pop(ops, op, fn, _):
+    ops.count(1, 2)
+    return _queue(op, vd=ops.register(0, "v"), mk=ops.mask(1))
+
+
+def _encode_queue_read(ops, op, fn, _):
+    ops.count(2, 3)
+    return _queue(op, vd=ops.register(0, "v"), va=ops.register(1, "v"), mk=ops.mask(2))
+
+
+def _encode_queue_meta(ops, op, fn, _):
+    ops.count(3, 4)
+    return _queue(op, vd=ops.register(0, "v"), va=ops.register(1, "v"), mk=ops.mask(3),
+                  half=ops.immediate(2, 0, 1))
+
+
+def _encode_queue_stage(ops, op, fn, _):
+    ops.count(1, 2)
+    return _queue(op, va=ops.register(0, "v"), mk=ops.mask(1))
+
+
+def _encode_queue_pair(ops, op, fn, _):
+    ops.count(2, 3)
+    return _queue(op, va=ops.register(0, "v"), vb=ops.register(1, "v"), mk=ops.mask(2))
+
+
 ENCODERS = {
     "alu": _encode_alu, "imm_signed": _encode_imm_signed, "imm_unsigned": _encode_imm_unsigned,
     "shift": _encode_shift, "lui": _encode_lui, "branch": _encode_branch,
@@ -503,6 +542,8 @@ ENCODERS = {
     "viota": _encode_viota, "vext": _encode_vext, "mlog": _encode_mlog, "mnot": _encode_mnot,
     "msetl": _encode_msetl, "mgetl": _encode_mgetl, "ccrc": _encode_ccrc, "csum": _encode_csum,
     "ccrcsum": _encode_ccrcsum, "cctx": _encode_cctx, "vcupd": _encode_vcupd,
+    "queue_pop": _encode_queue_pop, "queue_read": _encode_queue_read, "queue_meta": _encode_queue_meta,
+    "queue_stage": _encode_queue_stage, "queue_pair": _encode_queue_pair,
 }
 
 
@@ -995,6 +1036,11 @@ def disassemble_syllable(slot, syllable, pc=None):
         "mgetl": lambda: f"mgetl r{rd}, m{ra & 7}",
         "cctx": lambda: f"cctx ctx{(syllable >> 4) & 3}, {(syllable >> 21) & 15}, r{ra}, r{rb}",
         "vcupd": lambda: f"vcupd v{rd}, v{ra}, m{mk}",
+        "queue_pop": lambda: f"rxpop v{rd}, m{mk}",
+        "queue_read": lambda: f"{name} v{rd}, v{ra}, m{mk}",
+        "queue_meta": lambda: f"rxmeta v{rd}, v{ra}, {syllable & 1}, m{mk}",
+        "queue_stage": lambda: f"txseg v{ra}, m{mk}",
+        "queue_pair": lambda: f"{name} v{ra}, v{rb}, m{mk}",
     }
     return forms[fmt]()
 

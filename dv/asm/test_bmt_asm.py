@@ -60,6 +60,14 @@ HAND_ENCODINGS = [
     ("dbany m3, 10, 20", 0, 0, 0xA060A00A),
     ("dball.t m1, 0, 2", 5, 0, 0xA53FEFFB),
     ("dpop", 0, 0, 0xA8000000),
+    ("rxpop v3, m2", 0, 1, 0x40600200),
+    ("rxpop v31", 0, 1, 0x43E00000),
+    ("rxstat v1, v2, m7", 0, 1, 0x44220700),
+    ("rxmeta v4, v5, 1, m1", 0, 1, 0x48850101),
+    ("rxmeta v4, v5, 0", 0, 1, 0x48850000),
+    ("txseg v6, m3", 0, 1, 0x4C060300),
+    ("txmeta v7, v8, m4", 0, 1, 0x50074400),
+    ("txpush v9, v10, m5", 0, 1, 0x54095500),
 ]
 
 
@@ -210,6 +218,11 @@ def _random_operand_text(rng, fmt, name, pc):
         "ccrcsum": lambda: f"ccrcsum{rng.choice(['', '.z'])} {r()}, {r()}, {r()}, {r()}, ctx{rng.randrange(4)}",
         "cctx": lambda: f"cctx ctx{rng.randrange(4)}, {rng.randrange(16)}, {r()}, {r()}",
         "vcupd": lambda: f"vcupd {v()}, {v()}, {m()}",
+        "queue_pop": lambda: f"rxpop {v()}, {m()}",
+        "queue_read": lambda: f"{name} {v()}, {v()}, {m()}",
+        "queue_meta": lambda: f"rxmeta {v()}, {v()}, {rng.randrange(2)}, {m()}",
+        "queue_stage": lambda: f"txseg {v()}, {m()}",
+        "queue_pair": lambda: f"{name} {v()}, {v()}, {m()}",
     }
     return forms[fmt]()
 
@@ -242,7 +255,7 @@ def test_unknown_encodings():
     cases = [(0, 0x04000000 | 14), (0, 0x3F << 26), (1, 0x0D << 26), (1, (0x0E << 26) | (33 << 7)),
              (1, (0x0D << 26) | (63 << 7) | 5), (2, (0x01 << 26) | 13),
              (2, (0x01 << 26) | (3 << 6)), (2, (0x03 << 26) | 6), (2, (0x0C << 26) | 5),
-             (3, 0x04000000), (3, 0x04 << 26)]
+             (3, 0x04000000), (3, 0x04 << 26), (1, 0x16 << 26), (1, 0x17 << 26)]
     failures = []
     for slot, word in cases:
         try:
@@ -438,6 +451,9 @@ ERROR_CASES = [
     ("field_width_33", "vins v1, v2, 0, 33, m1", 1, "outside 1 to 32"),
     ("field_position", "vxtr v1, v2, 128, 8", 1, "outside 0 to 127"),
     ("field_base_scalar", "vxtr v1, r2, 0, 8", 1, "expected a v register"),
+    ("rxmeta_half", "rxmeta v1, v2, 2", 1, "outside 0 to 1"),
+    ("rxpop_scalar", "rxpop r1", 1, "expected a v register"),
+    ("txpush_operands", "txpush v1", 1, "expected 2 to 3 operands"),
 ]
 
 
