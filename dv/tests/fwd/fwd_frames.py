@@ -203,12 +203,16 @@ def write_frames(path, frames):
 
 
 def read_egress(path):
-    """Frames the testbench collected: metadata, error flag, bytes"""
+    """Frames the testbench collected, and the index of the first ingress frame they answer"""
     frames = []
+    first = 0
     with open(path) as source:
-        for line in source:
+        for number, line in enumerate(source):
             words = line.split()
+            if number == 0 and len(words) == 2 and words[0] == "from":
+                first = int(words[1])
+                continue
             if len(words) != 3:
                 raise ValueError(f"{path}: unparsed line {line.strip()[:60]}")
             frames.append({"meta": int(words[0], 16), "error": words[1] == "1", "data": bytes.fromhex(words[2])})
-    return frames
+    return first, frames

@@ -134,7 +134,7 @@ def compare_reference(egress, ingress):
     return faults, expected
 
 
-def run_one(test, binary, hex_path, build, seed):
+def run_one(test, binaries, hex_path, build, seed):
     name = test["name"]
     start = time.time()
     frames = make_frames(test)
@@ -143,9 +143,14 @@ def run_one(test, binary, hex_path, build, seed):
     fwd_frames.write_frames(frames_path, frames)
     if egress_path.exists():
         egress_path.unlink()
-    command = [str(binary), "--test", f"fwd.{name}", "--scenario", test["scenario"], "--program", str(hex_path),
-               "--source", str(PROGRAM), "--seed", str(seed)]
+    if test["scenario"] == "model":
+        command = [str(binaries["model"]), str(hex_path), str(frames_path), str(egress_path),
+                   test["options"].get("steps", "5000000")]
+    else:
+        command = [str(binaries["testbench"]), "--test", f"fwd.{name}", "--scenario", test["scenario"], "--program",
+                   str(hex_path), "--source", str(PROGRAM), "--seed", str(seed)]
     environment = dict(os.environ, BMT_FWD_FRAMES=str(frames_path), BMT_FWD_EGRESS=str(egress_path))
+    environment["BMT_FWD_EXPECT"] = str(sum(1 for frame in frames if fwd_frames.forward(frame) is not None))
     for key, value in test["options"].items():
         environment[f"BMT_FWD_{key.upper()}"] = value
     try:
@@ -170,8 +175,8 @@ def run_one(test, binary, hex_path, build, seed):
     # Egress against scapy's expectation and tshark, for scenarios that keep every frame
     if not faults and test["options"].get("reference", "1") == "1":
         try:
-            egress = fwd_frames.read_egress(egress_path)
-            reference_faults, expected = compare_reference(egress, frames)
+            first, egress = fwd_frames.read_egress(egress_path)
+            reference_faults, expected = compare_reference(egress, frames[first:])
             faults += reference_faults
             tshark_faults, summary = tshark_check(build, name, egress, expected)
             faults += tshark_faults
@@ -184,7 +189,8 @@ def run_one(test, binary, hex_path, build, seed):
 
 def main():
     parser = argparse.ArgumentParser(description="Runs the forwarding and traffic tests.")
-    parser.add_argument("--bin", required=True)
+    parser.add_argument("--bin", help="top-level testbench")
+    parser.add_argument("--model", help="forwarding runner of the reference model")
     parser.add_argument("--list", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--group", default="ci")
@@ -192,15 +198,17 @@ def main():
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--only", nargs="*")
     args = parser.parse_args()
-    binary = Path(args.bin).resolve()
-    if not binary.exists():
-        print(f"test-fwd: testbench {binary} is missing")
-        return 2
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     tests = [test for test in read_list(args.list) if test["group"] == args.group]
     if args.only:
         tests = [test for test in tests if test["name"] in args.only]
+    binaries = {"testbench": Path(args.bin or "").resolve(), "model": Path(args.model or "").resolve()}
+    for test in tests:
+        role = "model" if test["scenario"] == "model" else "testbench"
+        if not (getattr(args, "bin" if role == "testbench" else "model") and binaries[role].is_file()):
+            print(f"test-fwd: {test['name']} needs the {role} binary, which is missing")
+            return 2
     shutil.copy(PROGRAM, build / PROGRAM.name)
     try:
         hex_path, bundles = assemble(build / PROGRAM.name)
@@ -212,7 +220,7 @@ def main():
 
     done = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, test, binary, hex_path, build, args.seed) for test in tests]
+        futures = [pool.submit(run_one, test, binaries, hex_path, build, args.seed) for test in tests]
         for future in concurrent.futures.as_completed(futures):
             test = future.result()
             done.append(test)
