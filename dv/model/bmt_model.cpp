@@ -6,6 +6,7 @@
 #include <cstring>
 
 #include "bmt_model_internal.h"
+#include "bmt_model_pktq.h"
 
 namespace bmt {
 
@@ -150,9 +151,16 @@ struct Model::State {
 
 // Construction and reset
 Model::Model(const Config& config)
-    : dmem_(config.dmem_bytes, 0), imem_(kImemBundles, Bundle{}), config_(config), state_(new State) {}
+    : dmem_(config.dmem_bytes, 0),
+      imem_(kImemBundles, Bundle{}),
+      config_(config),
+      state_(new State),
+      packet_(new PacketQueue(&dmem_, config.dmem_bytes / 2)) {}
 
-Model::~Model() { delete state_; }
+Model::~Model() {
+  delete state_;
+  delete packet_;
+}
 
 // Keep the doorbells, which belong to the host port and survive the core reset
 void Model::reset() {
@@ -161,6 +169,7 @@ void Model::reset() {
   *state_ = State{};
   state_->db_h2c = db_h2c;
   state_->db_c2h = db_c2h;
+  packet_->reset();
 }
 
 // Memories
@@ -278,6 +287,8 @@ StepResult Model::step() {
     if (op1 >= kLb && op1 <= kLw) info.dests.push_back({RegWrite::Kind::kScalar, field(syl1, 25, 21)});
     const bool vector_dest = op1 == kVld || op1 == kVldg || (op1 == kVxtr && !info.illegal);
     if (vector_dest) info.dests.push_back({RegWrite::Kind::kVector, field(syl1, 25, 21)});
+    if (PacketQueue::known(op1)) info.illegal = false;
+    if (PacketQueue::writes_vd(op1)) info.dests.push_back({RegWrite::Kind::kVector, field(syl1, 25, 21)});
   }
   {
     SlotInfo& info = slots[2];
@@ -593,6 +604,13 @@ StepResult Model::step() {
     } else if (op1 == kVins) {
       field_insert(syl1, field_base1, s.vregs[rd], mask1, s.exec, &dmem_);
     }
+  }
+
+  // Slot 1: packet queue
+  if (PacketQueue::known(op1)) {
+    Vec value = s.vregs[field(syl1, 25, 21)];
+    packet_->execute(syl1, s.vregs[field(syl1, 20, 16)], s.vregs[field(syl1, 15, 11)], mask1, s.exec, &value);
+    if (PacketQueue::writes_vd(op1)) writes.push_back(vector_write(field(syl1, 25, 21), value));
   }
 
   // Slot 2: vector ALU and permute

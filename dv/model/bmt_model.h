@@ -79,6 +79,8 @@ struct DivEntry {
   }
 };
 
+class PacketQueue;
+
 struct Config {
   uint32_t dmem_bytes = 262144;
   bool lookaside = false;
@@ -130,6 +132,9 @@ class Model {
   uint32_t db_c2h() const;
   void host_clear_db_c2h(uint32_t bits);
 
+  // Packet port state behind the queue instructions
+  PacketQueue& packet_queue() { return *packet_; }
+
  private:
   struct State;
   std::vector<uint8_t> dmem_;
@@ -143,6 +148,7 @@ class Model {
 
  private:
   State* state_;
+  PacketQueue* packet_;
 };
 
 // Reference CRC over a byte string, bit by bit, in the parametrized model

@@ -3,8 +3,8 @@
 MODEL_DIR := dv/model
 MODEL_BUILD := $(BUILD_DIR)/model
 MODEL_SRCS := $(MODEL_DIR)/bmt_model.cpp $(MODEL_DIR)/bmt_model_vector.cpp $(MODEL_DIR)/bmt_model_crc.cpp \
-              $(MODEL_DIR)/bmt_model_field.cpp $(MODEL_DIR)/bmt_model_lanes.cpp
-MODEL_HDRS := $(MODEL_DIR)/bmt_model.h $(MODEL_DIR)/bmt_model_internal.h
+              $(MODEL_DIR)/bmt_model_field.cpp $(MODEL_DIR)/bmt_model_lanes.cpp $(MODEL_DIR)/bmt_model_pktq.cpp
+MODEL_HDRS := $(MODEL_DIR)/bmt_model.h $(MODEL_DIR)/bmt_model_internal.h $(MODEL_DIR)/bmt_model_pktq.h
 MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(MODEL_DIR)
 
 .PHONY: test-model model-run
@@ -15,7 +15,7 @@ $(MODEL_BUILD)/test_model: $(MODEL_DIR)/test_model.cpp $(MODEL_SRCS) $(MODEL_HDR
 
 $(MODEL_BUILD)/bmt_run: $(MODEL_DIR)/bmt_run.cpp $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(MODEL_BUILD)
-	g++ $(MODEL_CXXFLAGS) -o $@ $(MODEL_DIR)/bmt_run.cpp $(MODEL_SRCS)
+	g++ $(MODEL_CXXFLAGS) -o $@ $(MODEL_DIR)/bmt_run.cpp $(MODEL_SRCS) -lz
 
 model-run: $(MODEL_BUILD)/bmt_run
 

@@ -13,6 +13,7 @@
 
 #include "bmt_model.h"
 #include "bmt_model_internal.h"
+#include "bmt_model_pktq.h"
 
 using bmt::Bundle;
 using bmt::Fault;
@@ -1668,7 +1669,9 @@ TEST(illegal_encodings) {
   for (uint32_t syllable : slot0) EXPECT_FAULT(core.one(B(syllable)), Fault::kIllegal, 0);
   for (unsigned op = 0x2B; op <= 0x2F; ++op) EXPECT_FAULT(core.one(B(op << 26)), Fault::kIllegal, 0);
   EXPECT_EQ(core.one(B(0x035C8437u & 0x03FFFFFFu)).fault, Fault::kNone);
-  for (unsigned op = 0x0D; op < 0x40; ++op) EXPECT_FAULT(core.one(B(0, op << 26)), Fault::kIllegal, 1);
+  for (unsigned op = 0x0D; op < 0x40; ++op) {
+    if (!bmt::PacketQueue::known(op)) EXPECT_FAULT(core.one(B(0, op << 26)), Fault::kIllegal, 1);
+  }
   const std::vector<uint32_t> slot2 = {0x0Fu << 26,
                                        0x3Fu << 26,
                                        vec(0x01, 1, 1, 1, 0, 0, 13),
@@ -1802,6 +1805,195 @@ TEST(random_bundle_properties) {
     if (core.model.loop_depth() > 0) core.model.reset();
   }
   EXPECT(faults > 300 && commits > 300);
+}
+
+
+// Packet port: frames with a good FCS, queue syllables and the egress frames they make
+bmt::IngressFrame good_frame(size_t length, uint8_t seed, uint64_t meta = 0) {
+  bmt::IngressFrame frame;
+  for (size_t index = 0; index + 4 < length; ++index) {
+    frame.bytes.push_back(static_cast<uint8_t>(seed + 7 * index));
+  }
+  const uint32_t fcs = static_cast<uint32_t>(crc32(0, frame.bytes.data(), static_cast<uInt>(frame.bytes.size())));
+  for (unsigned byte = 0; byte < 4; ++byte) frame.bytes.push_back(static_cast<uint8_t>(fcs >> (8 * byte)));
+  frame.meta = meta;
+  return frame;
+}
+
+uint32_t queue(unsigned op, unsigned vd, unsigned va, unsigned vb, unsigned mk, unsigned half = 0) {
+  return (op << 26) | (vd << 21) | (va << 16) | (vb << 11) | (mk << 8) | half;
+}
+
+uint32_t lane_of(const Model& model, unsigned vreg, unsigned lane) { return bmt::get_lane(model.vreg(vreg), lane); }
+
+TEST(packet_placement) {
+  Core core;
+  auto& port = core.model.packet_queue();
+  constexpr uint32_t kBase = 131072;
+
+  // Skew 64 x ((k / 8) mod 2) + 8 x (k mod 8) past a 128-byte boundary
+  const size_t lengths[] = {60, 129, 64, 65, 1518, 61, 200, 128, 9216, 100};
+  uint32_t expect = kBase;
+  for (unsigned k = 0; k < 10; ++k) {
+    EXPECT_EQ(port.next_start(), expect);
+    EXPECT(port.arrive(good_frame(lengths[k], uint8_t(k)), 10 + k).empty());
+    port.finish(10 + k);
+    const uint32_t end = expect + uint32_t(lengths[k]);
+    expect = ((end + 127) & ~127u) + 64 * (((k + 1) / 8) % 2) + 8 * ((k + 1) % 8);
+  }
+
+  // Every word holding a kept byte is written, the rest of the last word as zero
+  const bmt::IngressFrame second = good_frame(129, 1);
+  const uint32_t start1 = kBase + 128 + 8;
+  EXPECT_EQ(core.peek(kBase + 1), 7);
+  EXPECT_EQ(core.peek(start1 + 128), second.bytes[128]);
+  EXPECT_EQ(core.peek(start1 + 129) | core.peek(start1 + 130) | core.peek(start1 + 131), 0);
+
+  // No wrap: a start with fewer than 9,216 bytes to the end goes to the base plus skew
+  Core wrap;
+  auto& ring = wrap.model.packet_queue();
+  unsigned k = 0;
+  uint32_t previous = 0;
+  while (k < 40 && ring.next_start() >= previous) {
+    previous = ring.next_start();
+    EXPECT(ring.arrive(good_frame(9000, uint8_t(k)), k).empty());
+    ring.finish(k);
+    ++k;
+  }
+  EXPECT(k > 8 && k < 40);
+  EXPECT(((previous + 9000 + 127) & ~127u) + 64 * ((k / 8) % 2) + 8 * (k % 8) + 9216 > 262144);
+  EXPECT_EQ(ring.next_start(), kBase + 64 * ((k / 8) % 2) + 8 * (k % 8));
+
+  // Refused while the ring space is held: the frame at the base is not released
+  EXPECT(!ring.arrive(good_frame(60, 1), 100).empty());
+}
+
+TEST(packet_status_and_rx) {
+  Core core;
+  auto& port = core.model.packet_queue();
+  bmt::IngressFrame bad = good_frame(100, 3, 0x1122334455667788ull);
+  bad.bytes[10] ^= 1;
+  bmt::IngressFrame upstream = good_frame(64, 4, 0xFFull);
+  upstream.error = true;
+  bmt::IngressFrame longest = good_frame(9300, 5);
+  port.arrive(bad, 1);
+  port.finish(2);
+  port.arrive(upstream, 3);
+  port.finish(3);
+  port.arrive(longest, 4);
+
+  // rxpop with three frames and four active lanes, lane 2 masked off
+  core.model.set_mreg(1, 0x0000000000001011ull | (1ull << 12));
+  core.one(B(0, queue(0x10, 2, 0, 0, 1)));
+  EXPECT_EQ(lane_of(core.model, 2, 0), 0x80000000u | 131072u);
+  EXPECT_EQ(lane_of(core.model, 2, 1), 0x80000000u | (1u << 18) | (131072u + 128 + 8));
+  EXPECT_EQ(lane_of(core.model, 2, 3), 0x80000000u | (2u << 18) | (131072u + 256 + 16));
+  core.model.set_mreg(2, 0x1);
+  core.one(B(0, queue(0x10, 3, 0, 0, 2)));
+  EXPECT_EQ(lane_of(core.model, 3, 0), 0u);
+
+  // Status words: length, FCS_BAD, UPSTREAM, TRUNCATED, number, tlast
+  core.one(B(0, queue(0x11, 4, 2, 0, 0)));
+  EXPECT_EQ(lane_of(core.model, 4, 0), 0x80000000u | 100 | (1u << 14));
+  EXPECT_EQ(lane_of(core.model, 4, 1), 0x80000000u | (1u << 18) | 64 | (1u << 15));
+  EXPECT_EQ(lane_of(core.model, 4, 3), (2u << 18));
+  port.finish(5);
+  core.one(B(0, queue(0x11, 4, 2, 0, 0)));
+  EXPECT_EQ(lane_of(core.model, 4, 3), 0x80000000u | (2u << 18) | 9216 | (1u << 16));
+
+  // Metadata halves; bit 0 reads as zero for a one-beat frame
+  core.one(B(0, queue(0x12, 5, 2, 0, 0, 1)));
+  EXPECT_EQ(lane_of(core.model, 5, 0), 0x11223344u);
+  core.one(B(0, queue(0x12, 5, 2, 0, 0, 0)));
+  EXPECT_EQ(lane_of(core.model, 5, 0), 0x55667788u);
+  EXPECT_EQ(lane_of(core.model, 5, 1), 0xFEu);
+}
+
+TEST(packet_egress) {
+  Core core;
+  auto& port = core.model.packet_queue();
+  port.arrive(good_frame(200, 9, 0xABCDull), 1);
+  port.finish(2);
+  bmt::IngressFrame bad = good_frame(80, 10);
+  bad.error = true;
+  port.arrive(bad, 3);
+  port.finish(4);
+  const uint32_t start0 = 131072;
+  const uint32_t start1 = 131072 + 256 + 8;
+  std::vector<uint8_t> header = {0xDE, 0xAD, 0xBE, 0xEF, 0x01};
+  core.poke(0x100, header);
+
+  // Lane 0: end kind 1 from byte 14, staged header first, FCS appended, release
+  // Lane 1: frame 1 whole (kind 2) with staged metadata, no FCS
+  // Lane 2: kind 0, 10 bytes of frame 0, staged segment second, FCS of a good frame
+  // Lane 3: kind 3 without a segment, a drop
+  Vec a{}, b{}, seg{}, meta_lo{}, meta_hi{};
+  bmt::set_lane(seg, 0, 0x100 | (5u << 18));
+  bmt::set_lane(seg, 2, 0x100 | (2u << 18));
+  bmt::set_lane(meta_lo, 1, 0x12345678);
+  bmt::set_lane(meta_hi, 1, 0x9ABCDEF0);
+  bmt::set_lane(a, 0, (start0 + 14) | (0u << 18) | (1u << 26) | (1u << 28) | (1u << 31));
+  bmt::set_lane(b, 0, 1u << 14);
+  bmt::set_lane(a, 1, start1 | (1u << 18) | (2u << 26) | (1u << 30));
+  bmt::set_lane(a, 2, start0 | (0u << 18) | (0u << 26) | (1u << 28) | (1u << 31));
+  bmt::set_lane(b, 2, 10);
+  bmt::set_lane(a, 3, (1u << 18) | (3u << 26) | (1u << 29));
+  core.model.set_vreg(1, seg);
+  core.model.set_vreg(2, meta_lo);
+  core.model.set_vreg(3, meta_hi);
+  core.model.set_vreg(4, a);
+  core.model.set_vreg(5, b);
+  core.one(B(0, queue(0x13, 0, 1, 0, 0)));
+  core.one(B(0, queue(0x14, 0, 2, 3, 0)));
+  core.model.set_mreg(1, 0x1111);
+  core.one(B(0, queue(0x15, 0, 4, 5, 1)));
+
+  EXPECT_EQ(port.egress.size(), 3);
+  if (port.egress.size() != 3) return;
+  std::vector<uint8_t> ring(200);
+  core.model.read_dmem(start0, ring.data(), ring.size());
+  std::vector<uint8_t> first = header;
+  first.insert(first.end(), ring.begin() + 14, ring.end() - 4);
+  const uint32_t fcs = static_cast<uint32_t>(crc32(0, first.data(), static_cast<uInt>(first.size())));
+  for (unsigned byte = 0; byte < 4; ++byte) first.push_back(static_cast<uint8_t>(fcs >> (8 * byte)));
+  EXPECT(port.egress[0].bytes == first);
+  EXPECT_EQ(port.egress[0].meta, 0xABCD);
+  EXPECT(!port.egress[0].error);
+
+  EXPECT_EQ(port.egress[1].bytes.size(), 80);
+  EXPECT_EQ(port.egress[1].meta, 0x9ABCDEF012345678ull);
+  EXPECT(port.egress[1].error);
+
+  std::vector<uint8_t> third(ring.begin(), ring.begin() + 10);
+  third.push_back(0xDE);
+  third.push_back(0xAD);
+  const uint32_t third_fcs = static_cast<uint32_t>(crc32(0, third.data(), static_cast<uInt>(third.size())));
+  EXPECT_EQ(port.egress[2].bytes.size(), 16);
+  EXPECT_EQ(port.egress[2].bytes[12] | port.egress[2].bytes[13] << 8 | port.egress[2].bytes[14] << 16 |
+                uint32_t(port.egress[2].bytes[15]) << 24,
+            third_fcs);
+
+  // The drop released frames 0 and 1; a status read returns zero once that is certain
+  EXPECT_EQ(port.frames_held(), 0);
+
+  // A bad frame's appended FCS is inverted
+  const uint32_t start2 = port.next_start();
+  port.arrive(bad, 10);
+  port.finish(11);
+  Vec a2{};
+  bmt::set_lane(a2, 0, start2 | (2u << 18) | (2u << 26) | (1u << 28));
+  core.model.set_vreg(6, a2);
+  core.model.set_mreg(2, 0x1);
+  core.one(B(0, queue(0x15, 0, 6, 5, 2)));
+  EXPECT_EQ(port.egress.size(), 4);
+  if (port.egress.size() != 4) return;
+  const auto& sent = port.egress[3].bytes;
+  EXPECT_EQ(sent.size(), 84);
+  const uint32_t body = static_cast<uint32_t>(crc32(0, sent.data(), static_cast<uInt>(sent.size() - 4)));
+  const uint32_t appended = sent[sent.size() - 4] | sent[sent.size() - 3] << 8 | sent[sent.size() - 2] << 16 |
+                            uint32_t(sent[sent.size() - 1]) << 24;
+  EXPECT_EQ(appended, ~body);
+  EXPECT(port.egress[3].error);
 }
 
 }  // namespace

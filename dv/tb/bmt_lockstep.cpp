@@ -4,6 +4,7 @@
 
 #include <sstream>
 
+#include "bmt_model_pktq.h"
 #include "bmt_tb_util.h"
 
 namespace bmt_tb {
@@ -15,6 +16,8 @@ const char* const kFaultNames[] = {"NONE", "ILLEGAL", "CONFLICT", "RANGE",
 const char* const kPortNames[] = {"slot 0", "load-store", "vector ALU", "CRC result 0",
                                   "CRC result 1"};
 constexpr unsigned kOpDbrd = 0x21;
+// Checker cycles from a commit event back to the earliest cycle its queue command can act in
+constexpr uint64_t kRxCommitMargin = 3;
 
 std::string vec_text(const bmt::Vec& vec, uint64_t valid) {
   std::ostringstream text;
@@ -92,6 +95,7 @@ void Lockstep::consume(std::vector<TraceEvent>& events, uint64_t cycle) {
       }
       continue;
     }
+    event.cycle = cycle;
     backlog_.push_back(event);
   }
 
@@ -139,10 +143,42 @@ bool Lockstep::dbrd_blocked(size_t position) {
   return true;
 }
 
+// An rx queue instruction answers from the frames that had arrived when the
+// port performed it, somewhere between its commit and its register write.
+// The commit is held until that write shows, and the model is given the
+// window and the design's answer; it checks the answer against the arrival
+// and release times inside the window, and takes it where both are allowed.
+bool Lockstep::rx_blocked(size_t position) {
+  uint32_t syllable = model_.read_imem(model_.issue_pc())[1];
+  if (!bmt::PacketQueue::writes_vd(syllable >> 26)) return false;
+  unsigned vd = (syllable >> 21) & 31;
+
+  size_t earlier = vreg_queue_[vd].size();
+  for (size_t index = position + 1; index < backlog_.size(); ++index) {
+    const TraceEvent& event = backlog_[index];
+    if (event.kind != TraceEvent::Kind::kVreg || event.b != vd) continue;
+    if (earlier > 0) {
+      --earlier;
+      continue;
+    }
+    bmt::RxWindow window;
+    window.valid = true;
+    window.earliest = backlog_[position].cycle > kRxCommitMargin ? backlog_[position].cycle - kRxCommitMargin : 0;
+    window.latest = event.cycle - 1;
+    window.design = vreg_shadow_[vd];
+    for (unsigned byte = 0; byte < 64; ++byte) {
+      if (event.mask >> byte & 1) window.design[byte] = event.vec[byte];
+    }
+    model_.packet_queue().set_window(window);
+    return false;
+  }
+  return true;
+}
+
 bool Lockstep::try_process(const TraceEvent& event) {
   switch (event.kind) {
     case TraceEvent::Kind::kCommit:
-      if (dbrd_blocked(0)) return false;
+      if (dbrd_blocked(0) || rx_blocked(0)) return false;
       on_commit(event);
       break;
     case TraceEvent::Kind::kFault:
@@ -179,6 +215,12 @@ void Lockstep::on_commit(const TraceEvent& event) {
   check(event.a == model_pc, "commit: design committed PC " + std::to_string(event.a) +
                                  ", model is at PC " + std::to_string(model_pc) + where());
   bmt::StepResult result = step_model();
+  std::string& note = model_.packet_queue().note;
+  if (!note.empty()) {
+    std::string text = note;
+    note.clear();
+    fail("packet port at PC " + std::to_string(event.a) + ": " + text + where());
+  }
   check(result.fault == bmt::Fault::kNone,
         "commit: design committed PC " + std::to_string(event.a) + ", model faults there with " +
             fault_name(static_cast<unsigned>(result.fault)) + " in slot " +

@@ -61,6 +61,7 @@ class Lockstep {
   bmt::StepResult step_model();
   void push_writes(const bmt::StepResult& result);
   bool dbrd_blocked(size_t position);
+  bool rx_blocked(size_t position);
   std::string where() const;
 
   bmt::Model& model_;

@@ -1,4 +1,4 @@
-// Memory master peer and stream peers
+// Memory master peer
 
 #include "bmt_mem_slave.h"
 
@@ -90,20 +90,6 @@ void MemSlave::reset() {
   ar_.clear();
   b_.clear();
   bvalid_ = rvalid_ = false;
-}
-
-void StreamPeers::drive(DutInputs& in) {
-  in.rx_tvalid = false;
-  in.rx_tlast = false;
-  in.rx_tkeep = 0;
-  in.rx_tuser = 0;
-  in.tx_tready = rng_.percent(tready_pct);
-}
-
-void StreamPeers::update(const DutOutputs& out, uint64_t cycle) {
-  // No frame is offered, so no transmit descriptor exists and egress must stay idle
-  check(!out.tx_tvalid, "egress: tx_tvalid high at cycle " + std::to_string(cycle) +
-                            " with no frame queued for transmit");
 }
 
 }  // namespace bmt_tb

@@ -1,4 +1,4 @@
-// Memory master peer and stream peers
+// Memory master peer
 
 #pragma once
 
@@ -39,20 +39,6 @@ class MemSlave {
   bool awready_ = false, wready_ = false, arready_ = false;
   bool bvalid_ = false, rvalid_ = false;
   DutInputs driven_{};
-};
-
-// Ingress held idle and egress sunk with random ready; no frame is offered,
-// so tx_tvalid must stay low.
-class StreamPeers {
- public:
-  explicit StreamPeers(Rng& rng) : rng_(rng) {}
-  void drive(DutInputs& in);
-  void update(const DutOutputs& out, uint64_t cycle);
-
-  unsigned tready_pct = 70;
-
- private:
-  Rng& rng_;
 };
 
 }  // namespace bmt_tb

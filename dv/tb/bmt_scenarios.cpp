@@ -2,6 +2,8 @@
 
 #include "bmt_scenarios.h"
 
+#include "bmt_pkt_scenarios.h"
+
 #include <algorithm>
 #include <functional>
 #include <iostream>
@@ -750,6 +752,8 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"power_up", scenario_power_up},     {"halt_resume", scenario_halt_resume},
       {"halts", scenario_halts},           {"div_debug", scenario_div_debug},
       {"core_reset_div", scenario_core_reset_div},
+      {"packet", scenario_packet},         {"packet_core_reset", scenario_packet_core_reset},
+      {"packet_block_reset", scenario_packet_block_reset},
   };
   auto it = table.find(name);
   check(it != table.end(), "testbench: unknown scenario " + name);

@@ -114,6 +114,9 @@ void SimAdapter::sample(DutOutputs& out) {
   out.mem_rready = top->mem_rready;
 
   out.rx_tready = top->rx_tready;
+  for (unsigned i = 0; i < out.tx_tdata.size(); ++i) out.tx_tdata[i] = top->tx_tdata[i];
+  out.tx_tkeep = top->tx_tkeep;
+  out.tx_tuser = top->tx_tuser;
   out.tx_tvalid = top->tx_tvalid;
   out.tx_tlast = top->tx_tlast;
   out.irq = top->irq;

@@ -82,6 +82,9 @@ struct DutOutputs {
   bool mem_rready = false;
 
   bool rx_tready = false;
+  Wide512 tx_tdata{};
+  uint64_t tx_tkeep = 0;
+  uint64_t tx_tuser = 0;
   bool tx_tvalid = false;
   bool tx_tlast = false;
 

@@ -158,6 +158,7 @@ Testbench::Testbench(const Options& opts)
       watchdog(opts.watchdog) {
   sim_.reset(new SimAdapter({}, static_cast<uint32_t>(opts.seed)));
   host.backpressure = backpressure_level(opts.backpressure);
+  streams.model = &model;
   trace_events().clear();
 }
 
@@ -169,6 +170,7 @@ void Testbench::set_rst_n(bool level) {
   if (!level) {
     host.reset();
     mem.reset();
+    if (rst_n_) streams.peer_reset();
     running_ = false;
   }
   if (level && !rst_n_) since_release_ = 0;
@@ -230,6 +232,10 @@ void Testbench::tick(unsigned cycles) {
     }
     note_measures(trace_events());
     lockstep.consume(trace_events(), cycle_);
+    if (lockstep.in_core_reset() != core_reset_seen_) {
+      core_reset_seen_ = lockstep.in_core_reset();
+      streams.core_reset(core_reset_seen_, cycle_ - 1);
+    }
 
     // End a run on halt, fault, breakpoint or step
     if (lockstep.last_run_event &
@@ -588,6 +594,7 @@ void Testbench::finish(const Program& program, const std::string& expect_overrid
   const std::string& expect = expect_override.empty() ? program.expect : expect_override;
   uint64_t value = wait_halted();
   tick(4);
+  wait_egress();
   std::string pending = lockstep.undrained();
   check(pending.empty(), "register writes expected but never seen:" + pending);
 
@@ -627,6 +634,13 @@ void Testbench::finish(const Program& program, const std::string& expect_overrid
                                                hex(model.exec(), 4));
     compare_divergence("end of program");
   }
+}
+
+// Let egress send every frame the model expects, then check the stream peers
+void Testbench::wait_egress(uint64_t limit) {
+  uint64_t start = cycle_;
+  while (streams.tx_busy() && cycle_ - start < limit) tick();
+  streams.final_check();
 }
 
 // Interrupt causes of the run that ended, then the pin, then clearing

@@ -13,6 +13,7 @@
 #include "bmt_mem_slave.h"
 #include "bmt_model.h"
 #include "bmt_sim_adapter.h"
+#include "bmt_stream_peers.h"
 
 namespace bmt_tb {
 
@@ -142,6 +143,7 @@ class Testbench {
   void halt();
   uint64_t wait_halted(uint64_t limit = 200000);
   void finish(const Program& program, const std::string& expect_override = "");
+  void wait_egress(uint64_t limit = 200000);
   void check_irq(bool halted_by_instr, bool faulted);
   void compare_dmem(uint32_t addr, uint32_t len);
   void expect_model_bytes(const std::vector<uint64_t>& words, uint32_t addr, const std::string& what);
@@ -188,6 +190,7 @@ class Testbench {
   unsigned since_release_ = 0;
   uint64_t cycle_ = 0;
   bool running_ = false;
+  bool core_reset_seen_ = false;
 };
 
 }  // namespace bmt_tb

@@ -18,6 +18,7 @@ struct TraceEvent {
   uint64_t mask = 0;  // vreg byte enables, mreg bit enables
   uint64_t mdata = 0;  // mreg data
   std::array<uint8_t, 64> vec{};
+  uint64_t cycle = 0;  // testbench cycle in which the checker took the event
 };
 
 // Events collected during one clock edge

@@ -12,7 +12,8 @@ TB_CHECK_LISTS := $(wildcard rtl/check/*_chk.f)
 TB_RTL := $(call flat_list,rtl/bmt_inline.f) $(foreach list,$(TB_CHECK_LISTS),$(call flat_list,$(list)))
 TB_SV := $(TB_DIR)/bmt_trace_probe.sv $(TB_DIR)/bmt_trace_bind.sv
 TB_CPP := bmt_tb_main.cpp bmt_testbench.cpp bmt_scenarios.cpp bmt_lockstep.cpp \
-          bmt_host_driver.cpp bmt_mem_slave.cpp bmt_trace_dpi.cpp bmt_sim_adapter.cpp
+          bmt_host_driver.cpp bmt_mem_slave.cpp bmt_trace_dpi.cpp bmt_sim_adapter.cpp \
+          bmt_stream_peers.cpp bmt_pkt_scenarios.cpp
 TB_HDRS := $(wildcard $(TB_DIR)/*.h)
 
 # Random initial state comes from the seed given to the simulator at run time.
@@ -26,7 +27,7 @@ TB_VFLAGS := --cc --exe --build -j $(TB_BUILD_JOBS) --assert --x-assign unique -
              --top-module bmt_dsp_inline --Mdir $(TB_OBJ) -o bmt_tb \
              --output-split $(TB_SPLIT) --output-split-cfuncs $(TB_SPLIT) \
              -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(TB_OPT)" \
-             -CFLAGS "-std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath $(MODEL_DIR))"
+             -CFLAGS "-std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath $(MODEL_DIR))" -LDFLAGS -lz
 
 .PHONY: test-top tb-build
 

@@ -1,0 +1,200 @@
+// Packet port scenarios
+
+#include "bmt_pkt_scenarios.h"
+
+#include <iostream>
+
+namespace bmt_tb {
+
+namespace {
+
+constexpr uint64_t kArrivalLimit = 200000;
+
+bmt::IngressFrame make_frame(Testbench& tb, const std::vector<std::string>& args) {
+  check(!args.empty(), "testbench: ;! frame needs a length");
+  const size_t length = parse_number(args[0]);
+  check(length >= 1, "testbench: ;! frame length must be at least 1");
+  bmt::IngressFrame frame;
+  std::string fill = "random";
+  bool bad_fcs = false;
+  for (size_t index = 1; index < args.size(); ++index) {
+    const std::string& word = args[index];
+    if (word.rfind("meta=", 0) == 0) {
+      frame.meta = parse_number(word.substr(5));
+    } else if (word == "error") {
+      frame.error = true;
+    } else if (word == "badfcs") {
+      bad_fcs = true;
+    } else if (word.rfind("fill=", 0) == 0) {
+      fill = word.substr(5);
+    } else {
+      check(word.rfind("gap=", 0) == 0, "testbench: unknown ;! frame option " + word);
+    }
+  }
+
+  // Payload, then the FCS as zlib computes it, least significant byte first
+  const size_t body = length > 4 ? length - 4 : 0;
+  for (size_t index = 0; index < body; ++index) {
+    if (fill == "ramp") {
+      frame.bytes.push_back(static_cast<uint8_t>(index));
+    } else if (fill == "zero") {
+      frame.bytes.push_back(0);
+    } else {
+      check(fill == "random", "testbench: unknown ;! frame fill " + fill);
+      frame.bytes.push_back(static_cast<uint8_t>(tb.rng.next()));
+    }
+  }
+  uint32_t fcs = bmt::ethernet_crc(frame.bytes.data(), frame.bytes.size());
+  if (bad_fcs) fcs ^= 0x00010000;
+  for (unsigned byte = 0; byte < 4 && frame.bytes.size() < length; ++byte) {
+    frame.bytes.push_back(static_cast<uint8_t>(fcs >> (8 * byte)));
+  }
+  return frame;
+}
+
+// Stream settings of the source
+void configure(Testbench& tb, const Program& program) {
+  tb.streams.tready_pct = static_cast<unsigned>(program.number("tx_ready_pct", 100));
+  tb.streams.rx_valid_pct = static_cast<unsigned>(program.number("rx_valid_pct", 100));
+  auto interval = program.directive("rx_interval");
+  tb.streams.rx_interval = interval.empty() ? 0.0 : std::stod(interval[0]);
+}
+
+void offer_all(Testbench& tb, const std::vector<std::pair<bmt::IngressFrame, unsigned>>& frames) {
+  for (const auto& frame : frames) tb.streams.offer(frame.first, frame.second);
+}
+
+// Tick until every offered frame is taken whole
+void wait_arrival(Testbench& tb, const std::string& when) {
+  uint64_t start = tb.cycle();
+  while (!tb.streams.rx_idle()) {
+    check(tb.cycle() - start < kArrivalLimit, "ingress did not take every frame " + when + ": " +
+                                                  std::to_string(tb.streams.rx_finished()) + " of " +
+                                                  std::to_string(tb.streams.rx_offered()) + " taken whole");
+    tb.tick();
+  }
+}
+
+void report(Testbench& tb) {
+  std::cout << "  frames: " << tb.streams.rx_offered() << " offered, " << tb.streams.rx_taken()
+            << " first beats taken, " << tb.streams.rx_tready_low << " cycles with rx_tready low, "
+            << tb.streams.tx_matched() << " egress frames matched the model" << std::endl;
+}
+
+// Tick until the given cycles have passed since ingress took the first beat of a frame
+void wait_into_frame(Testbench& tb, size_t frame, uint64_t offset) {
+  uint64_t start = tb.cycle();
+  while (tb.streams.rx_taken() <= frame || tb.cycle() - tb.streams.rx_first_cycles()[frame] < offset) {
+    check(tb.cycle() - start < kArrivalLimit, "ingress never reached frame " + std::to_string(frame));
+    tb.tick();
+  }
+}
+
+// Run the program with its frames until ";! reset_at FRAME CYCLES" is reached
+void run_into_frame(Testbench& tb, const Program& program) {
+  tb.block_reset();
+  configure(tb, program);
+  auto frames = program_frames(tb, program);
+  tb.setup(program);
+  auto at = program.directive("reset_at");
+  check(at.size() == 2, "testbench: ;! reset_at needs a frame index and a cycle offset into it");
+  tb.run();
+  offer_all(tb, frames);
+  wait_into_frame(tb, parse_number(at[0]), parse_number(at[1]));
+}
+
+// Host write of CTRL.CORE_RESET, then wait for the reset to end
+void core_reset(Testbench& tb) {
+  uint64_t start = tb.cycle();
+  uint64_t resets = tb.lockstep.core_resets;
+  auto write = tb.host.write(reg::kCtrl, {ctrl::kCoreReset}, {0xFF});
+  tb.wait(write, "CTRL.CORE_RESET write");
+  tb.set_running(false);
+  while (tb.lockstep.core_resets == resets || tb.lockstep.in_core_reset()) {
+    check(tb.cycle() - start < kArrivalLimit, "the core reset did not end");
+    tb.tick();
+  }
+  std::cout << "  core reset ended at cycle " << tb.cycle() << " with " << tb.streams.rx_taken()
+            << " first beats taken" << std::endl;
+}
+
+}  // namespace
+
+std::vector<std::pair<bmt::IngressFrame, unsigned>> program_frames(Testbench& tb, const Program& program) {
+  std::vector<std::pair<bmt::IngressFrame, unsigned>> frames;
+  std::vector<std::vector<std::string>> lines;
+  for (auto it = program.directives.equal_range("frame"); it.first != it.second; ++it.first) {
+    lines.push_back(it.first->second);
+  }
+  for (const auto& args : lines) {
+    unsigned gap = 0;
+    for (const auto& word : args) {
+      if (word.rfind("gap=", 0) == 0) gap = static_cast<unsigned>(parse_number(word.substr(4)));
+    }
+    frames.emplace_back(make_frame(tb, args), gap);
+  }
+  return frames;
+}
+
+// Frames offered before the run and taken whole (";! rx_start before"), or
+// offered while the program runs
+void scenario_packet(Testbench& tb, const Program& program) {
+  tb.block_reset();
+  configure(tb, program);
+  auto frames = program_frames(tb, program);
+  tb.setup(program);
+  auto when = program.directive("rx_start");
+  bool before = !when.empty() && when[0] == "before";
+  if (before) {
+    offer_all(tb, frames);
+    wait_arrival(tb, "before the run");
+  }
+  tb.run();
+  if (!before) offer_all(tb, frames);
+  tb.finish(program);
+  check(tb.streams.rx_idle(), "the program ended before ingress took every frame");
+  report(tb);
+}
+
+// Core reset while ingress is inside a frame and egress sends, then the
+// program runs again on the frames that follow, which are numbered from 0
+void scenario_packet_core_reset(Testbench& tb, const Program& program) {
+  run_into_frame(tb, program);
+  core_reset(tb);
+
+  // A register read in the first cycle after the reset, and the program again
+  tb.expect_reg(reg::kStatus, status::kCoreReset | status::kHalted, status::kHalted, "after the core reset");
+  tb.reg_write(reg::kPc, 0);
+  tb.run();
+  tb.finish(program);
+  check(tb.streams.rx_idle(), "the program ended before ingress took every frame");
+  report(tb);
+}
+
+// rst_n with the stream peers while ingress is inside a frame; the block
+// then takes the next frame as frame 0 and the program runs again
+void scenario_packet_block_reset(Testbench& tb, const Program& program) {
+  run_into_frame(tb, program);
+  const size_t taken = tb.streams.rx_taken();
+  tb.set_rst_n(false);
+  tb.tick(8);
+  tb.model.reset();
+  tb.lockstep.clear_shadows();
+  tb.set_rst_n(true);
+  const uint64_t release = tb.cycle();
+
+  // The next frame is offered from the first cycle after the release
+  auto id = tb.host.read(reg::kId, 1);
+  tb.wait(id, "ID read from the first cycle after rst_n");
+  check((id->rdata[0] & 0xFFFFFFFF) == 0x424D5444, "ID read after rst_n returns " + hex(id->rdata[0], 16));
+  check(tb.streams.rx_taken() > taken, "ingress took no frame after rst_n");
+  std::cout << "  rst_n released at cycle " << release << "; the next first beat was taken "
+            << tb.streams.rx_first_cycles()[taken] - release << " cycles later" << std::endl;
+  tb.setup(program);
+  tb.run();
+  tb.finish(program);
+  check(tb.streams.rx_idle(), "the program ended before ingress took every frame");
+  report(tb);
+}
+
+}  // namespace bmt_tb

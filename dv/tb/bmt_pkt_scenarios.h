@@ -1,0 +1,19 @@
+// Packet port scenarios
+
+#pragma once
+
+#include <string>
+#include <vector>
+
+#include "bmt_testbench.h"
+
+namespace bmt_tb {
+
+// Frames of ";! frame LENGTH [meta=VALUE] [error] [badfcs] [gap=CYCLES] [fill=random|ramp|zero]"
+std::vector<std::pair<bmt::IngressFrame, unsigned>> program_frames(Testbench& tb, const Program& program);
+
+void scenario_packet(Testbench& tb, const Program& program);
+void scenario_packet_core_reset(Testbench& tb, const Program& program);
+void scenario_packet_block_reset(Testbench& tb, const Program& program);
+
+}  // namespace bmt_tb
