@@ -17,10 +17,11 @@ include dv/unit/dma/dma.mk
 include dv/tb/tb.mk
 include dv/tests/crc/crc.mk
 include dv/tests/parse/parse.mk
+include dv/tests/fwd/fwd.mk
 include formal/ccu_fold/ccu_fold.mk
 include formal/lane/lane.mk
 
-TEST_SUITES := test-model test-ldm test-ccu test-pkt test-dma test-top test-crc test-parse
+TEST_SUITES := test-model test-ldm test-ccu test-pkt test-dma test-top test-crc test-parse test-fwd
 
 .PHONY: all lint test elab model formal mutants mutants-run $(addprefix lint-,$(BUILDS))
 

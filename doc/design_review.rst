@@ -46,7 +46,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Back-to-back 128-byte frames at line rate with a copied header need more data memory accesses than 4.74 cycles allow.
      - high
      - Rewrite in place is the usual transmit form, and the line-rate test uses a forwarding program at Ethernet line rate.
-     - not yet covered (packet port not built)
+     - the forwarding program on the reference model: ``make test-fwd`` (``fwd_model_line_rate``, ``fwd_model_corpus``: egress equal to scapy's, tshark finds no bad FCS or checksum); the line-rate run on the whole inline build is not yet made
    * - DR-08
      - Byte-wide columns for 256 KB need 512 macros, and the plan gave no count.
      - high

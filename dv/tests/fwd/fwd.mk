@@ -1,21 +1,20 @@
-# Forwarding program and traffic tests at the top level
+# Forwarding program tests
 
 FWD_BUILD := $(BUILD_DIR)/fwd
 FWD_LIST := dv/tests/fwd/fwd_list.txt
+FWD_MODEL := $(FWD_BUILD)/fwd_model
 FWD_JOBS ?= $(JOBS)
 
-ifeq ($(TB_BIN),)
-$(error dv/tests/fwd/fwd.mk needs the make include of the testbench first)
+ifeq ($(MODEL_SRCS),)
+$(error dv/tests/fwd/fwd.mk needs the make include of the model first)
 endif
 
-.PHONY: test-fwd test-fwd-long
+.PHONY: test-fwd
 
-test-fwd: $(TB_BIN)
-	@echo "test-fwd: forwarding program against scapy, tshark and the model, traffic, resets and ring fill"
-	python3 dv/tests/fwd/run_fwd.py --bin $(TB_BIN) --list $(FWD_LIST) --build $(FWD_BUILD) --jobs $(FWD_JOBS)
+$(FWD_MODEL): dv/tests/fwd/fwd_model.cpp $(MODEL_SRCS) $(MODEL_HDRS)
+	@mkdir -p $(FWD_BUILD)
+	g++ $(MODEL_CXXFLAGS) -o $@ dv/tests/fwd/fwd_model.cpp $(MODEL_SRCS) -lz
 
-# Line rate and backpressure over 10,000 frames each
-test-fwd-long: $(TB_BIN)
-	@echo "test-fwd-long: 10,000 frames at line rate, with and without egress backpressure"
-	python3 dv/tests/fwd/run_fwd.py --bin $(TB_BIN) --list $(FWD_LIST) --build $(FWD_BUILD) --jobs $(FWD_JOBS) \
-	  --group long
+test-fwd: $(FWD_MODEL)
+	@echo "test-fwd: forwarding program on the model against scapy and tshark"
+	python3 dv/tests/fwd/run_fwd.py --model $(FWD_MODEL) --list $(FWD_LIST) --build $(FWD_BUILD) --jobs $(FWD_JOBS)
