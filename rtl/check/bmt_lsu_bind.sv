@@ -19,6 +19,10 @@ bind bmt_lsu bmt_lsu_chk #(
     .lsu_ccu_pending_valid (lsu_ccu_pending_valid),
     .lsu_ccu_pending_seq   (lsu_ccu_pending_seq),
     .lsu_busy              (lsu_busy),
+    .lsu_pkt_cmd_valid     (lsu_pkt_cmd_valid),
+    .pkt_lsu_cmd_ready     (pkt_lsu_cmd_ready),
+    .lsu_pkt_cmd           (lsu_pkt_cmd),
+    .pkt_lsu_rsp           (pkt_lsu_rsp),
     .uop_ex1               (uop_ex1),
     .access_ex1            (access_ex1),
     .push_ex1              (push_ex1),
@@ -28,5 +32,7 @@ bind bmt_lsu bmt_lsu_chk #(
     .tag_busy              (u_queue.tag_busy_q),
     .periph_lsu_ring       (periph_lsu_ring),
     .queue_issue           (u_queue.issue),
-    .queue_head            (u_queue.head)
+    .queue_head            (u_queue.head),
+    .pktq_push_ex1         (pktq_push_ex1),
+    .pktq_entry_ex1        (pktq_entry_ex1)
 );

@@ -23,6 +23,10 @@ module bmt_lsu_chk
     input logic                 lsu_ccu_pending_valid,
     input logic     [SEQ_W-1:0] lsu_ccu_pending_seq,
     input logic                 lsu_busy,
+    input logic                 lsu_pkt_cmd_valid,
+    input logic                 pkt_lsu_cmd_ready,
+    input pktq_cmd_t            lsu_pkt_cmd,
+    input pktq_rsp_t            pkt_lsu_rsp,
 
     input lsu_uop_t                          uop_ex1,
     input logic                              access_ex1,
@@ -33,7 +37,9 @@ module bmt_lsu_chk
     input logic        [   LSU_NUM_TAGS-1:0] tag_busy,
     input ring_state_t                       periph_lsu_ring,
     input logic                              queue_issue,
-    input lsu_entry_t                        queue_head
+    input lsu_entry_t                        queue_head,
+    input logic                              pktq_push_ex1,
+    input lsu_pktq_t                         pktq_entry_ex1
 );
 
   localparam int unsigned ADDR_BITS = $clog2(DMEM_BYTES);
@@ -57,6 +63,11 @@ module bmt_lsu_chk
   logic [      SEQ_W-2:0]            commit_age_q;
 
   logic                              issue_unwritten;
+
+  logic                              pktq_rx_commit;
+  logic                              pkt_cmd_take;
+  logic [                       2:0] pkt_open_q;
+  logic [             LDM_TAG_W-1:0] pkt_expect_tag_q;
 
   // A byte of the ring that ingress has not yet written, by the current pointers
   function automatic logic ring_unwritten(input ring_state_t ring,
@@ -96,6 +107,22 @@ module bmt_lsu_chk
   assign load_commit = commit_ex1 && access_ex1 && entry_ex1.load;
   assign request_commit = push_ex1 && !entry_ex1.empty;
   assign request_taken = lsu_ldm_req_valid && ldm_lsu_req_ready;
+  assign pktq_rx_commit = pktq_push_ex1
+                        && (pktq_entry_ex1.op inside {PKTQ_RXPOP, PKTQ_RXSTAT, PKTQ_RXMETA});
+  assign pkt_cmd_take = lsu_pkt_cmd_valid && pkt_lsu_cmd_ready;
+
+  // Queue commands taken by the port and not yet answered, answered in order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pkt_open_q <= '0;
+      pkt_expect_tag_q <= '0;
+    end else begin
+      pkt_open_q <= pkt_open_q + 3'(pkt_cmd_take) - 3'(pkt_lsu_rsp.valid);
+      if (pkt_lsu_rsp.valid) begin
+        pkt_expect_tag_q <= pkt_expect_tag_q + LDM_TAG_W'(1);
+      end
+    end
+  end
 
   // Registers owed a write event by committed loads
   always_ff @(posedge clk or negedge rst_n) begin
@@ -115,7 +142,8 @@ module bmt_lsu_chk
         if (lsu_vrf_wr.valid && (lsu_vrf_wr.idx == VREG_IDX_W'(r))) begin
           vreg_owed_q[r] <= 1'b0;
         end
-        if (load_commit && !entry_ex1.scalar && (entry_ex1.dst == VREG_IDX_W'(r))) begin
+        if ((load_commit && !entry_ex1.scalar && (entry_ex1.dst == VREG_IDX_W'(r)))
+            || (pktq_rx_commit && (pktq_entry_ex1.dst == VREG_IDX_W'(r)))) begin
           vreg_owed_q[r] <= 1'b1;
         end
       end
@@ -226,6 +254,22 @@ module bmt_lsu_chk
   a_ring_written :
   assert property (@(posedge clk) disable iff (!rst_n) queue_issue |-> !issue_unwritten)
   else $error("load-store request issued to ring bytes not yet written");
+
+  // Packet queue handshake: a command is held until taken, and every answer
+  // belongs to the oldest command taken and not yet answered
+  a_pkt_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lsu_pkt_cmd_valid && !pkt_lsu_cmd_ready |=> lsu_pkt_cmd_valid && $stable(
+      lsu_pkt_cmd
+  ));
+  a_pkt_rsp_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pkt_lsu_rsp.valid |-> (pkt_open_q != '0) && (pkt_lsu_rsp.tag == pkt_expect_tag_q));
+  a_pkt_open_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_open_q <= 3'd2);
+  a_pkt_no_command_on_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pktq_push_ex1 |-> pipe_all_commit && !lsu_pipe_fault.valid);
 
   // Faults and store tracking
   a_fault_in_ex1 :

@@ -470,6 +470,13 @@ package bmt_pkg;
   endfunction
 
   // Packet port queue instructions, load-store unit to packet port
+  localparam logic [5:0] OP1_RXPOP = 6'h10;
+  localparam logic [5:0] OP1_RXSTAT = 6'h11;
+  localparam logic [5:0] OP1_RXMETA = 6'h12;
+  localparam logic [5:0] OP1_TXSEG = 6'h13;
+  localparam logic [5:0] OP1_TXMETA = 6'h14;
+  localparam logic [5:0] OP1_TXPUSH = 6'h15;
+
   typedef enum logic [2:0] {
     PKTQ_RXPOP  = 3'd0,
     PKTQ_RXSTAT = 3'd1,

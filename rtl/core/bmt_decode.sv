@@ -267,6 +267,29 @@ module bmt_decode
         dec_issue_id.vrd_used[1] = 1'b1;
         dec_issue_id.vwr_used[0] = op1 == OP1_VXTR;
       end
+      OP1_RXPOP: begin
+        dec_issue_id.active[1] = 1'b1;
+        dec_issue_id.mrd_idx[MRD_S1] = syl1[10:8];
+        dec_issue_id.mrd_used[MRD_S1] = 1'b1;
+        dec_issue_id.vwr_used[0] = 1'b1;
+      end
+      OP1_RXSTAT, OP1_RXMETA: begin
+        dec_issue_id.active[1] = 1'b1;
+        dec_issue_id.s1_offset = {31'd0, syl1[0]};
+        dec_issue_id.mrd_idx[MRD_S1] = syl1[10:8];
+        dec_issue_id.vrd_idx[0] = syl1[20:16];
+        dec_issue_id.mrd_used[MRD_S1] = 1'b1;
+        dec_issue_id.vrd_used[0] = 1'b1;
+        dec_issue_id.vwr_used[0] = 1'b1;
+      end
+      OP1_TXSEG, OP1_TXMETA, OP1_TXPUSH: begin
+        dec_issue_id.active[1] = 1'b1;
+        dec_issue_id.mrd_idx[MRD_S1] = syl1[10:8];
+        dec_issue_id.vrd_idx[0] = syl1[20:16];
+        dec_issue_id.mrd_used[MRD_S1] = 1'b1;
+        dec_issue_id.vrd_used[0] = 1'b1;
+        dec_issue_id.vrd_used[1] = op1 != OP1_TXSEG;
+      end
       default: begin
         dec_issue_id.illegal[1] = 1'b1;
       end

@@ -31,6 +31,18 @@ module bmt_lsu
     input  engine_range_t [      3:0] ccu_lsu_unread,
     input  ring_state_t               periph_lsu_ring,
 
+    // Packet queue instructions
+    output logic                  lsu_pkt_cmd_valid,
+    input  logic                  pkt_lsu_cmd_ready,
+    output pktq_cmd_t             lsu_pkt_cmd,
+    input  pktq_rsp_t             pkt_lsu_rsp,
+    output logic                  lsu_guard_pkt_valid,
+    output logic      [SEQ_W-1:0] lsu_guard_pkt_seq,
+
+    // Oldest access not yet performed
+    output logic             lsu_core_perform_valid,
+    output logic [SEQ_W-1:0] lsu_core_perform_seq,
+
     output logic lsu_busy
 );
 
@@ -59,6 +71,17 @@ module bmt_lsu
   logic                                store_done;
   logic                                return_busy;
   logic          [LSU_STORE_CNT_W-1:0] store_count_q;
+
+  logic                                pktq_ex1;
+  lsu_pktq_t                           pktq_entry_ex1;
+  logic                                pktq_push_ex1;
+  logic          [ LSU_PKTQ_CNT_W-1:0] pktq_count;
+  logic                                pktq_wr_valid;
+  logic                                pktq_wr_ready;
+  logic          [                4:0] pktq_wr_dst;
+  logic          [         VBYTES-1:0] pktq_wr_byte_en;
+  logic          [           VLEN-1:0] pktq_wr_data;
+  logic                                pktq_busy;
 
   // Capture the issuing uop and its vector operands
   always_ff @(posedge clk or negedge rst_n) begin
@@ -96,8 +119,46 @@ module bmt_lsu
   assign lsu_pipe_fault = fault_ex1;
   assign push_ex1 = enqueue_ex1 & pipe_all_commit;
 
-  // Room for the uop in EX1 and the one issuing now
-  assign lsu_pipe_ready = (LSU_QUEUE_CNT_W'(valid_ex1) + queue_count) < LSU_QUEUE_CNT_W'(LSU_QUEUE_DEPTH);
+  // Room for the uop in EX1 and the one issuing now, in both queues
+  assign lsu_pipe_ready = ((LSU_QUEUE_CNT_W'(valid_ex1) + queue_count) < LSU_QUEUE_CNT_W'(LSU_QUEUE_DEPTH))
+                        && ((LSU_PKTQ_CNT_W'(valid_ex1) + pktq_count) < LSU_PKTQ_CNT_W'(LSU_PKTQ_DEPTH));
+
+  // Packet queue instruction in EX1, one frame per active lane
+  assign pktq_ex1 = valid_ex1 && (6'(uop_ex1.op) >= OP1_RXPOP) && (6'(uop_ex1.op) <= OP1_TXPUSH);
+  assign pktq_push_ex1 = pktq_ex1 && pipe_all_commit;
+
+  always_comb begin
+    pktq_entry_ex1.op = pktq_op_e'(uop_ex1.op[2:0]);
+    pktq_entry_ex1.high = (6'(uop_ex1.op) == OP1_RXMETA) && uop_ex1.offset[0];
+    pktq_entry_ex1.seq = uop_ex1.seq;
+    pktq_entry_ex1.dst = uop_ex1.dst;
+    for (int i = 0; i < NUM_LANES; i++) begin
+      pktq_entry_ex1.lane_en[i] = uop_ex1.mask[4*i] && uop_ex1.exec[i];
+    end
+    pktq_entry_ex1.word_a = vs_ex1;
+    pktq_entry_ex1.word_b = vb_ex1;
+  end
+
+  bmt_lsu_pktq u_pktq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_ex1   (pktq_ex1),
+      .push_ex1    (pktq_push_ex1),
+      .entry_ex1   (pktq_entry_ex1),
+      .cmd_valid   (lsu_pkt_cmd_valid),
+      .cmd_ready   (pkt_lsu_cmd_ready),
+      .cmd         (lsu_pkt_cmd),
+      .rsp         (pkt_lsu_rsp),
+      .wr_valid    (pktq_wr_valid),
+      .wr_ready    (pktq_wr_ready),
+      .wr_dst      (pktq_wr_dst),
+      .wr_byte_en  (pktq_wr_byte_en),
+      .wr_data     (pktq_wr_data),
+      .count       (pktq_count),
+      .oldest_valid(lsu_guard_pkt_valid),
+      .oldest_seq  (lsu_guard_pkt_seq),
+      .busy        (pktq_busy)
+  );
 
   bmt_lsu_queue #(
       .DMEM_BYTES(DMEM_BYTES)
@@ -122,6 +183,8 @@ module bmt_lsu
       .count        (queue_count),
       .pending_valid(lsu_ccu_pending_valid),
       .pending_seq  (lsu_ccu_pending_seq),
+      .perform_valid(lsu_core_perform_valid),
+      .perform_seq  (lsu_core_perform_seq),
       .busy         (queue_busy)
   );
 
@@ -134,6 +197,11 @@ module bmt_lsu
       .local_valid(local_valid),
       .local_dst  (local_dst),
       .rsp        (ldm_lsu_rsp),
+      .pktq_valid  (pktq_wr_valid),
+      .pktq_ready  (pktq_wr_ready),
+      .pktq_dst    (pktq_wr_dst),
+      .pktq_byte_en(pktq_wr_byte_en),
+      .pktq_data   (pktq_wr_data),
       .store_done (store_done),
       .sreg_wr    (lsu_pipe_sreg_wr),
       .vrf_wr     (lsu_vrf_wr),
@@ -151,7 +219,7 @@ module bmt_lsu
   end
 
   assign lsu_pipe_store_pending = (store_count_q != '0) || store_ex1;
-  assign lsu_busy = valid_ex1 || queue_busy || return_busy;
+  assign lsu_busy = valid_ex1 || queue_busy || return_busy || pktq_busy;
 
 
 endmodule

@@ -11,6 +11,21 @@ package bmt_lsu_pkg;
   localparam int unsigned LSU_NUM_TAGS = 2 ** LDM_TAG_W;
   localparam int unsigned LSU_STORE_CNT_W = $clog2(LSU_QUEUE_DEPTH + LSU_NUM_TAGS + 1);
 
+  // Packet queue commands waiting for the port
+  localparam int unsigned LSU_PKTQ_DEPTH = 4;
+  localparam int unsigned LSU_PKTQ_PTR_W = $clog2(LSU_PKTQ_DEPTH);
+  localparam int unsigned LSU_PKTQ_CNT_W = LSU_PKTQ_PTR_W + 1;
+
+  typedef struct packed {
+    pktq_op_e                         op;
+    logic                             high;
+    logic [SEQ_W-1:0]                 seq;
+    logic [4:0]                       dst;
+    logic [NUM_LANES-1:0]             lane_en;
+    logic [NUM_LANES-1:0][LANE_W-1:0] word_a;
+    logic [NUM_LANES-1:0][LANE_W-1:0] word_b;
+  } lsu_pktq_t;
+
   // Byte spans, wide enough for an end address at the top of data memory
   localparam int unsigned LSU_SPAN_W = DMEM_ADDR_W + 1;
   localparam int unsigned LSU_BYTE_IDX_W = $clog2(VBYTES);

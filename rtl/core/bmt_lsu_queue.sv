@@ -37,6 +37,8 @@ module bmt_lsu_queue
     output logic [LSU_QUEUE_CNT_W-1:0] count,
     output logic                       pending_valid,
     output logic [          SEQ_W-1:0] pending_seq,
+    output logic                       perform_valid,
+    output logic [          SEQ_W-1:0] perform_seq,
     output logic                       busy
 );
 
@@ -87,6 +89,11 @@ module bmt_lsu_queue
   logic        [   LSU_NUM_TAGS-1:0]                tag_busy_q;
   logic        [   LSU_NUM_TAGS-1:0]                tag_set;
   logic        [   LSU_NUM_TAGS-1:0]                tag_clear;
+  logic        [      LDM_TAG_W:0]                  alloc_ptr_q;
+  logic        [      LDM_TAG_W:0]                  retire_ptr_q;
+  logic                                             tag_held;
+  logic                                             tag_retire;
+  logic        [   LSU_NUM_TAGS-1:0][SEQ_W-1:0]     tag_seq_q;
 
   // Two half-open byte ranges share a byte
   function automatic logic spans_overlap(
@@ -233,17 +240,36 @@ module bmt_lsu_queue
 
   assign head_wait = ring_hit | (ring_moved & head_in_ring) | unread_hit;
 
-  // Lowest free tag
-  always_comb begin
-    free_tag = '0;
-    for (int t = LSU_NUM_TAGS - 1; t >= 0; t--) begin
-      if (!tag_busy_q[t]) begin
-        free_tag = LDM_TAG_W'(t);
+  // Hand out tags in issue order and retire them in the same order, so that
+  // the oldest access not yet performed is the one at the retire pointer.
+  // A tag answered early stays held until the older ones are answered.
+  assign free_tag = alloc_ptr_q[LDM_TAG_W-1:0];
+  assign tag_held = alloc_ptr_q != retire_ptr_q;
+  assign tag_free = (alloc_ptr_q[LDM_TAG_W-1:0] != retire_ptr_q[LDM_TAG_W-1:0])
+                  || (alloc_ptr_q[LDM_TAG_W] == retire_ptr_q[LDM_TAG_W]);
+  assign tag_retire = tag_held && !tag_busy_q[retire_ptr_q[LDM_TAG_W-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ptr_q  <= '0;
+      retire_ptr_q <= '0;
+    end else begin
+      if (issue) begin
+        alloc_ptr_q <= alloc_ptr_q + (LDM_TAG_W + 1)'(1);
+      end
+      if (tag_retire) begin
+        retire_ptr_q <= retire_ptr_q + (LDM_TAG_W + 1)'(1);
       end
     end
   end
 
-  assign tag_free = tag_busy_q != '1;
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < LSU_NUM_TAGS; t++) begin
+      if (issue && (free_tag == LDM_TAG_W'(t))) begin
+        tag_seq_q[t] <= head.seq;
+      end
+    end
+  end
 
   // Move the head to the output register, or retire an empty load on the spot.
   // An empty load yields to a response so that the two never share a write port.
@@ -316,6 +342,10 @@ module bmt_lsu_queue
   // Oldest request not yet taken by the data memory
   assign pending_valid = out_valid_q || head_valid;
   assign pending_seq = out_valid_q ? out_seq_q : head.seq;
+
+  // Oldest access not yet performed
+  assign perform_valid = tag_held || head_valid;
+  assign perform_seq = tag_held ? tag_seq_q[retire_ptr_q[LDM_TAG_W-1:0]] : head.seq;
 
   assign busy = head_valid || out_valid_q || (tag_busy_q != '0);
 

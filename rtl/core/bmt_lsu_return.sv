@@ -15,6 +15,13 @@ module bmt_lsu_return
 
     input ldm_rsp_t rsp,
 
+    // Packet queue answers, which yield to loads
+    input  logic              pktq_valid,
+    output logic              pktq_ready,
+    input  logic [       4:0] pktq_dst,
+    input  logic [VBYTES-1:0] pktq_byte_en,
+    input  logic [  VLEN-1:0] pktq_data,
+
     output logic     store_done,
     output sreg_wr_t sreg_wr,
     output vreg_wr_t vrf_wr,
@@ -25,6 +32,7 @@ module bmt_lsu_return
   lsu_tag_info_t                    info;
   logic                             scalar_load_rsp;
   logic                             vector_load_rsp;
+  logic                             pktq_write;
   logic          [        XLEN-1:0] scalar_data;
   logic                             sreg_valid_q;
   logic          [  SREG_IDX_W-1:0] sreg_idx_q;
@@ -47,6 +55,8 @@ module bmt_lsu_return
   assign scalar_load_rsp = rsp.valid && info.load && info.scalar;
   assign vector_load_rsp = rsp.valid && info.load && !info.scalar;
   assign store_done = rsp.valid && info.write;
+  assign pktq_ready = !vector_load_rsp && !local_valid;
+  assign pktq_write = pktq_valid && pktq_ready;
 
   // Extend scalar loads
   always_comb begin
@@ -66,7 +76,7 @@ module bmt_lsu_return
       vrf_valid_q  <= 1'b0;
     end else begin
       sreg_valid_q <= scalar_load_rsp;
-      vrf_valid_q  <= vector_load_rsp || local_valid;
+      vrf_valid_q  <= vector_load_rsp || local_valid || pktq_write;
     end
   end
 
@@ -86,6 +96,10 @@ module bmt_lsu_return
       vrf_idx_q <= local_dst;
       vrf_byte_en_q <= '0;
       vrf_data_q <= '0;
+    end else if (pktq_write) begin
+      vrf_idx_q <= pktq_dst;
+      vrf_byte_en_q <= pktq_byte_en;
+      vrf_data_q <= pktq_data;
     end
   end
 

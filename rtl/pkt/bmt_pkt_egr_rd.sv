@@ -34,6 +34,10 @@ module bmt_pkt_egr_rd
     output logic        [VLEN-1:0] rd_asm_data,
     input  logic                   asm_rd_pop,
 
+    // Oldest descriptor whose age is still compared
+    output logic             rd_age_valid,
+    output logic [SEQ_W-1:0] rd_age_seq,
+
     output logic rd_busy
 );
 
@@ -444,6 +448,9 @@ module bmt_pkt_egr_rd
                    - (PKT_RELEASE_IDX_W + 1)'(rel_pop);
     end
   end
+
+  assign rd_age_valid = (rel_count_q != '0) || act_q;
+  assign rd_age_seq = (rel_count_q != '0) ? rel_seq_q[rel_head_q] : seq_q;
 
   assign rd_busy = act_q || req_valid_q || (chunk_count_q != '0) || (rel_count_q != '0)
                  || (issued_q != answered_q);

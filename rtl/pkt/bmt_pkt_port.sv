@@ -46,7 +46,11 @@ module bmt_pkt_port
 
     // Ring progress for the load-store unit and the CRC reader
     output ring_state_t pkt_core_ring,
-    output logic        pkt_core_busy
+    output logic        pkt_core_busy,
+
+    // Oldest tx descriptor age still compared with the core's ages
+    output logic             pkt_core_age_valid,
+    output logic [SEQ_W-1:0] pkt_core_age_seq
 );
 
   // Core domain up, low during the core reset and the cycle after it
@@ -91,6 +95,8 @@ module bmt_pkt_port
   stream_beat_t                                   asm_track_beat;
   logic                                           track_asm_ready;
   logic                                           rd_busy;
+  logic                                           rd_age_valid;
+  logic         [      SEQ_W-1:0]                 rd_age_seq;
   logic                                           asm_busy;
   logic                                           rsp_valid_q;
   logic         [  LDM_TAG_W-1:0]                 rsp_tag_q;
@@ -255,6 +261,8 @@ module bmt_pkt_port
       .rd_asm_info     (rd_asm_info),
       .rd_asm_data     (rd_asm_data),
       .asm_rd_pop      (asm_rd_pop),
+      .rd_age_valid    (rd_age_valid),
+      .rd_age_seq      (rd_age_seq),
       .rd_busy         (rd_busy)
   );
 
@@ -278,5 +286,18 @@ module bmt_pkt_port
   assign pkt_core_ring.free_end = rxq_ing_held ? rxq_ing_oldest : ing_all_progress.wr_end[DMEM_ADDR_W-1:0];
 
   assign pkt_core_busy = txq_egr_valid || rd_busy || asm_busy;
+
+  // Report the oldest push: released or being read, queued, or still waiting for room
+  always_comb begin
+    pkt_core_age_valid = 1'b1;
+    if (rd_age_valid) begin
+      pkt_core_age_seq = rd_age_seq;
+    end else if (txq_egr_valid) begin
+      pkt_core_age_seq = txq_egr_desc.seq;
+    end else begin
+      pkt_core_age_valid = cmd_valid_q && (cmd_q.op == PKTQ_TXPUSH);
+      pkt_core_age_seq = cmd_q.seq;
+    end
+  end
 
 endmodule

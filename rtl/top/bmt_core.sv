@@ -89,6 +89,8 @@ module bmt_core
   output pktq_cmd_t                     lsu_pkt_cmd,
   input  pktq_rsp_t                     pkt_lsu_rsp,
   output pkt_order_t                    core_pkt_order,
+  input  logic                          periph_core_age_valid,
+  input  logic [SEQ_W-1:0]              periph_core_age_seq,
   input  logic                          periph_host_job_done,
 
   output logic                          irq
@@ -166,8 +168,11 @@ module bmt_core
   logic [SEQ_W-1:0]                     lsu_ccu_pending_seq;
   engine_range_t [3:0]                  ccu_lsu_unread;
 
-  // Packet port queue instructions
-  logic                                 pkt_rsp_unused;
+  // Packet port queue instructions and ring release
+  logic                                 lsu_guard_pkt_valid;
+  logic [SEQ_W-1:0]                     lsu_guard_pkt_seq;
+  logic                                 lsu_core_perform_valid;
+  logic [SEQ_W-1:0]                     lsu_core_perform_seq;
 
   // DMA. The issue side of its commands and the load-store unit's wait on its
   // unread source are not built yet, so these outputs have no reader.
@@ -248,7 +253,7 @@ module bmt_core
   );
 
   // Hold issue while an age still compared lags far behind
-  localparam int unsigned NUM_AGES = 1 + 4 + DMA_TAGS;
+  localparam int unsigned NUM_AGES = 1 + 4 + DMA_TAGS + 3;
 
   logic [SEQ_W-1:0]                     pipe_guard_seq;
   logic                                 guard_pipe_hold;
@@ -266,6 +271,12 @@ module bmt_core
       core_guard_age_valid[5+t] = dma_lsu_unread[t].valid;
       core_guard_age_seq[5+t] = dma_lsu_unread[t].seq;
     end
+    core_guard_age_valid[5+DMA_TAGS] = lsu_guard_pkt_valid;
+    core_guard_age_seq[5+DMA_TAGS] = lsu_guard_pkt_seq;
+    core_guard_age_valid[6+DMA_TAGS] = periph_core_age_valid;
+    core_guard_age_seq[6+DMA_TAGS] = periph_core_age_seq;
+    core_guard_age_valid[7+DMA_TAGS] = core_pkt_order.perform_valid;
+    core_guard_age_seq[7+DMA_TAGS] = core_pkt_order.perform_seq;
   end
 
   bmt_age_guard #(
@@ -382,6 +393,14 @@ module bmt_core
     .lsu_ccu_pending_seq    (lsu_ccu_pending_seq),
     .ccu_lsu_unread         (ccu_lsu_unread),
     .periph_lsu_ring        (periph_core_ring),
+    .lsu_pkt_cmd_valid      (lsu_pkt_cmd_valid),
+    .pkt_lsu_cmd_ready      (pkt_lsu_cmd_ready),
+    .lsu_pkt_cmd            (lsu_pkt_cmd),
+    .pkt_lsu_rsp            (pkt_lsu_rsp),
+    .lsu_guard_pkt_valid    (lsu_guard_pkt_valid),
+    .lsu_guard_pkt_seq      (lsu_guard_pkt_seq),
+    .lsu_core_perform_valid (lsu_core_perform_valid),
+    .lsu_core_perform_seq   (lsu_core_perform_seq),
     .lsu_busy               (lsu_busy)
   );
 
@@ -433,20 +452,25 @@ module bmt_core
   assign ldm_periph_egr_ready = ldm_all_req_ready[LDM_REQ_EGRESS];
   assign ldm_periph_egr_rsp = ldm_all_rsp[LDM_REQ_EGRESS];
 
-  // Queue instructions are not decoded by the load-store unit yet, so no
-  // command reaches the packet port and its answers are not read
-  assign lsu_pkt_cmd_valid = 1'b0;
-  assign lsu_pkt_cmd = '0;
-  assign pkt_rsp_unused = pkt_lsu_cmd_ready ^ (^pkt_lsu_rsp);
+  // Order egress reads behind older load-store requests, and ring release
+  // behind every older load-store access and CRC read not yet performed
+  bmt_lsu_order u_order (
+    .clk                 (clk),
+    .rst_n               (core_rst_n),
+    .lsu_order_valid     (lsu_core_perform_valid),
+    .lsu_order_seq       (lsu_core_perform_seq),
+    .ccu_order_unread    (ccu_lsu_unread),
+    .ccu_order_req_take  (all_ldm_req_valid[LDM_REQ_CCU] && ldm_all_req_ready[LDM_REQ_CCU]),
+    .ccu_order_req_tag   (all_ldm_req[LDM_REQ_CCU].tag),
+    .ccu_order_rsp_valid (ldm_all_rsp[LDM_REQ_CCU].valid),
+    .ccu_order_rsp_tag   (ldm_all_rsp[LDM_REQ_CCU].tag),
+    .order_perform_valid (core_pkt_order.perform_valid),
+    .order_perform_seq   (core_pkt_order.perform_seq)
+  );
 
-  // Order egress reads behind older load-store requests. The load-store unit
-  // and the CRC unit do not report the age of their oldest access that is not
-  // yet performed, so ring release waits until both are idle.
   assign core_pkt_order.enter_valid = lsu_ccu_pending_valid;
   assign core_pkt_order.enter_seq = lsu_ccu_pending_seq;
-  assign core_pkt_order.perform_valid = 1'b0;
-  assign core_pkt_order.perform_seq = '0;
-  assign core_pkt_order.drain = lsu_busy | ccu_busy;
+  assign core_pkt_order.drain = 1'b0;
 
   // Table DMA on the memory master. Slot-1 decode of the DMA opcodes is not
   // built yet, so its command port is idle and its tag completions unread.

@@ -109,6 +109,8 @@ module bmt_dsp_inline
   pktq_cmd_t              lsu_pkt_cmd;
   pktq_rsp_t              pkt_lsu_rsp;
   pkt_order_t             core_pkt_order;
+  logic                   periph_core_age_valid;
+  logic [SEQ_W-1:0]       periph_core_age_seq;
 
   bmt_rst_sync u_rst_sync (
     .clk        (clk),
@@ -198,6 +200,8 @@ module bmt_dsp_inline
     .lsu_pkt_cmd          (lsu_pkt_cmd),
     .pkt_lsu_rsp          (pkt_lsu_rsp),
     .core_pkt_order       (core_pkt_order),
+    .periph_core_age_valid(periph_core_age_valid),
+    .periph_core_age_seq  (periph_core_age_seq),
     .periph_host_job_done (1'b0),
     .irq                  (irq)
   );
@@ -235,7 +239,9 @@ module bmt_dsp_inline
     .pkt_ldm_egr_req  (periph_ldm_egr_req),
     .ldm_pkt_egr_rsp  (ldm_periph_egr_rsp),
     .pkt_core_ring    (periph_core_ring),
-    .pkt_core_busy    (periph_core_busy)
+    .pkt_core_busy    (periph_core_busy),
+    .pkt_core_age_valid(periph_core_age_valid),
+    .pkt_core_age_seq  (periph_core_age_seq)
   );
 
 endmodule

@@ -174,6 +174,8 @@ module bmt_dsp_lookaside
     .lsu_pkt_cmd          (lsu_pkt_cmd),
     .pkt_lsu_rsp          ('0),
     .core_pkt_order       (core_pkt_order),
+    .periph_core_age_valid(1'b0),
+    .periph_core_age_seq  ('0),
     .periph_host_job_done (1'b0),
     .irq                  (irq)
   );
