@@ -258,7 +258,7 @@ Slot 1: load-store
      - ``vs`` in 25:21, as ``vxtr``
      - field insert: the low ``w`` bits of active lane *i* of ``vs`` are written to that field
 
-Addresses are 32-bit sums. Scalar accesses are unmasked. ``vld`` and ``vst`` take bytes at any alignment, and byte *j* is active when bit *j* of ``mk`` and lane ``j/4`` of ``EXEC`` are set. A gather or scatter lane is active when bit ``4i`` of ``mk`` and lane *i* of ``EXEC`` are set, and accesses one 32-bit word. When several active scatter lanes write the same word, the highest lane wins. Opcodes 0x10 to 0x17 are reserved for the packet queue instructions and raise ``ILLEGAL`` in this release. Opcodes 0x18 to 0x1C are the DMA commands described below, and 0x1D to 0x1F are reserved.
+Addresses are 32-bit sums. Scalar accesses are unmasked. ``vld`` and ``vst`` take bytes at any alignment, and byte *j* is active when bit *j* of ``mk`` and lane ``j/4`` of ``EXEC`` are set. A gather or scatter lane is active when bit ``4i`` of ``mk`` and lane *i* of ``EXEC`` are set, and accesses one 32-bit word. When several active scatter lanes write the same word, the highest lane wins. Opcodes 0x10 to 0x15 are the packet queue instructions described below, and 0x16 and 0x17 are reserved. Opcodes 0x18 to 0x1C are the DMA commands described below, and 0x1D to 0x1F are reserved.
 
 Field extract and insert
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -276,7 +276,7 @@ Faults of slot 1 are ``MISALIGNED`` for a halfword at an odd address, a word or 
 Packet queue instructions
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Slot-1 opcodes 0x10 to 0x17 move descriptors between vector registers and the packet port, one frame per lane, so that one bundle takes or sends up to 16 frames. A lane is active when lane *i* of ``EXEC`` and bit ``4i`` of ``mk`` are set. The word formats and what the port does with them are in the interface specification, section Packet port. The load-store side of these instructions is not built in this release, and the opcodes raise ``ILLEGAL``.
+Slot-1 opcodes 0x10 to 0x17 move descriptors between vector registers and the packet port, one frame per lane, so that one bundle takes or sends up to 16 frames. A lane is active when lane *i* of ``EXEC`` and bit ``4i`` of ``mk`` are set. The word formats and what the port does with them are in the interface specification, section Packet port. The queue instructions raise no fault of their own, and a bundle that faults in any slot sends nothing to the port.
 
 .. list-table::
    :header-rows: 1
@@ -314,7 +314,9 @@ Slot-1 opcodes 0x10 to 0x17 move descriptors between vector registers and the pa
      - none
      - reserved, ``ILLEGAL``
 
-``rxpop``, ``rxstat`` and ``rxmeta`` write ``vd`` through the scoreboard like a load. A ``txpush`` takes its age at issue like an engine command: egress reads its bytes only after every older store has entered the memory window, and a release that it carries waits for every older load-store and CRC access. A ``txpush`` waits while the tx queue lacks room for its active lanes, and the queue instructions behind it wait too.
+``rxpop``, ``rxstat`` and ``rxmeta`` write ``vd`` through the scoreboard like a load. A ``txpush`` takes its age at issue like an engine command: egress reads its bytes only after every older store has entered the memory window, and a release that it carries waits for every older load-store and CRC access. A ``txpush`` waits while the tx queue lacks room for its active lanes, and the queue instructions behind it wait too. Loads, stores, extracts and inserts younger than a waiting ``txpush`` go ahead of it.
+
+The queue instructions reach the port in program order, one per cycle. An ``rxpop``, ``rxstat`` or ``rxmeta`` writes ``vd`` five cycles after it issues, and the next of these three is sent to the port only after that write, so they run at one every three cycles. The pipeline specification gives the stalls.
 
 DMA commands
 ~~~~~~~~~~~~

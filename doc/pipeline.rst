@@ -97,7 +97,7 @@ A bundle also waits in ID in these cases:
 * A ``dbset`` follows a store that is in EX1 or not yet performed.
 * An access or command that the ordering logic still compares is 64 or more bundles older than the bundle in ID.
 
-Every issued bundle takes the next 8-bit sequence number, and the load-store unit, the CRC unit and the DMA order their memory accesses by comparing these numbers modulo 256. A comparison is right only while the two ages lie less than 128 apart. The last rule keeps them within 64 plus the pipeline depth: the oldest load-store access not yet in the memory window and every engine command whose source is not yet read hold issue once they lag 64 bundles behind. A long CRC with a store more than 128 bundles behind it into its unread source is the case that needs it (test ``age_wrap``). The hold costs nothing in code whose accesses complete within 64 bundles.
+Every issued bundle takes the next 8-bit sequence number, and the load-store unit, the CRC unit and the DMA order their memory accesses by comparing these numbers modulo 256. A comparison is right only while the two ages lie less than 128 apart. The last rule keeps them within 64 plus the pipeline depth: the oldest load-store access not yet in the memory window, every engine command whose source is not yet read, the oldest load-store or CRC access not yet performed, the oldest queue instruction not yet taken by the packet port and the oldest ``txpush`` that the port still reads or holds for release hold issue once they lag 64 bundles behind. A long CRC with a store more than 128 bundles behind it into its unread source is the case that needs it (test ``age_wrap``). The hold costs nothing in code whose accesses complete within 64 bundles.
 
 A store in the same bundle as ``dbset`` is not waited for. Place the store in an earlier bundle when the host reads the stored data after the doorbell.
 
@@ -129,6 +129,39 @@ A slot-1 access moves from EX1 into the load-store queue, leaves it for the data
      - 6
 
 A field whose bytes lie in two words costs no extra cycle when its two words are in different sub-banks. Extracts of one field of 16 frames at ring placement therefore issue back to back, one per cycle, and every sub-bank conflict adds a cycle to the result of the request that loses it. A partly covered byte makes an insert keep the sub-banks of its merged words for three cycles, and later requests that need those sub-banks wait for them.
+
+Packet queue instructions
+-------------------------
+
+The queue instructions leave EX1 for a queue of four commands beside the load-store queue, in program order, and the head goes to the packet port as a ``pktq_cmd_t`` with a valid/ready handshake. The load-store unit is ready for a slot-1 syllable only when both queues have room for it and for the syllable in EX1, so a bundle with any slot-1 syllable waits in ID while four queue instructions wait for the port. Loads and stores never wait behind a queue instruction otherwise, and queue instructions never wait for the data memory.
+
+The port takes a command in the cycle it is offered unless a ``txpush`` waits in it for room in the tx queue, acts in the next cycle and answers in the one after. The answer of ``rxpop``, ``rxstat`` and ``rxmeta`` goes to the load-store write port of the vector registers, which a load response takes first. To keep that answer from being lost, only one of these three is at the port or waiting for the write port at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Event
+     - Cycles after issue
+   * - all queue instructions
+     - taken by the port
+     - 2
+   * - ``rxpop``, ``rxstat``, ``rxmeta``
+     - register write event
+     - 5
+   * - ``rxpop``, ``rxstat``, ``rxmeta``
+     - earliest issue of a bundle that reads the result
+     - 6
+   * - back-to-back ``txseg``, ``txmeta``, ``txpush``
+     - interval between commands
+     - 1
+   * - back-to-back ``rxpop``, ``rxstat``, ``rxmeta``
+     - interval between commands
+     - 3
+
+A ``txpush`` that finds too little room in the tx queue stays in the port, and the queue instructions behind it wait. Loads and stores go on until the four-entry queue is full.
+
+Ring release waits for ``pkt_order_t.perform``, the age of the oldest load-store or CRC access that is not yet performed. The load-store unit hands out its data memory tags in issue order and frees them in that order, so the tag at its retire pointer belongs to the oldest access not yet answered. An answer that arrives early keeps its tag until the older ones are answered. ``bmt_lsu_order`` keeps the CRC block reads in the order the memory window accepts them, gives each the age of the oldest CRC command that still has bytes to read at that time, and retires them in order as well. The oldest of these, of the load-store queue and of the unread CRC commands is registered, which delays a release by one cycle.
 
 DMA
 ---
