@@ -75,6 +75,19 @@ void wait_arrival(Testbench& tb, const std::string& when) {
   }
 }
 
+// ";! expect_sreg REG VALUE": a register the lockstep held equal to the
+// design's, checked against a value the specification fixes
+void expect_sregs(Testbench& tb, const Program& program) {
+  for (auto it = program.directives.equal_range("expect_sreg"); it.first != it.second; ++it.first) {
+    const auto& args = it.first->second;
+    check(args.size() == 2, "testbench: ;! expect_sreg needs a register number and a value");
+    const unsigned reg = static_cast<unsigned>(parse_number(args[0]));
+    const uint32_t value = static_cast<uint32_t>(parse_number(args[1]));
+    check(tb.model.sreg(reg) == value, "r" + std::to_string(reg) + " ends as " + hex(tb.model.sreg(reg), 8) +
+                                            ", expected " + hex(value, 8));
+  }
+}
+
 void report(Testbench& tb) {
   std::cout << "  frames: " << tb.streams.rx_offered() << " offered, " << tb.streams.rx_taken()
             << " first beats taken, " << tb.streams.rx_tready_low << " cycles with rx_tready low, "
@@ -90,17 +103,35 @@ void wait_into_frame(Testbench& tb, size_t frame, uint64_t offset) {
   }
 }
 
-// Run the program with its frames until ";! reset_at FRAME CYCLES" is reached
-void run_into_frame(Testbench& tb, const Program& program) {
+// Frames and reset points (";! reset_at FRAME CYCLES") of a reset test. The
+// frames are offered in batches that end one frame past the next reset point,
+// so that frames are left for the program after every reset.
+struct ResetPlan {
+  std::vector<std::pair<bmt::IngressFrame, unsigned>> frames;
+  std::vector<std::pair<size_t, uint64_t>> points;
+  size_t offered = 0;
+
+  void offer_through(Testbench& tb, size_t last) {
+    for (; offered <= last && offered < frames.size(); ++offered) {
+      tb.streams.offer(frames[offered].first, frames[offered].second);
+    }
+  }
+};
+
+ResetPlan start_with_resets(Testbench& tb, const Program& program) {
+  ResetPlan plan;
+  for (auto it = program.directives.equal_range("reset_at"); it.first != it.second; ++it.first) {
+    const auto& args = it.first->second;
+    check(args.size() == 2, "testbench: ;! reset_at needs a frame index and a cycle offset into it");
+    plan.points.emplace_back(parse_number(args[0]), parse_number(args[1]));
+  }
+  check(!plan.points.empty(), "testbench: a reset scenario needs ;! reset_at");
   tb.block_reset();
   configure(tb, program);
-  auto frames = program_frames(tb, program);
+  plan.frames = program_frames(tb, program);
   tb.setup(program);
-  auto at = program.directive("reset_at");
-  check(at.size() == 2, "testbench: ;! reset_at needs a frame index and a cycle offset into it");
   tb.run();
-  offer_all(tb, frames);
-  wait_into_frame(tb, parse_number(at[0]), parse_number(at[1]));
+  return plan;
 }
 
 // Host write of CTRL.CORE_RESET, then wait for the reset to end
@@ -153,45 +184,56 @@ void scenario_packet(Testbench& tb, const Program& program) {
   if (!before) offer_all(tb, frames);
   tb.finish(program);
   check(tb.streams.rx_idle(), "the program ended before ingress took every frame");
+  expect_sregs(tb, program);
   report(tb);
 }
 
-// Core reset while ingress is inside a frame and egress sends, then the
-// program runs again on the frames that follow, which are numbered from 0
+// Core resets in the middle of a frame and between frames while egress
+// sends; after each the program runs again on the frames that follow, which
+// are numbered from 0, and one first beat waits on the bus through a reset
 void scenario_packet_core_reset(Testbench& tb, const Program& program) {
-  run_into_frame(tb, program);
-  core_reset(tb);
-
-  // A register read in the first cycle after the reset, and the program again
-  tb.expect_reg(reg::kStatus, status::kCoreReset | status::kHalted, status::kHalted, "after the core reset");
-  tb.reg_write(reg::kPc, 0);
-  tb.run();
+  ResetPlan plan = start_with_resets(tb, program);
+  for (const auto& point : plan.points) {
+    plan.offer_through(tb, point.first + 1);
+    wait_into_frame(tb, point.first, point.second);
+    core_reset(tb);
+    tb.expect_reg(reg::kStatus, status::kCoreReset | status::kHalted, status::kHalted, "after the core reset");
+    tb.reg_write(reg::kPc, 0);
+    tb.run();
+  }
+  plan.offer_through(tb, plan.frames.size());
   tb.finish(program);
+  check(tb.streams.rx_beats_at_reset_end > 0, "no first beat was on the bus in the first cycle after a core reset");
   check(tb.streams.rx_idle(), "the program ended before ingress took every frame");
   report(tb);
 }
 
-// rst_n with the stream peers while ingress is inside a frame; the block
-// then takes the next frame as frame 0 and the program runs again
+// rst_n with the stream peers in the middle of a frame and between frames;
+// the block then takes the next frame as frame 0 and the program runs again
 void scenario_packet_block_reset(Testbench& tb, const Program& program) {
-  run_into_frame(tb, program);
-  const size_t taken = tb.streams.rx_taken();
-  tb.set_rst_n(false);
-  tb.tick(8);
-  tb.model.reset();
-  tb.lockstep.clear_shadows();
-  tb.set_rst_n(true);
-  const uint64_t release = tb.cycle();
+  ResetPlan plan = start_with_resets(tb, program);
+  for (const auto& point : plan.points) {
+    plan.offer_through(tb, point.first + 1);
+    wait_into_frame(tb, point.first, point.second);
+    const size_t taken = tb.streams.rx_taken();
+    tb.set_rst_n(false);
+    tb.tick(8);
+    tb.model.reset();
+    tb.lockstep.clear_shadows();
+    tb.set_rst_n(true);
+    const uint64_t release = tb.cycle();
 
-  // The next frame is offered from the first cycle after the release
-  auto id = tb.host.read(reg::kId, 1);
-  tb.wait(id, "ID read from the first cycle after rst_n");
-  check((id->rdata[0] & 0xFFFFFFFF) == 0x424D5444, "ID read after rst_n returns " + hex(id->rdata[0], 16));
-  check(tb.streams.rx_taken() > taken, "ingress took no frame after rst_n");
-  std::cout << "  rst_n released at cycle " << release << "; the next first beat was taken "
-            << tb.streams.rx_first_cycles()[taken] - release << " cycles later" << std::endl;
-  tb.setup(program);
-  tb.run();
+    // The next frame is offered from the first cycle after the release
+    auto id = tb.host.read(reg::kId, 1);
+    tb.wait(id, "ID read from the first cycle after rst_n");
+    check((id->rdata[0] & 0xFFFFFFFF) == 0x424D5444, "ID read after rst_n returns " + hex(id->rdata[0], 16));
+    tb.setup(program);
+    check(tb.streams.rx_taken() > taken, "ingress took no frame after rst_n");
+    std::cout << "  rst_n released at cycle " << release << "; the next first beat was taken "
+              << tb.streams.rx_first_cycles()[taken] - release << " cycles later" << std::endl;
+    tb.run();
+  }
+  plan.offer_through(tb, plan.frames.size());
   tb.finish(program);
   check(tb.streams.rx_idle(), "the program ended before ingress took every frame");
   report(tb);

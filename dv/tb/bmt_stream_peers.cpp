@@ -12,6 +12,7 @@ namespace {
 
 constexpr unsigned kBeatBytes = 64;
 constexpr uint64_t kAllKept = ~0ull;
+constexpr uint64_t kNoCycle = ~0ull;
 
 uint8_t beat_byte(const Wide512& data, unsigned index) {
   return static_cast<uint8_t>(data[index / 4] >> (8 * (index % 4)));
@@ -96,14 +97,16 @@ void StreamPeers::update(const DutOutputs& out, uint64_t cycle) {
     return;
   }
 
-  // Ingress handshake, and tready held high inside a frame
+  // Ingress handshake, and tready held high inside a frame. The core reset
+  // is reported a cycle late, so a low tready waits a cycle for that report.
+  check(low_inside_ == kNoCycle, "ingress: rx_tready low at cycle " + std::to_string(low_inside_) +
+                                     " inside a frame, at beat " + std::to_string(beat_));
   if (driven_.rx_tvalid) {
     if (out.rx_tready) {
       ingress_taken(cycle);
     } else {
       ++rx_tready_low;
-      check(beat_ == 0, "ingress: rx_tready low at cycle " + std::to_string(cycle) + " inside a frame, at beat " +
-                            std::to_string(beat_));
+      if (beat_ > 0 && !in_core_reset_) low_inside_ = cycle;
       check(!(offered_at_reset_end_ && cycle == reset_end_ + 1),
             "ingress: a beat offered since the first cycle after the core reset was not taken in the next cycle (" +
                 std::to_string(cycle) + ")");
@@ -250,11 +253,17 @@ void StreamPeers::core_reset(bool active, uint64_t cycle) {
     check(first_cycles_.empty() || first_cycles_.back() != cycle,
           "ingress: a first beat was taken in the first cycle after the core reset (" + std::to_string(cycle) + ")");
     offered_at_reset_end_ = presented_ && beat_ == 0;
+    if (offered_at_reset_end_) {
+      ++rx_beats_at_reset_end;
+      std::cout << "  ingress: a first beat was offered in the first cycle after the core reset (" << cycle << ")"
+                << std::endl;
+    }
   }
   if (!active) return;
 
   // Ingress: the frame in progress is lost, and its remaining beats are dropped
   if (beat_ > 0) lost_ = true;
+  low_inside_ = kNoCycle;
 
   // Egress: queued descriptors are dropped, and an open or held frame is closed
   pull_expected();
@@ -274,6 +283,7 @@ void StreamPeers::peer_reset() {
   beat_ = 0;
   presented_ = false;
   lost_ = false;
+  low_inside_ = kNoCycle;
   due_ = 0.0;
   expected_.clear();
   unmatched_.clear();

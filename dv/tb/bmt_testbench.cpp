@@ -354,6 +354,7 @@ void Testbench::load_dmem(uint32_t addr, const std::vector<uint8_t>& bytes) {
 
 std::vector<uint8_t> Testbench::fill_bytes(const Program::Region& region) {
   if (region.fill.rfind("file:", 0) == 0) return file_bytes(region);
+  if (region.fill.rfind("words:", 0) == 0) return word_bytes(region);
   std::vector<uint8_t> bytes(region.len);
   for (size_t index = 0; index < bytes.size(); ++index) {
     if (region.fill == "zero") {
@@ -365,6 +366,20 @@ std::vector<uint8_t> Testbench::fill_bytes(const Program::Region& region) {
     } else {
       fail("testbench: unknown fill " + region.fill);
     }
+  }
+  return bytes;
+}
+
+// Little-endian 32-bit words from "words:W0,W1,...", zero after the last
+std::vector<uint8_t> Testbench::word_bytes(const Program::Region& region) {
+  std::vector<uint8_t> bytes(region.len);
+  std::istringstream list(region.fill.substr(6));
+  std::string item;
+  for (size_t offset = 0; std::getline(list, item, ','); offset += 4) {
+    check(offset + 4 <= bytes.size(), "testbench: more words than the region at " + hex(region.addr) + " holds");
+    uint64_t word = parse_number(item);
+    check(word <= 0xFFFFFFFFull, "testbench: " + item + " is not a 32-bit word");
+    for (unsigned byte = 0; byte < 4; ++byte) bytes[offset + byte] = static_cast<uint8_t>(word >> (8 * byte));
   }
   return bytes;
 }

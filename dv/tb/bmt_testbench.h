@@ -131,6 +131,7 @@ class Testbench {
   void setup(const Program& program);
   std::vector<uint8_t> fill_bytes(const Program::Region& region);
   std::vector<uint8_t> file_bytes(const Program::Region& region);
+  std::vector<uint8_t> word_bytes(const Program::Region& region);
 
   // Cycles between commits of two PCs, from ";! measure NAME START_PC END_PC",
   // and a bound on them from ";! measure_max NAME CYCLES"

@@ -1,4 +1,5 @@
-; rxpop with all lanes, two lanes and no lane, and with more lanes than frames
+; rxpop with all lanes, two lanes and no lane, and with more lanes than frames;
+; rxstat and rxmeta with all lanes, some lanes and no lane after tlast
 ;! frame 60 meta=0x1122334455667789
 ;! frame 129 meta=0xA5A5A5A5F0F0F0F0
 ;! frame 64 meta=0x0123456789ABCDEF
@@ -27,4 +28,8 @@
         li r2, 0x7
         msetl m3, r2
         rxstat v11, v3, m3
+        vbcst.32 v12, r0
+        vbcst.32 v13, r0
+        rxstat v12, v3, m2
+        rxmeta v13, v3, 1, m2
         halt

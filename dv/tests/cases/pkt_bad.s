@@ -1,0 +1,20 @@
+; Bad frames: FCS, upstream error and a frame past 9,216 bytes, each sent with
+; an inverted FCS and the error flag, one bad frame sent whole without an
+; appended FCS, and a good frame beside them; status words of all five
+;! frame 100 badfcs meta=0x10
+;! frame 200 error meta=0x20
+;! frame 9300 meta=0x30
+;! frame 64 meta=0x41
+;! frame 70 badfcs meta=0x50
+;! rx_start before
+;! data 0x440 64 words:0x14000000,0x14000000,0x14000000,0x14000000,0x28000000
+        rxpop v1
+        li r1, 0x03FFFFFF
+        vld v3, 0x440(r0) | vbcst.32 v20, r1
+        vand.32 v2, v1, v20
+        vor.32 v2, v2, v3 | li r2, 0x1F
+        msetl m1, r2
+        rxstat v5, v1, m1
+        vbcst.32 v4, r0
+        txpush v2, v4, m1
+        halt
