@@ -28,7 +28,7 @@ bmt::IngressFrame make_frame(Testbench& tb, const std::vector<std::string>& args
     } else if (word.rfind("fill=", 0) == 0) {
       fill = word.substr(5);
     } else {
-      check(word.rfind("gap=", 0) == 0, "testbench: unknown ;! frame option " + word);
+      check(word.rfind("gap=", 0) == 0 || word.rfind("count=", 0) == 0, "testbench: unknown ;! frame option " + word);
     }
   }
 
@@ -159,10 +159,12 @@ std::vector<std::pair<bmt::IngressFrame, unsigned>> program_frames(Testbench& tb
   }
   for (const auto& args : lines) {
     unsigned gap = 0;
+    uint64_t count = 1;
     for (const auto& word : args) {
       if (word.rfind("gap=", 0) == 0) gap = static_cast<unsigned>(parse_number(word.substr(4)));
+      if (word.rfind("count=", 0) == 0) count = parse_number(word.substr(6));
     }
-    frames.emplace_back(make_frame(tb, args), gap);
+    for (uint64_t index = 0; index < count; ++index) frames.emplace_back(make_frame(tb, args), gap);
   }
   return frames;
 }

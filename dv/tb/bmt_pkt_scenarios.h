@@ -9,7 +9,7 @@
 
 namespace bmt_tb {
 
-// Frames of ";! frame LENGTH [meta=VALUE] [error] [badfcs] [gap=CYCLES] [fill=random|ramp|zero]"
+// Frames of ";! frame LENGTH [meta=VALUE] [error] [badfcs] [gap=CYCLES] [count=N] [fill=random|ramp|zero]"
 std::vector<std::pair<bmt::IngressFrame, unsigned>> program_frames(Testbench& tb, const Program& program);
 
 void scenario_packet(Testbench& tb, const Program& program);

@@ -1,12 +1,14 @@
 ; Bad frames: FCS, upstream error and a frame past 9,216 bytes, each sent with
 ; an inverted FCS and the error flag, one bad frame sent whole without an
-; appended FCS, and a good frame beside them; status words of all five
+; appended FCS, and a good frame beside them whose FCS fills a beat of its
+; own; status words of all five; egress ready 30 % of cycles
 ;! frame 100 badfcs meta=0x10
 ;! frame 200 error meta=0x20
 ;! frame 9300 meta=0x30
-;! frame 64 meta=0x41
+;! frame 68 meta=0x41
 ;! frame 70 badfcs meta=0x50
 ;! rx_start before
+;! tx_ready_pct 30
 ;! data 0x440 64 words:0x14000000,0x14000000,0x14000000,0x14000000,0x28000000
         rxpop v1
         li r1, 0x03FFFFFF

@@ -4,20 +4,7 @@
 ; scatter with all 16 lanes in one sub-bank goes into frame 0, a descriptor
 ; with no segment drops frames 0 and 1, and frame 14 then arrives over them;
 ; its bytes must be those received, in memory and on egress.
-;! frame 9000
-;! frame 9000
-;! frame 9000
-;! frame 9000
-;! frame 9000
-;! frame 9000
-;! frame 9000
-;! frame 9000
-;! frame 9000
-;! frame 9000
-;! frame 9000
-;! frame 9000
-;! frame 9000
-;! frame 9000
+;! frame 9000 count=14
 ;! frame 9000 meta=0x14
 ;! tx_ready_pct 100
 ;! expect_sreg 6 0

@@ -2,13 +2,14 @@
 ; byte offsets, staged and frame metadata, FCS appended or not, a staged
 ; segment reused by a later descriptor, two descriptors naming one frame, a
 ; release through the last frame, and txseg, txmeta and txpush with all, some
-; and no lanes
+; and no lanes, with egress ready half of the cycles
 ;! frame 200 meta=0x0000AAAA0000BBBB
 ;! frame 129 meta=0x1111222233334444
 ;! frame 61 meta=0x5555666677778888
 ;! frame 300 meta=0x9999AAAABBBBCCCC
 ;! frame 100 meta=0xDDDDEEEEFFFF0001
 ;! rx_start before
+;! tx_ready_pct 50
 ;! data 0x100 256 random
 ;! data 0x400 64 words:14,0,3,0,0
 ;! data 0x440 64 words:0x94000000,0x48000000,0x90000000,0x9C000000

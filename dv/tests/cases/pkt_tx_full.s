@@ -1,22 +1,7 @@
 ; 48 descriptors for 16 frames under slow egress: txpush waits while the tx
 ; queue lacks room for its lanes, every frame is sent three times in order,
 ; and the last descriptor releases the ring through frame 15
-;! frame 300
-;! frame 300
-;! frame 300
-;! frame 300
-;! frame 300
-;! frame 300
-;! frame 300
-;! frame 300
-;! frame 300
-;! frame 300
-;! frame 300
-;! frame 300
-;! frame 300
-;! frame 300
-;! frame 300
-;! frame 300
+;! frame 300 count=16
 ;! rx_start before
 ;! tx_ready_pct 5
 ;! data 0x440 64 words:0,0,0,0,0,0,0,0,0,0,0,0,0,0,0,0x20000000
