@@ -42,7 +42,7 @@ Corner cases of the requirements
    * - Case
      - Where it is tested
    * - a frame ending one byte into a beat
-     - not yet (packet port not built)
+     - ``test-top`` (``pkt_tx`` receives and sends a 129-byte frame, ``pkt_forward`` forwards one with a new FCS)
    * - an odd-length checksum that starts on an odd byte, and a UDP checksum that computes to zero
      - ``test-crc`` (``csum_odd``, ``csum_udp_zero``) and ``test-ccu``
    * - a branch taken while all lanes are masked off
@@ -50,7 +50,7 @@ Corner cases of the requirements
    * - a gather with all 16 lanes in one bank
      - ``test-top`` (``gather``), ``test-parse`` (``gather_rate``, which prints its cycle count) and ``test-ldm``
    * - a CRC that reaches bytes the ingress port has not yet written
-     - ``test-ccu`` (``ccu_ring``) at the unit level; not yet at the top level (packet port not built)
+     - ``test-ccu`` (``ccu_ring``) at the unit level and ``test-top`` (``pkt_cut_through``)
 
 Field extract and insert
 ------------------------
@@ -88,22 +88,50 @@ The model's field instructions are checked in ``test-model`` against a separate 
      - ``test-parse``
      - 1,024 back-to-back gathers to random words, then one gather with every lane in one bank and one with every lane in one sub-bank; prints the cycles per gather against 3 and the cycles of the two single gathers
 
-Test plan for units not yet built
----------------------------------
+Packet port
+-----------
 
-These cases wait for the packet port at the top level. Each comes from the design review or the ring protocol model.
+The model keeps the packet port at the level of frames and instructions (``dv/model/bmt_model_pktq.cpp``). The testbench tells it of each frame when ingress takes the frame's first beat, and the model then places the whole frame in the ring at once, with the skew and without wrap. This is safe because the design makes every core access to bytes not yet written wait. The model computes the FCS check with zlib, truncates past 9,216 bytes and records the upstream error, and shows the length and status only once the testbench reports ``tlast``. A ``txpush`` makes the egress frames of its descriptors at commit, from the segments, the metadata and the FCS rule of the interface specification, and releases frames at once. The model's releases are therefore never later than the design's, so when ingress takes a first beat the model checks that the ring and the rx queue had room for it.
+
+Which frames an ``rxpop`` sees, and whether ``rxstat`` finds ``tlast`` or a release, depends on the cycle in which the port performs the command. The lockstep checker holds the commit of ``rxpop``, ``rxstat`` and ``rxmeta`` until the design writes ``vd``, and gives the model the window from three cycles before the commit to the write, with the design's value. The model accepts the number of frames popped, or the status and metadata word of each lane, when the arrival, ``tlast`` and release times inside the window allow it, and fails the test otherwise. The words themselves (start, frame number, length, status bits, metadata) come from the model. A release counts as certain 64 cycles after egress has sent the releasing descriptor or a later one, and before that either answer passes. A descriptor that only drops frames never makes its release certain.
+
+The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`` lines with a gap, a rate or random gaps inside frames, and take egress with ``tx_tready`` always high or random. The egress monitor checks that a beat is held until taken, that ``tkeep`` is contiguous and full before ``tlast``, and compares each frame with the model's in order: bytes, metadata (bits 63:1 for a one-beat frame) and the error flag. At the end of every top-level test it requires every frame of the model sent and no frame without a descriptor. Ingress fails a test when ``rx_tready`` falls inside a frame outside a core reset. A core reset drops the frame in progress on ingress, and the frame open on egress must be sent whole or closed by the one-byte error beat. After a core reset started by the host, a first beat offered in the first cycle must not be taken then and must be taken in the next.
 
 .. list-table::
    :header-rows: 1
 
-   * - Case
-     - Planned test
-   * - a frame whose first beat would be accepted without room for a largest frame (R2-3)
-     - fill the ring to within less than a largest frame of its end, and check that ingress holds tready low until the space is free
-   * - a dropped frame with a store still in the window (R2-4)
-     - scatter into the oldest frame with all lanes in one sub-bank, drop it, and check that the next frame's bytes are unchanged
-   * - the ring model's counterexamples
-     - one directed test each, as ``make model`` lists them
+   * - Test
+     - Make target
+     - What it does
+   * - ``pkt_rxpop``
+     - ``test-top``
+     - ``rxpop`` with all lanes, two lanes and none, and with more lanes than frames; ``rxstat`` and ``rxmeta`` with all, some and no lanes after ``tlast``, one-beat frames and metadata bit 0
+   * - ``pkt_tx``
+     - ``test-top``
+     - end kinds 0 to 3, staged segments first and second at odd byte offsets, staged metadata for all lanes and some, FCS appended or not, two descriptors naming one frame, a release through the last, ``txseg``, ``txmeta`` and ``txpush`` with no lane, egress ready half of the cycles
+   * - ``pkt_bad``
+     - ``test-top``
+     - bad FCS, upstream error and a 9,300-byte frame, sent with an inverted FCS and the error flag, one bad frame sent without an appended FCS, and a good frame whose new FCS fills a beat of its own
+   * - ``pkt_rx_timing``
+     - ``test-top``
+     - ``rxstat`` and ``rxmeta`` before ``tlast`` of a slowly arriving frame, after it, and 3,000 cycles after the frame was sent and released
+   * - ``pkt_cut_through``
+     - ``test-top``
+     - a header rewrite, a store to bytes not yet received and a CRC of the first 1,000 bytes of a 9,000-byte frame that arrives with random gaps; the CRC result must come before ``tlast``, and the frame leaves with both stores and a new FCS
+   * - ``pkt_tx_full``
+     - ``test-top``
+     - 48 descriptors for 16 frames with egress ready 5 % of cycles, so ``txpush`` waits for tx queue room
+   * - ``pkt_rxq_full``
+     - ``test-top``
+     - 70 frames offered; ingress holds the 65th while 64 frames are held, also once all 64 are popped, until a drop releases them
+   * - ``pkt_drop``
+     - ``test-top``
+     - the ring filled to within less than a largest frame of its end (R2-3), a scatter with all lanes in one sub-bank into the oldest frame and a drop of it (R2-4); the next frame's bytes are compared in memory and on egress
+   * - ``pkt_forward``, ``pkt_core_reset``, ``pkt_block_reset``
+     - ``test-top``
+     - a forwarding loop over ten frames, run plain, across two core resets (in the middle of a frame while egress sends, and as a frame ends with the next first beat waiting on the bus), and across ``rst_n`` with the stream peers reset at the same points
+
+Each counterexample of the ring protocol model has a test: ``START_FULL`` in ``pkt_drop`` and ``pkt_rxq_full``, ``RELEASE_ALL`` in the scatter before the drop of ``pkt_drop``, and ``LSU_WAITS`` and ``ENGINE_AGE`` in the two stores of ``pkt_cut_through``. A queue instruction in the first cycle after a core reset is not tested, because the testbench cannot place an instruction in that cycle.
 
 Divergent code
 --------------

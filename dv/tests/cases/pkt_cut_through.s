@@ -1,6 +1,7 @@
-; Cut-through: the program rewrites the header and takes a CRC of the first
-; 1,000 bytes while the 9,000-byte frame still arrives, then sends it with a
-; new FCS; r12 records that the CRC result came before tlast
+; Cut-through: the program rewrites the header, stores into bytes not yet
+; received and takes a CRC of the first 1,000 bytes while the 9,000-byte frame
+; still arrives, then sends it with a new FCS; r12 records that the CRC result
+; came before tlast
 ;! frame 9000 meta=0x77
 ;! rx_valid_pct 5
 ;! expect_sreg 12 0
@@ -16,6 +17,7 @@ spin:   rxpop v1, m1
         lw r8, 12(r7)
         addi r8, r8, 1
         sw r8, 12(r7)
+        sw r8, 4000(r7)
         ccrc r9, r7, r10, ctx0
         add r11, r9, r0
         rxstat v3, v1, m1
