@@ -34,5 +34,7 @@ bind bmt_lsu bmt_lsu_chk #(
     .queue_issue           (u_queue.issue),
     .queue_head            (u_queue.head),
     .pktq_push_ex1         (pktq_push_ex1),
-    .pktq_entry_ex1        (pktq_entry_ex1)
+    .pktq_entry_ex1        (pktq_entry_ex1),
+    .pktq_count            (pktq_count),
+    .pktq_take             (u_pktq.take)
 );

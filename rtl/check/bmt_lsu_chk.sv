@@ -39,7 +39,9 @@ module bmt_lsu_chk
     input logic                              queue_issue,
     input lsu_entry_t                        queue_head,
     input logic                              pktq_push_ex1,
-    input lsu_pktq_t                         pktq_entry_ex1
+    input lsu_pktq_t                         pktq_entry_ex1,
+    input logic        [ LSU_PKTQ_CNT_W-1:0] pktq_count,
+    input logic                              pktq_take
 );
 
   localparam int unsigned ADDR_BITS = $clog2(DMEM_BYTES);
@@ -267,6 +269,11 @@ module bmt_lsu_chk
     pkt_lsu_rsp.valid |-> (pkt_open_q != '0) && (pkt_lsu_rsp.tag == pkt_expect_tag_q));
   a_pkt_open_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) pkt_open_q <= 3'd2);
+  a_pktq_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pktq_push_ex1 && !pktq_take |-> pktq_count < LSU_PKTQ_CNT_W'(LSU_PKTQ_DEPTH));
+  a_pktq_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) pktq_take |-> pktq_count != '0);
   a_pkt_no_command_on_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
     pktq_push_ex1 |-> pipe_all_commit && !lsu_pipe_fault.valid);

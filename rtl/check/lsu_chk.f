@@ -1,2 +1,4 @@
 rtl/check/bmt_lsu_chk.sv
 rtl/check/bmt_lsu_bind.sv
+rtl/check/bmt_lsu_order_chk.sv
+rtl/check/bmt_lsu_order_bind.sv
