@@ -127,6 +127,12 @@ The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`
    * - ``pkt_drop``
      - ``test-top``
      - the ring filled to within less than a largest frame of its end (R2-3), a scatter with all lanes in one sub-bank into the oldest frame and a drop of it (R2-4); the next frame's bytes are compared in memory and on egress
+   * - ``pkt_staged_bad``
+     - ``test-top``
+     - descriptors with no ring segment and a staged segment naming bad frames, with and without an appended FCS
+   * - ``pkt_random_1`` to ``pkt_random_4``
+     - ``test-top``
+     - 48 random frames of 60 to 1,600 bytes, some bad and some past 9,216 bytes, forwarded in batches with descriptors from random recipes (``;! frames_random``), random gaps inside ingress frames and egress ready 60 % of cycles
    * - ``pkt_forward``, ``pkt_core_reset``, ``pkt_block_reset``
      - ``test-top``
      - a forwarding loop over ten frames, run plain, across two core resets (in the middle of a frame while egress sends, and as a frame ends with the next first beat waiting on the bus), and across ``rst_n`` with the stream peers reset at the same points

@@ -166,6 +166,27 @@ std::vector<std::pair<bmt::IngressFrame, unsigned>> program_frames(Testbench& tb
     }
     for (uint64_t index = 0; index < count; ++index) frames.emplace_back(make_frame(tb, args), gap);
   }
+
+  // Random frames from the test seed: lengths, metadata, and a share of bad and overlong ones
+  auto random = program.directive("frames_random");
+  if (!random.empty()) {
+    check(random.size() >= 3, "testbench: ;! frames_random needs a count, a shortest and a longest length");
+    const uint64_t count = parse_number(random[0]);
+    const uint32_t shortest = static_cast<uint32_t>(parse_number(random[1]));
+    const uint32_t longest = static_cast<uint32_t>(parse_number(random[2]));
+    unsigned bad_pct = 0;
+    unsigned long_pct = 0;
+    for (size_t index = 3; index < random.size(); ++index) {
+      if (random[index].rfind("bad=", 0) == 0) bad_pct = static_cast<unsigned>(parse_number(random[index].substr(4)));
+      if (random[index].rfind("long=", 0) == 0) long_pct = static_cast<unsigned>(parse_number(random[index].substr(5)));
+    }
+    for (uint64_t index = 0; index < count; ++index) {
+      const uint32_t length = tb.rng.percent(long_pct) ? 9100 + tb.rng.below(201) : shortest + tb.rng.below(longest - shortest + 1);
+      std::vector<std::string> args = {std::to_string(length), "meta=" + std::to_string(tb.rng.next())};
+      if (tb.rng.percent(bad_pct)) args.push_back(tb.rng.percent(50) ? "badfcs" : "error");
+      frames.emplace_back(make_frame(tb, args), 0);
+    }
+  }
   return frames;
 }
 
