@@ -493,6 +493,8 @@ Ordering where requests meet
      - not ordered in this release: egress may send the old or the new bytes, so rewrite a frame before you queue its descriptor
    * - A CRC or load-store access older than a releasing ``TXPUSH``, to the released frames
      - performed before the release, so ingress never overwrites it
+   * - A CRC or load-store access younger than a releasing ``TXPUSH``, to the released frames
+     - not allowed; the access may read bytes of a later frame, or wait until ingress writes the space again, which holds issue once the access lags 64 bundles behind, so take every CRC of a frame before you queue its release
    * - Egress of frame *N* before its ``tlast``, end kind 1
      - bytes at least 4 behind ``wr_ptr`` only; the rest and the last beat after ``tlast``
    * - Two descriptors that name one frame
