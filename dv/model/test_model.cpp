@@ -1996,6 +1996,60 @@ TEST(packet_egress) {
   EXPECT(port.egress[3].error);
 }
 
+
+// The rx window: answers allowed by the arrival times inside it pass, others leave a note
+TEST(packet_window) {
+  Core core;
+  auto& port = core.model.packet_queue();
+  for (unsigned k = 0; k < 3; ++k) {
+    port.arrive(good_frame(100, uint8_t(k)), 10 * (k + 1));
+    port.finish(10 * (k + 1) + 1);
+  }
+  auto popped = [&](unsigned frames, uint64_t earliest, uint64_t latest) {
+    bmt::RxWindow window;
+    window.valid = true;
+    window.earliest = earliest;
+    window.latest = latest;
+    for (unsigned lane = 0; lane < frames; ++lane) bmt::set_lane(window.design, lane, 0x80000000u);
+    port.set_window(window);
+    port.note.clear();
+    core.model.set_pc(0);
+    core.model.write_imem(0, B(0, queue(0x10, 1, 0, 0, 0)));
+    core.model.step();
+    return port.note.empty();
+  };
+
+  // Frames taken at 10, 20 and 30: a window from 15 to 25 allows one or two,
+  // and of the one left, two cannot be popped (the model then pops what is left)
+  EXPECT(popped(2, 15, 25));
+  EXPECT_EQ(lane_of(core.model, 1, 1), 0x80000000u | (1u << 18) | (131072u + 128 + 8));
+  EXPECT(!popped(2, 35, 40));
+  EXPECT(popped(0, 35, 40));
+
+  // A frame taken before the window's start must be popped
+  port.arrive(good_frame(100, 3), 50);
+  EXPECT(!popped(0, 60, 70));
+
+  // Status inside the window: before or after tlast passes, a made-up word fails
+  bmt::RxWindow window;
+  window.valid = true;
+  window.earliest = 5;
+  window.latest = 15;
+  Vec named{};
+  bmt::set_lane(named, 0, 0x80000000u | 131072u);
+  core.model.set_vreg(2, named);
+  for (uint32_t answer : {0x00000000u, 0x80000000u | 100u, 0x80000000u | 99u}) {
+    bmt::set_lane(window.design, 0, answer);
+    port.set_window(window);
+    port.note.clear();
+    core.model.set_pc(0);
+    core.model.write_imem(0, B(0, queue(0x11, 3, 2, 0, 1)));
+    core.model.set_mreg(1, 0x1);
+    core.model.step();
+    EXPECT_EQ(port.note.empty(), answer != (0x80000000u | 99u));
+  }
+}
+
 }  // namespace
 
 int main() {
