@@ -88,6 +88,22 @@ void expect_sregs(Testbench& tb, const Program& program) {
   }
 }
 
+// ";! expect_cut_through N": at least N frames began on egress before their
+// tlast on ingress (frame i in and out, no reset)
+void expect_cut_through(Testbench& tb, const Program& program) {
+  auto args = program.directive("expect_cut_through");
+  if (args.empty()) return;
+  const auto& seen = tb.streams.tx_frames();
+  const auto& lasts = tb.streams.rx_last_cycles();
+  unsigned early = 0;
+  for (size_t index = 0; index < seen.size() && index < lasts.size(); ++index) {
+    if (seen[index].first_cycle < lasts[index]) ++early;
+  }
+  std::cout << "  cut-through: " << early << " of " << seen.size() << " frames began on egress before their tlast"
+            << std::endl;
+  check(early >= parse_number(args[0]), "only " + std::to_string(early) + " frames left cut-through, expected " + args[0]);
+}
+
 void report(Testbench& tb) {
   std::cout << "  frames: " << tb.streams.rx_offered() << " offered, " << tb.streams.rx_taken()
             << " first beats taken, " << tb.streams.rx_tready_low << " cycles with rx_tready low, "
@@ -208,6 +224,7 @@ void scenario_packet(Testbench& tb, const Program& program) {
   tb.finish(program);
   check(tb.streams.rx_idle(), "the program ended before ingress took every frame");
   expect_sregs(tb, program);
+  expect_cut_through(tb, program);
   report(tb);
 }
 

@@ -139,6 +139,7 @@ void StreamPeers::ingress_taken(uint64_t cycle) {
   ++beat_;
   if (size_t{beat_} * kBeatBytes >= frame.bytes.size()) {
     if (!lost_ && model) model->packet_queue().finish(cycle);
+    last_cycles_.push_back(cycle);
     ++finished_;
     last_end_ = cycle + 1;
     beat_ = 0;

@@ -45,6 +45,7 @@ class StreamPeers {
   size_t rx_taken() const { return first_cycles_.size(); }  // first beats taken
   size_t rx_finished() const { return finished_; }          // last beats taken
   const std::vector<uint64_t>& rx_first_cycles() const { return first_cycles_; }
+  const std::vector<uint64_t>& rx_last_cycles() const { return last_cycles_; }
   uint64_t rx_tready_low = 0;  // cycles with a beat offered and rx_tready low
   unsigned rx_beats_at_reset_end = 0;  // first beats on the bus in the first cycle after a core reset
 
@@ -87,6 +88,7 @@ class StreamPeers {
   double due_ = 0.0;           // earliest cycle for the next first beat
   uint64_t last_end_ = 0;
   std::vector<uint64_t> first_cycles_;
+  std::vector<uint64_t> last_cycles_;
   uint64_t reset_end_ = ~0ull;  // first cycle after the last core reset
   uint64_t low_inside_ = ~0ull;  // cycle of rx_tready low inside a frame, not yet explained by a reset
   bool offered_at_reset_end_ = false;

@@ -5,6 +5,7 @@
 ;! frame 9000 meta=0x77
 ;! rx_valid_pct 5
 ;! expect_sreg 12 0
+;! expect_cut_through 1
         crcctx ctx0, 32, 0x04C11DB7, 0xFFFFFFFF, 0xFFFFFFFF, 1, r20, r21
         li r1, 0x1
         msetl m1, r1
