@@ -228,15 +228,22 @@ void scenario_packet(Testbench& tb, const Program& program) {
   report(tb);
 }
 
-// Core resets in the middle of a frame and between frames while egress
-// sends; after each the program runs again on the frames that follow, which
-// are numbered from 0, and one first beat waits on the bus through a reset
+// Core resets in the middle of a frame with egress held back, and between
+// frames while egress sends; after each the program runs again on the frames
+// that follow, which are numbered from 0, and one first beat waits on the bus
+// through a reset
 void scenario_packet_core_reset(Testbench& tb, const Program& program) {
   ResetPlan plan = start_with_resets(tb, program);
-  for (const auto& point : plan.points) {
+  const unsigned ready = tb.streams.tready_pct;
+  for (size_t index = 0; index < plan.points.size(); ++index) {
+    const auto& point = plan.points[index];
     plan.offer_through(tb, point.first + 1);
     wait_into_frame(tb, point.first, point.second);
+
+    // Hold egress back across the first reset, so that a beat waits on the bus through it
+    if (index == 0) tb.streams.tready_pct = 0;
     core_reset(tb);
+    tb.streams.tready_pct = ready;
     tb.expect_reg(reg::kStatus, status::kCoreReset | status::kHalted, status::kHalted, "after the core reset");
     tb.reg_write(reg::kPc, 0);
     tb.run();
