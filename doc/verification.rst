@@ -138,7 +138,7 @@ The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`
      - 48 random frames of 60 to 1,600 bytes, some bad and some past 9,216 bytes, forwarded in batches with descriptors from random recipes (``;! frames_random``), random gaps inside ingress frames and egress ready 60 % of cycles
    * - ``pkt_forward``, ``pkt_core_reset``, ``pkt_block_reset``
      - ``test-top``
-     - a forwarding loop over ten frames, run plain, across two core resets (in the middle of a frame while egress sends, and as a frame ends with the next first beat waiting on the bus), and across ``rst_n`` with the stream peers reset at the same points
+     - a forwarding loop over ten frames, run plain, across two core resets (in the middle of a frame with egress held back, and as a frame ends with the next first beat waiting on the bus), and across ``rst_n`` with the stream peers reset at the same points
 
 Each counterexample of the ring protocol model has a test: ``START_FULL`` in ``pkt_drop`` and ``pkt_rxq_full``, ``RELEASE_ALL`` in the scatter before the drop of ``pkt_drop``, and ``LSU_WAITS`` and ``ENGINE_AGE`` in the two stores of ``pkt_cut_through``. A queue instruction in the first cycle after a core reset is not tested, because the testbench cannot place an instruction in that cycle.
 
