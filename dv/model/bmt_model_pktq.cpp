@@ -50,6 +50,8 @@ PacketQueue::PacketQueue(std::vector<uint8_t>* dmem, uint32_t ring_base) : dmem_
 
 void PacketQueue::reset() {
   records_.clear();
+  held_from_ = 0;
+  unsent_from_ = 0;
   egress.clear();
   popped_ = 0;
   descriptors_ = 0;
@@ -72,10 +74,7 @@ uint32_t PacketQueue::next_start() const {
   return static_cast<uint32_t>(start);
 }
 
-unsigned PacketQueue::frames_held() const {
-  return static_cast<unsigned>(std::count_if(records_.begin(), records_.end(),
-                                             [](const Record& record) { return !record.released; }));
-}
+unsigned PacketQueue::frames_held() const { return static_cast<unsigned>(records_.size() - held_from_); }
 
 std::string PacketQueue::arrive(const IngressFrame& frame, uint64_t cycle) {
   Record record;
@@ -91,8 +90,8 @@ std::string PacketQueue::arrive(const IngressFrame& frame, uint64_t cycle) {
   // Check the room the design must have seen, with releases no later than its own
   std::string refusal;
   if (frames_held() >= kRxQueueFrames) refusal = "the rx queue already holds 64 frames";
-  for (const Record& held : records_) {
-    if (held.released || !refusal.empty()) continue;
+  for (size_t index = held_from_; index < records_.size() && refusal.empty(); ++index) {
+    const Record& held = records_[index];
     const uint32_t held_end = held.start + (held.last ? held.length : kMaxFrameBytes);
     if (held.start < record.start + kMaxFrameBytes && record.start < held_end) {
       refusal = "its 9,216 bytes from " + std::to_string(record.start) + " overlap frame " +
@@ -117,11 +116,9 @@ void PacketQueue::finish(uint64_t cycle) {
 }
 
 void PacketQueue::sent_through(uint64_t descriptor, uint64_t cycle) {
-  for (Record& record : records_) {
-    if (record.released && !record.release_sent && record.release_descriptor <= descriptor) {
-      record.release_sent = true;
-      record.release_sent_cycle = cycle;
-    }
+  for (; unsent_from_ < held_from_ && records_[unsent_from_].release_descriptor <= descriptor; ++unsent_from_) {
+    records_[unsent_from_].release_sent = true;
+    records_[unsent_from_].release_sent_cycle = cycle;
   }
 }
 
@@ -160,7 +157,7 @@ uint32_t PacketQueue::meta_word(const Record& record, uint64_t when, bool high) 
 void PacketQueue::pop(const std::vector<unsigned>& lanes, Vec* vd) {
   const unsigned arrived = frames_arrived();
   auto seen_by = [&](uint64_t when) {
-    unsigned count = 0;
+    unsigned count = popped_;
     while (count < arrived && records_[count].first_cycle < when) ++count;
     return std::max(count, popped_) - popped_;
   };
@@ -286,8 +283,8 @@ void PacketQueue::push(uint32_t word_a, uint32_t word_b, unsigned lane) {
 
   // Release through frame N, oldest first
   if (release && record && !record->released) {
-    for (Record& held : records_) {
-      if (held.released) continue;
+    while (held_from_ < records_.size()) {
+      Record& held = records_[held_from_++];
       held.released = true;
       held.release_descriptor = descriptor;
       if (&held == record) break;

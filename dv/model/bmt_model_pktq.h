@@ -106,6 +106,8 @@ class PacketQueue {
   std::vector<uint8_t>* dmem_;
   uint32_t ring_base_;
   std::vector<Record> records_;
+  size_t held_from_ = 0;    // records before it are released, in frame order
+  size_t unsent_from_ = 0;  // released records from it on wait for egress of their releasing descriptor
   unsigned popped_ = 0;
   uint64_t descriptors_ = 0;
   std::vector<uint32_t> staged_segment_;
