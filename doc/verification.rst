@@ -111,7 +111,7 @@ The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`
      - end kinds 0 to 3, staged segments first and second at odd byte offsets, staged metadata for all lanes and some, FCS appended or not, two descriptors naming one frame, a release through the last, ``txseg``, ``txmeta`` and ``txpush`` with no lane, egress ready half of the cycles
    * - ``pkt_bad``
      - ``test-top``
-     - bad FCS, upstream error and a 9,300-byte frame, sent with an inverted FCS and the error flag, one bad frame sent without an appended FCS, and a good frame whose new FCS fills a beat of its own
+     - bad FCS, upstream error (also on a one-beat frame) and frames of 9,300 and 9,217 bytes, sent with an inverted FCS and the error flag, one bad frame sent without an appended FCS, a good frame whose new FCS fills a beat of its own and a good frame of exactly 9,216 bytes
    * - ``pkt_rx_timing``
      - ``test-top``
      - ``rxstat`` and ``rxmeta`` before ``tlast`` of a slowly arriving frame, after it, and 3,000 cycles after the frame was sent and released
