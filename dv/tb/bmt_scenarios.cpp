@@ -2,6 +2,7 @@
 
 #include "bmt_scenarios.h"
 
+#include "bmt_fwd_scenarios.h"
 #include "bmt_pkt_scenarios.h"
 
 #include <algorithm>
@@ -755,6 +756,7 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"packet", scenario_packet},         {"packet_core_reset", scenario_packet_core_reset},
       {"packet_block_reset", scenario_packet_block_reset},
   };
+  if (run_fwd_scenario(tb, name, program)) return true;
   auto it = table.find(name);
   check(it != table.end(), "testbench: unknown scenario " + name);
   it->second(tb, program);

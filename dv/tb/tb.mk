@@ -13,7 +13,7 @@ TB_RTL := $(call flat_list,rtl/bmt_inline.f) $(foreach list,$(TB_CHECK_LISTS),$(
 TB_SV := $(TB_DIR)/bmt_trace_probe.sv $(TB_DIR)/bmt_trace_bind.sv
 TB_CPP := bmt_tb_main.cpp bmt_testbench.cpp bmt_scenarios.cpp bmt_lockstep.cpp \
           bmt_host_driver.cpp bmt_mem_slave.cpp bmt_trace_dpi.cpp bmt_sim_adapter.cpp \
-          bmt_stream_peers.cpp bmt_pkt_scenarios.cpp
+          bmt_stream_peers.cpp bmt_pkt_scenarios.cpp bmt_fwd_scenarios.cpp
 TB_HDRS := $(wildcard $(TB_DIR)/*.h)
 
 # Random initial state comes from the seed given to the simulator at run time.

@@ -1,20 +1,27 @@
-# Forwarding program tests
+# Forwarding program tests on the model and on the whole inline build
 
 FWD_BUILD := $(BUILD_DIR)/fwd
 FWD_LIST := dv/tests/fwd/fwd_list.txt
 FWD_MODEL := $(FWD_BUILD)/fwd_model
 FWD_JOBS ?= $(JOBS)
 
-ifeq ($(MODEL_SRCS),)
-$(error dv/tests/fwd/fwd.mk needs the make include of the model first)
+ifeq ($(and $(TB_BIN),$(MODEL_SRCS)),)
+$(error dv/tests/fwd/fwd.mk needs the make includes of the model and the testbench first)
 endif
 
-.PHONY: test-fwd
+.PHONY: test-fwd test-fwd-long
 
-$(FWD_MODEL): dv/tests/fwd/fwd_model.cpp $(MODEL_SRCS) $(MODEL_HDRS)
+$(FWD_MODEL): dv/tests/fwd/fwd_model.cpp dv/tb/bmt_fwd_files.h $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(FWD_BUILD)
-	g++ $(MODEL_CXXFLAGS) -o $@ dv/tests/fwd/fwd_model.cpp $(MODEL_SRCS) -lz
+	g++ $(MODEL_CXXFLAGS) -I$(TB_DIR) -o $@ dv/tests/fwd/fwd_model.cpp $(MODEL_SRCS) -lz
 
-test-fwd: $(FWD_MODEL)
-	@echo "test-fwd: forwarding program on the model against scapy and tshark"
-	python3 dv/tests/fwd/run_fwd.py --model $(FWD_MODEL) --list $(FWD_LIST) --build $(FWD_BUILD) --jobs $(FWD_JOBS)
+test-fwd: $(FWD_MODEL) $(TB_BIN)
+	@echo "test-fwd: forwarding program against scapy, tshark and the model, traffic, resets and ring fill"
+	python3 dv/tests/fwd/run_fwd.py --model $(FWD_MODEL) --bin $(TB_BIN) --list $(FWD_LIST) --build $(FWD_BUILD) \
+	  --jobs $(FWD_JOBS)
+
+# Line rate with and without egress backpressure over 10,000 frames each
+test-fwd-long: $(FWD_MODEL) $(TB_BIN)
+	@echo "test-fwd-long: 10,000 frames at line rate, with and without egress backpressure"
+	python3 dv/tests/fwd/run_fwd.py --model $(FWD_MODEL) --bin $(TB_BIN) --list $(FWD_LIST) --build $(FWD_BUILD) \
+	  --jobs $(FWD_JOBS) --group long

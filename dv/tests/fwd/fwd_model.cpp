@@ -1,12 +1,12 @@
 // Forwarding program on the reference model alone
 
-#include <cstdio>
 #include <cstdlib>
 #include <fstream>
 #include <iostream>
 #include <string>
 #include <vector>
 
+#include "bmt_fwd_files.h"
 #include "bmt_model.h"
 #include "bmt_model_pktq.h"
 
@@ -31,22 +31,6 @@ std::vector<bmt::Bundle> read_program(const std::string& path) {
   return bundles;
 }
 
-std::vector<bmt::IngressFrame> read_frames(const std::string& path) {
-  std::ifstream in(path);
-  std::vector<bmt::IngressFrame> frames;
-  std::string meta, error, data;
-  while (in >> meta >> error >> data) {
-    bmt::IngressFrame frame;
-    frame.meta = std::stoull(meta, nullptr, 16);
-    frame.error = error == "1";
-    for (size_t index = 0; index + 1 < data.size(); index += 2) {
-      frame.bytes.push_back(static_cast<uint8_t>(std::stoul(data.substr(index, 2), nullptr, 16)));
-    }
-    frames.push_back(std::move(frame));
-  }
-  return frames;
-}
-
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -55,7 +39,7 @@ int main(int argc, char** argv) {
     return 2;
   }
   auto bundles = read_program(argv[1]);
-  auto frames = read_frames(argv[2]);
+  auto frames = bmt_fwd::read_frames(argv[2]);
   const uint64_t max_steps = std::stoull(argv[4]);
   if (bundles.empty() || frames.empty()) {
     std::cout << "FAIL fwd_model: no program or no frames" << std::endl;
@@ -98,15 +82,9 @@ int main(int argc, char** argv) {
     if (next == frames.size() && step - last_progress > kIdleSteps) break;
   }
 
-  std::ofstream out(argv[3]);
-  out << "from 0\n";
-  for (const auto& frame : egress) {
-    char meta[17];
-    std::snprintf(meta, sizeof meta, "%016llx", static_cast<unsigned long long>(frame.meta));
-    out << meta << " " << (frame.error ? 1 : 0) << " ";
-    static const char* digits = "0123456789abcdef";
-    for (uint8_t byte : frame.bytes) out << digits[byte >> 4] << digits[byte & 15];
-    out << "\n";
+  if (!bmt_fwd::write_egress(argv[3], egress, 0)) {
+    std::cout << "FAIL fwd_model: cannot write " << argv[3] << std::endl;
+    return 1;
   }
   std::cout << "  figure model: " << frames.size() << " frames offered, " << next << " arrived, " << egress.size()
             << " sent in " << step << " bundles" << std::endl;

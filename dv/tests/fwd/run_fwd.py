@@ -102,15 +102,17 @@ def tshark_check(build, name, egress, expected):
         if len(rows) != len(frames):
             faults.append(f"tshark read {len(rows)} of the {len(frames)} {label} frames")
             continue
-        checked = 0
+        good_sums = bad_sums = 0
         for number, row in enumerate(rows, start=1):
             if row["eth.fcs.status"] != [want_fcs]:
                 faults.append(f"{label} frame {number}: FCS status {row['eth.fcs.status']}, expected {want_fcs}")
             for field in TSHARK_FIELDS[1:]:
-                checked += len(row[field])
+                good_sums += row[field].count(STATUS_GOOD)
+                bad_sums += row[field].count(STATUS_BAD)
                 if label == "good" and STATUS_BAD in row[field]:
                     faults.append(f"good frame {number}: {field} bad")
-        summary.append(f"{len(frames)} {label} frames, {checked} IP, TCP and UDP checksums validated")
+        summary.append(f"{len(frames)} {label} frames with FCS {'good' if want_fcs == STATUS_GOOD else 'bad'}, "
+                       f"IP, TCP and UDP checksums {good_sums} good and {bad_sums} bad")
     return faults, "; ".join(summary)
 
 
@@ -177,9 +179,8 @@ def run_one(test, binaries, hex_path, build, seed):
         try:
             first, egress = fwd_frames.read_egress(egress_path)
             reference_faults, expected = compare_reference(egress, frames[first:])
-            faults += reference_faults
             tshark_faults, summary = tshark_check(build, name, egress, expected)
-            faults += tshark_faults
+            faults += tshark_faults[:2] + reference_faults
             test["figures"].append(("tshark", summary))
         except (OSError, ValueError, RuntimeError, subprocess.TimeoutExpired) as error:
             faults.append(f"egress check did not run: {error}")
