@@ -121,6 +121,9 @@ The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`
    * - ``pkt_dr01``
      - ``test-top``
      - frames of 129, 130, 131, 193 and 1,027 bytes that arrive slowly and are queued with end kind 1 at once (DR-01); every frame must begin on egress before its ``tlast`` and leave without a received FCS byte
+   * - ``pkt_dr03``
+     - ``test-top``
+     - the ring filled a second time up to a held frame, two CRCs of 9,000 bytes and a CRC of the held frame, then a drop of it (DR-03); the two frames waiting for its space arrive over it, and the CRC must fold the held frame's own bytes
    * - ``pkt_tx_full``
      - ``test-top``
      - 48 descriptors for 16 frames with egress ready 5 % of cycles, so ``txpush`` waits for tx queue room
