@@ -117,7 +117,7 @@ The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`
      - ``rxstat`` and ``rxmeta`` before ``tlast`` of a slowly arriving frame, after it, and 3,000 cycles after the frame was sent and released
    * - ``pkt_cut_through``
      - ``test-top``
-     - a header rewrite, a store to bytes not yet received and a CRC of the first 1,000 bytes of a 9,000-byte frame that arrives with random gaps; the CRC result must come before ``tlast``, and the frame begins on egress before its ``tlast`` and leaves with both stores and a new FCS
+     - a load of a beat not yet received with a younger store into it (DR-04), a header rewrite, a store to bytes not yet received and a CRC of the first 1,000 bytes of a 9,000-byte frame that arrives with random gaps; the CRC result must come before ``tlast``, and the frame begins on egress before its ``tlast`` and leaves with both stores and a new FCS
    * - ``pkt_dr01``
      - ``test-top``
      - frames of 129, 130, 131, 193 and 1,027 bytes that arrive slowly and are queued with end kind 1 at once (DR-01); every frame must begin on egress before its ``tlast`` and leave without a received FCS byte

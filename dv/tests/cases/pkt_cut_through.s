@@ -1,4 +1,5 @@
-; Cut-through: the program rewrites the header, stores into bytes not yet
+; Cut-through: the program loads bytes of a beat not yet received beside a
+; younger store into them, rewrites the header, stores into bytes not yet
 ; received and takes a CRC of the first 1,000 bytes while the 9,000-byte frame
 ; still arrives, then sends it with a new FCS; r12 records that the CRC result
 ; came before tlast
@@ -15,6 +16,9 @@ spin:   rxpop v1, m1
         vext r5, v1, 0
         beq r5, r0, spin
         and r7, r5, r2
+; a load of bytes 32 to 95 waits for beat 1, and a younger store into it must not pass (DR-04)
+        vld v9, 32(r7)
+        sh r5, 34(r7)
         lw r8, 12(r7)
         addi r8, r8, 1
         sw r8, 12(r7)
