@@ -56,6 +56,7 @@ bmt::IngressFrame make_frame(Testbench& tb, const std::vector<std::string>& args
 void configure(Testbench& tb, const Program& program) {
   tb.streams.tready_pct = static_cast<unsigned>(program.number("tx_ready_pct", 100));
   tb.streams.rx_valid_pct = static_cast<unsigned>(program.number("rx_valid_pct", 100));
+  tb.streams.rx_beat_gap = static_cast<unsigned>(program.number("rx_beat_gap", 0));
   auto interval = program.directive("rx_interval");
   tb.streams.rx_interval = interval.empty() ? 0.0 : std::stod(interval[0]);
 }

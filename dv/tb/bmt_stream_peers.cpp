@@ -63,7 +63,7 @@ void StreamPeers::drive(DutInputs& in) {
     if (rx_interval > 0.0 && due_ + rx_interval < static_cast<double>(now)) due_ = static_cast<double>(now);
     const double due = std::max(due_, static_cast<double>(last_end_ + pending_.front().gap));
     offer_beat = static_cast<double>(now) >= due;
-  } else if (!offer_beat) {
+  } else if (!offer_beat && now > last_beat_ + rx_beat_gap) {
     offer_beat = rx_valid_pct >= 100 || rng_.percent(rx_valid_pct);
   }
   if (offer_beat) {
@@ -122,6 +122,7 @@ void StreamPeers::update(const DutOutputs& out, uint64_t cycle) {
 void StreamPeers::ingress_taken(uint64_t cycle) {
   const auto& frame = pending_.front().frame;
   presented_ = false;
+  last_beat_ = cycle;
   if (beat_ == 0) {
     first_cycles_.push_back(cycle);
     lost_ = in_core_reset_;

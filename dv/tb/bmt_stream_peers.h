@@ -40,6 +40,7 @@ class StreamPeers {
   void offer(const bmt::IngressFrame& frame, unsigned gap = 0);
   double rx_interval = 0.0;    // cycles from one first beat offered to the next; 0 offers as soon as possible
   unsigned rx_valid_pct = 100;  // chance that the next beat inside a frame is offered in a cycle
+  unsigned rx_beat_gap = 0;     // idle cycles before each beat after the first of a frame
   bool rx_idle() const { return pending_.empty(); }
   size_t rx_offered() const { return offered_; }
   size_t rx_taken() const { return first_cycles_.size(); }  // first beats taken
@@ -87,6 +88,7 @@ class StreamPeers {
   bool reset_by_host_ = false;  // the core reset began with rst_n high
   double due_ = 0.0;           // earliest cycle for the next first beat
   uint64_t last_end_ = 0;
+  uint64_t last_beat_ = 0;     // cycle in which the last ingress beat was taken
   std::vector<uint64_t> first_cycles_;
   std::vector<uint64_t> last_cycles_;
   uint64_t reset_end_ = ~0ull;  // first cycle after the last core reset

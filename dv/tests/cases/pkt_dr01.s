@@ -1,12 +1,13 @@
 ; Cut-through of frames 1 to 3 bytes into a beat (DR-01): each frame arrives
-; slowly and is queued with end kind 1 as soon as rxpop sees it, so egress
-; runs ahead of ingress; no received FCS byte may leave as payload
+; with 30 idle cycles between beats and is queued with end kind 1 as soon as
+; rxpop sees it, so egress runs ahead of ingress; no received FCS byte may
+; leave as payload
 ;! frame 129
 ;! frame 130
 ;! frame 131
 ;! frame 193 error
 ;! frame 1027
-;! rx_valid_pct 4
+;! rx_beat_gap 30
 ;! tx_ready_pct 100
 ;! expect_cut_through 5
         li r20, 5
