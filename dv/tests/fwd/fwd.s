@@ -59,8 +59,8 @@ batch:  vand.32 v2, v1, v16
         vxtr v8, v3, 96, 32
 
 ; Split them: outer type, VLAN ID, type and version behind no tag and behind a tag,
-; total lengths, TTLs and hop limits; take the next frames meanwhile
-        vsrli.32 v9, v4, 16 | rxpop v1
+; total lengths, TTLs and hop limits
+        vsrli.32 v9, v4, 16
         vand.32 v10, v4, v0
         vsrli.32 v14, v4, 12
         vsrli.32 v15, v5, 12
@@ -69,44 +69,42 @@ batch:  vand.32 v2, v1, v16
         vand.32 v30, v7, v25
         vsrli.32 v31, v8, 24
 
-; Tag, IPv4 and IPv6 by type and version, and expiry, then the tagged lanes again
+; Tag, IPv4 and IPv6 by type and version, then the tagged lanes again
         vcmp.eq.32 m2, v9, v18
         vcmp.eq.32 m4, v14, v20
         vcmp.eq.32 m5, v14, v21
         vcmp.eq.32 m3, v10, v22
         vand.32 v10, v17, v25
+        vsrli.32 v6, v5, 16
         vcmp.eq.32 m4, v15, v20, m2
         vcmp.eq.32 m5, v15, v21, m2
-        vcmp.ltu.32 m6, v29, v28
-        vcmp.ltu.32 m7, v10, v28
-        vcmp.ltu.32 m6, v31, v28, m2
-        vcmp.ltu.32 m7, v30, v28, m2
-        vsrli.32 v6, v5, 16
-        mand m3, m3, m2
 
-; Forwarded and dropped lanes, the header of each lane, and the MAC words of a popped tag
-        mand m6, m6, m4 | vxtr v4, v2, 0, 32, m3
-        mand m7, m7, m5 | vxtr v5, v2, 32, 32, m3
-        vsel v7, v8, v7, m2 | vxtr v9, v2, 64, 32, m3
-        mandn m4, m4, m6
-        mandn m5, m5, m7
-        vsub.32 v7, v7, v23
+; Keep the IPv4 and IPv6 lanes whose TTL or hop limit is 2 or more; drop the others
+        vsel v29, v31, v29, m2
         vsel v10, v30, v10, m2
-        mor m6, m6, m7
+        mor m6, m4, m5
+        vcmp.leu.32 m4, v28, v29, m4
+        vcmp.leu.32 m5, v28, v10, m5
+        mand m3, m3, m2
+        mor m7, m4, m5 | vxtr v4, v2, 0, 32, m3
+        mandn m6, m6, m7 | vxtr v5, v2, 32, 32, m3
+        vsel v7, v8, v7, m2 | vxtr v9, v2, 64, 32, m3
+        vsub.32 v7, v7, v23
         vsel v11, v11, v3, m2
         vsubi.32 v10, v10, 1
 
-; Decrement the TTL with its checksum and the hop limit, and pop the tag
+; Decrement the TTL with its checksum and the hop limit, pop the tag, and take
+; the next frames
         vcupd v7, v24, m4 | vins v10, v11, 56, 8, m5
         vsel v6, v17, v6, m2 | vins v9, v2, 96, 32, m3
         vaddi.32 v12, v12, 4, m3 | vins v5, v2, 64, 32, m3
         vsel v12, v13, v12, m6 | vins v4, v2, 32, 32, m3
-        vext r7, v11, 0
-        vext r8, v6, 0 | vins v7, v11, 64, 32, m4
-        mgetl r6, m4 | minu r8, r8, r9
+        vsel v6, v6, v19, m4 | rxpop v1
+        vext r7, v11, 0 | vins v7, v11, 64, 32, m4
+        vext r8, v6, 0
 
-; Digest of lane 0, then the descriptors: forward to the end less the FCS, or drop
-        andi r6, r6, 1
-        beq r6, r0, push
+; Digest of lane 0 when it is forwarded IPv4 (length 0 otherwise), then the
+; descriptors: forward to the end less the FCS, or drop
+        minu r8, r8, r9
         ccrcsum r10, r7, r8, r0, ctx0
-push:   txpush v12, v19, m1 | jmp batch
+        txpush v12, v19, m1 | jmp batch
