@@ -54,7 +54,7 @@ batch:  vand.32 v2, v1, v16
         vaddi.32 v11, v2, 18
         vxor.32 v12, v1, v26
         vxor.32 v13, v1, v27 | vxtr v5, v3, 16, 32
-        vxtr v6, v3, 48, 32
+        mxor m6, m6, m6 | vxtr v6, v3, 48, 32
         vxtr v7, v3, 64, 32
         vxtr v8, v3, 96, 32
 
@@ -69,39 +69,41 @@ batch:  vand.32 v2, v1, v16
         vand.32 v30, v7, v25
         vsrli.32 v31, v8, 24
 
-; Tag, IPv4 and IPv6 by type and version, then the tagged lanes again
-        vcmp.eq.32 m2, v9, v18
+; Decrement the TTL and update the checksum at both offsets
+        vsub.32 v7, v7, v23
+        vsub.32 v8, v8, v23
+        vcupd v7, v24
+
+; Tag and popped tag, and the MAC words of a popped tag
+        vcmp.eq.32 m2, v9, v18 | vcupd v8, v24
+        vcmp.eq.32 m3, v10, v22
         vcmp.eq.32 m4, v14, v20
         vcmp.eq.32 m5, v14, v21
-        vcmp.eq.32 m3, v10, v22
-        vand.32 v10, v17, v25
-        vsrli.32 v6, v5, 16
+        mand m3, m3, m2
+        vand.32 v10, v17, v25 | vxtr v4, v2, 0, 32, m3
+        vsrli.32 v6, v5, 16 | vxtr v5, v2, 32, 32, m3
+        vsel v29, v31, v29, m2 | vxtr v9, v2, 64, 32, m3
+
+; IPv4 and IPv6 by type and version, tagged lanes again, then drop or keep
+; them by TTL or hop limit
         vcmp.eq.32 m4, v15, v20, m2
         vcmp.eq.32 m5, v15, v21, m2
-
-; Keep the IPv4 and IPv6 lanes whose TTL or hop limit is 2 or more; drop the others
-        vsel v29, v31, v29, m2
         vsel v10, v30, v10, m2
-        mor m6, m4, m5
+        vcmp.ltu.32 m6, v29, v28, m4
+        vcmp.ltu.32 m6, v10, v28, m5
         vcmp.leu.32 m4, v28, v29, m4
         vcmp.leu.32 m5, v28, v10, m5
-        mand m3, m3, m2
-        mor m7, m4, m5 | vxtr v4, v2, 0, 32, m3
-        mandn m6, m6, m7 | vxtr v5, v2, 32, 32, m3
-        vsel v7, v8, v7, m2 | vxtr v9, v2, 64, 32, m3
-        vsub.32 v7, v7, v23
+
+; Write the TTL with its checksum and the hop limit, and pop the tag
+        vsel v7, v8, v7, m2
         vsel v11, v11, v3, m2
         vsubi.32 v10, v10, 1
-
-; Decrement the TTL with its checksum and the hop limit, pop the tag, and take
-; the next frames
-        vcupd v7, v24, m4 | vins v10, v11, 56, 8, m5
         vsel v6, v17, v6, m2 | vins v9, v2, 96, 32, m3
-        vaddi.32 v12, v12, 4, m3 | vins v5, v2, 64, 32, m3
-        vsel v12, v13, v12, m6 | vins v4, v2, 32, 32, m3
-        vsel v6, v6, v19, m4 | rxpop v1
-        vext r7, v11, 0 | vins v7, v11, 64, 32, m4
-        vext r8, v6, 0
+        vsel v12, v13, v12, m6 | vins v5, v2, 64, 32, m3
+        vaddi.32 v12, v12, 4, m3 | vins v4, v2, 32, 32, m3
+        vsel v6, v6, v19, m4 | vins v7, v11, 64, 32, m4
+        vext r7, v11, 0 | vins v10, v11, 56, 8, m5
+        vext r8, v6, 0 | rxpop v1
 
 ; Digest of lane 0 when it is forwarded IPv4 (length 0 otherwise), then the
 ; descriptors: forward to the end less the FCS, or drop
