@@ -87,18 +87,6 @@ std::string PacketQueue::arrive(const IngressFrame& frame, uint64_t cycle) {
   record.meta = frame.bytes.size() <= 64 ? frame.meta & ~uint64_t{1} : frame.meta;
   record.first_cycle = cycle;
 
-  // Check the room the design must have seen, with releases no later than its own
-  std::string refusal;
-  if (frames_held() >= kRxQueueFrames) refusal = "the rx queue already holds 64 frames";
-  for (size_t index = held_from_; index < records_.size() && refusal.empty(); ++index) {
-    const Record& held = records_[index];
-    const uint32_t held_end = held.start + (held.last ? held.length : kMaxFrameBytes);
-    if (held.start < record.start + kMaxFrameBytes && record.start < held_end) {
-      refusal = "its 9,216 bytes from " + std::to_string(record.start) + " overlap frame " +
-                std::to_string(held.number) + " at " + std::to_string(held.start) + ", not yet released";
-    }
-  }
-
   // Write the kept bytes, and the rest of their last word as the stream drove it (zero)
   const uint32_t written = (record.length + 3) & ~3u;
   for (uint32_t offset = 0; offset < written; ++offset) {
@@ -106,7 +94,24 @@ std::string PacketQueue::arrive(const IngressFrame& frame, uint64_t cycle) {
     (*dmem_)[(record.start + offset) % dmem_->size()] = value;
   }
   records_.push_back(record);
-  return refusal;
+  return refusal(records_.size() - 1);
+}
+
+// Room the design must have seen for a frame when it took its first beat,
+// judged with the model's releases so far
+std::string PacketQueue::refusal(size_t frame) const {
+  if (frame >= records_.size() || frame < held_from_) return "";
+  const Record& record = records_[frame];
+  if (frame - held_from_ >= kRxQueueFrames) return "the rx queue already held 64 frames";
+  for (size_t index = held_from_; index < frame; ++index) {
+    const Record& held = records_[index];
+    const uint32_t held_end = held.start + (held.last ? held.length : kMaxFrameBytes);
+    if (held.start < record.start + kMaxFrameBytes && record.start < held_end) {
+      return "its 9,216 bytes from " + std::to_string(record.start) + " overlap frame " +
+             std::to_string(held.number) + " at " + std::to_string(held.start) + ", not yet released";
+    }
+  }
+  return "";
 }
 
 void PacketQueue::finish(uint64_t cycle) {

@@ -56,6 +56,8 @@ class PacketQueue {
   // every core access to unwritten ring bytes wait. Returns an empty string,
   // or why the design should not have taken the beat.
   std::string arrive(const IngressFrame& frame, uint64_t cycle);
+  // Why frame (counted from the last reset) should not have been taken, as far as the model's releases show
+  std::string refusal(size_t frame) const;
   // Ingress: tlast of the newest frame was taken in cycle
   void finish(uint64_t cycle);
   uint32_t next_start() const;

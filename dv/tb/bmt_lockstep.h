@@ -31,6 +31,7 @@ class Lockstep {
   void forget_vector(unsigned idx) { vreg_known_.at(idx) = 0; }
 
   bool in_core_reset() const { return in_reset_; }
+  uint64_t held_from() const { return backlog_.empty() ? ~0ull : backlog_.front().cycle; }
   std::string recent_pcs() const;
   uint64_t commits = 0;
   uint64_t faults = 0;

@@ -117,6 +117,24 @@ void StreamPeers::update(const DutOutputs& out, uint64_t cycle) {
   egress_beat(out, cycle);
   pull_expected();
   match(cycle);
+  check_room(cycle, false);
+}
+
+// The design releases after the releasing txpush commits, but the checker
+// can hold that commit behind an rx answer, so a first beat taken without room
+// in the model's view is judged once the checker has taken every event up to
+// the cycle after the beat
+void StreamPeers::check_room(uint64_t cycle, bool final) {
+  while (!doubtful_.empty() && model) {
+    const auto& taken = doubtful_.front();
+    const bool settled = cycle >= taken.second + 2 && (!checker_held_from || checker_held_from() > taken.second + 1);
+    if (!final && !settled) return;
+    std::string refusal = model->packet_queue().refusal(taken.first);
+    check(refusal.empty(), "ingress: the first beat of frame " + std::to_string(taken.first) +
+                               " since the reset was taken at cycle " + std::to_string(taken.second) + " although " +
+                               refusal + " (judged at cycle " + std::to_string(cycle) + ")");
+    doubtful_.pop_front();
+  }
 }
 
 void StreamPeers::ingress_taken(uint64_t cycle) {
@@ -131,10 +149,8 @@ void StreamPeers::ingress_taken(uint64_t cycle) {
     if (rx_interval > 0.0) {
       due_ = static_cast<double>(cycle) <= std::ceil(due_) ? due_ + rx_interval : static_cast<double>(cycle) + rx_interval;
     }
-    if (!lost_ && model) {
-      std::string refusal = model->packet_queue().arrive(frame, cycle);
-      check(refusal.empty(), "ingress: the first beat of frame " + std::to_string(first_cycles_.size() - 1) +
-                                 " was taken at cycle " + std::to_string(cycle) + " although " + refusal);
+    if (!lost_ && model && !model->packet_queue().arrive(frame, cycle).empty()) {
+      doubtful_.push_back({model->packet_queue().frames_arrived() - 1, cycle});
     }
   }
   ++beat_;
@@ -265,6 +281,7 @@ void StreamPeers::core_reset(bool active, uint64_t cycle) {
 
   // Ingress: the frame in progress is lost, and its remaining beats are dropped
   if (beat_ > 0) lost_ = true;
+  doubtful_.clear();
   low_inside_ = kNoCycle;
 
   // Egress: queued descriptors are dropped, and an open or held frame is closed
@@ -285,6 +302,7 @@ void StreamPeers::peer_reset() {
   beat_ = 0;
   presented_ = false;
   lost_ = false;
+  doubtful_.clear();
   low_inside_ = kNoCycle;
   due_ = 0.0;
   expected_.clear();
@@ -296,6 +314,7 @@ void StreamPeers::peer_reset() {
 }
 
 void StreamPeers::final_check() {
+  check_room(cycle_, true);
   pull_expected();
   check(!open_, "egress: a frame is still open at the end of the test");
   check(unmatched_.empty(), "egress: " + std::to_string(unmatched_.size()) + " frames were sent with no descriptor (first: " +

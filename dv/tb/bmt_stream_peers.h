@@ -4,6 +4,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -28,6 +29,8 @@ class StreamPeers {
 
   // The model is told of every frame ingress takes, and egress is compared with its frames
   bmt::Model* model = nullptr;
+  // Cycle of the oldest trace event the lockstep checker still holds
+  std::function<uint64_t()> checker_held_from;
 
   void drive(DutInputs& in);
   void update(const DutOutputs& out, uint64_t cycle);
@@ -71,6 +74,7 @@ class StreamPeers {
   void frame_done(SeenFrame seen, bool one_byte_close, uint64_t cycle);
   void match(uint64_t cycle);
   void pull_expected();
+  void check_room(uint64_t cycle, bool final);
 
   Rng& rng_;
   DutInputs driven_{};
@@ -91,6 +95,7 @@ class StreamPeers {
   uint64_t last_beat_ = 0;     // cycle in which the last ingress beat was taken
   std::vector<uint64_t> first_cycles_;
   std::vector<uint64_t> last_cycles_;
+  std::deque<std::pair<size_t, uint64_t>> doubtful_;  // frames taken without room in the model's view, and when
   uint64_t reset_end_ = ~0ull;  // first cycle after the last core reset
   uint64_t low_inside_ = ~0ull;  // cycle of rx_tready low inside a frame, not yet explained by a reset
   bool offered_at_reset_end_ = false;

@@ -159,6 +159,7 @@ Testbench::Testbench(const Options& opts)
   sim_.reset(new SimAdapter({}, static_cast<uint32_t>(opts.seed)));
   host.backpressure = backpressure_level(opts.backpressure);
   streams.model = &model;
+  streams.checker_held_from = [this] { return lockstep.held_from(); };
   trace_events().clear();
 }
 
