@@ -136,7 +136,7 @@ The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`
    * - ``pkt_staged_bad``
      - ``test-top``
      - descriptors with no ring segment and a staged segment naming bad frames, with and without an appended FCS
-   * - ``pkt_random_1`` to ``pkt_random_4``
+   * - ``pkt_random_1`` to ``pkt_random_8``
      - ``test-top``
      - 48 random frames of 60 to 1,600 bytes, some bad and some past 9,216 bytes, forwarded in batches with descriptors from random recipes (``;! frames_random``), random gaps inside ingress frames and egress ready 60 % of cycles
    * - ``pkt_forward``, ``pkt_core_reset``, ``pkt_block_reset``
