@@ -16,7 +16,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A frame of length 1 to 3 modulo 64 is forwarded cut-through, and bytes of the old FCS leave as payload under the new FCS.
      - high
      - Until tlast, a segment that ends at the frame end less its FCS uses only bytes at least 4 behind the write pointer.
-     - ``make test-pkt`` (``pkt_dr01_cut_through``: a segment ending at the frame end less its FCS uses only bytes 4 behind the write pointer until tlast); not yet at the top level (queue instructions not built)
+     - ``make test-pkt`` (``pkt_dr01_cut_through``: a segment ending at the frame end less its FCS uses only bytes 4 behind the write pointer until tlast); ``make test-fwd`` (``fwd_corpus``: frames ending 1 to 5 bytes into a beat forwarded cut-through by the whole inline build, egress equal to scapy's and the model's, and tshark finds no bad FCS or checksum)
    * - DR-02
      - A frame with a bad FCS or an upstream error known only at tlast leaves with a good FCS.
      - high
@@ -41,12 +41,12 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A reset of the block alone in mid-traffic lets the upstream's frame tail, an open AXI burst or old read responses be taken as new.
      - high
      - A core reset behind the host port, and trackers on ``rst_n`` for ingress, egress and the memory master.
-     - core reset and block reset in mid-program and mid-burst: ``make test-top`` (``core_reset``, ``block_reset``); packet port trackers: ``make test-pkt`` (``pkt_core_reset``, ``pkt_block_reset``); memory master drain: ``make test-dma`` (``dma_core_reset_traffic``, ``dma_rst_n_traffic``)
+     - core reset and block reset in mid-program and mid-burst: ``make test-top`` (``core_reset``, ``block_reset``); packet port trackers: ``make test-pkt`` (``pkt_core_reset``, ``pkt_block_reset``); forwarding through a core reset and then ``rst_n`` in mid-traffic, with a register read, an ingress beat and egress ready in the first cycle after each: ``make test-fwd`` (``fwd_resets``); memory master drain: ``make test-dma`` (``dma_core_reset_traffic``, ``dma_rst_n_traffic``)
    * - DR-07
      - Back-to-back 128-byte frames at line rate with a copied header need more data memory accesses than 4.74 cycles allow.
      - high
      - Rewrite in place is the usual transmit form, and the line-rate test uses a forwarding program at Ethernet line rate.
-     - the forwarding program on the reference model: ``make test-fwd`` (``fwd_model_line_rate``, ``fwd_model_corpus``: egress equal to scapy's, tshark finds no bad FCS or checksum); the line-rate run on the whole inline build is not yet made
+     - ``make test-fwd`` (``fwd_line_rate``) and ``make test-fwd-long`` (``fwd_line_rate_long``: 128-byte frames one every 4.74 cycles through the forwarding program); the target is not met, because ``rx_tready`` falls and frames are taken one every 5.2 cycles, while a loop of ``rxpop`` and ``txpush`` with up to four header extracts per batch keeps line rate
    * - DR-08
      - Byte-wide columns for 256 KB need 512 macros, and the plan gave no count.
      - high
@@ -96,7 +96,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The ring fills in mid-frame: a frame whose first beat was accepted cannot finish because the space it needs is held by frames that the program releases only after that frame's CRC.
      - high
      - Ingress accepts a frame's first beat only when the free ring space at its start holds a largest frame, so every frame with a visible descriptor can finish.
-     - ``make model`` (counterexample with the rule off); not yet covered in RTL (packet port not built)
+     - ``make model`` (counterexample with the rule off); ``make test-fwd`` (``fwd_ring_full``: frames of 4,097 to 9,216 bytes fill the ring while egress is held, ingress stops only between frames, and every frame leaves)
    * - R2-4
      - A scatter to a frame that a segment-less descriptor then drops is still in the memory window when the frame's space is released, and lands in the next frame.
      - high
