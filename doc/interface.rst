@@ -387,7 +387,7 @@ The load-store unit and the CRC reader see the ring through ``ring_state_t``. Th
    * - ``free_end``
      - the start of the oldest frame not yet released, or ``wr_ptr`` when every frame is released
 
-A read of a finished frame past its end does not wait, because ``wr_ptr`` moves to the next frame's start at ``tlast``. The pointers change in the same cycle as the ring write is presented to data memory, so an access that sees a byte as written is ordered after the write.
+A read of a finished frame past its end does not wait, because ``wr_ptr`` moves to the next frame's start at ``tlast``. The next frame's start may lie inside frames that are still held, while ingress waits for room there or for the rx queue. In that state the port asserts ``pkt_core_ring_hold``, and the core then takes ``wr_ptr`` as equal to ``free_end``, so that no byte counts as unwritten. Every frame that a program can name is complete then. The pointers change in the same cycle as the ring write is presented to data memory, so an access that sees a byte as written is ordered after the write.
 
 Queue instructions
 ~~~~~~~~~~~~~~~~~~
@@ -469,7 +469,7 @@ The rx queue holds 64 frames and the tx queue 32 descriptors.
 Egress
 ~~~~~~
 
-Egress takes tx descriptors in the order they were queued. It sends the ring segment and the staged segment joined at byte granularity, the staged one first when word B bit 14 is set, and a descriptor whose segments hold no byte sends nothing. ``tuser`` of the first beat carries the metadata. When word A bit 28 is set, the CRC-32 of the bytes sent is appended, least significant byte first, and a last beat of more than 60 bytes spills the FCS into one more beat. When frame *N* is bad, the appended FCS is inverted, and bit 0 of ``tuser`` on the last beat is set whether or not an FCS is appended.
+Egress takes tx descriptors in the order they were queued. It sends the ring segment and the staged segment joined at byte granularity, the staged one first when word B bit 14 is set, and a descriptor whose segments hold no byte sends nothing. ``tuser`` of the first beat carries the metadata. When word A bit 28 is set, the CRC-32 of the bytes sent is appended, least significant byte first, and a last beat of more than 60 bytes spills the FCS into one more beat. When frame *N* is bad and the descriptor has a ring segment, the appended FCS is inverted, and bit 0 of ``tuser`` on the last beat is set whether or not an FCS is appended. A descriptor without a ring segment sends no byte of frame *N*, does not wait for its ``tlast`` and is sent as good whatever its status.
 
 Egress reads ring bytes only once they are written, so a frame can leave while it still arrives. Until ``tlast`` of frame *N* is taken, a segment with end kind 1 uses only bytes at least 4 behind ``wr_ptr``, so that no byte of the received FCS is sent as payload. The last beat of a descriptor that has a ring segment waits until ``tlast`` of frame *N* is taken, because it carries the status. Egress reads a descriptor's bytes only after every load-store request older than the ``TXPUSH`` has entered the memory window (``pkt_order_t.enter``).
 

@@ -50,7 +50,10 @@ module bmt_pkt_port
 
     // Oldest tx descriptor age still compared with the core's ages
     output logic             pkt_core_age_valid,
-    output logic [SEQ_W-1:0] pkt_core_age_seq
+    output logic [SEQ_W-1:0] pkt_core_age_seq,
+
+    // Ingress holds off the next first beat while frames are held
+    output logic pkt_core_ring_hold
 );
 
   // Core domain up, low during the core reset and the cycle after it
@@ -284,6 +287,8 @@ module bmt_pkt_port
   assign pkt_core_ring.active = core_up_q;
   assign pkt_core_ring.wr_ptr = ing_all_progress.wr_end[DMEM_ADDR_W-1:0];
   assign pkt_core_ring.free_end = rxq_ing_held ? rxq_ing_oldest : ing_all_progress.wr_end[DMEM_ADDR_W-1:0];
+
+  assign pkt_core_ring_hold = rxq_ing_held && !ing_all_progress.open && !ing_track_ready;
 
   assign pkt_core_busy = txq_egr_valid || rd_busy || asm_busy;
 

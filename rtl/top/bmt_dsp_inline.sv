@@ -111,6 +111,7 @@ module bmt_dsp_inline
   pkt_order_t             core_pkt_order;
   logic                   periph_core_age_valid;
   logic [SEQ_W-1:0]       periph_core_age_seq;
+  logic                   periph_core_ring_hold;
 
   bmt_rst_sync u_rst_sync (
     .clk        (clk),
@@ -202,6 +203,7 @@ module bmt_dsp_inline
     .core_pkt_order       (core_pkt_order),
     .periph_core_age_valid(periph_core_age_valid),
     .periph_core_age_seq  (periph_core_age_seq),
+    .periph_core_ring_hold(periph_core_ring_hold),
     .periph_host_job_done (1'b0),
     .irq                  (irq)
   );
@@ -241,7 +243,8 @@ module bmt_dsp_inline
     .pkt_core_ring    (periph_core_ring),
     .pkt_core_busy    (periph_core_busy),
     .pkt_core_age_valid(periph_core_age_valid),
-    .pkt_core_age_seq  (periph_core_age_seq)
+    .pkt_core_age_seq  (periph_core_age_seq),
+    .pkt_core_ring_hold(periph_core_ring_hold)
   );
 
 endmodule

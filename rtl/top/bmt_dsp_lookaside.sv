@@ -176,6 +176,7 @@ module bmt_dsp_lookaside
     .core_pkt_order       (core_pkt_order),
     .periph_core_age_valid(1'b0),
     .periph_core_age_seq  ('0),
+    .periph_core_ring_hold(1'b0),
     .periph_host_job_done (1'b0),
     .irq                  (irq)
   );
