@@ -98,6 +98,7 @@ module bmt_pkt_port
   stream_beat_t                                   asm_track_beat;
   logic                                           track_asm_ready;
   logic                                           rd_busy;
+  logic                                           ring_hold_q;
   logic                                           rd_age_valid;
   logic         [      SEQ_W-1:0]                 rd_age_seq;
   logic                                           asm_busy;
@@ -288,7 +289,17 @@ module bmt_pkt_port
   assign pkt_core_ring.wr_ptr = ing_all_progress.wr_end[DMEM_ADDR_W-1:0];
   assign pkt_core_ring.free_end = rxq_ing_held ? rxq_ing_oldest : ing_all_progress.wr_end[DMEM_ADDR_W-1:0];
 
-  assign pkt_core_ring_hold = rxq_ing_held && !ing_all_progress.open && !ing_track_ready;
+  // Register the hold to keep the room compare off the readers' paths. It
+  // drops with the first beat, and no program can name a frame earlier.
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ring_hold_q <= 1'b0;
+    end else begin
+      ring_hold_q <= rxq_ing_held && !ing_all_progress.open && !ing_track_ready;
+    end
+  end
+
+  assign pkt_core_ring_hold = ring_hold_q && !ing_all_progress.open;
 
   assign pkt_core_busy = txq_egr_valid || rd_busy || asm_busy;
 
