@@ -95,7 +95,7 @@ The model keeps the packet port at the level of frames and instructions (``dv/mo
 
 Which frames an ``rxpop`` sees, and whether ``rxstat`` finds ``tlast`` or a release, depends on the cycle in which the port performs the command. The lockstep checker holds the commit of ``rxpop``, ``rxstat`` and ``rxmeta`` until the design writes ``vd``, and gives the model the window from three cycles before the commit to the write, with the design's value. The model accepts the number of frames popped, or the status and metadata word of each lane, when the arrival, ``tlast`` and release times inside the window allow it, and fails the test otherwise. The words themselves (start, frame number, length, status bits, metadata) come from the model. A release counts as certain 64 cycles after egress has sent the releasing descriptor or a later one, and before that either answer passes. A descriptor that only drops frames never makes its release certain.
 
-The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`` lines with a gap, a rate, and fixed or random gaps between the beats of a frame, and take egress with ``tx_tready`` always high or random. The egress monitor checks that a beat is held until taken, that ``tkeep`` is contiguous and full before ``tlast``, and compares each frame with the model's in order: bytes, metadata (bits 63:1 for a one-beat frame) and the error flag. A descriptor without a ring segment that names a bad frame whose ``tlast`` was taken after the descriptor's commit may leave as good, and the monitor then accepts the frame with a plain FCS and a clear error flag too. At the end of every top-level test it requires every frame of the model sent and no frame without a descriptor. Ingress fails a test when ``rx_tready`` falls inside a frame outside a core reset. A core reset drops the frame in progress on ingress, and the frame open on egress must be sent whole or closed by the one-byte error beat. After a core reset started by the host, a first beat offered in the first cycle must not be taken then and must be taken in the next.
+The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`` lines with a gap, a rate, and fixed or random gaps between the beats of a frame, and take egress with ``tx_tready`` always high or random. The egress monitor checks that a beat is held until taken, that ``tkeep`` is contiguous and full before ``tlast``, and compares each frame with the model's in order: bytes, metadata (bits 63:1 for a one-beat frame) and the error flag. At the end of every top-level test it requires every frame of the model sent and no frame without a descriptor. Ingress fails a test when ``rx_tready`` falls inside a frame outside a core reset. A core reset drops the frame in progress on ingress, and the frame open on egress must be sent whole or closed by the one-byte error beat. After a core reset started by the host, a first beat offered in the first cycle must not be taken then and must be taken in the next.
 
 .. list-table::
    :header-rows: 1
@@ -135,7 +135,7 @@ The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`
      - the ring filled to within less than a largest frame of its end (R2-3), a scatter with all lanes in one sub-bank into the oldest frame and a drop of it (R2-4); the next frame's bytes are compared in memory and on egress
    * - ``pkt_staged_bad``
      - ``test-top``
-     - descriptors with no ring segment and a staged segment naming bad frames, with and without an appended FCS
+     - descriptors with no ring segment and a staged segment naming bad frames, with and without an appended FCS, which leave as good frames
    * - ``pkt_random_1`` to ``pkt_random_8``
      - ``test-top``
      - 48 random frames of 60 to 1,600 bytes, some bad and some past 9,216 bytes, forwarded in batches with descriptors from random recipes (``;! frames_random``), random gaps inside ingress frames and egress ready 60 % of cycles

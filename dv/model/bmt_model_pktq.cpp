@@ -278,10 +278,9 @@ void PacketQueue::push(uint32_t word_a, uint32_t word_b, unsigned lane) {
   const std::vector<uint8_t>& second = staged_first ? ring : staged;
   frame.bytes.insert(frame.bytes.end(), second.begin(), second.end());
   frame.meta = staged_meta ? staged_meta_[lane] : (record ? record->meta : 0);
-  frame.error = record && record->bad();
-  frame.status_open = frame.error && end_kind == 3 && !(record->last && record->last_cycle < commit_cycle_);
-  frame.fcs_appended = append_fcs && !frame.bytes.empty();
-  if (frame.fcs_appended) {
+  // A descriptor without a ring segment sends no byte of frame N and leaves as good
+  frame.error = record && record->bad() && end_kind != 3;
+  if (append_fcs && !frame.bytes.empty()) {
     uint32_t fcs = ethernet_crc(frame.bytes.data(), frame.bytes.size());
     if (frame.error) fcs = ~fcs;
     for (unsigned byte = 0; byte < 4; ++byte) frame.bytes.push_back(static_cast<uint8_t>(fcs >> (8 * byte)));

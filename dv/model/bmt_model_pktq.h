@@ -29,10 +29,6 @@ struct EgressFrame {
   bool error = false;
   uint64_t descriptor = 0;  // count of descriptors queued before it since reset
   uint8_t frame = 0;        // frame N of its descriptor
-  bool fcs_appended = false;
-  // A descriptor without a ring segment does not wait for tlast of a bad
-  // frame N, so it may also leave as good when tlast came after its commit
-  bool status_open = false;
 };
 
 // Cycles between which the design performed the next rx instruction, and
@@ -75,8 +71,6 @@ class PacketQueue {
   uint64_t descriptors() const { return descriptors_; }
 
   void set_window(const RxWindow& window) { window_ = window; }
-  // Cycle of the commit the next instruction belongs to
-  void set_commit_cycle(uint64_t cycle) { commit_cycle_ = cycle; }
   // What the model chose for the last rx instruction, and any inconsistency
   std::string note;
 
@@ -121,7 +115,6 @@ class PacketQueue {
   std::vector<uint32_t> staged_segment_;
   std::vector<uint64_t> staged_meta_;
   RxWindow window_;
-  uint64_t commit_cycle_ = ~0ull;
 };
 
 // CRC-32 of Ethernet, as zlib computes it

@@ -214,7 +214,6 @@ void Lockstep::on_commit(const TraceEvent& event) {
   uint16_t model_pc = model_.issue_pc();
   check(event.a == model_pc, "commit: design committed PC " + std::to_string(event.a) +
                                  ", model is at PC " + std::to_string(model_pc) + where());
-  model_.packet_queue().set_commit_cycle(event.cycle - 1);
   bmt::StepResult result = step_model();
   std::string& note = model_.packet_queue().note;
   if (!note.empty()) {

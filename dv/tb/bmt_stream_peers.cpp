@@ -241,15 +241,7 @@ void StreamPeers::pull_expected() {
 void StreamPeers::match(uint64_t cycle) {
   while (!unmatched_.empty() && !expected_.empty()) {
     const bmt::EgressFrame& sent = unmatched_.front().frame;
-    bmt::EgressFrame want = expected_.front();
-
-    // A frame whose bad status may not have been known is also right when sent as good
-    if (want.status_open && !sent.error) {
-      want.error = false;
-      if (want.fcs_appended) {
-        for (size_t index = want.bytes.size() - 4; index < want.bytes.size(); ++index) want.bytes[index] ^= 0xFF;
-      }
-    }
+    const bmt::EgressFrame& want = expected_.front();
     const std::string which = "egress frame " + std::to_string(matched_) + " (descriptor " +
                               std::to_string(want.descriptor) + ", frame " + std::to_string(want.frame) + ")";
     check(sent.bytes.size() == want.bytes.size(),

@@ -1,6 +1,6 @@
-; Descriptors with no ring segment (end kind 3) and a staged segment, naming a
-; bad frame: the appended FCS is inverted and the last beat carries the error
-; flag, with and without an appended FCS, as for any descriptor of a bad frame
+; Descriptors with no ring segment (end kind 3) and a staged segment, naming
+; bad frames, with and without an appended FCS: they send no byte of the
+; frame, so they leave as good frames with a plain FCS and no error flag
 ;! frame 100 badfcs meta=0x10
 ;! frame 200 error meta=0x20
 ;! rx_start before
