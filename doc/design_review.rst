@@ -21,17 +21,17 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A frame with a bad FCS or an upstream error known only at tlast leaves with a good FCS.
      - high
      - Ingress checks the FCS in line, tuser carries an error flag on the last beat, egress inverts the FCS of a bad frame.
-     - ``make test-pkt`` (``pkt_status``: bad FCS, upstream error and truncation recorded at tlast; ``pkt_stomp``: bad frames sent with an inverted FCS and the error flag)
+     - ``make test-pkt`` (``pkt_status``: bad FCS, upstream error and truncation recorded at tlast; ``pkt_stomp``: bad frames sent with an inverted FCS and the error flag); ``make test-top`` (``pkt_bad``: status words and egress of bad, overlong and 9,216-byte frames against the model)
    * - DR-03
      - A queued CRC over frame N still has to read it when N's tx descriptor releases its space, and ingress overwrites it.
      - high
      - Ring space is released only when every core read older than the releasing descriptor is performed.
-     - ``make test-pkt`` (``pkt_release_order``: release in frame order, held while an older core access is not performed)
+     - ``make test-pkt`` (``pkt_release_order``: release in frame order, held while an older core access is not performed); ``make test-top`` (``pkt_dr03``: two 9,000-byte CRCs and a CRC of a held frame ahead of its drop, with the next frames waiting for its space)
    * - DR-04
      - A load waits for ingress while a younger store to the same frame proceeds, or a store to unwritten bytes is later overwritten by ingress.
      - high
      - Load-store requests enter the memory window in program order, and a request that touches unwritten ring bytes waits before the window with younger ones behind it.
-     - ordering implemented in the load-store unit; not yet covered by a test (no ingress)
+     - ``make test-top`` (``pkt_cut_through``: a load of a beat not yet received beside a younger store into it, and a store to bytes not yet received, while the frame arrives)
    * - DR-05
      - The host writes a program or a job through the posted-write buffer, then writes RUN or a doorbell, and the core reads stale words.
      - high
@@ -101,7 +101,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A scatter to a frame that a segment-less descriptor then drops is still in the memory window when the frame's space is released, and lands in the next frame.
      - high
      - Ring space is released only when every older load-store read and write, and every older CRC and DMA access to the released frames, has been performed.
-     - ``make model`` (counterexample with the rule off); not yet covered in RTL (packet port not built)
+     - ``make model`` (counterexample with the rule off); ``make test-top`` (``pkt_drop``: a scatter with all lanes in one sub-bank into the oldest frame, then its drop, with the next frame waiting for the space)
    * - R2-5
      - Two bit-field inserts into one byte in consecutive bundles both read the old byte, and the first update is lost.
      - medium
