@@ -16,22 +16,22 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A frame of length 1 to 3 modulo 64 is forwarded cut-through, and bytes of the old FCS leave as payload under the new FCS.
      - high
      - Until tlast, a segment that ends at the frame end less its FCS uses only bytes at least 4 behind the write pointer.
-     - ``make test-pkt`` (``pkt_dr01_cut_through``: a segment ending at the frame end less its FCS uses only bytes 4 behind the write pointer until tlast); not yet at the top level (queue instructions not built)
+     - ``make test-pkt`` (``pkt_dr01_cut_through``: a segment ending at the frame end less its FCS uses only bytes 4 behind the write pointer until tlast); ``make test-fwd`` (``fwd_corpus``: frames ending 1 to 5 bytes into a beat forwarded cut-through by the whole inline build, egress equal to scapy's and the model's, and tshark finds no bad FCS or checksum)
    * - DR-02
      - A frame with a bad FCS or an upstream error known only at tlast leaves with a good FCS.
      - high
      - Ingress checks the FCS in line, tuser carries an error flag on the last beat, egress inverts the FCS of a bad frame.
-     - ``make test-pkt`` (``pkt_status``: bad FCS, upstream error and truncation recorded at tlast; ``pkt_stomp``: bad frames sent with an inverted FCS and the error flag)
+     - ``make test-pkt`` (``pkt_status``: bad FCS, upstream error and truncation recorded at tlast; ``pkt_stomp``: bad frames sent with an inverted FCS and the error flag); ``make test-top`` (``pkt_bad``: status words and egress of bad, overlong and 9,216-byte frames against the model)
    * - DR-03
      - A queued CRC over frame N still has to read it when N's tx descriptor releases its space, and ingress overwrites it.
      - high
      - Ring space is released only when every core read older than the releasing descriptor is performed.
-     - ``make test-pkt`` (``pkt_release_order``: release in frame order, held while an older core access is not performed)
+     - ``make test-pkt`` (``pkt_release_order``: release in frame order, held while an older core access is not performed); ``make test-top`` (``pkt_dr03``: two 9,000-byte CRCs and a CRC of a held frame ahead of its drop, with the next frames waiting for its space)
    * - DR-04
      - A load waits for ingress while a younger store to the same frame proceeds, or a store to unwritten bytes is later overwritten by ingress.
      - high
      - Load-store requests enter the memory window in program order, and a request that touches unwritten ring bytes waits before the window with younger ones behind it.
-     - ordering implemented in the load-store unit; not yet covered by a test (no ingress)
+     - ``make test-top`` (``pkt_cut_through``: a load of a beat not yet received beside a younger store into it, and a store to bytes not yet received, while the frame arrives)
    * - DR-05
      - The host writes a program or a job through the posted-write buffer, then writes RUN or a doorbell, and the core reads stale words.
      - high
@@ -41,12 +41,12 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A reset of the block alone in mid-traffic lets the upstream's frame tail, an open AXI burst or old read responses be taken as new.
      - high
      - A core reset behind the host port, and trackers on ``rst_n`` for ingress, egress and the memory master.
-     - core reset and block reset in mid-program and mid-burst: ``make test-top`` (``core_reset``, ``block_reset``); packet port trackers: ``make test-pkt`` (``pkt_core_reset``, ``pkt_block_reset``); memory master drain: ``make test-dma`` (``dma_core_reset_traffic``, ``dma_rst_n_traffic``)
+     - core reset and block reset in mid-program and mid-burst: ``make test-top`` (``core_reset``, ``block_reset``); packet port trackers: ``make test-pkt`` (``pkt_core_reset``, ``pkt_block_reset``); forwarding through a core reset and then ``rst_n`` in mid-traffic, with a register read, an ingress beat and egress ready in the first cycle after each: ``make test-fwd`` (``fwd_resets``); memory master drain: ``make test-dma`` (``dma_core_reset_traffic``, ``dma_rst_n_traffic``)
    * - DR-07
      - Back-to-back 128-byte frames at line rate with a copied header need more data memory accesses than 4.74 cycles allow.
      - high
      - Rewrite in place is the usual transmit form, and the line-rate test uses a forwarding program at Ethernet line rate.
-     - not yet covered (packet port not built)
+     - ``make test-fwd`` (``fwd_line_rate``) and ``make test-fwd-long`` (``fwd_line_rate_long``: 128-byte frames one every 4.74 cycles through the forwarding program); the target is not met, because ``rx_tready`` falls and frames are taken one every 5.2 cycles, while a loop of ``rxpop`` and ``txpush`` with up to four header extracts per batch keeps line rate
    * - DR-08
      - Byte-wide columns for 256 KB need 512 macros, and the plan gave no count.
      - high
@@ -96,12 +96,12 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The ring fills in mid-frame: a frame whose first beat was accepted cannot finish because the space it needs is held by frames that the program releases only after that frame's CRC.
      - high
      - Ingress accepts a frame's first beat only when the free ring space at its start holds a largest frame, so every frame with a visible descriptor can finish.
-     - ``make model`` (counterexample with the rule off); not yet covered in RTL (packet port not built)
+     - ``make model`` (counterexample with the rule off); ``make test-fwd`` (``fwd_ring_full``: frames of 4,097 to 9,216 bytes fill the ring while egress is held, ingress stops only between frames, and every frame leaves)
    * - R2-4
      - A scatter to a frame that a segment-less descriptor then drops is still in the memory window when the frame's space is released, and lands in the next frame.
      - high
      - Ring space is released only when every older load-store read and write, and every older CRC and DMA access to the released frames, has been performed.
-     - ``make model`` (counterexample with the rule off); not yet covered in RTL (packet port not built)
+     - ``make model`` (counterexample with the rule off); ``make test-top`` (``pkt_drop``: a scatter with all lanes in one sub-bank into the oldest frame, then its drop, with the next frame waiting for the space)
    * - R2-5
      - Two bit-field inserts into one byte in consecutive bundles both read the old byte, and the first update is lost.
      - medium

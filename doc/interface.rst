@@ -433,7 +433,7 @@ The load-store unit and the CRC reader see the ring through ``ring_state_t``. Th
    * - ``free_end``
      - the start of the oldest frame not yet released, or ``wr_ptr`` when every frame is released
 
-A read of a finished frame past its end does not wait, because ``wr_ptr`` moves to the next frame's start at ``tlast``. The pointers change in the same cycle as the ring write is presented to data memory, so an access that sees a byte as written is ordered after the write.
+A read of a finished frame past its end does not wait, because ``wr_ptr`` moves to the next frame's start at ``tlast``. The next frame's start may lie inside frames that are still held, while ingress waits for room there or for the rx queue. In that state the port asserts ``pkt_core_ring_hold``, and the core then takes ``wr_ptr`` as equal to ``free_end``, so that no byte counts as unwritten. Every frame that a program can name is complete then. The pointers change in the same cycle as the ring write is presented to data memory, so an access that sees a byte as written is ordered after the write.
 
 Queue instructions
 ~~~~~~~~~~~~~~~~~~
@@ -515,11 +515,11 @@ The rx queue holds 64 frames and the tx queue 32 descriptors.
 Egress
 ~~~~~~
 
-Egress takes tx descriptors in the order they were queued. It sends the ring segment and the staged segment joined at byte granularity, the staged one first when word B bit 14 is set, and a descriptor whose segments hold no byte sends nothing. ``tuser`` of the first beat carries the metadata. When word A bit 28 is set, the CRC-32 of the bytes sent is appended, least significant byte first, and a last beat of more than 60 bytes spills the FCS into one more beat. When frame *N* is bad, the appended FCS is inverted, and bit 0 of ``tuser`` on the last beat is set whether or not an FCS is appended.
+Egress takes tx descriptors in the order they were queued. It sends the ring segment and the staged segment joined at byte granularity, the staged one first when word B bit 14 is set, and a descriptor whose segments hold no byte sends nothing. ``tuser`` of the first beat carries the metadata. When word A bit 28 is set, the CRC-32 of the bytes sent is appended, least significant byte first, and a last beat of more than 60 bytes spills the FCS into one more beat. When frame *N* is bad and the descriptor has a ring segment, the appended FCS is inverted, and bit 0 of ``tuser`` on the last beat is set whether or not an FCS is appended. A descriptor without a ring segment sends no byte of frame *N*, does not wait for its ``tlast`` and is sent as good whatever its status.
 
 Egress reads ring bytes only once they are written, so a frame can leave while it still arrives. Until ``tlast`` of frame *N* is taken, a segment with end kind 1 uses only bytes at least 4 behind ``wr_ptr``, so that no byte of the received FCS is sent as payload. The last beat of a descriptor that has a ring segment waits until ``tlast`` of frame *N* is taken, because it carries the status. Egress reads a descriptor's bytes only after every load-store request older than the ``TXPUSH`` has entered the memory window (``pkt_order_t.enter``).
 
-A descriptor with word A bit 29 set releases the ring through frame *N*, that is frame *N* and every older frame. The release takes effect once every read of the descriptor is answered, ``tlast`` of frame *N* is taken, no load-store or CRC access older than the ``TXPUSH`` is left unperformed (``pkt_order_t.perform``), and ``pkt_order_t.drain`` is clear. Releases take effect in descriptor order. A descriptor with end kind 3 and no staged segment sends nothing and only releases, which drops frames. Place the release on the last descriptor that names a frame, because a descriptor must never name a released frame.
+A descriptor with word A bit 29 set releases the ring through frame *N*, that is frame *N* and every older frame. The release takes effect once every read of the descriptor is answered, ``tlast`` of frame *N* is taken, no load-store or CRC access older than the ``TXPUSH`` is left unperformed (``pkt_order_t.perform``), and ``pkt_order_t.drain`` is clear. The core reports the oldest unperformed access through ``perform`` and holds ``drain`` clear. Releases take effect in descriptor order. The port reports the age of its oldest ``TXPUSH`` that is waiting for room, queued, being read or waiting for its release (``pkt_core_age_valid``, ``pkt_core_age_seq``), so that the core keeps its ages within the range of the sequence compare. A descriptor with end kind 3 and no staged segment sends nothing and only releases, which drops frames. Place the release on the last descriptor that names a frame, because a descriptor must never name a released frame.
 
 Ordering where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -539,6 +539,8 @@ Ordering where requests meet
      - not ordered in this release: egress may send the old or the new bytes, so rewrite a frame before you queue its descriptor
    * - A CRC or load-store access older than a releasing ``TXPUSH``, to the released frames
      - performed before the release, so ingress never overwrites it
+   * - A CRC or load-store access younger than a releasing ``TXPUSH``, to the released frames
+     - not allowed; the access may read bytes of a later frame, or wait until ingress writes the space again, which holds issue once the access lags 64 bundles behind, so take every CRC of a frame before you queue its release
    * - Egress of frame *N* before its ``tlast``, end kind 1
      - bytes at least 4 behind ``wr_ptr`` only; the rest and the last beat after ``tlast``
    * - Two descriptors that name one frame

@@ -42,7 +42,7 @@ Corner cases of the requirements
    * - Case
      - Where it is tested
    * - a frame ending one byte into a beat
-     - not yet (packet port not built)
+     - ``test-top`` (``pkt_tx`` receives and sends a 129-byte frame, ``pkt_forward`` forwards one with a new FCS)
    * - an odd-length checksum that starts on an odd byte, and a UDP checksum that computes to zero
      - ``test-crc`` (``csum_odd``, ``csum_udp_zero``) and ``test-ccu``
    * - a branch taken while all lanes are masked off
@@ -50,7 +50,7 @@ Corner cases of the requirements
    * - a gather with all 16 lanes in one bank
      - ``test-top`` (``gather``), ``test-parse`` (``gather_rate``, which prints its cycle count) and ``test-ldm``
    * - a CRC that reaches bytes the ingress port has not yet written
-     - ``test-ccu`` (``ccu_ring``) at the unit level; not yet at the top level (packet port not built)
+     - ``test-ccu`` (``ccu_ring``) at the unit level and ``test-top`` (``pkt_cut_through``)
 
 Field extract and insert
 ------------------------
@@ -173,22 +173,62 @@ Data memory is compared in the regions that ``;! check`` names. At the end of ev
 
 Every program with a DMA opcode prints the slave's counts, among them the largest number of reads outstanding. With ``make test-top`` the block transfers move 1.000 read and 1.000 write beats per cycle each alone (``dma_rate``) and 0.513 each at the same time (``dma_rate_both``, a known issue, because the DMA has one data memory port), the 16 lane requests of a table read take 16 cycles and its last beat arrives 55 cycles after its first request with a 24-cycle memory (``dma_table_span``), and ``random_dma_3``, ``random_dma_6`` and ``random_dma_9`` reach 32 reads outstanding. The model's DMA instructions, faults, statuses and reset are checked in ``test-model`` (``dma_block_commands``, ``dma_error_responses``, ``dma_table_lanes``, ``dma_faults``).
 
-Test plan for units not yet built
----------------------------------
+Packet port
+-----------
 
-These cases wait for the packet port at the top level. Each comes from the design review or the ring protocol model.
+The model keeps the packet port at the level of frames and instructions (``dv/model/bmt_model_pktq.cpp``). The testbench tells it of each frame when ingress takes the frame's first beat, and the model then places the whole frame in the ring at once, with the skew and without wrap. This is safe because the design makes every core access to bytes not yet written wait. The model computes the FCS check with zlib, truncates past 9,216 bytes and records the upstream error, and shows the length and status only once the testbench reports ``tlast``. A ``txpush`` makes the egress frames of its descriptors at commit, from the segments, the metadata and the FCS rule of the interface specification, and releases frames at once. The model's releases are therefore never later than the design's, so when ingress takes a first beat the model checks that the ring and the rx queue had room for it.
+
+Which frames an ``rxpop`` sees, and whether ``rxstat`` finds ``tlast`` or a release, depends on the cycle in which the port performs the command. The lockstep checker holds the commit of ``rxpop``, ``rxstat`` and ``rxmeta`` until the design writes ``vd``, and gives the model the window from three cycles before the commit to the write, with the design's value. The model accepts the number of frames popped, or the status and metadata word of each lane, when the arrival, ``tlast`` and release times inside the window allow it, and fails the test otherwise. The words themselves (start, frame number, length, status bits, metadata) come from the model. A release counts as certain 64 cycles after egress has sent the releasing descriptor or a later one, and before that either answer passes. A descriptor that only drops frames never makes its release certain.
+
+The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`` lines with a gap, a rate, and fixed or random gaps between the beats of a frame, and take egress with ``tx_tready`` always high or random. The egress monitor checks that a beat is held until taken, that ``tkeep`` is contiguous and full before ``tlast``, and compares each frame with the model's in order: bytes, metadata (bits 63:1 for a one-beat frame) and the error flag. At the end of every top-level test it requires every frame of the model sent and no frame without a descriptor. Ingress fails a test when ``rx_tready`` falls inside a frame outside a core reset. A core reset drops the frame in progress on ingress, and the frame open on egress must be sent whole or closed by the one-byte error beat. After a core reset started by the host, a first beat offered in the first cycle must not be taken then and must be taken in the next.
 
 .. list-table::
    :header-rows: 1
 
-   * - Case
-     - Planned test
-   * - a frame whose first beat would be accepted without room for a largest frame (R2-3)
-     - fill the ring to within less than a largest frame of its end, and check that ingress holds tready low until the space is free
-   * - a dropped frame with a store still in the window (R2-4)
-     - scatter into the oldest frame with all lanes in one sub-bank, drop it, and check that the next frame's bytes are unchanged
-   * - the ring model's counterexamples
-     - one directed test each, as ``make model`` lists them
+   * - Test
+     - Make target
+     - What it does
+   * - ``pkt_rxpop``
+     - ``test-top``
+     - ``rxpop`` with all lanes, two lanes and none, and with more lanes than frames; ``rxstat`` and ``rxmeta`` with all, some and no lanes after ``tlast``, one-beat frames and metadata bit 0
+   * - ``pkt_tx``
+     - ``test-top``
+     - end kinds 0 to 3, staged segments first and second at odd byte offsets, staged metadata for all lanes and some, FCS appended or not, two descriptors naming one frame, a release through the last, ``txseg``, ``txmeta`` and ``txpush`` with no lane, egress ready half of the cycles
+   * - ``pkt_bad``
+     - ``test-top``
+     - bad FCS, upstream error (also on a one-beat frame) and frames of 9,300 and 9,217 bytes, sent with an inverted FCS and the error flag, one bad frame sent without an appended FCS, a good frame whose new FCS fills a beat of its own and a good frame of exactly 9,216 bytes
+   * - ``pkt_rx_timing``
+     - ``test-top``
+     - ``rxstat`` and ``rxmeta`` before ``tlast`` of a slowly arriving frame, after it, and 3,000 cycles after the frame was sent and released
+   * - ``pkt_cut_through``
+     - ``test-top``
+     - a load of a beat not yet received with a younger store into it (DR-04), a header rewrite, a store to bytes not yet received and a CRC of the first 1,000 bytes of a 9,000-byte frame that arrives with random gaps; the CRC result must come before ``tlast``, and the frame begins on egress before its ``tlast`` and leaves with both stores and a new FCS
+   * - ``pkt_dr01``
+     - ``test-top``
+     - frames of 129, 130, 131, 193 and 1,027 bytes that arrive slowly and are queued with end kind 1 at once (DR-01); every frame must begin on egress before its ``tlast`` and leave without a received FCS byte
+   * - ``pkt_dr03``
+     - ``test-top``
+     - the ring filled a second time up to a held frame, two CRCs of 9,000 bytes and a CRC of the held frame, then a drop of it (DR-03); the two frames waiting for its space arrive over it, and the CRC must fold the held frame's own bytes
+   * - ``pkt_tx_full``
+     - ``test-top``
+     - 48 descriptors for 16 frames with egress ready 5 % of cycles, so ``txpush`` waits for tx queue room
+   * - ``pkt_rxq_full``
+     - ``test-top``
+     - 70 frames offered; ingress holds the 65th while 64 frames are held, also once all 64 are popped, until a drop releases them
+   * - ``pkt_drop``
+     - ``test-top``
+     - the ring filled to within less than a largest frame of its end (R2-3), a scatter with all lanes in one sub-bank into the oldest frame and a drop of it (R2-4); the next frame's bytes are compared in memory and on egress
+   * - ``pkt_staged_bad``
+     - ``test-top``
+     - descriptors with no ring segment and a staged segment naming bad frames, with and without an appended FCS, which leave as good frames
+   * - ``pkt_random_1`` to ``pkt_random_8``
+     - ``test-top``
+     - 48 random frames of 60 to 1,600 bytes, some bad and some past 9,216 bytes, forwarded in batches with descriptors from random recipes (``;! frames_random``), random gaps inside ingress frames and egress ready 60 % of cycles
+   * - ``pkt_forward``, ``pkt_core_reset``, ``pkt_block_reset``
+     - ``test-top``
+     - a forwarding loop over ten frames, run plain, across two core resets (in the middle of a frame with egress held back, and as a frame ends with the next first beat waiting on the bus), and across ``rst_n`` with the stream peers reset at the same points
+
+Each counterexample of the ring protocol model has a test: ``START_FULL`` in ``pkt_drop`` and ``pkt_rxq_full``, ``RELEASE_ALL`` in the scatter before the drop of ``pkt_drop``, and ``LSU_WAITS`` and ``ENGINE_AGE`` in the two stores of ``pkt_cut_through``. A queue instruction in the first cycle after a core reset is not tested, because the testbench cannot place an instruction in that cycle.
 
 Divergent code
 --------------

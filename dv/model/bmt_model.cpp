@@ -6,6 +6,7 @@
 #include <cstring>
 
 #include "bmt_model_internal.h"
+#include "bmt_model_pktq.h"
 
 namespace bmt {
 
@@ -154,9 +155,13 @@ Model::Model(const Config& config)
       imem_(kImemBundles, Bundle{}),
       config_(config),
       state_(new State),
-      dma_(dma_create()) {}
+      dma_(dma_create()),
+      packet_(new PacketQueue(&dmem_, config.dmem_bytes / 2)) {}
 
-Model::~Model() { delete state_; }
+Model::~Model() {
+  delete state_;
+  delete packet_;
+}
 
 // Keep the doorbells, which belong to the host port and survive the core reset
 void Model::reset() {
@@ -166,6 +171,7 @@ void Model::reset() {
   state_->db_h2c = db_h2c;
   state_->db_c2h = db_c2h;
   dma_reset(*dma_);
+  packet_->reset();
 }
 
 // Memories
@@ -285,6 +291,8 @@ StepResult Model::step() {
     if (dma_writes_rd(op1)) info.dests.push_back({RegWrite::Kind::kScalar, field(syl1, 25, 21)});
     const bool vector_dest = op1 == kVld || op1 == kVldg || (op1 == kVxtr && !info.illegal);
     if (vector_dest) info.dests.push_back({RegWrite::Kind::kVector, field(syl1, 25, 21)});
+    if (PacketQueue::known(op1)) info.illegal = false;
+    if (PacketQueue::writes_vd(op1)) info.dests.push_back({RegWrite::Kind::kVector, field(syl1, 25, 21)});
   }
   {
     SlotInfo& info = slots[2];
@@ -617,6 +625,13 @@ StepResult Model::step() {
     } else if (dma_opcode(op1)) {
       dma_execute(*dma_, dma_in, &dmem_, &writes);
     }
+  }
+
+  // Slot 1: packet queue
+  if (PacketQueue::known(op1)) {
+    Vec value = s.vregs[field(syl1, 25, 21)];
+    packet_->execute(syl1, s.vregs[field(syl1, 20, 16)], s.vregs[field(syl1, 15, 11)], mask1, s.exec, &value);
+    if (PacketQueue::writes_vd(op1)) writes.push_back(vector_write(field(syl1, 25, 21), value));
   }
 
   // Slot 2: vector ALU and permute

@@ -82,6 +82,7 @@ struct DivEntry {
 };
 
 struct DmaState;
+class PacketQueue;
 
 struct Config {
   uint32_t dmem_bytes = 262144;
@@ -154,6 +155,8 @@ class Model {
     uint32_t len;
   };
   std::vector<DmaTransfer> take_dma_transfers();
+  // Packet port state behind the queue instructions
+  PacketQueue& packet_queue() { return *packet_; }
 
  private:
   struct State;
@@ -169,6 +172,7 @@ class Model {
  private:
   State* state_;
   std::shared_ptr<DmaState> dma_;
+  PacketQueue* packet_;
 };
 
 // Reference CRC over a byte string, bit by bit, in the parametrized model

@@ -1,4 +1,4 @@
-// Memory master peer and stream peers
+// Memory master peer
 
 #pragma once
 
@@ -198,20 +198,6 @@ class MemSlave {
   bool draining_ = false;
   std::deque<uint64_t> zero_beats_unexplained_;
   uint64_t cycle_ = 0;
-};
-
-// Ingress held idle and egress sunk with random ready; no frame is offered,
-// so tx_tvalid must stay low.
-class StreamPeers {
- public:
-  explicit StreamPeers(Rng& rng) : rng_(rng) {}
-  void drive(DutInputs& in);
-  void update(const DutOutputs& out, uint64_t cycle);
-
-  unsigned tready_pct = 70;
-
- private:
-  Rng& rng_;
 };
 
 }  // namespace bmt_tb

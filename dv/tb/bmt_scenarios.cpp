@@ -3,6 +3,8 @@
 #include "bmt_scenarios.h"
 
 #include "bmt_dma_host.h"
+#include "bmt_fwd_scenarios.h"
+#include "bmt_pkt_scenarios.h"
 
 #include <algorithm>
 #include <functional>
@@ -733,7 +735,10 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"halts", scenario_halts},           {"div_debug", scenario_div_debug},
       {"core_reset_div", scenario_core_reset_div},
       {"dma_resets", scenario_dma_resets},
+      {"packet", scenario_packet},         {"packet_core_reset", scenario_packet_core_reset},
+      {"packet_block_reset", scenario_packet_block_reset},
   };
+  if (run_fwd_scenario(tb, name, program)) return true;
   auto it = table.find(name);
   check(it != table.end(), "testbench: unknown scenario " + name);
   it->second(tb, program);

@@ -129,6 +129,9 @@ void SimAdapter::sample(DutOutputs& out) {
 
 #ifndef BMT_LOOKASIDE
   out.rx_tready = top->rx_tready;
+  for (unsigned i = 0; i < out.tx_tdata.size(); ++i) out.tx_tdata[i] = top->tx_tdata[i];
+  out.tx_tkeep = top->tx_tkeep;
+  out.tx_tuser = top->tx_tuser;
   out.tx_tvalid = top->tx_tvalid;
   out.tx_tlast = top->tx_tlast;
 #endif

@@ -163,6 +163,8 @@ Testbench::Testbench(const Options& opts)
   model.set_dma_response([this](uint64_t addr, bool write) {
     return write ? mem.write_response(addr) : mem.read_response(addr);
   });
+  streams.model = &model;
+  streams.checker_held_from = [this] { return lockstep.held_from(); };
   trace_events().clear();
 }
 
@@ -174,6 +176,7 @@ void Testbench::set_rst_n(bool level) {
   if (!level) {
     host.reset();
     mem.reset();
+    if (rst_n_) streams.peer_reset();
     running_ = false;
   }
   if (level && !rst_n_) since_release_ = 0;
@@ -237,6 +240,10 @@ void Testbench::tick(unsigned cycles) {
     note_measures(trace_events());
     lockstep.consume(trace_events(), cycle_);
     for (const auto& transfer : model.take_dma_transfers()) mem.expect_transfer(transfer.write, transfer.host, transfer.len);
+    if (lockstep.in_core_reset() != core_reset_seen_) {
+      core_reset_seen_ = lockstep.in_core_reset();
+      streams.core_reset(core_reset_seen_, cycle_ - 1);
+    }
 
     // End a run on halt, fault, breakpoint or step
     if (lockstep.last_run_event &
@@ -355,6 +362,7 @@ void Testbench::load_dmem(uint32_t addr, const std::vector<uint8_t>& bytes) {
 
 std::vector<uint8_t> Testbench::fill_bytes(const Program::Region& region) {
   if (region.fill.rfind("file:", 0) == 0) return file_bytes(region);
+  if (region.fill.rfind("words:", 0) == 0) return word_bytes(region);
   std::vector<uint8_t> bytes(region.len);
   for (size_t index = 0; index < bytes.size(); ++index) {
     if (region.fill == "zero") {
@@ -366,6 +374,20 @@ std::vector<uint8_t> Testbench::fill_bytes(const Program::Region& region) {
     } else {
       fail("testbench: unknown fill " + region.fill);
     }
+  }
+  return bytes;
+}
+
+// Little-endian 32-bit words from "words:W0,W1,...", zero after the last
+std::vector<uint8_t> Testbench::word_bytes(const Program::Region& region) {
+  std::vector<uint8_t> bytes(region.len);
+  std::istringstream list(region.fill.substr(6));
+  std::string item;
+  for (size_t offset = 0; std::getline(list, item, ','); offset += 4) {
+    check(offset + 4 <= bytes.size(), "testbench: more words than the region at " + hex(region.addr) + " holds");
+    uint64_t word = parse_number(item);
+    check(word <= 0xFFFFFFFFull, "testbench: " + item + " is not a 32-bit word");
+    for (unsigned byte = 0; byte < 4; ++byte) bytes[offset + byte] = static_cast<uint8_t>(word >> (8 * byte));
   }
   return bytes;
 }
@@ -596,6 +618,7 @@ void Testbench::finish(const Program& program, const std::string& expect_overrid
   const std::string& expect = expect_override.empty() ? program.expect : expect_override;
   uint64_t value = wait_halted();
   tick(4);
+  wait_egress();
   std::string pending = lockstep.undrained();
   check(pending.empty(), "register writes expected but never seen:" + pending);
 
@@ -636,6 +659,13 @@ void Testbench::finish(const Program& program, const std::string& expect_overrid
                                                hex(model.exec(), 4));
     compare_divergence("end of program");
   }
+}
+
+// Let egress send every frame the model expects, then check the stream peers
+void Testbench::wait_egress(uint64_t limit) {
+  uint64_t start = cycle_;
+  while (streams.tx_busy() && cycle_ - start < limit) tick();
+  streams.final_check();
 }
 
 // Interrupt causes of the run that ended, then the pin, then clearing

@@ -38,6 +38,9 @@ module bmt_job_dma
   input  ldm_rsp_t                   ldm_job_egr_rsp,
   output ring_state_t                job_core_ring,
   output logic                       job_core_busy,
+  output logic                       job_core_age_valid,
+  output logic [SEQ_W-1:0]           job_core_age_seq,
+  output logic                       job_core_ring_hold,
 
   // Memory master, through the arbiter
   output logic                       job_mem_arvalid,
@@ -252,7 +255,10 @@ module bmt_job_dma
     .pkt_ldm_egr_req   (job_ldm_egr_req),
     .ldm_pkt_egr_rsp   (ldm_job_egr_rsp),
     .pkt_core_ring     (job_core_ring),
-    .pkt_core_busy     (job_core_busy)
+    .pkt_core_busy     (job_core_busy),
+    .pkt_core_age_valid(job_core_age_valid),
+    .pkt_core_age_seq  (job_core_age_seq),
+    .pkt_core_ring_hold(job_core_ring_hold)
   );
 
   bmt_job_result u_result (

@@ -109,6 +109,9 @@ module bmt_dsp_inline
   pktq_cmd_t              lsu_pkt_cmd;
   pktq_rsp_t              pkt_lsu_rsp;
   pkt_order_t             core_pkt_order;
+  logic                   periph_core_age_valid;
+  logic [SEQ_W-1:0]       periph_core_age_seq;
+  logic                   periph_core_ring_hold;
 
   // The inline build has no periphery registers
   /* verilator lint_off UNUSEDSIGNAL */
@@ -207,6 +210,9 @@ module bmt_dsp_inline
     .lsu_pkt_cmd          (lsu_pkt_cmd),
     .pkt_lsu_rsp          (pkt_lsu_rsp),
     .core_pkt_order       (core_pkt_order),
+    .periph_core_age_valid(periph_core_age_valid),
+    .periph_core_age_seq  (periph_core_age_seq),
+    .periph_core_ring_hold(periph_core_ring_hold),
     .periph_host_job_done (1'b0),
     .periph_host_job_err  (1'b0),
     .host_periph_reg_wr_valid (host_periph_reg_wr_valid),
@@ -251,7 +257,10 @@ module bmt_dsp_inline
     .pkt_ldm_egr_req  (periph_ldm_egr_req),
     .ldm_pkt_egr_rsp  (ldm_periph_egr_rsp),
     .pkt_core_ring    (periph_core_ring),
-    .pkt_core_busy    (periph_core_busy)
+    .pkt_core_busy    (periph_core_busy),
+    .pkt_core_age_valid(periph_core_age_valid),
+    .pkt_core_age_seq  (periph_core_age_seq),
+    .pkt_core_ring_hold(periph_core_ring_hold)
   );
 
 endmodule
