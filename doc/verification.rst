@@ -32,6 +32,12 @@ Suites
    * - CRC and checksum at the top level
      - ``test-crc``
      - CRC-32 against zlib and CRC-32C and two 64-bit CRCs against the model for every length 0 to 2,048 at every start offset, checksums against scapy, the throughput loop
+   * - job DMA
+     - ``test-job``
+     - the job DMA's own testbench: jobs against a host memory slave with random latency, reordering, backpressure and error responses, every error case, a full completion ring, producer index writes in flight, both resets, and the job rate
+   * - lookaside build
+     - ``test-top-lookaside``
+     - the top-level tests that use no stream port, run on ``bmt_dsp_lookaside``, and the job tests of the lookaside build
 
 Corner cases of the requirements
 --------------------------------
@@ -229,6 +235,51 @@ The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`
      - a forwarding loop over ten frames, run plain, across two core resets (in the middle of a frame with egress held back, and as a frame ends with the next first beat waiting on the bus), and across ``rst_n`` with the stream peers reset at the same points
 
 Each counterexample of the ring protocol model has a test: ``START_FULL`` in ``pkt_drop`` and ``pkt_rxq_full``, ``RELEASE_ALL`` in the scatter before the drop of ``pkt_drop``, and ``LSU_WAITS`` and ``ENGINE_AGE`` in the two stores of ``pkt_cut_through``. A queue instruction in the first cycle after a core reset is not tested, because the testbench cannot place an instruction in that cycle.
+
+Job DMA and the lookaside build
+-------------------------------
+
+The job DMA has a testbench of its own (``dv/unit/job``, ``make test-job``). It drives ``bmt_job_dma`` alone at the layout size, with the bound checkers of the job DMA and the packet port on. An AXI4 slave stands for host memory. It holds sparse 4 KB pages whose unwritten bytes are a fixed function of the address, takes each request after a random latency, keeps the order of responses within an ID and, when asked, returns beats and write responses of different IDs in random order with beats interleaved. Ready and valid drop at random on every channel, and address ranges answer SLVERR or DECERR. The testbench stands in for the core on the other side: it answers the egress reads of data memory after a fixed latency, takes the ring writes into its own copy of data memory, and runs a program of queue instructions that takes frames with ``rxpop``, waits for their last byte with ``rxstat``, reads their metadata with ``rxmeta`` and sends one result per job with ``txpush``. The program rewrites a few bytes in place, chooses end kinds, start offsets, lengths, the FCS and staged metadata at random, and sends a batch in order with the release on its newest frame, or in reverse order with a release-only descriptor after it.
+
+Expected values come from the interface specification, not from the design: frame placement, frame number, length, status and metadata from the job's descriptor, the frame bytes from the packet, the result bytes from data memory at the push and zlib's CRC-32 (inverted for a bad frame), the completion fields, status bits and phase from the job and the memory's responses. Every completion must name a job that has not completed, every job must complete, and no write may land outside a result buffer's size or the completion ring. A watchdog fails a test that moves no memory transfer and posts no completion for 20,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+   * - ``job_basic``
+     - six jobs of 60 to 300 bytes, results sent whole
+   * - ``job_random``
+     - 160 jobs of 1 to 9,216 bytes submitted in groups while earlier ones run, random result recipes
+   * - ``job_stress``
+     - the same with latencies of 4 to 200 cycles, reordering across IDs, ready and valid low 35 to 45 % of the time, random lane masks, and batches sent in reverse order; prints the reads outstanding
+   * - ``job_rate_128``, ``job_rate_1500``
+     - 256 jobs of 128 bytes and 128 jobs of 1,500 bytes with a fixed 100-cycle memory latency and the program answering at once; prints the cycles per job from the completion of the first quarter to the last
+   * - ``job_malformed``
+     - packet lengths 0 and 9,217 and unaligned packet and result addresses between good jobs
+   * - ``job_desc_error``
+     - SLVERR and DECERR on the descriptor beats of three jobs of a burst, then good jobs in the same ring entries on the next pass and one more failed descriptor
+   * - ``job_read_error``
+     - an error response on one beat of every third packet: ``UPSTREAM`` in the frame status, an inverted FCS, and ``READ_ERROR`` and ``FLAGGED`` in the completion
+   * - ``job_write_error``
+     - an error response on one result write burst of every third job, and results longer than their buffers (``OVERFLOW``)
+   * - ``job_cq_full``
+     - a completion ring of four entries that the host does not read: four completions, three dropped, ``CQ_FULL``, then room again and the phase of the second pass
+   * - ``job_cq_write_error``
+     - an error response on one completion write, which still advances ``CQ_TAIL`` and sets ``CQ_WRITE_ERROR``
+   * - ``job_prod_in_flight``
+     - the producer index written in steps of two while jobs run, once behind the consumer index (no job starts), and while ``ENABLE`` is clear
+   * - ``job_core_reset``
+     - three core resets with jobs in flight, a producer index write in the first cycle after each, the registers after it, and new jobs
+   * - ``job_rst_n``
+     - three block resets with jobs in flight and the memory reset with them, the rings set up again in the first cycle after each
+
+The top-level testbench is built a second time for ``bmt_dsp_lookaside`` (``make test-top-lookaside``) in its own object folder, with every checker list of the lookaside build. It runs the tests of the top-level list that use no stream port, and the tests of ``dv/tests/lookaside_list.txt``. ``job_regs`` checks the job registers in both builds (``SLVERR`` in the inline build), and ``irq_each_halt`` and ``irq_each_fault`` raise the doorbell, halt and fault causes and then check ``irq`` with each enable alone and with every other enable. The ``breakpoint`` test does the same at its first breakpoint.
+
+``job_host`` (lookaside list) runs no program. It submits malformed jobs and jobs whose descriptor read gets SLVERR through the harness's memory slave, and compares each completion entry with the job model (``dv/model/bmt_model_job.cpp``), which reads the descriptors from host memory and the responses from the slave's error ranges. It checks the DMA error and job completion causes with each enable alone, clears each one, then leaves jobs in flight that no program takes, and checks a core reset with a producer index write in the first cycle after it, and ``rst_n`` with the memory slave reset alongside, each followed by new jobs.
+
+Lockstep tests of programs on jobs (the CRC and checksum program, the forwarding program and random job mixes) are not written. They need the packet queue model to take its frames from the job model, with the job's slot taken from the design's ring writes.
 
 Divergent code
 --------------

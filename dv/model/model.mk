@@ -4,8 +4,9 @@ MODEL_DIR := dv/model
 MODEL_BUILD := $(BUILD_DIR)/model
 MODEL_SRCS := $(MODEL_DIR)/bmt_model.cpp $(MODEL_DIR)/bmt_model_vector.cpp $(MODEL_DIR)/bmt_model_crc.cpp \
               $(MODEL_DIR)/bmt_model_field.cpp $(MODEL_DIR)/bmt_model_lanes.cpp $(MODEL_DIR)/bmt_model_dma.cpp \
-              $(MODEL_DIR)/bmt_model_pktq.cpp
-MODEL_HDRS := $(MODEL_DIR)/bmt_model.h $(MODEL_DIR)/bmt_model_internal.h $(MODEL_DIR)/bmt_model_pktq.h
+              $(MODEL_DIR)/bmt_model_pktq.cpp $(MODEL_DIR)/bmt_model_job.cpp
+MODEL_HDRS := $(MODEL_DIR)/bmt_model.h $(MODEL_DIR)/bmt_model_internal.h $(MODEL_DIR)/bmt_model_pktq.h \
+              $(MODEL_DIR)/bmt_model_job.h
 MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(MODEL_DIR)
 
 .PHONY: test-model model-run

@@ -4,6 +4,7 @@
 
 #include "bmt_dma_host.h"
 #include "bmt_fwd_scenarios.h"
+#include "bmt_job_scenarios.h"
 #include "bmt_pkt_scenarios.h"
 
 #include <algorithm>
@@ -120,6 +121,7 @@ void scenario_breakpoint(Testbench& tb, const Program& program) {
     check(design_pc == pc, "breakpoint halt: design PC " + std::to_string(design_pc) + ", model PC " + std::to_string(pc));
     uint64_t causes = tb.reg_read(reg::kIrqStatus);
     check(causes & 4, "IRQ_STATUS lacks the breakpoint cause");
+    if (hits == 0) check_each_cause(tb, causes, "at a breakpoint");
     tb.reg_write(reg::kIrqStatus, 4);
     if (uses_divergence(program.bundles)) check_stopped_state(tb, program, "breakpoint at PC " + std::to_string(pc));
     if (++hits == hits_wanted) {
@@ -735,6 +737,8 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"halts", scenario_halts},           {"div_debug", scenario_div_debug},
       {"core_reset_div", scenario_core_reset_div},
       {"dma_resets", scenario_dma_resets},
+      {"job_regs", scenario_job_regs},        {"job_host", scenario_job_host},
+      {"irq_each", scenario_irq_each},
       {"packet", scenario_packet},         {"packet_core_reset", scenario_packet_core_reset},
       {"packet_block_reset", scenario_packet_block_reset},
   };
@@ -745,7 +749,7 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
   return true;
 }
 
-void core_reset_then_run(Testbench& tb) {
+void core_reset_wait(Testbench& tb) {
   auto reset = tb.host.write(reg::kCtrl, {ctrl::kCoreReset}, {0xFF});
   tb.wait(reset, "CTRL.CORE_RESET write");
   tb.set_running(false);
@@ -758,6 +762,10 @@ void core_reset_then_run(Testbench& tb) {
     check(tb.cycle() < limit, "the core reset never ended");
     tb.tick();
   }
+}
+
+void core_reset_then_run(Testbench& tb) {
+  core_reset_wait(tb);
 
   // RUN presented in the first cycle after the release
   auto saved = tb.host.backpressure;

@@ -15,7 +15,8 @@ TB_RTL := $(call flat_list,rtl/bmt_inline.f) $(foreach list,$(TB_CHECK_LISTS),$(
 TB_SV := $(TB_DIR)/bmt_trace_probe.sv $(TB_DIR)/bmt_trace_bind.sv
 TB_CPP := bmt_tb_main.cpp bmt_testbench.cpp bmt_scenarios.cpp bmt_lockstep.cpp \
           bmt_host_driver.cpp bmt_mem_slave.cpp bmt_trace_dpi.cpp bmt_sim_adapter.cpp \
-          bmt_dma_host.cpp bmt_stream_peers.cpp bmt_pkt_scenarios.cpp bmt_fwd_scenarios.cpp
+          bmt_dma_host.cpp bmt_stream_peers.cpp bmt_pkt_scenarios.cpp bmt_fwd_scenarios.cpp \
+          bmt_job_scenarios.cpp
 TB_HDRS := $(wildcard $(TB_DIR)/*.h)
 
 # Random initial state comes from the seed given to the simulator at run time.
@@ -57,7 +58,7 @@ test-top: $(TB_BIN) $(TB_SLAVE_TEST)
 TB_LA_BUILD := $(BUILD_DIR)/tb-lookaside
 TB_LA_OBJ := $(TB_LA_BUILD)/obj
 TB_LA_BIN := $(TB_LA_OBJ)/bmt_tb
-TB_LA_LIST ?= dv/tests/test_list.txt
+TB_LA_LIST ?= dv/tests/test_list.txt dv/tests/lookaside_list.txt
 TB_LA_CHECK_LISTS := $(wildcard rtl/check/*_chk.f)
 TB_LA_RTL := $(call flat_list,rtl/bmt_lookaside.f) $(foreach list,$(TB_LA_CHECK_LISTS),$(call flat_list,$(list)))
 TB_LA_VFLAGS := $(subst bmt_dsp_inline,bmt_dsp_lookaside,$(subst $(TB_OBJ),$(TB_LA_OBJ),$(TB_VFLAGS))) \
@@ -76,4 +77,4 @@ tb-build-lookaside: $(TB_LA_BIN)
 
 test-top-lookaside: $(TB_LA_BIN)
 	python3 $(TB_DIR)/run_top.py --bin $(TB_LA_BIN) --list $(TB_LA_LIST) --build $(TB_LA_BUILD) \
-	  --jobs $(TB_JOBS) --seed $(TB_SEED) --prefix la
+	  --jobs $(TB_JOBS) --seed $(TB_SEED) --prefix la --skip-kind pkt

@@ -1,0 +1,263 @@
+// Job DMA and interrupt scenarios
+
+#include "bmt_job_scenarios.h"
+
+#include <iostream>
+
+#include "bmt_model_job.h"
+#include "bmt_scenarios.h"
+
+namespace bmt_tb {
+
+namespace {
+
+// Job registers and their fields
+constexpr uint16_t kJqBase = 0x0080;
+constexpr uint16_t kJqSize = 0x0088;
+constexpr uint16_t kJqProd = 0x0090;
+constexpr uint16_t kJqCons = 0x0098;
+constexpr uint16_t kCqBase = 0x00A0;
+constexpr uint16_t kCqSize = 0x00A8;
+constexpr uint16_t kCqHead = 0x00B0;
+constexpr uint16_t kCqTail = 0x00B8;
+constexpr uint16_t kJobCtrl = 0x00C0;
+constexpr uint16_t kJobStatus = 0x00C8;
+constexpr uint64_t kEnable = 1;
+constexpr uint64_t kStickyMask = 0x7F;
+constexpr uint64_t kJobBusy = 1ull << 16;
+constexpr uint64_t kStickyDescError = 1u << 0;
+constexpr uint64_t kStickyMalformed = 1u << 1;
+constexpr uint64_t kCauseDmaError = 1u << 4;
+constexpr uint64_t kCauseJobDone = 1u << 5;
+constexpr unsigned kJobIdFirst = 40;
+constexpr unsigned kJobIdLast = 43;
+
+// Host memory of the tests
+constexpr uint64_t kRingBase = 0x0000004000000000ull;
+constexpr uint64_t kCplBase = 0x0000004000100000ull;
+constexpr uint64_t kPacketBase = 0x0000004100000000ull;
+constexpr uint64_t kResultBase = 0x0000004200000000ull;
+
+void write64(MemSlave& mem, uint64_t addr, uint64_t value) {
+  std::vector<uint8_t> bytes(8);
+  for (unsigned byte = 0; byte < 8; ++byte) bytes[byte] = static_cast<uint8_t>(value >> (8 * byte));
+  mem.fill(addr, bytes);
+}
+
+// The host side of the job rings: descriptors into host memory, registers, completions checked
+class JobHost {
+ public:
+  explicit JobHost(Testbench& tb)
+      : tb_(tb),
+        model_([&tb](uint64_t addr) { return tb.mem.read_byte(addr); },
+               [&tb](uint64_t addr, bool write) { return write ? tb.mem.write_response(addr) : tb.mem.read_response(addr); }) {
+    tb.mem.expect_idle = false;
+    for (unsigned id = kJobIdFirst; id <= kJobIdLast; ++id) tb.mem.shared_ids |= 1ull << id;
+  }
+
+  void setup(unsigned jq_log2, unsigned cq_log2) {
+    jq_log2_ = jq_log2;
+    tb_.reg_write(kJqBase, kRingBase);
+    tb_.reg_write(kJqSize, jq_log2);
+    tb_.reg_write(kCqBase, kCplBase);
+    tb_.reg_write(kCqSize, cq_log2);
+    tb_.reg_write(kJobCtrl, kEnable);
+    model_.configure(kRingBase, jq_log2, kCplBase, cq_log2);
+  }
+
+  // A descriptor at the next ring index; kind 0 runs, 1 is malformed, 2 fails its descriptor read
+  void add(unsigned kind, uint32_t length) {
+    const uint64_t entry = kRingBase + 64ull * (next_ & ((1u << jq_log2_) - 1));
+    const uint64_t serial = serial_++;
+    uint64_t packet = kPacketBase + serial * 0x4000;
+    if (kind == 1) packet += 8 * (1 + tb_.rng.below(7));
+    write64(tb_.mem, entry, packet);
+    write64(tb_.mem, entry + 8, kResultBase + serial * 0x4000);
+    write64(tb_.mem, entry + 16, length | (uint64_t(length + 64) << 16));
+    write64(tb_.mem, entry + 24, tb_.rng.next() & ~0xFFFFull);
+    std::vector<uint8_t> bytes(length);
+    for (auto& byte : bytes) byte = static_cast<uint8_t>(tb_.rng.next());
+    tb_.mem.fill(packet, bytes);
+    if (kind == 2) tb_.mem.error_ranges.push_back({entry, entry + 63, kMemSlverr, true, false});
+    ++next_;
+  }
+
+  void submit() {
+    tb_.reg_write(kJqProd, next_);
+    model_.producer(next_);
+  }
+
+  // Polls CQ_TAIL until count entries have arrived, and checks each against the model
+  void expect_completions(uint16_t count, uint64_t limit = 20000) {
+    const uint64_t stop = tb_.cycle() + limit;
+    while (static_cast<uint16_t>(tb_.reg_read(kCqTail) - seen_) < count) {
+      check(tb_.cycle() < stop, "job completions: " + std::to_string(static_cast<uint16_t>(tb_.reg_read(kCqTail) - seen_)) +
+                                    " of " + std::to_string(count) + " arrived within " + std::to_string(limit) +
+                                    " cycles");
+      tb_.tick(8);
+    }
+    for (uint16_t k = 0; k < count; ++k, ++seen_) {
+      bmt::JobCompletion seen = model_.read_completion(seen_);
+      check(seen.index < model_.jobs().size(), "completion " + std::to_string(seen_) + " names job " +
+                                                   std::to_string(seen.index) + ", not yet submitted");
+      bmt::JobCompletion expected = model_.not_run(model_.jobs()[seen.index]);
+      expected.phase = model_.phase_of(seen_);
+      check(!model_.jobs()[seen.index].runs(), "completion for job " + std::to_string(seen.index) +
+                                                  ", which reached the program and has no result");
+      std::string difference = bmt::JobModel::compare(seen, expected);
+      check(difference.empty(), difference);
+    }
+    tb_.reg_write(kCqHead, seen_);
+  }
+
+  // Jobs dropped by a reset: the indices start again from zero
+  void restart() {
+    next_ = 0;
+    seen_ = 0;
+    model_.reset();
+    tb_.mem.error_ranges.clear();
+  }
+
+  const bmt::JobModel& model() const { return model_; }
+
+ private:
+  Testbench& tb_;
+  bmt::JobModel model_;
+  unsigned jq_log2_ = 4;
+  uint16_t next_ = 0;
+  uint16_t seen_ = 0;
+  uint64_t serial_ = 0;
+};
+
+}  // namespace
+
+void check_each_cause(Testbench& tb, uint64_t causes, const std::string& when) {
+  for (unsigned cause = 0; cause < 6; ++cause) {
+    tb.reg_write(reg::kIrqEnable, 1ull << cause);
+    tb.tick(2);
+    check(tb.out.irq == ((causes >> cause) & 1), when + ": irq is " + std::to_string(tb.out.irq) +
+                                                   " with only the enable of cause " + std::to_string(cause) +
+                                                   " and IRQ_STATUS " + hex(causes, 2));
+    tb.reg_write(reg::kIrqEnable, 0x3F & ~(1ull << cause));
+    tb.tick(2);
+    check(tb.out.irq == ((causes & 0x3F & ~(1ull << cause)) != 0),
+          when + ": irq is " + std::to_string(tb.out.irq) + " with every enable but that of cause " +
+              std::to_string(cause) + " and IRQ_STATUS " + hex(causes, 2));
+  }
+  tb.reg_write(reg::kIrqEnable, 0);
+}
+
+void scenario_job_regs(Testbench& tb, const Program&) {
+  tb.block_reset();
+  struct Field {
+    uint16_t addr;
+    uint64_t mask;
+  };
+  const Field fields[] = {{kJqBase, ~0x3Full}, {kJqSize, 0xF},  {kJqProd, 0xFFFF}, {kCqBase, ~0x3Full},
+                          {kCqSize, 0xF},      {kCqHead, 0xFFFF}, {kJobCtrl, 0x1}};
+  for (const auto& field : fields) {
+    uint8_t resp = 0;
+    const uint64_t written = tb.rng.next() & field.mask & (field.addr == kJobCtrl ? 0 : ~0ull);
+    tb.reg_write(field.addr, written, 0xFF, &resp);
+    const uint64_t read = tb.reg_read(field.addr, &resp);
+    if (kLookasideBuild) {
+      check(resp == 0, "job register " + hex(field.addr, 4) + " answered " + std::to_string(resp));
+      check((read & field.mask) == written, "job register " + hex(field.addr, 4) + " reads " + hex(read) +
+                                                " after writing " + hex(written));
+    } else {
+      check(resp == kRespSlvErr && read == 0, "job register " + hex(field.addr, 4) + " in the inline build answered " +
+                                                  std::to_string(resp) + " with " + hex(read));
+    }
+  }
+  for (uint16_t addr : {kJqCons, kCqTail}) {
+    uint8_t resp = 0;
+    tb.reg_write(addr, 0x1234, 0xFF, &resp);
+    check(resp == kRespSlvErr, "write to read-only " + hex(addr, 4) + " answered " + std::to_string(resp));
+    const uint64_t read = tb.reg_read(addr, &resp);
+    check(read == 0, "read-only " + hex(addr, 4) + " reads " + hex(read) + " with no job");
+    check(resp == (kLookasideBuild ? 0 : kRespSlvErr), "read of " + hex(addr, 4) + " answered " + std::to_string(resp));
+  }
+  uint8_t resp = 0;
+  const uint64_t status = tb.reg_read(kJobStatus, &resp);
+  check(status == 0, "JOB_STATUS reads " + hex(status) + " after reset");
+}
+
+void scenario_job_host(Testbench& tb, const Program&) {
+  check(kLookasideBuild, "the job scenario needs the lookaside build");
+  tb.block_reset();
+  JobHost jobs(tb);
+  jobs.setup(4, 3);
+
+  // Malformed jobs and a failed descriptor with every interrupt enable off
+  tb.reg_write(reg::kIrqEnable, 0);
+  for (unsigned k = 0; k < 6; ++k) jobs.add(k % 3 == 2 ? 2 : 1, 64 + 37 * k);
+  jobs.submit();
+  jobs.expect_completions(6);
+  tb.tick(20);
+  check(!tb.out.irq, "irq high with every enable off");
+  uint64_t causes = tb.reg_read(reg::kIrqStatus);
+  check((causes & (kCauseDmaError | kCauseJobDone)) == (kCauseDmaError | kCauseJobDone),
+        "IRQ_STATUS " + hex(causes, 2) + " lacks the DMA error or job completion cause");
+  const uint64_t sticky = tb.reg_read(kJobStatus) & kStickyMask;
+  check(sticky == (kStickyDescError | kStickyMalformed), "JOB_STATUS sticky bits " + hex(sticky, 2));
+  check_each_cause(tb, causes, "after malformed jobs");
+
+  // Each cause cleared alone
+  tb.reg_write(reg::kIrqEnable, kCauseDmaError | kCauseJobDone);
+  tb.reg_write(reg::kIrqStatus, kCauseJobDone);
+  tb.tick(2);
+  check(tb.out.irq, "irq low with the DMA error cause still set");
+  tb.reg_write(reg::kIrqStatus, kCauseDmaError);
+  tb.reg_write(kJobStatus, kStickyMask);
+  tb.tick(2);
+  check(!tb.out.irq, "irq high after clearing both job causes");
+  check((tb.reg_read(kJobStatus) & kStickyMask) == 0, "JOB_STATUS sticky bits stay after writing ones");
+
+  // Jobs that reach the program stay in flight, since no program takes them
+  for (unsigned k = 0; k < 5; ++k) jobs.add(0, 100 + 300 * k);
+  jobs.submit();
+  tb.tick(400);
+  check(tb.reg_read(kJobStatus) & kJobBusy, "JOB_STATUS.BUSY clear with jobs in flight");
+
+  // Core reset with jobs in flight, then a producer index write in the first cycle after it
+  core_reset_wait(tb);
+  auto saved = tb.host.backpressure;
+  tb.host.backpressure.valid_gap_pct = 0;
+  auto first = tb.host.write(kJqProd, {0}, {0xFF});
+  tb.host.backpressure = saved;
+  tb.wait(first, "JQ_PROD write in the first cycle after the core reset");
+  check(first->all_okay(), "JQ_PROD write right after the core reset got SLVERR");
+  for (uint16_t addr : {kJqProd, kJqCons, kCqHead, kCqTail, kJobCtrl}) {
+    check(tb.reg_read(addr) == 0, "register " + hex(addr, 4) + " not zero after a core reset");
+  }
+  check(tb.reg_read(kJqBase) == kRingBase, "JQ_BASE changed by a core reset");
+  jobs.restart();
+  jobs.setup(4, 3);
+  for (unsigned k = 0; k < 4; ++k) jobs.add(1 + k % 2, 80);
+  jobs.submit();
+  jobs.expect_completions(4);
+
+  // rst_n with jobs in flight, the memory slave reset with it, then the rings again
+  for (unsigned k = 0; k < 5; ++k) jobs.add(0, 500 + 400 * k);
+  jobs.submit();
+  tb.tick(60);
+  tb.block_reset();
+  jobs.restart();
+  jobs.setup(4, 3);
+  for (unsigned k = 0; k < 4; ++k) jobs.add(1 + k % 2, 80);
+  jobs.submit();
+  jobs.expect_completions(4);
+  std::cout << "  " << tb.mem.stats() << std::endl;
+}
+
+void scenario_irq_each(Testbench& tb, const Program& program) {
+  tb.block_reset();
+  tb.setup(program);
+  tb.run();
+  tb.wait_halted();
+  const uint64_t causes = tb.reg_read(reg::kIrqStatus);
+  check_each_cause(tb, causes, "after the program");
+  tb.finish(program);
+}
+
+}  // namespace bmt_tb

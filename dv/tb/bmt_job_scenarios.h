@@ -1,0 +1,20 @@
+// Job DMA and interrupt scenarios
+
+#pragma once
+
+#include <string>
+
+#include "bmt_testbench.h"
+
+namespace bmt_tb {
+
+// Job registers: fields in the lookaside build, SLVERR in the inline build
+void scenario_job_regs(Testbench& tb, const Program& program);
+// Jobs that do not reach the program, completions, job interrupt causes, and both resets with jobs in flight
+void scenario_job_host(Testbench& tb, const Program& program);
+// irq with each cause's enable alone and with every other enable, for the causes read from IRQ_STATUS
+void check_each_cause(Testbench& tb, uint64_t causes, const std::string& when);
+// A program that raises causes, then each cause with its own enable on and the others off
+void scenario_irq_each(Testbench& tb, const Program& program);
+
+}  // namespace bmt_tb
