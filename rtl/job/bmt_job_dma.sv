@@ -124,6 +124,26 @@ module bmt_job_dma
   logic                       result_pkt_tready;
   logic                       job_unused;
 
+  // Unit side of the memory master
+  logic                       unit_guard_arvalid;
+  logic                       guard_unit_arready;
+  logic [MEM_ID_W-1:0]        unit_guard_arid;
+  logic [MEM_ADDR_W-1:0]      unit_guard_araddr;
+  logic [7:0]                 unit_guard_arlen;
+  logic                       unit_guard_awvalid;
+  logic                       guard_unit_awready;
+  logic [MEM_ID_W-1:0]        unit_guard_awid;
+  logic [MEM_ADDR_W-1:0]      unit_guard_awaddr;
+  logic [7:0]                 unit_guard_awlen;
+  logic [MEM_DATA_W-1:0]      unit_guard_wdata;
+  logic [MEM_DATA_W/8-1:0]    unit_guard_wstrb;
+  logic                       unit_guard_wlast;
+  logic                       unit_guard_wvalid;
+  logic                       guard_unit_wready;
+  logic                       guard_unit_rvalid;
+  logic                       guard_unit_bvalid;
+  logic                       guard_all_drain;
+
   bmt_job_regs u_regs (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -158,12 +178,12 @@ module bmt_job_dma
     .regs_fetch_jq_prod      (regs_fetch_jq_prod),
     .regs_fetch_enable       (regs_fetch_enable),
     .fetch_regs_jq_cons      (fetch_regs_jq_cons),
-    .job_mem_arvalid         (job_mem_arvalid),
-    .mem_job_arready         (mem_job_arready),
-    .job_mem_arid            (job_mem_arid),
-    .job_mem_araddr          (job_mem_araddr),
-    .job_mem_arlen           (job_mem_arlen),
-    .mem_job_rvalid          (mem_job_rvalid),
+    .job_mem_arvalid         (unit_guard_arvalid),
+    .mem_job_arready         (guard_unit_arready),
+    .job_mem_arid            (unit_guard_arid),
+    .job_mem_araddr          (unit_guard_araddr),
+    .job_mem_arlen           (unit_guard_arlen),
+    .mem_job_rvalid          (guard_unit_rvalid),
     .mem_job_rid             (mem_job_rid),
     .mem_job_rdata           (mem_job_rdata),
     .mem_job_rresp           (mem_job_rresp),
@@ -205,7 +225,7 @@ module bmt_job_dma
     .feed_fetch_ready     (feed_fetch_ready),
     .fetch_feed_frame     (fetch_feed_frame),
     .feed_fetch_beat_pop  (feed_fetch_beat_pop),
-    .mem_job_rvalid       (mem_job_rvalid),
+    .mem_job_rvalid       (guard_unit_rvalid),
     .mem_job_rid          (mem_job_rid),
     .mem_job_rdata        (mem_job_rdata),
     .mem_job_rresp        (mem_job_rresp),
@@ -284,25 +304,66 @@ module bmt_job_dma
     .result_regs_cq_tail     (result_regs_cq_tail),
     .result_host_done        (job_host_done),
     .result_regs_sticky_set  (result_regs_sticky_set),
-    .job_mem_awvalid         (job_mem_awvalid),
-    .mem_job_awready         (mem_job_awready),
-    .job_mem_awid            (job_mem_awid),
-    .job_mem_awaddr          (job_mem_awaddr),
-    .job_mem_awlen           (job_mem_awlen),
-    .job_mem_wdata           (job_mem_wdata),
-    .job_mem_wstrb           (job_mem_wstrb),
-    .job_mem_wlast           (job_mem_wlast),
-    .job_mem_wvalid          (job_mem_wvalid),
-    .mem_job_wready          (mem_job_wready),
-    .mem_job_bvalid          (mem_job_bvalid),
+    .job_mem_awvalid         (unit_guard_awvalid),
+    .mem_job_awready         (guard_unit_awready),
+    .job_mem_awid            (unit_guard_awid),
+    .job_mem_awaddr          (unit_guard_awaddr),
+    .job_mem_awlen           (unit_guard_awlen),
+    .job_mem_wdata           (unit_guard_wdata),
+    .job_mem_wstrb           (unit_guard_wstrb),
+    .job_mem_wlast           (unit_guard_wlast),
+    .job_mem_wvalid          (unit_guard_wvalid),
+    .mem_job_wready          (guard_unit_wready),
+    .mem_job_bvalid          (guard_unit_bvalid),
     .mem_job_bid             (mem_job_bid),
     .mem_job_bresp           (mem_job_bresp),
     .result_all_busy         (result_all_busy)
   );
 
-  // Read data and write responses are always taken, as room is reserved before each read
-  assign job_mem_rready = 1'b1;
-  assign job_mem_bready = 1'b1;
-  assign job_unused = mem_job_rlast;
+  bmt_job_guard u_guard (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .core_rst_n         (core_rst_n),
+    .unit_guard_arvalid (unit_guard_arvalid),
+    .guard_unit_arready (guard_unit_arready),
+    .unit_guard_arid    (unit_guard_arid),
+    .unit_guard_araddr  (unit_guard_araddr),
+    .unit_guard_arlen   (unit_guard_arlen),
+    .unit_guard_awvalid (unit_guard_awvalid),
+    .guard_unit_awready (guard_unit_awready),
+    .unit_guard_awid    (unit_guard_awid),
+    .unit_guard_awaddr  (unit_guard_awaddr),
+    .unit_guard_awlen   (unit_guard_awlen),
+    .unit_guard_wdata   (unit_guard_wdata),
+    .unit_guard_wstrb   (unit_guard_wstrb),
+    .unit_guard_wlast   (unit_guard_wlast),
+    .unit_guard_wvalid  (unit_guard_wvalid),
+    .guard_unit_wready  (guard_unit_wready),
+    .guard_unit_rvalid  (guard_unit_rvalid),
+    .guard_unit_bvalid  (guard_unit_bvalid),
+    .job_mem_arvalid    (job_mem_arvalid),
+    .mem_job_arready    (mem_job_arready),
+    .job_mem_arid       (job_mem_arid),
+    .job_mem_araddr     (job_mem_araddr),
+    .job_mem_arlen      (job_mem_arlen),
+    .mem_job_rvalid     (mem_job_rvalid),
+    .job_mem_rready     (job_mem_rready),
+    .mem_job_rlast      (mem_job_rlast),
+    .job_mem_awvalid    (job_mem_awvalid),
+    .mem_job_awready    (mem_job_awready),
+    .job_mem_awid       (job_mem_awid),
+    .job_mem_awaddr     (job_mem_awaddr),
+    .job_mem_awlen      (job_mem_awlen),
+    .job_mem_wdata      (job_mem_wdata),
+    .job_mem_wstrb      (job_mem_wstrb),
+    .job_mem_wlast      (job_mem_wlast),
+    .job_mem_wvalid     (job_mem_wvalid),
+    .mem_job_wready     (mem_job_wready),
+    .mem_job_bvalid     (mem_job_bvalid),
+    .job_mem_bready     (job_mem_bready),
+    .guard_all_drain    (guard_all_drain)
+  );
+
+  assign job_unused = guard_all_drain;
 
 endmodule

@@ -6,7 +6,6 @@ module bmt_mem_arb
 (
   input  logic                    clk,
   input  logic                    rst_n,
-  input  logic                    core_rst_n,
 
   // Table DMA
   input  logic [MEM_ID_W-1:0]     dma_arb_awid,
@@ -87,9 +86,7 @@ module bmt_mem_arb
   input  logic [1:0]              mem_rresp,
   input  logic                    mem_rlast,
   input  logic                    mem_rvalid,
-  output logic                    mem_rready,
-
-  output logic                    arb_all_job_drain
+  output logic                    mem_rready
 );
 
   localparam int unsigned READS_MAX = 32;
@@ -118,7 +115,6 @@ module bmt_mem_arb
   wroute_t               wroute_head;
   logic                  wroute_pop;
   logic [7:0]            w_count_q;
-  logic                  w_orphan;
   logic                  w_last;
   logic                  w_take;
 
@@ -126,13 +122,7 @@ module bmt_mem_arb
   logic                  r_job;
   logic                  b_job;
   logic                  r_done;
-  logic                  r_done_job;
-  logic                  b_done_job;
   logic [OUT_W-1:0]      reads_q;
-  logic [OUT_W-1:0]      job_reads_q;
-  logic [OUT_W-1:0]      job_writes_q;
-  logic                  drain_q;
-  logic                  drain;
   logic                  arb_unused;
   logic                  up_q;
   logic                  ready_enable;
@@ -148,20 +138,6 @@ module bmt_mem_arb
 
   assign ready_enable = up_q && rst_n;
 
-  // Hold job requests from the core reset until every earlier job request is answered
-  assign drain = drain_q || !core_rst_n;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drain_q <= 1'b0;
-    end else if (!core_rst_n) begin
-      drain_q <= 1'b1;
-    end else if ((job_reads_q == '0) && (job_writes_q == '0)) begin
-      drain_q <= 1'b0;
-    end
-  end
-
-  assign arb_all_job_drain = drain;
   assign arb_unused = dma_arb_wlast ^ job_arb_wlast;
 
   // Grant reads while fewer than 32 are outstanding
@@ -178,7 +154,7 @@ module bmt_mem_arb
     .dma_arb_len   (dma_arb_arlen),
     .dma_arb_size  (dma_arb_arsize),
     .dma_arb_burst (dma_arb_arburst),
-    .job_arb_valid (job_arb_arvalid && !drain),
+    .job_arb_valid (job_arb_arvalid),
     .arb_job_ready (ar_grant_job),
     .job_arb_id    (job_arb_arid),
     .job_arb_addr  (job_arb_araddr),
@@ -208,7 +184,7 @@ module bmt_mem_arb
     .dma_arb_len   (dma_arb_awlen),
     .dma_arb_size  (dma_arb_awsize),
     .dma_arb_burst (dma_arb_awburst),
-    .job_arb_valid (job_arb_awvalid && !drain),
+    .job_arb_valid (job_arb_awvalid),
     .arb_job_ready (aw_grant_job),
     .job_arb_id    (job_arb_awid),
     .job_arb_addr  (job_arb_awaddr),
@@ -244,20 +220,14 @@ module bmt_mem_arb
     .out_data  (wroute_head)
   );
 
-  // Send write data in address order. A job burst open at a core reset is finished
-  // here with zero strobes, because the job DMA has lost its data.
-  assign w_orphan = wroute_head.job && drain;
+  // Send write data in address order
   assign w_last = w_count_q == wroute_head.len;
 
   always_comb begin
     mem_wdata = dma_arb_wdata;
     mem_wstrb = dma_arb_wstrb;
     mem_wvalid = rst_n && wroute_valid && dma_arb_wvalid;
-    if (w_orphan) begin
-      mem_wdata = '0;
-      mem_wstrb = '0;
-      mem_wvalid = rst_n && wroute_valid;
-    end else if (wroute_head.job) begin
+    if (wroute_head.job) begin
       mem_wdata = job_arb_wdata;
       mem_wstrb = job_arb_wstrb;
       mem_wvalid = rst_n && wroute_valid && job_arb_wvalid;
@@ -266,7 +236,7 @@ module bmt_mem_arb
 
   assign mem_wlast = w_last;
   assign arb_dma_wready = wroute_valid && !wroute_head.job && mem_wready;
-  assign arb_job_wready = wroute_valid && wroute_head.job && !w_orphan && mem_wready;
+  assign arb_job_wready = wroute_valid && wroute_head.job && mem_wready;
   assign w_take = mem_wvalid && mem_wready;
   assign wroute_pop = w_take && w_last;
 
@@ -278,7 +248,7 @@ module bmt_mem_arb
     end
   end
 
-  // Route responses by ID; job responses due from before a core reset are dropped here
+  // Route responses by ID
   assign r_job = mem_rid >= JOB_ID_FIRST;
   assign b_job = mem_bid >= JOB_ID_FIRST;
 
@@ -286,29 +256,23 @@ module bmt_mem_arb
   assign arb_dma_rresp = mem_rresp;
   assign arb_dma_rlast = mem_rlast;
   assign arb_dma_rvalid = mem_rvalid && !r_job;
-  assign arb_job_rvalid = mem_rvalid && r_job && !drain;
-  assign mem_rready = ready_enable && (r_job ? (drain || job_arb_rready) : dma_arb_rready);
+  assign arb_job_rvalid = mem_rvalid && r_job;
+  assign mem_rready = ready_enable && (r_job ? job_arb_rready : dma_arb_rready);
 
   assign arb_dma_bid = mem_bid;
   assign arb_dma_bresp = mem_bresp;
   assign arb_dma_bvalid = mem_bvalid && !b_job;
-  assign arb_job_bvalid = mem_bvalid && b_job && !drain;
-  assign mem_bready = ready_enable && (b_job ? (drain || job_arb_bready) : dma_arb_bready);
+  assign arb_job_bvalid = mem_bvalid && b_job;
+  assign mem_bready = ready_enable && (b_job ? job_arb_bready : dma_arb_bready);
 
-  // Count outstanding bursts
+  // Count outstanding reads
   assign r_done = mem_rvalid && mem_rready && mem_rlast;
-  assign r_done_job = r_done && r_job;
-  assign b_done_job = mem_bvalid && mem_bready && b_job;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reads_q <= '0;
-      job_reads_q <= '0;
-      job_writes_q <= '0;
     end else begin
       reads_q <= reads_q + OUT_W'(ar_grant_job || ar_grant_dma) - OUT_W'(r_done);
-      job_reads_q <= job_reads_q + OUT_W'(ar_grant_job) - OUT_W'(r_done_job);
-      job_writes_q <= job_writes_q + OUT_W'(aw_grant_job) - OUT_W'(b_done_job);
     end
   end
 

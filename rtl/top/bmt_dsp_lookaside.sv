@@ -156,8 +156,6 @@ module bmt_dsp_lookaside
   logic                    arb_job_wready;
   logic                    arb_job_bvalid;
   logic                    job_arb_bready;
-  logic                    arb_all_job_drain;
-  logic                    top_unused;
 
   bmt_rst_sync u_rst_sync (
     .clk        (clk),
@@ -323,7 +321,6 @@ module bmt_dsp_lookaside
   bmt_mem_arb u_arb (
     .clk               (clk),
     .rst_n             (sync_rst_n),
-    .core_rst_n        (core_rst_n),
     .dma_arb_awid      (dma_arb_awid),
     .dma_arb_awaddr    (dma_arb_awaddr),
     .dma_arb_awlen     (dma_arb_awlen),
@@ -398,10 +395,7 @@ module bmt_dsp_lookaside
     .mem_rresp         (mem_rresp),
     .mem_rlast         (mem_rlast),
     .mem_rvalid        (mem_rvalid),
-    .mem_rready        (mem_rready),
-    .arb_all_job_drain (arb_all_job_drain)
+    .mem_rready        (mem_rready)
   );
-
-  assign top_unused = arb_all_job_drain;
 
 endmodule
