@@ -6,7 +6,6 @@ module bmt_arb_chk
 (
   input logic                    clk,
   input logic                    rst_n,
-  input logic                    drain,
 
   // Grants
   input logic                    ar_grant_job,
@@ -67,15 +66,11 @@ module bmt_arb_chk
   a_one_grant: assert property (@(posedge clk) disable iff (!rst_n)
     !(ar_grant_job && ar_grant_dma) && !(aw_grant_job && aw_grant_dma));
 
-  // No job request is taken while earlier job requests of a core reset are due
-  a_drain: assert property (@(posedge clk) disable iff (!rst_n)
-    drain |-> !ar_grant_job && !aw_grant_job);
-
   // The burst length and the source agree on the last beat
   a_dma_wlast: assert property (@(posedge clk) disable iff (!rst_n)
     mem_wvalid && route_valid && !route_job |-> mem_wlast == dma_arb_wlast);
   a_job_wlast: assert property (@(posedge clk) disable iff (!rst_n)
-    mem_wvalid && route_valid && route_job && !drain |-> mem_wlast == job_arb_wlast);
+    mem_wvalid && route_valid && route_job |-> mem_wlast == job_arb_wlast);
 
   // Nothing is taken or offered in reset
   a_reset_quiet: assert property (@(posedge clk)

@@ -2,7 +2,11 @@
 
 bind bmt_job_dma bmt_job_chk u_job_chk (
   .clk             (clk),
+  .rst_n           (rst_n),
   .core_rst_n      (core_rst_n),
+  .drain           (u_guard.drain),
+  .unit_ar_take    (u_guard.ar_take),
+  .unit_aw_take    (u_guard.aw_take),
   .job_mem_arvalid (job_mem_arvalid),
   .mem_job_arready (mem_job_arready),
   .job_mem_arid    (job_mem_arid),

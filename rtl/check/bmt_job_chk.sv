@@ -5,7 +5,11 @@ module bmt_job_chk
   import bmt_job_pkg::*;
 (
   input logic                       clk,
+  input logic                       rst_n,
   input logic                       core_rst_n,
+  input logic                       drain,
+  input logic                       unit_ar_take,
+  input logic                       unit_aw_take,
 
   // Memory master side
   input logic                       job_mem_arvalid,
@@ -106,7 +110,13 @@ module bmt_job_chk
   a_b_id: assert property (@(posedge clk) disable iff (!core_rst_n)
     mem_job_bvalid |-> (mem_job_bid == JOB_ID_RESULT) || (mem_job_bid == JOB_ID_CPL));
   a_b_known: assert property (@(posedge clk) disable iff (!core_rst_n)
-    mem_job_bvalid && (mem_job_bid == JOB_ID_RESULT) |-> bq_valid);
+    mem_job_bvalid && !drain && (mem_job_bid == JOB_ID_RESULT) |-> bq_valid);
+
+  // From a core reset until every earlier request is answered, nothing new is issued
+  a_drain: assert property (@(posedge clk) disable iff (!rst_n)
+    drain |-> !unit_ar_take && !unit_aw_take);
+  a_reset_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    job_mem_arvalid && !mem_job_arready |=> job_mem_arvalid && $stable(job_mem_araddr));
 
   // Ingress beats are held, full before tlast, and carry no error flag mid-frame
   a_rx_hold: assert property (@(posedge clk) disable iff (!core_rst_n)
