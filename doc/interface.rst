@@ -765,7 +765,7 @@ The table DMA and the job DMA share the master through an arbiter. Each address 
 Resets
 ~~~~~~
 
-The core reset drops every job in flight without a completion entry, clears ``JOB_CTRL.ENABLE`` and sets ``JQ_PROD``, ``JQ_CONS``, ``CQ_HEAD`` and ``CQ_TAIL`` to zero. The bases, the sizes and the sticky bits of ``JOB_STATUS`` are kept. Result bytes and completion entries of dropped jobs may be partly written. Through the core reset the arbiter keeps the rules of the memory master section for the job DMA's requests: a request already held is issued, a write burst already issued gets its remaining beats with ``wstrb`` zero, the responses of earlier requests are dropped, and no new job request is issued until every earlier one has been answered. A host write to a job register waits until the core reset has ended. ``rst_n`` resets the job DMA and the arbiter with no regard to open bursts.
+The core reset drops every job in flight without a completion entry, clears ``JOB_CTRL.ENABLE`` and sets ``JQ_PROD``, ``JQ_CONS``, ``CQ_HEAD`` and ``CQ_TAIL`` to zero. The bases, the sizes and the sticky bits of ``JOB_STATUS`` are kept. Result bytes and completion entries of dropped jobs may be partly written. The memory side of the job DMA runs on ``rst_n`` and keeps the rules of the memory master section through the core reset: a request already held is issued, a write burst already issued gets its remaining beats with ``wstrb`` zero, the responses of earlier requests are taken and dropped, and no new request is issued until every earlier one has been answered. A host write to a job register waits until the core reset has ended. ``rst_n`` resets the job DMA and the arbiter with no regard to open bursts.
 
 .. list-table::
    :header-rows: 1
@@ -777,9 +777,9 @@ The core reset drops every job in flight without a completion entry, clears ``JO
    * - Write to ``JQ_PROD`` in the first cycle after the core reset ends
      - taken; descriptor reads start once ``ENABLE`` is set and the earlier requests are answered
    * - Memory transfer in the first cycle after the core reset ends
-     - the arbiter takes no job request while job responses from before the reset are due
+     - the job DMA issues no request while responses to its requests from before the reset are due
 
 Checker
 ~~~~~~~
 
-``bmt_job_chk`` is bound into ``bmt_job_dma`` and ``bmt_arb_chk`` into the arbiter ``bmt_mem_arb``. Both are listed in ``rtl/check/job_chk.f``, which belongs to the lookaside build only. They check that memory requests, write data and stream beats are held until taken, that every burst of the job DMA keeps the burst rules and its own IDs, that the job DMA never holds ``rready`` or ``bready`` low, that no buffer overflows, that slots are taken only when free, that the ring indices move forward by one at a time and stay within their rings, that at most 32 reads are outstanding, that no job request is granted while responses from before a core reset are due, and that the master is quiet in reset.
+``bmt_job_chk`` is bound into ``bmt_job_dma`` and ``bmt_arb_chk`` into the arbiter ``bmt_mem_arb``. Both are listed in ``rtl/check/job_chk.f``, which belongs to the lookaside build only. They check that memory requests, write data and stream beats are held until taken, that every burst of the job DMA keeps the burst rules and its own IDs, that the job DMA never holds ``rready`` or ``bready`` low, that no buffer overflows, that slots are taken only when free, that the ring indices move forward by one at a time and stay within their rings, that at most 32 reads are outstanding, that the job DMA takes no new request while responses from before a core reset are due, and that the master is quiet in reset.
