@@ -185,6 +185,8 @@ void scenario_job_regs(Testbench& tb, const Program&) {
 void scenario_job_host(Testbench& tb, const Program&) {
   check(kLookasideBuild, "the job scenario needs the lookaside build");
   tb.block_reset();
+  // Even seeds answer slowly, with latencies up to 300 cycles
+  tb.mem.profile = MemProfile::named(tb.options.seed % 2 ? "random" : "slow");
   JobHost jobs(tb);
   jobs.setup(4, 3);
 
