@@ -241,7 +241,7 @@ Job DMA and the lookaside build
 
 The job DMA has a testbench of its own (``dv/unit/job``, ``make test-job``). It drives ``bmt_job_dma`` alone at the layout size, with the bound checkers of the job DMA and the packet port on. An AXI4 slave stands for host memory. It holds sparse 4 KB pages whose unwritten bytes are a fixed function of the address, takes each request after a random latency, keeps the order of responses within an ID and, when asked, returns beats and write responses of different IDs in random order with beats interleaved. Ready and valid drop at random on every channel, and address ranges answer SLVERR or DECERR. The testbench stands in for the core on the other side: it answers the egress reads of data memory after a fixed latency, takes the ring writes into its own copy of data memory, and runs a program of queue instructions that takes frames with ``rxpop``, waits for their last byte with ``rxstat``, reads their metadata with ``rxmeta`` and sends one result per job with ``txpush``. The program rewrites a few bytes in place, chooses end kinds, start offsets, lengths, the FCS and staged metadata at random, and sends a batch in order with the release on its newest frame, or in reverse order with a release-only descriptor after it.
 
-Expected values come from the interface specification, not from the design: frame placement, frame number, length, status and metadata from the job's descriptor, the frame bytes from the packet, the result bytes from data memory at the push and zlib's CRC-32 (inverted for a bad frame), the completion fields, status bits and phase from the job and the memory's responses. Every completion must name a job that has not completed, every job must complete, and no write may land outside a result buffer's size or the completion ring. A watchdog fails a test that moves no memory transfer and posts no completion for 20,000 cycles.
+Expected values come from the interface specification, not from the design: frame placement, frame number, length, status and metadata from the job's descriptor, the frame bytes from the packet, the result bytes from data memory at the push and zlib's CRC-32 (inverted for a bad frame), the completion fields, status bits and phase from the job and the memory's responses. Every completion must name a job that has not completed, every job must complete, and no write may land outside a result buffer's size or the completion ring. A watchdog fails a test that moves no memory transfer and posts no completion for 20,000 cycles. With ``make test-job`` and a fixed 100-cycle memory latency, jobs complete every 3.34 cycles at 128 bytes and every 44.4 cycles at 1,500 bytes in steady state, with the testbench answering for the core at once, so the figures measure the job DMA alone.
 
 .. list-table::
    :header-rows: 1
