@@ -1841,8 +1841,8 @@ int main(int argc, char** argv) {
     test.body(bench, program);
     bench.on_cycle = nullptr;
     if (bench.errors() == 0) {
-      std::printf("PASS %s (%llu cycles, %d completions)\n", name.c_str(),
-                  static_cast<unsigned long long>(bench.cycle()), bench.completions);
+      std::printf("  %llu cycles, %d completions\nPASS %s\n", static_cast<unsigned long long>(bench.cycle()),
+                  bench.completions, name.c_str());
       passed++;
     } else {
       std::printf("FAIL %s: %d errors\n", name.c_str(), bench.errors());
