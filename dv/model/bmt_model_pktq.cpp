@@ -82,7 +82,7 @@ std::string PacketQueue::arrive(const IngressFrame& frame, uint64_t cycle) {
   record.start = next_start();
   record.length = static_cast<uint32_t>(std::min<size_t>(frame.bytes.size(), kMaxFrameBytes));
   record.truncated = frame.bytes.size() > kMaxFrameBytes;
-  record.fcs_bad = ethernet_crc(frame.bytes.data(), frame.bytes.size()) != kCrcResidue;
+  record.fcs_bad = frames_carry_fcs && ethernet_crc(frame.bytes.data(), frame.bytes.size()) != kCrcResidue;
   record.upstream = frame.error;
   record.meta = frame.bytes.size() <= 64 ? frame.meta & ~uint64_t{1} : frame.meta;
   record.first_cycle = cycle;

@@ -74,6 +74,9 @@ class PacketQueue {
   // What the model chose for the last rx instruction, and any inconsistency
   std::string note;
 
+  // Job packets of the lookaside build carry no FCS, so FCS_BAD is never set
+  bool frames_carry_fcs = true;
+
   void execute(uint32_t syllable, const Vec& va, const Vec& vb, uint64_t mk, uint16_t exec, Vec* vd);
 
  private:

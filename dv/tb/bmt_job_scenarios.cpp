@@ -3,8 +3,11 @@
 #include "bmt_job_scenarios.h"
 
 #include <iostream>
+#include <map>
 
+#include "bmt_job_beats.h"
 #include "bmt_model_job.h"
+#include "bmt_model_pktq.h"
 #include "bmt_scenarios.h"
 
 namespace bmt_tb {
@@ -27,6 +30,7 @@ constexpr uint64_t kStickyMask = 0x7F;
 constexpr uint64_t kJobBusy = 1ull << 16;
 constexpr uint64_t kStickyDescError = 1u << 0;
 constexpr uint64_t kStickyMalformed = 1u << 1;
+constexpr uint64_t kStickyReadError = 1u << 2;
 constexpr uint64_t kCauseDmaError = 1u << 4;
 constexpr uint64_t kCauseJobDone = 1u << 5;
 constexpr unsigned kJobIdFirst = 40;
@@ -65,7 +69,8 @@ class JobHost {
     model_.configure(kRingBase, jq_log2, kCplBase, cq_log2);
   }
 
-  // A descriptor at the next ring index; kind 0 runs, 1 is malformed, 2 fails its descriptor read
+  // A descriptor at the next ring index; kind 0 runs, 1 is malformed, 2 fails its descriptor read,
+  // 3 runs with an error response on the first beat of its packet
   void add(unsigned kind, uint32_t length) {
     const uint64_t entry = kRingBase + 64ull * (next_ & ((1u << jq_log2_) - 1));
     const uint64_t serial = serial_++;
@@ -79,12 +84,16 @@ class JobHost {
     for (auto& byte : bytes) byte = static_cast<uint8_t>(tb_.rng.next());
     tb_.mem.fill(packet, bytes);
     if (kind == 2) tb_.mem.error_ranges.push_back({entry, entry + 63, kMemSlverr, true, false});
+    if (kind == 3) tb_.mem.error_ranges.push_back({packet, packet + 63, kMemDecerr, true, false});
     ++next_;
   }
 
   void submit() {
     tb_.reg_write(kJqProd, next_);
     model_.producer(next_);
+    for (const auto& job : model_.jobs()) {
+      if (!job.runs() && !results_.count(job.index)) results_[job.index].completion = model_.not_run(job);
+    }
   }
 
   // Polls CQ_TAIL until count entries have arrived, and checks each against the model
@@ -110,6 +119,85 @@ class JobHost {
     tb_.reg_write(kCqHead, seen_);
   }
 
+  // The job DMA handed a frame's first or last beat to its port: the model's
+  // packet queue takes the job's packet as the frame, with the slot the design chose
+  std::string beat(const JobBeat& beat, uint64_t cycle) {
+    if (beat.first) {
+      auto running = model_.frames();
+      const size_t index = slots_.size();
+      if (index >= running.size()) return "frame " + std::to_string(index) + " has no job that runs";
+      const bmt::JobRecord& job = *running[index];
+      const unsigned slot = (beat.user >> 8) & 0x3F;
+      const uint64_t kept = beat.last ? beat.user & ~0x3F01ull : beat.user & ~0x3F00ull;
+      if (kept != job.meta) {
+        return "frame of job " + std::to_string(job.index) + " has metadata " + hex(beat.user, 16) + ", descriptor " +
+               hex(job.meta, 16);
+      }
+      for (size_t other = 0; other < slots_.size(); ++other) {
+        if (slots_[other] == slot && !done_[other]) return "slot " + std::to_string(slot) + " taken twice";
+      }
+      slots_.push_back(slot);
+      done_.push_back(false);
+      bmt::IngressFrame frame;
+      frame.bytes = model_.packet_bytes(job);
+      frame.meta = job.meta | uint64_t(slot) << 8;
+      frame.error = job.read_error;
+      std::string refusal = tb_.model.packet_queue().arrive(frame, cycle);
+      if (!refusal.empty()) return refusal;
+    }
+    if (beat.last) tb_.model.packet_queue().finish(cycle);
+    return "";
+  }
+  size_t frames_seen() const { return slots_.size(); }
+
+  // Egress frames of the model become results: the expected completion of each job by its index
+  void take_results() {
+    auto& egress = tb_.model.packet_queue().egress;
+    auto running = model_.frames();
+    while (!egress.empty()) {
+      const bmt::EgressFrame frame = egress.front();
+      egress.pop_front();
+      const unsigned slot = (frame.meta >> 8) & 0x3F;
+      size_t index = 0;
+      while (index < slots_.size() && (slots_[index] != slot || done_[index])) ++index;
+      check(index < slots_.size(), "egress frame with metadata " + hex(frame.meta, 16) + " names slot " +
+                                       std::to_string(slot) + ", which holds no job");
+      done_[index] = true;
+      const bmt::JobRecord& job = *running[index];
+      Expected expected;
+      std::string error = model_.result(job, frame.bytes, frame.meta, frame.error, &expected.completion, &expected.bytes);
+      check(error.empty(), error);
+      expected.address = job.result;
+      results_[job.index] = expected;
+    }
+  }
+
+  // Completions of jobs that ran, against the results the model expects, and the result buffers
+  void expect_results(uint16_t count, uint64_t limit = 40000) {
+    take_results();
+    const uint64_t stop = tb_.cycle() + limit;
+    while (static_cast<uint16_t>(tb_.reg_read(kCqTail) - seen_) < count) {
+      check(tb_.cycle() < stop, "job completions: " + std::to_string(static_cast<uint16_t>(tb_.reg_read(kCqTail) - seen_)) +
+                                    " of " + std::to_string(count) + " arrived");
+      tb_.tick(8);
+    }
+    for (uint16_t k = 0; k < count; ++k, ++seen_) {
+      const bmt::JobCompletion seen = model_.read_completion(seen_);
+      auto found = results_.find(seen.index);
+      check(found != results_.end(), "completion " + std::to_string(seen_) + " names job " + std::to_string(seen.index) +
+                                         ", which has no result in the model");
+      bmt::JobCompletion expected = found->second.completion;
+      expected.phase = model_.phase_of(seen_);
+      std::string difference = bmt::JobModel::compare(seen, expected);
+      check(difference.empty(), difference);
+      const auto written = tb_.mem.read(found->second.address, found->second.bytes.size());
+      check(written == found->second.bytes, "result buffer of job " + std::to_string(seen.index) +
+                                                " differs from the model's egress frame");
+      results_.erase(found);
+    }
+    tb_.reg_write(kCqHead, seen_);
+  }
+
   // Jobs dropped by a reset: the indices start again from zero
   void restart() {
     next_ = 0;
@@ -127,6 +215,14 @@ class JobHost {
   uint16_t next_ = 0;
   uint16_t seen_ = 0;
   uint64_t serial_ = 0;
+  std::vector<unsigned> slots_;  // slot of each frame, in frame order
+  std::vector<bool> done_;
+  struct Expected {
+    bmt::JobCompletion completion;
+    std::vector<uint8_t> bytes;
+    uint64_t address = 0;
+  };
+  std::map<uint16_t, Expected> results_;
 };
 
 }  // namespace
@@ -251,6 +347,72 @@ void scenario_job_host(Testbench& tb, const Program&) {
   jobs.expect_completions(4);
   std::cout << "  " << tb.mem.stats() << std::endl;
 }
+
+namespace {
+
+void run_job_program(Testbench& tb, const Program& program, bool errors) {
+  check(kLookasideBuild, "the job program scenario needs the lookaside build");
+  tb.block_reset();
+  tb.setup(program);
+  tb.model.packet_queue().frames_carry_fcs = false;
+  tb.streams.model = nullptr;
+  JobHost jobs(tb);
+  std::string feed_error;
+  job_beats().clear();
+  tb.on_tick = [&] {
+    while (!job_beats().empty()) {
+      std::string error = jobs.beat(job_beats().front(), tb.cycle() - 1);
+      job_beats().pop_front();
+      if (feed_error.empty() && !error.empty()) feed_error = error + " at cycle " + std::to_string(tb.cycle());
+    }
+  };
+  // Odd seeds take the random memory profile, even seeds the slow one; with
+  // errors, every fifth job fails a packet beat and a job that does not run follows every sixth
+  tb.mem.profile = MemProfile::named(tb.options.seed % 2 ? "random" : "slow");
+  const unsigned count = static_cast<unsigned>(program.number("jobs", 16));
+  unsigned extra = 0;
+  jobs.setup(5, 5);
+  for (unsigned k = 0; k < count; ++k) {
+    jobs.add(errors && k % 5 == 4 ? 3 : 0, 1 + static_cast<uint32_t>(tb.rng.below(1500)));
+    if (errors && k % 6 == 5) {
+      jobs.add(1 + extra % 2, 100);
+      ++extra;
+    }
+  }
+  jobs.submit();
+
+  // Every frame in the ring before the program pops them
+  const uint64_t stop = tb.cycle() + 40000;
+  while (jobs.frames_seen() < count || tb.model.packet_queue().frames_arrived() < count) {
+    check(tb.cycle() < stop, std::to_string(jobs.frames_seen()) + " of " + std::to_string(count) + " job frames arrived");
+    check(feed_error.empty(), feed_error);
+    tb.tick();
+  }
+  tb.tick(200);
+  tb.run();
+  tb.wait_halted();
+  jobs.expect_results(static_cast<uint16_t>(count + extra));
+  check(feed_error.empty(), feed_error);
+
+  // Job errors raise the DMA error cause, which the table DMA model does not know, so clear it here
+  const uint64_t sticky = tb.reg_read(kJobStatus) & kStickyMask;
+  const uint64_t sticky_expected = errors ? (kStickyDescError | kStickyMalformed | kStickyReadError) : 0;
+  check(sticky == sticky_expected, "JOB_STATUS sticky bits " + hex(sticky, 2) + ", expected " + hex(sticky_expected, 2));
+  const uint64_t causes = tb.reg_read(reg::kIrqStatus);
+  check(((causes & kCauseDmaError) != 0) == errors, "IRQ_STATUS " + hex(causes, 2) + " after jobs " +
+                                                        (errors ? "with" : "without") + " errors");
+  check(causes & kCauseJobDone, "IRQ_STATUS " + hex(causes, 2) + " lacks the job completion cause");
+  tb.reg_write(kJobStatus, kStickyMask);
+  tb.reg_write(reg::kIrqStatus, kCauseDmaError);
+  tb.finish(program);
+  tb.on_tick = nullptr;
+  std::cout << "  " << count << " jobs sent back, " << tb.mem.stats() << std::endl;
+}
+
+}  // namespace
+
+void scenario_job_program(Testbench& tb, const Program& program) { run_job_program(tb, program, false); }
+void scenario_job_program_errors(Testbench& tb, const Program& program) { run_job_program(tb, program, true); }
 
 void scenario_irq_each(Testbench& tb, const Program& program) {
   tb.block_reset();

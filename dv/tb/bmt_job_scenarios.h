@@ -14,6 +14,10 @@ void scenario_job_regs(Testbench& tb, const Program& program);
 void scenario_job_host(Testbench& tb, const Program& program);
 // irq with each cause's enable alone and with every other enable, for the causes read from IRQ_STATUS
 void check_each_cause(Testbench& tb, uint64_t causes, const std::string& when);
+// Jobs that reach a program in lockstep with the model, and their results and completions
+void scenario_job_program(Testbench& tb, const Program& program);
+// The same with packet read errors on every fifth job and a job that does not run after every sixth
+void scenario_job_program_errors(Testbench& tb, const Program& program);
 // A program that raises causes, then each cause with its own enable on and the others off
 void scenario_irq_each(Testbench& tb, const Program& program);
 

@@ -738,7 +738,8 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"core_reset_div", scenario_core_reset_div},
       {"dma_resets", scenario_dma_resets},
       {"job_regs", scenario_job_regs},        {"job_host", scenario_job_host},
-      {"irq_each", scenario_irq_each},
+      {"irq_each", scenario_irq_each},        {"job_program", scenario_job_program},
+      {"job_program_errors", scenario_job_program_errors},
       {"packet", scenario_packet},         {"packet_core_reset", scenario_packet_core_reset},
       {"packet_block_reset", scenario_packet_block_reset},
   };

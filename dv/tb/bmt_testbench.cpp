@@ -238,6 +238,7 @@ void Testbench::tick(unsigned cycles) {
       trace_events().clear();
     }
     note_measures(trace_events());
+    if (on_tick) on_tick();
     lockstep.consume(trace_events(), cycle_);
     for (const auto& transfer : model.take_dma_transfers()) mem.expect_transfer(transfer.write, transfer.host, transfer.len);
     if (lockstep.in_core_reset() != core_reset_seen_) {

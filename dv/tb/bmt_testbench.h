@@ -3,6 +3,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <map>
 #include <memory>
 #include <string>
@@ -175,6 +176,7 @@ class Testbench {
   uint64_t watchdog;
   bool strict_power_up = false;
   std::string first_error;  // first design assertion, reported with the result
+  std::function<void()> on_tick;  // after each clock edge, before the checker takes its events
 
  private:
   struct Measure {

@@ -16,7 +16,7 @@ TB_SV := $(TB_DIR)/bmt_trace_probe.sv $(TB_DIR)/bmt_trace_bind.sv
 TB_CPP := bmt_tb_main.cpp bmt_testbench.cpp bmt_scenarios.cpp bmt_lockstep.cpp \
           bmt_host_driver.cpp bmt_mem_slave.cpp bmt_trace_dpi.cpp bmt_sim_adapter.cpp \
           bmt_dma_host.cpp bmt_stream_peers.cpp bmt_pkt_scenarios.cpp bmt_fwd_scenarios.cpp \
-          bmt_job_scenarios.cpp
+          bmt_job_scenarios.cpp bmt_job_beats.cpp
 TB_HDRS := $(wildcard $(TB_DIR)/*.h)
 
 # Random initial state comes from the seed given to the simulator at run time.
@@ -60,16 +60,17 @@ TB_LA_OBJ := $(TB_LA_BUILD)/obj
 TB_LA_BIN := $(TB_LA_OBJ)/bmt_tb
 TB_LA_LIST ?= dv/tests/test_list.txt dv/tests/lookaside_list.txt
 TB_LA_CHECK_LISTS := $(wildcard rtl/check/*_chk.f)
+TB_LA_SV := $(TB_DIR)/bmt_job_probe.sv $(TB_DIR)/bmt_job_probe_bind.sv
 TB_LA_RTL := $(call flat_list,rtl/bmt_lookaside.f) $(foreach list,$(TB_LA_CHECK_LISTS),$(call flat_list,$(list)))
 TB_LA_VFLAGS := $(subst bmt_dsp_inline,bmt_dsp_lookaside,$(subst $(TB_OBJ),$(TB_LA_OBJ),$(TB_VFLAGS))) \
                 -CFLAGS -DBMT_LOOKASIDE
 
 .PHONY: test-top-lookaside tb-build-lookaside
 
-$(TB_LA_BIN): $(TB_LA_RTL) $(TB_SV) $(addprefix $(TB_DIR)/,$(TB_CPP)) $(TB_HDRS) $(MODEL_SRCS) $(TB_LA_CHECK_LISTS) rtl/bmt_lookaside.f
+$(TB_LA_BIN): $(TB_LA_RTL) $(TB_SV) $(TB_LA_SV) $(addprefix $(TB_DIR)/,$(TB_CPP)) $(TB_HDRS) $(MODEL_SRCS) $(TB_LA_CHECK_LISTS) rtl/bmt_lookaside.f
 	@mkdir -p $(TB_LA_OBJ)
 	@echo "test-top-lookaside: building the testbench on the lookaside build"
-	verilator $(TB_LA_VFLAGS) -f rtl/bmt_lookaside.f $(addprefix -f ,$(TB_LA_CHECK_LISTS)) $(TB_SV) \
+	verilator $(TB_LA_VFLAGS) -f rtl/bmt_lookaside.f $(addprefix -f ,$(TB_LA_CHECK_LISTS)) $(TB_SV) $(TB_LA_SV) \
 	  $(abspath $(addprefix $(TB_DIR)/,$(TB_CPP))) $(abspath $(MODEL_SRCS)) > $(TB_LA_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(TB_LA_BUILD)/build.log; exit 1; }
 
