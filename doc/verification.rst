@@ -275,11 +275,25 @@ Expected values come from the interface specification, not from the design: fram
    * - ``job_rst_n``
      - three block resets with jobs in flight and the memory reset with them, the rings set up again in the first cycle after each
 
-The top-level testbench is built a second time for ``bmt_dsp_lookaside`` (``make test-top-lookaside``) in its own object folder, with every checker list of the lookaside build. It runs the tests of the top-level list that use no stream port, and the tests of ``dv/tests/lookaside_list.txt``. ``job_regs`` checks the job registers in both builds (``SLVERR`` in the inline build), and ``irq_each_halt`` and ``irq_each_fault`` raise the doorbell, halt and fault causes and then check ``irq`` with each enable alone and with every other enable. The ``breakpoint`` test does the same at its first breakpoint.
+The top-level testbench is built a second time for ``bmt_dsp_lookaside`` (``make test-top-lookaside``) in its own object folder, with every checker list of the lookaside build. It runs the tests of the top-level list except those of kind ``pkt``, which drive the stream ports, and the tests of ``dv/tests/lookaside_list.txt``. ``job_regs`` checks the job registers in both builds (``SLVERR`` in the inline build), and ``irq_each_halt`` and ``irq_each_fault`` raise the doorbell, halt and fault causes and then check ``irq`` with each enable alone and with every other enable. The ``breakpoint`` test does the same at its first breakpoint.
 
 ``job_host`` (lookaside list) runs no program. It submits malformed jobs and jobs whose descriptor read gets SLVERR through the harness's memory slave, and compares each completion entry with the job model (``dv/model/bmt_model_job.cpp``), which reads the descriptors from host memory and the responses from the slave's error ranges. It checks the DMA error and job completion causes with each enable alone, clears each one, then leaves jobs in flight that no program takes, and checks a core reset with a producer index write in the first cycle after it, and ``rst_n`` with the memory slave reset alongside, each followed by new jobs.
 
-Lockstep tests of programs on jobs (the CRC and checksum program, the forwarding program and random job mixes) are not written. They need the packet queue model to take its frames from the job model, with the job's slot taken from the design's ring writes.
+Programs run on jobs in lockstep with the model in the ``job_program`` scenario. A probe bound into the packet port of the lookaside build (``dv/tb/bmt_job_probe.sv``) reports each beat that the job DMA hands to the port. At a frame's first beat the testbench checks the metadata against the job's descriptor and that the slot in bits 13:8 is free, and gives the packet queue model the job's packet from host memory as the frame, with that slot, because the interface specification leaves the choice of a free slot to the design. The model takes frames without an FCS check in this build. The model's egress frames become the expected results: the job model maps each one to its job by the slot, and the completion entries and result buffers in host memory are compared with them. The scenario submits 16 jobs of 1 to 1,500 bytes, waits until their frames are in the ring, and runs the program.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+   * - ``job_echo``
+     - sends the 16 jobs back whole with one ``rxpop`` and one ``txpush``
+   * - ``job_crc``
+     - computes CRC-32C and the Internet checksum of every packet with ``ccrc`` and ``csum`` and returns them in the staged metadata of each result
+   * - ``job_crc_errors``
+     - the same program with the slow memory profile, a DECERR on the first beat of every fifth packet (``UPSTREAM``, ``READ_ERROR`` and ``FLAGGED``), a malformed job and a failed descriptor between them, and the DMA error cause and ``JOB_STATUS`` checked after the program
+
+The forwarding program is not run on jobs, a program never runs across a core reset with jobs in flight, and each program takes exactly 16 jobs that are all in the ring before it starts.
 
 Divergent code
 --------------
