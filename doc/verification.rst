@@ -292,8 +292,10 @@ Programs run on jobs in lockstep with the model in the ``job_program`` scenario.
      - computes CRC-32C and the Internet checksum of every packet with ``ccrc`` and ``csum`` and returns them in the staged metadata of each result
    * - ``job_crc_errors``
      - the same program with the slow memory profile, a DECERR on the first beat of every fifth packet (``UPSTREAM``, ``READ_ERROR`` and ``FLAGGED``), a malformed job and a failed descriptor between them, and the DMA error cause and ``JOB_STATUS`` checked after the program
+   * - ``job_forward``
+     - the forwarding program of the programs guide on 16 jobs that are Ethernet frames with an IPv4 header and an FCS; the host halts the program once every result is in, and the halted state is compared with the model
 
-The forwarding program is not run on jobs, a program never runs across a core reset with jobs in flight, and each program takes exactly 16 jobs that are all in the ring before it starts.
+A program never runs across a core reset with jobs in flight, and each program takes exactly 16 jobs that are all in the ring before it starts, so random job mixes at the top level are limited to the random lengths and errors above.
 
 Divergent code
 --------------

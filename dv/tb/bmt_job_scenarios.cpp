@@ -71,7 +71,7 @@ class JobHost {
 
   // A descriptor at the next ring index; kind 0 runs, 1 is malformed, 2 fails its descriptor read,
   // 3 runs with an error response on the first beat of its packet
-  void add(unsigned kind, uint32_t length) {
+  void add(unsigned kind, uint32_t length, const std::vector<uint8_t>* contents = nullptr) {
     const uint64_t entry = kRingBase + 64ull * (next_ & ((1u << jq_log2_) - 1));
     const uint64_t serial = serial_++;
     uint64_t packet = kPacketBase + serial * 0x4000;
@@ -82,6 +82,7 @@ class JobHost {
     write64(tb_.mem, entry + 24, tb_.rng.next() & ~0xFFFFull);
     std::vector<uint8_t> bytes(length);
     for (auto& byte : bytes) byte = static_cast<uint8_t>(tb_.rng.next());
+    if (contents) bytes = *contents;
     tb_.mem.fill(packet, bytes);
     if (kind == 2) tb_.mem.error_ranges.push_back({entry, entry + 63, kMemSlverr, true, false});
     if (kind == 3) tb_.mem.error_ranges.push_back({packet, packet + 63, kMemDecerr, true, false});
@@ -174,13 +175,14 @@ class JobHost {
 
   // Completions of jobs that ran, against the results the model expects, and the result buffers
   void expect_results(uint16_t count, uint64_t limit = 40000) {
-    take_results();
     const uint64_t stop = tb_.cycle() + limit;
     while (static_cast<uint16_t>(tb_.reg_read(kCqTail) - seen_) < count) {
       check(tb_.cycle() < stop, "job completions: " + std::to_string(static_cast<uint16_t>(tb_.reg_read(kCqTail) - seen_)) +
                                     " of " + std::to_string(count) + " arrived");
       tb_.tick(8);
     }
+    // The model makes a job's egress frame when the program's push commits, before the result is written
+    take_results();
     for (uint16_t k = 0; k < count; ++k, ++seen_) {
       const bmt::JobCompletion seen = model_.read_completion(seen_);
       auto found = results_.find(seen.index);
@@ -224,6 +226,26 @@ class JobHost {
   };
   std::map<uint16_t, Expected> results_;
 };
+
+// An Ethernet frame with an IPv4 header (TTL 64, valid header checksum), a
+// random payload and its FCS, as the forwarding program expects on ingress
+std::vector<uint8_t> ipv4_frame(Testbench& tb, uint32_t length) {
+  std::vector<uint8_t> frame(length);
+  for (auto& byte : frame) byte = static_cast<uint8_t>(tb.rng.next());
+  frame[12] = 0x08;
+  frame[13] = 0x00;
+  const uint32_t total = length - 14 - 4;
+  const uint8_t header[12] = {0x45, 0, uint8_t(total >> 8), uint8_t(total), 0x12, 0x34, 0, 0, 64, 17, 0, 0};
+  std::copy(header, header + 12, frame.begin() + 14);
+  uint32_t sum = 0;
+  for (unsigned at = 14; at < 34; at += 2) sum += uint32_t(frame[at]) << 8 | frame[at + 1];
+  while (sum >> 16) sum = (sum & 0xFFFF) + (sum >> 16);
+  frame[24] = static_cast<uint8_t>(~sum >> 8);
+  frame[25] = static_cast<uint8_t>(~sum);
+  const uint32_t fcs = bmt::ethernet_crc(frame.data(), length - 4);
+  for (unsigned byte = 0; byte < 4; ++byte) frame[length - 4 + byte] = static_cast<uint8_t>(fcs >> (8 * byte));
+  return frame;
+}
 
 }  // namespace
 
@@ -350,7 +372,7 @@ void scenario_job_host(Testbench& tb, const Program&) {
 
 namespace {
 
-void run_job_program(Testbench& tb, const Program& program, bool errors) {
+void run_job_program(Testbench& tb, const Program& program, bool errors, bool forward = false) {
   check(kLookasideBuild, "the job program scenario needs the lookaside build");
   tb.block_reset();
   tb.setup(program);
@@ -373,6 +395,11 @@ void run_job_program(Testbench& tb, const Program& program, bool errors) {
   unsigned extra = 0;
   jobs.setup(5, 5);
   for (unsigned k = 0; k < count; ++k) {
+    if (forward) {
+      const std::vector<uint8_t> frame = ipv4_frame(tb, 64 + static_cast<uint32_t>(tb.rng.below(1437)));
+      jobs.add(0, static_cast<uint32_t>(frame.size()), &frame);
+      continue;
+    }
     jobs.add(errors && k % 5 == 4 ? 3 : 0, 1 + static_cast<uint32_t>(tb.rng.below(1500)));
     if (errors && k % 6 == 5) {
       jobs.add(1 + extra % 2, 100);
@@ -390,8 +417,17 @@ void run_job_program(Testbench& tb, const Program& program, bool errors) {
   }
   tb.tick(200);
   tb.run();
-  tb.wait_halted();
+  // The forwarding program runs until the host halts it, once every result is in
+  if (!forward) tb.wait_halted();
   jobs.expect_results(static_cast<uint16_t>(count + extra));
+  if (forward) {
+    tb.halt();
+    tb.wait_halted(20000);
+    tb.tick(4);
+    std::string pending = tb.lockstep.undrained();
+    check(pending.empty(), "register writes expected but never seen:" + pending);
+    tb.compare_debug_state();
+  }
   check(feed_error.empty(), feed_error);
 
   // Job errors raise the DMA error cause, which the table DMA model does not know, so clear it here
@@ -404,7 +440,7 @@ void run_job_program(Testbench& tb, const Program& program, bool errors) {
   check(causes & kCauseJobDone, "IRQ_STATUS " + hex(causes, 2) + " lacks the job completion cause");
   tb.reg_write(kJobStatus, kStickyMask);
   tb.reg_write(reg::kIrqStatus, kCauseDmaError);
-  tb.finish(program);
+  if (!forward) tb.finish(program);
   tb.on_tick = nullptr;
   std::cout << "  " << count << " jobs sent back, " << tb.mem.stats() << std::endl;
 }
@@ -413,6 +449,7 @@ void run_job_program(Testbench& tb, const Program& program, bool errors) {
 
 void scenario_job_program(Testbench& tb, const Program& program) { run_job_program(tb, program, false); }
 void scenario_job_program_errors(Testbench& tb, const Program& program) { run_job_program(tb, program, true); }
+void scenario_job_forward(Testbench& tb, const Program& program) { run_job_program(tb, program, false, true); }
 
 void scenario_irq_each(Testbench& tb, const Program& program) {
   tb.block_reset();

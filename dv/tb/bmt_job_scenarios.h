@@ -18,6 +18,8 @@ void check_each_cause(Testbench& tb, uint64_t causes, const std::string& when);
 void scenario_job_program(Testbench& tb, const Program& program);
 // The same with packet read errors on every fifth job and a job that does not run after every sixth
 void scenario_job_program_errors(Testbench& tb, const Program& program);
+// The forwarding program on IPv4 jobs, halted by the host once every result is in
+void scenario_job_forward(Testbench& tb, const Program& program);
 // A program that raises causes, then each cause with its own enable on and the others off
 void scenario_irq_each(Testbench& tb, const Program& program);
 
