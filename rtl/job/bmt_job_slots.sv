@@ -29,7 +29,9 @@ module bmt_job_slots
 
   logic [JOB_SLOTS-1:0] valid_q;
   logic [JOB_SLOTS-1:0] err_q;
-  job_slot_t            entry_q [JOB_SLOTS];
+  logic [JOB_SLOTS-1:0][JOB_BEAT_ADDR_W-1:0] beat_q;
+  logic [JOB_SLOTS-1:0][JOB_LEN_W-1:0]       size_q;
+  logic [JOB_SLOTS-1:0][JOB_IDX_W-1:0]       index_q;
   logic [JOB_SLOTS-1:0] alloc_onehot;
   logic [JOB_SLOTS-1:0] free_onehot;
   logic [JOB_SLOTS-1:0] err_onehot;
@@ -62,12 +64,16 @@ module bmt_job_slots
   // Entries carry no control state, so they are not reset
   always_ff @(posedge clk) begin
     if (fetch_slots_alloc) begin
-      entry_q[slots_fetch_free_slot] <= fetch_slots_entry;
+      beat_q[slots_fetch_free_slot] <= fetch_slots_entry.res_beat;
+      size_q[slots_fetch_free_slot] <= fetch_slots_entry.res_size;
+      index_q[slots_fetch_free_slot] <= fetch_slots_entry.index;
     end
   end
 
   assign slots_result_valid = valid_q[result_slots_slot];
-  assign slots_result_entry = entry_q[result_slots_slot];
+  assign slots_result_entry.res_beat = beat_q[result_slots_slot];
+  assign slots_result_entry.res_size = size_q[result_slots_slot];
+  assign slots_result_entry.index = index_q[result_slots_slot];
   assign slots_result_err = err_q[result_slots_slot];
   assign slots_all_busy = |valid_q;
 
