@@ -473,7 +473,7 @@ Egress takes tx descriptors in the order they were queued. It sends the ring seg
 
 Egress reads ring bytes only once they are written, so a frame can leave while it still arrives. Until ``tlast`` of frame *N* is taken, a segment with end kind 1 uses only bytes at least 4 behind ``wr_ptr``, so that no byte of the received FCS is sent as payload. The last beat of a descriptor that has a ring segment waits until ``tlast`` of frame *N* is taken, because it carries the status. Egress reads a descriptor's bytes only after every load-store request older than the ``TXPUSH`` has entered the memory window (``pkt_order_t.enter``).
 
-A descriptor with word A bit 29 set releases the ring through frame *N*, that is frame *N* and every older frame. The release takes effect once every read of the descriptor is answered, ``tlast`` of frame *N* is taken, no load-store or CRC access older than the ``TXPUSH`` is left unperformed (``pkt_order_t.perform``), and ``pkt_order_t.drain`` is clear. The core reports the oldest unperformed access through ``perform`` and holds ``drain`` clear. Releases take effect in descriptor order. The port reports the age of its oldest ``TXPUSH`` that is waiting for room, queued, being read or waiting for its release (``pkt_core_age_valid``, ``pkt_core_age_seq``), so that the core keeps its ages within the range of the sequence compare. A descriptor with end kind 3 and no staged segment sends nothing and only releases, which drops frames. Place the release on the last descriptor that names a frame, because a descriptor must never name a released frame.
+A descriptor with word A bit 29 set releases the ring through frame *N*, that is frame *N* and every older frame. The release takes effect once every read of the descriptor is answered, ``tlast`` of frame *N* is taken, no load-store or CRC access older than the ``TXPUSH`` is left unperformed (``pkt_order_t.perform``), and ``pkt_order_t.drain`` is clear. The core reports the oldest unperformed load-store access or CRC read through ``perform``. The DMA does not report the age of its data memory accesses, so the core sets ``drain`` while the DMA has any command in flight, and a release waits for every DMA command, older or younger. Releases take effect in descriptor order. The port reports the age of its oldest ``TXPUSH`` that is waiting for room, queued, being read or waiting for its release (``pkt_core_age_valid``, ``pkt_core_age_seq``), so that the core keeps its ages within the range of the sequence compare. A descriptor with end kind 3 and no staged segment sends nothing and only releases, which drops frames. Place the release on the last descriptor that names a frame, because a descriptor must never name a released frame.
 
 Ordering where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

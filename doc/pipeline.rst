@@ -161,7 +161,7 @@ The port takes a command in the cycle it is offered unless a ``txpush`` waits in
 
 A ``txpush`` that finds too little room in the tx queue stays in the port, and the queue instructions behind it wait. Loads and stores go on until the four-entry queue is full.
 
-Ring release waits for ``pkt_order_t.perform``, the age of the oldest load-store or CRC access that is not yet performed. The load-store unit hands out its data memory tags in issue order and frees them in that order, so the tag at its retire pointer belongs to the oldest access not yet answered. An answer that arrives early keeps its tag until the older ones are answered. ``bmt_lsu_order`` keeps the CRC block reads in the order the memory window accepts them, gives each the age of the oldest CRC command that still has bytes to read at that time, and retires them in order as well. The oldest of these, of the load-store queue and of the unread CRC commands is registered, which delays a release by one cycle.
+Ring release waits for ``pkt_order_t.perform``, the age of the oldest load-store or CRC access that is not yet performed. The load-store unit hands out its data memory tags in issue order and frees them in that order, so the tag at its retire pointer belongs to the oldest access not yet answered. An answer that arrives early keeps its tag until the older ones are answered. ``bmt_lsu_order`` keeps the CRC block reads in the order the memory window accepts them, gives each the age of the oldest CRC command that still has bytes to read at that time, and retires them in order as well. The oldest of these, of the load-store queue and of the unread CRC commands is registered, which delays a release by one cycle. A release also waits while the DMA has any command in flight (``pkt_order_t.drain``), because the DMA reports no age for its data memory accesses.
 
 The load-store checker asserts that a command stays unchanged until the port takes it, that every answer carries the tag of the oldest command taken and not yet answered, that at most two commands are open at the port, that the command queue neither overflows nor underflows, and that no command comes from a bundle that does not commit. ``bmt_lsu_order_chk`` asserts that the CRC read tracker never overflows, that every answer finds its read in flight, and that an access in flight is reported in the next cycle.
 

@@ -482,7 +482,9 @@ module bmt_core
 
   assign core_pkt_order.enter_valid = lsu_ccu_pending_valid;
   assign core_pkt_order.enter_seq = lsu_ccu_pending_seq;
-  assign core_pkt_order.drain = 1'b0;
+  // The DMA reports no age of its data memory accesses, so a release waits
+  // while it has any command in flight
+  assign core_pkt_order.drain = dma_busy;
 
   // Table DMA on the memory master. Slot-1 decode of the DMA opcodes is not
   // built yet, so its command port is idle and its tag completions unread.
