@@ -20,6 +20,7 @@ struct FwdConfig {
   unsigned ready_pct = 100;
   size_t expect = 0;      // egress frames expected when nothing is reset
   bool tready_target = false;
+  bool digest = false;    // the host asks the program for its lane-0 digest
   uint64_t stall_limit = 200000;
 };
 
@@ -38,6 +39,7 @@ FwdConfig read_config() {
   config.ready_pct = static_cast<unsigned>(std::stoul(env("BMT_FWD_READY", "100")));
   config.expect = std::stoul(env("BMT_FWD_EXPECT", "0"));
   config.tready_target = env("BMT_FWD_TREADY_TARGET", "0") == "1";
+  config.digest = env("BMT_FWD_DIGEST", "0") == "1";
   return config;
 }
 
@@ -149,17 +151,18 @@ TrafficResult ingress_result(Testbench& tb) {
 }
 
 // Load the program and start it with egress ready in the given share of cycles
-void start_forwarding(Testbench& tb, const Program& program, unsigned ready_pct) {
+void start_forwarding(Testbench& tb, const Program& program, const FwdConfig& config, unsigned ready_pct) {
   tb.block_reset();
   tb.setup(program);
   tb.streams.tready_pct = ready_pct;
+  if (config.digest) tb.reg_write(reg::kDbH2c, 1);
   tb.run();
 }
 
 void scenario_fwd_traffic(Testbench& tb, const Program& program) {
   FwdConfig config = read_config();
   auto frames = read_frames(config.frames_path);
-  start_forwarding(tb, program, config.ready_pct);
+  start_forwarding(tb, program, config, config.ready_pct);
   offer(tb, frames, config.interval);
   run_until_egress(tb, config.expect, config.stall_limit);
   stop(tb);
@@ -176,7 +179,7 @@ void scenario_fwd_ring_full(Testbench& tb, const Program& program) {
   auto frames = read_frames(config.frames_path);
   // A txpush waits for room in the tx queue while egress is held, so the core stalls on purpose
   tb.watchdog = 1000000;
-  start_forwarding(tb, program, 0);
+  start_forwarding(tb, program, config, 0);
   offer(tb, frames, 0.0);
   uint64_t start = tb.cycle();
   while (tb.streams.rx_tready_low < 2000) {
@@ -198,7 +201,7 @@ void scenario_fwd_ring_full(Testbench& tb, const Program& program) {
 void scenario_fwd_resets(Testbench& tb, const Program& program) {
   FwdConfig config = read_config();
   auto frames = read_frames(config.frames_path);
-  start_forwarding(tb, program, config.ready_pct);
+  start_forwarding(tb, program, config, config.ready_pct);
   offer(tb, frames, config.interval);
   size_t third = frames.size() / 3;
   while (tb.streams.rx_taken() < third) tb.tick();

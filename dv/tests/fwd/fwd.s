@@ -46,11 +46,11 @@
 
 ; Take the first frames; a lane without one gets start 0 and matches no rule
         rxpop v1
-batch:  vand.32 v2, v1, v16
+batch:  vand.32 v2, v1, v16 | dbrd r6
 
 ; Read bytes 12 to 29 in five words, before the tag is known
         vcmp.lt.32 m1, v1, v19 | vxtr v4, v2, 96, 32
-        vaddi.32 v3, v2, 14
+        vaddi.32 v3, v2, 14 | andi r6, r6, 1
         vaddi.32 v11, v2, 18
         vxor.32 v12, v1, v26
         vxor.32 v13, v1, v27 | vxtr v5, v3, 16, 32
@@ -105,8 +105,10 @@ batch:  vand.32 v2, v1, v16
         vext r7, v11, 0 | vins v10, v11, 56, 8, m5
         vext r8, v6, 0 | rxpop v1
 
-; Digest of lane 0 when it is forwarded IPv4 (length 0 otherwise), then the
+; Digest of lane 0 when the host asks for it with bit 0 of its doorbell: the
+; IP packet when lane 0 is forwarded IPv4, nothing otherwise; then the
 ; descriptors: forward to the end less the FCS, or drop
+        beq.t r6, r0, push
         minu r8, r8, r9
         ccrcsum r10, r7, r8, r0, ctx0
-        txpush v12, v19, m1 | jmp batch
+push:   txpush v12, v19, m1 | jmp batch

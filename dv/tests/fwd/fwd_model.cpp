@@ -34,8 +34,8 @@ std::vector<bmt::Bundle> read_program(const std::string& path) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  if (argc != 5) {
-    std::cerr << "usage: fwd_model PROGRAM.hex FRAMES EGRESS MAX_STEPS\n";
+  if (argc != 5 && argc != 6) {
+    std::cerr << "usage: fwd_model PROGRAM.hex FRAMES EGRESS MAX_STEPS [DOORBELL]\n";
     return 2;
   }
   auto bundles = read_program(argv[1]);
@@ -49,6 +49,7 @@ int main(int argc, char** argv) {
   bmt::Model model(bmt::Config{});
   for (size_t pc = 0; pc < bundles.size(); ++pc) model.write_imem(static_cast<uint16_t>(pc), bundles[pc]);
   model.reset();
+  if (argc == 6) model.host_set_db_h2c(static_cast<uint32_t>(std::stoul(argv[5], nullptr, 0)));
   auto& queue = model.packet_queue();
 
   // Whole frames arrive while few are held; egress frames are taken as soon as they are queued

@@ -147,7 +147,7 @@ def run_one(test, binaries, hex_path, build, seed):
         egress_path.unlink()
     if test["scenario"] == "model":
         command = [str(binaries["model"]), str(hex_path), str(frames_path), str(egress_path),
-                   test["options"].get("steps", "5000000")]
+                   test["options"].get("steps", "5000000"), test["options"].get("digest", "0")]
     else:
         command = [str(binaries["testbench"]), "--test", f"fwd.{name}", "--scenario", test["scenario"], "--program",
                    str(hex_path), "--source", str(PROGRAM), "--seed", str(seed)]
