@@ -124,6 +124,9 @@ The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`
    * - ``pkt_dr03``
      - ``test-top``
      - the ring filled a second time up to a held frame, two CRCs of 9,000 bytes and a CRC of the held frame, then a drop of it (DR-03); the two frames waiting for its space arrive over it, and the CRC must fold the held frame's own bytes
+   * - ``pkt_ring_edge``
+     - ``test-top``
+     - a frame that starts exactly 9,216 bytes before the ring's end and fills it to its last byte, the wrap after it, and on the second lap a frame that would start 9,208 bytes before the end and wraps; the start of every frame is compared through ``rxpop``
    * - ``pkt_tx_full``
      - ``test-top``
      - 48 descriptors for 16 frames with egress ready 5 % of cycles, so ``txpush`` waits for tx queue room
