@@ -46,7 +46,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Back-to-back 128-byte frames at line rate with a copied header need more data memory accesses than 4.74 cycles allow.
      - high
      - Rewrite in place is the usual transmit form, and the line-rate test uses a forwarding program at Ethernet line rate.
-     - ``make test-fwd`` (``fwd_line_rate``, ``fwd_backpressure``: 2,000 frames) and ``make test-fwd-long`` (``fwd_line_rate_long``, ``fwd_backpressure_long``: 10,000 frames), 128-byte frames one every 4.74 cycles through the forwarding program, egress always ready or ready in 80 % of the cycles
+     - ``make test-fwd`` (``fwd_line_rate``, ``fwd_backpressure``: 10,000 frames of 128 bytes, one every 4.74 cycles, through the forwarding program, egress always ready or ready in 80 % of the cycles)
    * - DR-08
      - Byte-wide columns for 256 KB need 512 macros, and the plan gave no count.
      - high

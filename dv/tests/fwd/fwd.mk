@@ -9,7 +9,7 @@ ifeq ($(and $(TB_BIN),$(MODEL_SRCS)),)
 $(error dv/tests/fwd/fwd.mk needs the make includes of the model and the testbench first)
 endif
 
-.PHONY: test-fwd test-fwd-long
+.PHONY: test-fwd
 
 $(FWD_MODEL): dv/tests/fwd/fwd_model.cpp dv/tb/bmt_fwd_files.h $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(FWD_BUILD)
@@ -19,9 +19,3 @@ test-fwd: $(FWD_MODEL) $(TB_BIN)
 	@echo "test-fwd: forwarding program against scapy, tshark and the model, traffic, resets and ring fill"
 	python3 dv/tests/fwd/run_fwd.py --model $(FWD_MODEL) --bin $(TB_BIN) --list $(FWD_LIST) --build $(FWD_BUILD) \
 	  --jobs $(FWD_JOBS)
-
-# Line rate with and without egress backpressure over 10,000 frames each
-test-fwd-long: $(FWD_MODEL) $(TB_BIN)
-	@echo "test-fwd-long: 10,000 frames at line rate, with and without egress backpressure"
-	python3 dv/tests/fwd/run_fwd.py --model $(FWD_MODEL) --bin $(TB_BIN) --list $(FWD_LIST) --build $(FWD_BUILD) \
-	  --jobs $(FWD_JOBS) --group long
