@@ -142,6 +142,9 @@ The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`
    * - ``pkt_random_1`` to ``pkt_random_8``
      - ``test-top``
      - 48 random frames of 60 to 1,600 bytes, some bad and some past 9,216 bytes, forwarded in batches with descriptors from random recipes (``;! frames_random``), random gaps inside ingress frames and egress ready 60 % of cycles
+   * - ``pkt_halts_tx_full``, ``pkt_halts_rxq_full``, ``pkt_halts_random``
+     - ``test-top``
+     - the programs of ``pkt_tx_full``, ``pkt_rxq_full`` and ``pkt_random`` (seed 9) halted by the host at random points, with ``txpush`` waiting for room or ``rxpop`` finding no frame; every stop compares the registers through debug access before the run resumes
    * - ``pkt_forward``, ``pkt_core_reset``, ``pkt_block_reset``
      - ``test-top``
      - a forwarding loop over ten frames, run plain, across two core resets (in the middle of a frame with egress held back, and as a frame ends with the next first beat waiting on the bus), and across ``rst_n`` with the stream peers reset at the same points

@@ -209,7 +209,7 @@ std::vector<std::pair<bmt::IngressFrame, unsigned>> program_frames(Testbench& tb
 
 // Frames offered before the run and taken whole (";! rx_start before"), or
 // offered while the program runs
-void scenario_packet(Testbench& tb, const Program& program) {
+void start_packet(Testbench& tb, const Program& program) {
   tb.block_reset();
   configure(tb, program);
   auto frames = program_frames(tb, program);
@@ -222,10 +222,41 @@ void scenario_packet(Testbench& tb, const Program& program) {
   }
   tb.run();
   if (!before) offer_all(tb, frames);
+}
+
+void scenario_packet(Testbench& tb, const Program& program) {
+  start_packet(tb, program);
   tb.finish(program);
   check(tb.streams.rx_idle(), "the program ended before ingress took every frame");
   expect_sregs(tb, program);
   expect_cut_through(tb, program);
+  report(tb);
+}
+
+// Host halts at random points while frames arrive and leave: each stop
+// compares the whole register state through debug access, then the program
+// runs on from where it stopped
+void scenario_packet_halts(Testbench& tb, const Program& program) {
+  start_packet(tb, program);
+  const uint64_t halts = program.number("halts", 8);
+  unsigned stops = 0;
+  for (uint64_t index = 0; index < halts && tb.running(); ++index) {
+    tb.tick(50 + tb.rng.below(400));
+    if (!tb.running()) break;
+    tb.halt();
+    tb.wait_halted();
+    tb.tick(4);
+    std::string pending = tb.lockstep.undrained();
+    check(pending.empty(), "register writes expected but never seen at a halt:" + pending);
+    tb.compare_debug_state();
+    ++stops;
+    if (tb.lockstep.last_halt) break;
+    tb.run();
+  }
+  std::cout << "  halted and resumed " << stops << " times" << std::endl;
+  check(stops > 0, "the program ended before the first halt");
+  tb.finish(program);
+  check(tb.streams.rx_idle(), "the program ended before ingress took every frame");
   report(tb);
 }
 

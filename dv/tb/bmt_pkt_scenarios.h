@@ -13,6 +13,7 @@ namespace bmt_tb {
 std::vector<std::pair<bmt::IngressFrame, unsigned>> program_frames(Testbench& tb, const Program& program);
 
 void scenario_packet(Testbench& tb, const Program& program);
+void scenario_packet_halts(Testbench& tb, const Program& program);
 void scenario_packet_core_reset(Testbench& tb, const Program& program);
 void scenario_packet_block_reset(Testbench& tb, const Program& program);
 

@@ -754,7 +754,7 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"halts", scenario_halts},           {"div_debug", scenario_div_debug},
       {"core_reset_div", scenario_core_reset_div},
       {"packet", scenario_packet},         {"packet_core_reset", scenario_packet_core_reset},
-      {"packet_block_reset", scenario_packet_block_reset},
+      {"packet_block_reset", scenario_packet_block_reset}, {"packet_halts", scenario_packet_halts},
   };
   if (run_fwd_scenario(tb, name, program)) return true;
   auto it = table.find(name);
