@@ -45,7 +45,7 @@ Each requester has its own valid/ready port with an ``ldm_req_t`` request and an
      - block
    * - ``LDM_REQ_EGRESS``
      - egress reader
-     - 1
+     - 3
      - block
    * - ``LDM_REQ_DMA``
      - DMA
@@ -58,7 +58,7 @@ Each requester has its own valid/ready port with an ``ldm_req_t`` request and an
 
 Only the load-store port accepts lane requests, because only its slots carry the lane crossbar. A lane request on another port is flagged by the checker and is served as a block request.
 
-Every accepted request, read or write, gets exactly one response: ``ldm_all_rsp[k].valid`` is set for one cycle with the request's own tag once all its accesses are performed. A write's response carries zero data. The slots of the load-store and CRC ports finish independently, so their responses can return in another order than the requests were accepted. Use the tag to match them, and keep tags of outstanding requests distinct.
+Every accepted request, read or write, gets exactly one response: ``ldm_all_rsp[k].valid`` is set for one cycle with the request's own tag once all its accesses are performed. A write's response carries zero data. The slots of the load-store, CRC and egress ports finish independently, so their responses can return in another order than the requests were accepted. Use the tag to match them, and keep tags of outstanding requests distinct.
 
 Request kinds
 ~~~~~~~~~~~~~
@@ -130,7 +130,7 @@ The write is owed from the moment the insert enters the window. An owed write ma
 Arbitration
 -----------
 
-Accepted requests wait in a window of nine fixed slots, each owned by one requester. An age matrix orders the slots by the cycle they were accepted in. Requests accepted in the same cycle are ordered by requester index, and the lower index is older. A slot is never moved or compacted.
+Accepted requests wait in a window of eleven fixed slots, each owned by one requester. An age matrix orders the slots by the cycle they were accepted in. Requests accepted in the same cycle are ordered by requester index, and the lower index is older. A slot is never moved or compacted.
 
 A request is decoded in the cycle it is accepted: its words are rotated into sub-bank order, and for a lane request the sub-bank of every access, the order of accesses within a sub-bank and the groups of accesses that read the same word are computed. The grant loop therefore only has to pick, for every sub-bank, the oldest slot that still needs it. The access that a lane slot would make in each sub-bank, with its row, data and merge bits, is chosen from flops alongside the grant, so the grant selects among slots only.
 
@@ -256,7 +256,7 @@ Checkers
    * - One retire
      - at most one slot of a requester leaves the window per cycle
    * - Starvation
-     - a slot leaves the window within 399 cycles in which ingress takes no sub-bank
+     - a slot leaves the window within 435 cycles in which ingress takes no sub-bank
    * - Merge atomic
      - while a slot owes a merge write in a sub-bank, no other slot is granted that sub-bank
    * - Merge data
@@ -266,7 +266,7 @@ Checkers
    * - Two-word lane
      - a field lane that reaches the next word gets an access to it
 
-The starvation bound is three lane slots of at most 32 merges of three cycles, six block slots of at most 17 accesses, and one retire cycle each. In a cycle without ingress the oldest slot is granted at least one access, is waiting for its merge data, or leaves the window. The response bound is the starvation bound and 8 cycles.
+The starvation bound is three lane slots of at most 32 merges of three cycles, eight block slots of at most 17 accesses, and one retire cycle each. In a cycle without ingress the oldest slot is granted at least one access, is waiting for its merge data, or leaves the window. The response bound is the starvation bound and 8 cycles.
 
 Testbench
 ---------

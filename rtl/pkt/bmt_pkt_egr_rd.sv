@@ -108,7 +108,10 @@ module bmt_pkt_egr_rd
   logic                                                chunk_push;
   chunk_info_t                                         chunk_new;
   logic         [  PKT_CHUNK_IDX_W-1:0]                fill_idx;
-  logic                                                fill_found;
+  logic         [       PKT_CHUNKS-1:0]                chunk_wait_q;
+  logic         [  PKT_CHUNK_IDX_W-1:0]                scan_q;
+  logic         [    PKT_CHUNK_IDX_W:0]                unscanned_q;
+  logic                                                scan_step;
 
   // Release queue
   logic         [     PKT_RELEASES-1:0][PKT_FID_W-1:0] rel_fid_q;
@@ -126,7 +129,6 @@ module bmt_pkt_egr_rd
   logic         [     PKT_RELEASES-1:0]                rel_answered;
   logic         [     PKT_RELEASES-1:0]                rel_done_q;
   logic                                                rsp_take;
-  logic                                                rsp_tag_unused;
 
   // Take the head descriptor and order its segments. An inserted segment
   // from scratch memory may go ahead of the ring segment or behind it.
@@ -318,24 +320,18 @@ module bmt_pkt_egr_rd
   assign egr_ldm_valid = req_valid_q;
   assign egr_ldm_req   = req_q;
 
-  // Oldest chunk still waiting for its data; responses come in request order
+  // Chunk waiting for the answered tag. Reads in several window slots may be
+  // answered out of order, and the tags of the chunks in the buffer differ.
   always_comb begin
-    fill_idx   = chunk_head_q;
-    fill_found = 1'b0;
+    fill_idx = '0;
     for (int unsigned k = 0; k < PKT_CHUNKS; k++) begin
-      logic [PKT_CHUNK_IDX_W-1:0] idx;
-      idx = chunk_head_q + PKT_CHUNK_IDX_W'(k);
-      if (!fill_found && ((PKT_CHUNK_IDX_W + 1)'(k) < chunk_count_q)
-          && chunk_info_q[idx].need_data && !chunk_filled_q[idx]) begin
-        fill_idx   = idx;
-        fill_found = 1'b1;
+      if (chunk_wait_q[k] && (chunk_info_q[k].tag == ldm_egr_rsp.tag)) begin
+        fill_idx = PKT_CHUNK_IDX_W'(k);
       end
     end
   end
 
-  // Responses come in request order, so the tag is only checked
   assign rsp_take = ldm_egr_rsp.valid;
-  assign rsp_tag_unused = ^ldm_egr_rsp.tag;
 
   always_ff @(posedge clk) begin
     if (chunk_push) begin
@@ -349,6 +345,7 @@ module bmt_pkt_egr_rd
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chunk_filled_q <= '0;
+      chunk_wait_q   <= '0;
       chunk_head_q   <= '0;
       chunk_tail_q   <= '0;
       chunk_count_q  <= '0;
@@ -356,8 +353,10 @@ module bmt_pkt_egr_rd
       for (int unsigned k = 0; k < PKT_CHUNKS; k++) begin
         if (chunk_push && (chunk_tail_q == PKT_CHUNK_IDX_W'(k))) begin
           chunk_filled_q[k] <= 1'b0;
+          chunk_wait_q[k]   <= chunk_new.need_data;
         end else if (rsp_take && (fill_idx == PKT_CHUNK_IDX_W'(k))) begin
           chunk_filled_q[k] <= 1'b1;
+          chunk_wait_q[k]   <= 1'b0;
         end
       end
       if (chunk_push) begin
@@ -376,6 +375,23 @@ module bmt_pkt_egr_rd
   assign rd_asm_info = chunk_info_q[chunk_head_q];
   assign rd_asm_data = chunk_data_q[chunk_head_q];
 
+  // Count reads answered in request order: a scan pointer steps over the
+  // chunks in buffer order once their data is in
+  assign scan_step = (unscanned_q != '0) && !chunk_wait_q[scan_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_q      <= '0;
+      unscanned_q <= '0;
+    end else begin
+      if (scan_step) begin
+        scan_q <= scan_q + 1'b1;
+      end
+      unscanned_q <= unscanned_q + (PKT_CHUNK_IDX_W + 1)'(chunk_push)
+                   - (PKT_CHUNK_IDX_W + 1)'(scan_step);
+    end
+  end
+
   // Count reads issued and answered. A release records the issue count that
   // its last read reaches, so that no adder sits behind the issue decision.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -386,7 +402,7 @@ module bmt_pkt_egr_rd
       if (issue) begin
         issued_q <= issued_q + 1'b1;
       end
-      if (rsp_take) begin
+      if (scan_step && chunk_info_q[scan_q].need_data) begin
         answered_q <= answered_q + 1'b1;
       end
     end
