@@ -509,7 +509,7 @@ Ordering where requests meet
 Resets
 ~~~~~~
 
-The core reset empties both queues, resets the ring to frame 0 at the ring base and drops every read in flight. Two trackers and the egress output register run on ``rst_n`` only. The ingress tracker remembers whether the upstream is inside a frame; if a core reset hits one, ingress keeps ``rx_tready`` high after the reset and drops the frame's remaining beats up to its ``tlast``. The egress tracker remembers whether a frame is open on ``tx``; a beat already valid on ``tx`` is held until it is taken, and after the reset the frame is closed with a last beat of one zero byte (``tkeep`` 0x1) and bit 0 of ``tuser`` set. ``rst_n`` resets the trackers too, and the stream peers must be reset with it.
+The core reset empties both queues, resets the ring to frame 0 at the ring base and drops every read in flight. Two trackers and the egress output register run on ``rst_n`` only. The ingress tracker remembers whether the upstream is inside a frame; if a core reset hits one, ingress keeps ``rx_tready`` high after the reset and drops the frame's remaining beats up to its ``tlast``. The egress tracker remembers whether a frame is open on ``tx``; a beat already valid on ``tx`` is held until it is taken. When that beat is the frame's last, the frame ends whole. Otherwise the frame is closed after the reset with a last beat of one zero byte (``tkeep`` 0x1) and bit 0 of ``tuser`` set. ``rst_n`` resets the trackers too, and the stream peers must be reset with it.
 
 .. list-table::
    :header-rows: 1

@@ -286,7 +286,7 @@ void StreamPeers::core_reset(bool active, uint64_t cycle) {
 
   // Egress: queued descriptors are dropped, and an open or held frame is closed
   pull_expected();
-  cut_ = open_ || last_out_.tx_tvalid;
+  cut_ = open_ || held_;
   cut_known_ = cut_ && !expected_.empty();
   if (cut_known_) cut_expected_ = expected_.front();
   expected_.clear();
