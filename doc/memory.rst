@@ -45,7 +45,7 @@ Each requester has its own valid/ready port with an ``ldm_req_t`` request and an
      - block
    * - ``LDM_REQ_EGRESS``
      - egress reader
-     - 1
+     - 3
      - block
    * - ``LDM_REQ_DMA``
      - DMA
@@ -58,7 +58,7 @@ Each requester has its own valid/ready port with an ``ldm_req_t`` request and an
 
 Only the load-store port accepts lane requests, because only its slots carry the lane crossbar. A lane request on another port is flagged by the checker and is served as a block request.
 
-Every accepted request, read or write, gets exactly one response: ``ldm_all_rsp[k].valid`` is set for one cycle with the request's own tag once all its accesses are performed. A write's response carries zero data. The slots of the load-store and CRC ports finish independently, so their responses can return in another order than the requests were accepted. Use the tag to match them, and keep tags of outstanding requests distinct.
+Every accepted request, read or write, gets exactly one response: ``ldm_all_rsp[k].valid`` is set for one cycle with the request's own tag once all its accesses are performed. A write's response carries zero data. The slots of the load-store, CRC and egress ports finish independently, so their responses can return in another order than the requests were accepted. Use the tag to match them, and keep tags of outstanding requests distinct.
 
 Request kinds
 ~~~~~~~~~~~~~

@@ -741,7 +741,7 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"irq_each", scenario_irq_each},        {"job_program", scenario_job_program},
       {"job_program_errors", scenario_job_program_errors}, {"job_forward", scenario_job_forward},
       {"packet", scenario_packet},         {"packet_core_reset", scenario_packet_core_reset},
-      {"packet_block_reset", scenario_packet_block_reset},
+      {"packet_block_reset", scenario_packet_block_reset}, {"packet_halts", scenario_packet_halts},
   };
   if (run_fwd_scenario(tb, name, program)) return true;
   auto it = table.find(name);
