@@ -1,7 +1,7 @@
 Data memory
 ===========
 
-The data memory ``bmt_ldm`` holds ``DMEM_BYTES`` of single-port RAM in 16 banks of 32 bits. Five requesters share it through a bank arbiter, and the ingress ring writer writes into it beside the arbiter. A 64-byte access at any byte address is served in one cycle, and a 16-lane gather, scatter, field extract or field insert is served in as many cycles as its most loaded sub-bank needs.
+The data memory ``bmt_ldm`` holds ``DMEM_BYTES`` of single-port RAM in 16 banks of 32 bits. Six requesters share it through a bank arbiter, and the ingress ring writer writes into it beside the arbiter. A 64-byte access at any byte address is served in one cycle, and a 16-lane gather, scatter, field extract or field insert is served in as many cycles as its most loaded sub-bank needs.
 
 Organization
 ------------
@@ -48,12 +48,16 @@ Each requester has its own valid/ready port with an ``ldm_req_t`` request and an
      - 1
      - block
    * - ``LDM_REQ_DMA``
-     - DMA
+     - DMA reads for block and table writes
      - 3
      - block
    * - ``LDM_REQ_HOST``
      - host port
      - 1
+     - block
+   * - ``LDM_REQ_DMA_FILL``
+     - DMA writes for block and table reads
+     - 3
      - block
 
 Only the load-store port accepts lane requests, because only its slots carry the lane crossbar. A lane request on another port is flagged by the checker and is served as a block request.
@@ -130,7 +134,7 @@ The write is owed from the moment the insert enters the window. An owed write ma
 Arbitration
 -----------
 
-Accepted requests wait in a window of eleven fixed slots, each owned by one requester. An age matrix orders the slots by the cycle they were accepted in. Requests accepted in the same cycle are ordered by requester index, and the lower index is older. A slot is never moved or compacted.
+Accepted requests wait in a window of fourteen fixed slots, each owned by one requester. An age matrix orders the slots by the cycle they were accepted in. Requests accepted in the same cycle are ordered by requester index, and the lower index is older. A slot is never moved or compacted.
 
 A request is decoded in the cycle it is accepted: its words are rotated into sub-bank order, and for a lane request the sub-bank of every access, the order of accesses within a sub-bank and the groups of accesses that read the same word are computed. The grant loop therefore only has to pick, for every sub-bank, the oldest slot that still needs it. The access that a lane slot would make in each sub-bank, with its row, data and merge bits, is chosen from flops alongside the grant, so the grant selects among slots only.
 
@@ -185,7 +189,7 @@ Latency and throughput
    * - Field extract of one field of 16 frames at ring placement
      - no extra cycle, for a field of one or two words at any offset
    * - Block requests per port, no conflict
-     - 1 per cycle on the load-store, CRC and DMA ports, 1 every 2 cycles on the others
+     - 1 per cycle on the load-store, CRC and both DMA ports, 1 every 2 cycles on the others
    * - Back-to-back 16-lane gathers to random words
      - 1.31 on average, measured by ``make test-ldm`` (``ldm_gather_rate``)
    * - Back-to-back 16-lane field extracts at ring placement, random offset and width
@@ -193,7 +197,7 @@ Latency and throughput
 
 The 5 cycles are acceptance and decode, grant, RAM access, data capture and response assembly. A conflict delays only the accesses that lose, and the response still marks completion, so code that waits on the response needs no knowledge of the latency. The requirement for back-to-back gathers is at most 3 cycles on average. Three load-store slots let a gather's conflicts overlap the accesses of the next two.
 
-A slot accepts a new request two cycles after its previous one at the earliest, so two slots carry one block per cycle with no slack. A block that loses one sub-bank to an older request (for example a scalar load in the same cycle) finishes a cycle late, and with two slots the stream would lose that cycle. The CRC and DMA ports have three slots for this reason. A late block then only delays the responses behind it by a cycle, because one slot of a requester leaves per cycle, and the stream keeps one block per cycle.
+A slot accepts a new request two cycles after its previous one at the earliest, so two slots carry one block per cycle with no slack. A block that loses one sub-bank to an older request (for example a scalar load in the same cycle) finishes a cycle late, and with two slots the stream would lose that cycle. The CRC port and the two DMA ports have three slots for this reason. A late block then only delays the responses behind it by a cycle, because one slot of a requester leaves per cycle, and the stream keeps one block per cycle.
 
 Reset and busy
 --------------
@@ -256,7 +260,7 @@ Checkers
    * - One retire
      - at most one slot of a requester leaves the window per cycle
    * - Starvation
-     - a slot leaves the window within 435 cycles in which ingress takes no sub-bank
+     - a slot leaves the window within 489 cycles in which ingress takes no sub-bank
    * - Merge atomic
      - while a slot owes a merge write in a sub-bank, no other slot is granted that sub-bank
    * - Merge data
@@ -266,7 +270,7 @@ Checkers
    * - Two-word lane
      - a field lane that reaches the next word gets an access to it
 
-The starvation bound is three lane slots of at most 32 merges of three cycles, eight block slots of at most 17 accesses, and one retire cycle each. In a cycle without ingress the oldest slot is granted at least one access, is waiting for its merge data, or leaves the window. The response bound is the starvation bound and 8 cycles.
+The starvation bound is three lane slots of at most 32 merges of three cycles, eleven block slots of at most 17 accesses, and one retire cycle each. In a cycle without ingress the oldest slot is granted at least one access, is waiting for its merge data, or leaves the window. The response bound is the starvation bound and 8 cycles.
 
 Testbench
 ---------
@@ -295,7 +299,9 @@ Testbench
    * - ``ldm_gather_rate``
      - 4,000 back-to-back gathers to random words, printing the cycles per gather and failing above 3
    * - ``ldm_crc_stream_rate``, ``ldm_lsu_stream_rate``, ``ldm_dma_read_stream_rate``, ``ldm_dma_write_stream_rate``
-     - 4,000 back-to-back block reads (block writes in the last) at random offsets on one port, failing below one block per cycle
+     - 4,000 back-to-back block reads (block writes on the DMA fill port in the last) at random offsets on one port, failing below one block per cycle
+   * - ``ldm_dma_both_rate``
+     - 4,000 block reads on the DMA port and 4,000 block writes on the DMA fill port at once, as 64-byte aligned streams and at random offsets, printing the cycles per block of each port and failing above 1.05 for the aligned streams
    * - ``ldm_ingress_stream``
      - an ingress write in every cycle beside random window traffic
    * - ``ldm_field_sweep``

@@ -186,7 +186,7 @@ A block command reads four scalar registers (``ra``, ``ra+1``, ``rb`` and ``rc``
 
 The result of ``dmwait`` is not forwarded, so a bundle that reads it directly behind the ``dmwait`` waits one cycle.
 
-Inside the DMA, the commands wait in a table indexed by tag, and a walker per direction cuts them into bursts, one burst per cycle. The read path writes each read beat to data memory as it arrives, whatever its ID, so no beat waits for another. The write path reads one data memory block per write beat and sends the beats in burst order. The memory master port ``bmt_dma_axi`` runs on ``rst_n`` and holds the ID pools, so that it can drain requests across a core reset. Both paths reach data memory through one port with three window slots. A slot takes a request every two cycles, so three slots let either path alone move one block per cycle, with a spare slot for a block that waits a cycle for a sub-bank. When both paths have a block to move, the port alternates between them, and the two together move one block per cycle.
+Inside the DMA, the commands wait in a table indexed by tag, and a walker per direction cuts them into bursts, one burst per cycle. The read path writes each read beat to data memory as it arrives, whatever its ID, so no beat waits for another. The write path reads one data memory block per write beat and sends the beats in burst order. The memory master port ``bmt_dma_axi`` runs on ``rst_n`` and holds the ID pools, so that it can drain requests across a core reset. Each path reaches data memory through a port of its own with three window slots: the write path reads on ``LDM_REQ_DMA`` and the read path writes on ``LDM_REQ_DMA_FILL``. A slot takes a request every two cycles, so three slots let each path move one block per cycle, with a spare slot for a block that waits a cycle for a sub-bank. Each path keeps up to 16 data memory requests in flight (the write path in a reorder buffer of 16 beats), which covers the round trip through the window with room for sub-bank conflicts.
 
 For younger stores the DMA reports the unread source of each write command on ``dma_lsu_unread``, one range per tag. A block write reports the bytes from its next read to its end. A table write reports the span from its lowest to its highest active lane until it completes, which holds an overlapping store longer than needed but never too short. The load-store unit compares the store at the head of its queue with every range of an older command (``bmt_lsu_unread``), as it does for the CRC unit, and holds the store while they overlap. Loads never wait for these ranges.
 
@@ -216,8 +216,8 @@ DMA testbench
      - no data memory access before older load-store accesses entered the window, and the reported unread source
    * - ``dma_random_1`` to ``dma_random_3``, ``dma_random_window``
      - 3,000 random commands each on fixed seeds, printing the largest number of reads outstanding, which must reach 32 in ``dma_random_3``; the last with a data memory port of three slots that each take a request every two cycles, as the core's
-   * - ``dma_rate_block``, ``dma_rate_block_window``, ``dma_rate_table``
-     - block transfer rates with an always-ready and a three-slot data memory port, failing below 0.98 beats per cycle, and the issue time of a 16-lane table read
+   * - ``dma_rate_block``, ``dma_rate_block_window``, ``dma_rate_block_both``, ``dma_rate_table``
+     - block transfer rates with an always-ready and a three-slot data memory port, one direction at a time and both at once, failing below 0.98 beats per cycle, and the issue time of a 16-lane table read
    * - ``dma_core_reset_traffic``, ``dma_rst_n_traffic``
      - core resets and block resets with bursts open, the slave reset with the block, and a command in the first cycle after each reset
 
@@ -230,12 +230,14 @@ DMA testbench
      - 1.000 beats per cycle each
    * - block read and block write, data memory port of three window slots as in the core
      - 1.000 beats per cycle each
+   * - block read and block write at the same time, each on its own port of three slots
+     - 1.000 beats per cycle each (``dma_rate_block_both``)
    * - 16-lane table read
      - lane requests over 16 cycles, the last 21 cycles after commit, complete 70 to 86 cycles after commit with a 40-cycle memory
    * - largest number of reads outstanding
      - 32
 
-Each direction is measured alone. The window itself takes one DMA block per cycle, read or write, at random offsets (``make test-ldm``, ``ldm_dma_read_stream_rate`` and ``ldm_dma_write_stream_rate``: 1.000 cycles per block each). A block read and a block write that run at the same time share the one port, which alternates between them, so together they move at most one block per cycle. That case is not measured, and one beat per cycle in each direction at the same time is not reached. A second DMA port would not reach it either in general, because two 64-byte blocks fit in the 32 sub-banks in one cycle only when their words fall in different sub-banks.
+The window takes one DMA block per cycle on each port (``make test-ldm``, ``ldm_dma_read_stream_rate`` and ``ldm_dma_write_stream_rate``: 1.000 cycles per block each), and both ports at once (``ldm_dma_both_rate``: 1.000 cycles per block on each port for 64-byte aligned streams, and 1.268 cycles per read block and 1.369 per write block at random offsets). Two blocks fit in the 32 sub-banks in one cycle only when their words fall in different sub-banks, so a block read and a block write at the same time reach one beat per cycle each when their data memory addresses are 64-byte aligned, and lose cycles to sub-bank conflicts otherwise.
 
 Faults
 ------

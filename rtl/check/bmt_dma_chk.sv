@@ -51,7 +51,10 @@ module bmt_dma_chk
     input dma_done_t                 dma_pipe_done,
     input logic                      dma_ldm_req_valid,
     input logic                      ldm_dma_req_ready,
-    input ldm_req_t                  dma_ldm_req
+    input ldm_req_t                  dma_ldm_req,
+    input logic                      dma_ldm_fill_valid,
+    input logic                      ldm_dma_fill_ready,
+    input ldm_req_t                  dma_ldm_fill_req
 );
 
   localparam int unsigned QUEUE_DEPTH = 16;
@@ -290,6 +293,19 @@ module bmt_dma_chk
   ))
   else $error("bmt_dma_chk: data memory request changed before it was taken");
 
+  ldm_fill_stable :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+    dma_ldm_fill_valid && !ldm_dma_fill_ready |=> dma_ldm_fill_valid && $stable(
+      dma_ldm_fill_req
+  ))
+  else $error("bmt_dma_chk: data memory write changed before it was taken");
+
+  // Reads on the first port and writes on the second
+  ldm_port_kind :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+    (!dma_ldm_req_valid || !dma_ldm_req.write) && (!dma_ldm_fill_valid || dma_ldm_fill_req.write))
+  else $error("bmt_dma_chk: data memory request on the wrong port");
+
 endmodule
 
 bind bmt_dma bmt_dma_chk u_dma_chk (
@@ -334,5 +350,8 @@ bind bmt_dma bmt_dma_chk u_dma_chk (
     .dma_pipe_done    (dma_pipe_done),
     .dma_ldm_req_valid(dma_ldm_req_valid),
     .ldm_dma_req_ready(ldm_dma_req_ready),
-    .dma_ldm_req      (dma_ldm_req)
+    .dma_ldm_req      (dma_ldm_req),
+    .dma_ldm_fill_valid(dma_ldm_fill_valid),
+    .ldm_dma_fill_ready(ldm_dma_fill_ready),
+    .dma_ldm_fill_req (dma_ldm_fill_req)
 );

@@ -425,7 +425,8 @@ package bmt_pkg;
   localparam int unsigned LDM_REQ_EGRESS = 2;
   localparam int unsigned LDM_REQ_DMA = 3;
   localparam int unsigned LDM_REQ_HOST = 4;
-  localparam int unsigned LDM_NUM_REQ = 5;
+  localparam int unsigned LDM_REQ_DMA_FILL = 5;
+  localparam int unsigned LDM_NUM_REQ = 6;
 
   // DMA commands from slot 1
   localparam int unsigned DMA_TAGS = 8;

@@ -20,11 +20,18 @@ module bmt_dma
     output dma_done_t            dma_pipe_done,
     output logic                 dma_host_err,
 
-    // Data memory window port
+    // Data memory window ports: reads of the write path, writes of the read path
     output logic     dma_ldm_req_valid,
     input  logic     ldm_dma_req_ready,
     output ldm_req_t dma_ldm_req,
     input  ldm_rsp_t ldm_dma_rsp,
+    output logic     dma_ldm_fill_valid,
+    input  logic     ldm_dma_fill_ready,
+    output ldm_req_t dma_ldm_fill_req,
+    // A write response carries no data
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ldm_rsp_t ldm_dma_fill_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Order against the load-store unit
     input  logic                         lsu_dma_pending_valid,
@@ -148,12 +155,10 @@ module bmt_dma
   logic                                                              wr_ldm_valid;
   ldm_req_t                                                          wr_ldm_req;
   logic                                                              ldm_wr_ready;
-  logic                                                              ldm_req_valid_q;
-  ldm_req_t                                                          ldm_req_q;
-  logic                                                              ldm_free;
-  logic                                                              prefer_write_q;
-  logic                                                              grant_rd;
-  logic                                                              grant_wr;
+  logic                                                              wr_req_valid_q;
+  ldm_req_t                                                          wr_req_q;
+  logic                                                              rd_req_valid_q;
+  ldm_req_t                                                          rd_req_q;
 
   // Port
   logic                                                              rd_axi_ar_valid;
@@ -435,8 +440,8 @@ module bmt_dma
       .rd_ldm_valid       (rd_ldm_valid),
       .rd_ldm_req         (rd_ldm_req),
       .ldm_rd_ready       (ldm_rd_ready),
-      .ldm_rd_rsp_valid   (ldm_dma_rsp.valid && ldm_dma_rsp.tag[DMA_LDM_IDX_W]),
-      .ldm_rd_rsp_idx     (ldm_dma_rsp.tag[DMA_LDM_IDX_W-1:0]),
+      .ldm_rd_rsp_valid   (ldm_dma_fill_rsp.valid),
+      .ldm_rd_rsp_idx     (ldm_dma_fill_rsp.tag[DMA_LDM_IDX_W-1:0]),
       .rd_busy            (rd_busy)
   );
 
@@ -476,43 +481,43 @@ module bmt_dma
       .wr_ldm_valid       (wr_ldm_valid),
       .wr_ldm_req         (wr_ldm_req),
       .ldm_wr_ready       (ldm_wr_ready),
-      .ldm_wr_rsp_valid   (ldm_dma_rsp.valid && !ldm_dma_rsp.tag[DMA_LDM_IDX_W]),
+      .ldm_wr_rsp_valid   (ldm_dma_rsp.valid),
       .ldm_wr_rsp_idx     (ldm_dma_rsp.tag[DMA_LDM_IDX_W-1:0]),
       .ldm_wr_rsp_data    (ldm_dma_rsp.rdata),
       .wr_busy            (wr_busy)
   );
 
-  // Share the window port between the two paths, alternating when both wait
-  assign ldm_free = !ldm_req_valid_q || ldm_dma_req_ready;
-  assign grant_rd = rd_ldm_valid && ldm_free && (!wr_ldm_valid || !prefer_write_q);
-  assign grant_wr = wr_ldm_valid && ldm_free && !grant_rd;
-  assign ldm_rd_ready = grant_rd;
-  assign ldm_wr_ready = grant_wr;
+  // Register each path's request toward its own window port
+  assign ldm_wr_ready = !wr_req_valid_q || ldm_dma_req_ready;
+  assign ldm_rd_ready = !rd_req_valid_q || ldm_dma_fill_ready;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      prefer_write_q <= 1'b0;
-    end else if (grant_rd || grant_wr) begin
-      prefer_write_q <= grant_rd;
-    end
-  end
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      ldm_req_valid_q <= 1'b0;
-    end else if (ldm_free) begin
-      ldm_req_valid_q <= grant_rd || grant_wr;
+      wr_req_valid_q <= 1'b0;
+      rd_req_valid_q <= 1'b0;
+    end else begin
+      if (ldm_wr_ready) begin
+        wr_req_valid_q <= wr_ldm_valid;
+      end
+      if (ldm_rd_ready) begin
+        rd_req_valid_q <= rd_ldm_valid;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (grant_rd || grant_wr) begin
-      ldm_req_q <= grant_rd ? rd_ldm_req : wr_ldm_req;
+    if (wr_ldm_valid && ldm_wr_ready) begin
+      wr_req_q <= wr_ldm_req;
+    end
+    if (rd_ldm_valid && ldm_rd_ready) begin
+      rd_req_q <= rd_ldm_req;
     end
   end
 
-  assign dma_ldm_req_valid = ldm_req_valid_q;
-  assign dma_ldm_req = ldm_req_q;
+  assign dma_ldm_req_valid = wr_req_valid_q;
+  assign dma_ldm_req = wr_req_q;
+  assign dma_ldm_fill_valid = rd_req_valid_q;
+  assign dma_ldm_fill_req = rd_req_q;
 
   // Tell the port that the core side is out of reset, one cycle after its release
   always_ff @(posedge clk or negedge core_rst_n) begin
@@ -586,6 +591,6 @@ module bmt_dma
   );
 
   assign dma_busy = uop_ex1.valid || rin_valid_q || cmd_busy || rdwalk_busy || wrwalk_busy || rd_busy || wr_busy
-                  || ldm_req_valid_q || axi_all_flush;
+                  || wr_req_valid_q || rd_req_valid_q || axi_all_flush;
 
 endmodule

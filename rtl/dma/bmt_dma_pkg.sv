@@ -30,9 +30,11 @@ package bmt_dma_pkg;
   localparam int unsigned DMA_PEND_W = 11;
   localparam int unsigned DMA_INC_W = DMA_ALEN_W + 1;
 
-  // Data memory tags: the write path reads with tags 0 to 7, the read path writes with 8 to 15
-  localparam int unsigned DMA_LDM_SLOTS = 8;
-  localparam int unsigned DMA_LDM_IDX_W = 3;
+  // Data memory requests in flight per path, each path on its own window port with
+  // tags 0 to 15. Sixteen cover the round trip of a block every cycle with room for
+  // sub-bank conflicts.
+  localparam int unsigned DMA_LDM_SLOTS = 16;
+  localparam int unsigned DMA_LDM_IDX_W = 4;
 
   // Queued command; the lane operands of a table command are kept beside it
   typedef struct packed {

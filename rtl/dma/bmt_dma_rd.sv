@@ -181,7 +181,7 @@ module bmt_dma_rd
     rd_ldm_req.addr = beat_dmem_q;
     rd_ldm_req.strb = low_strobes(beat_nbytes_q);
     rd_ldm_req.wdata = beat_data_q >> (8 * beat_offset_q);
-    rd_ldm_req.tag = {1'b1, slot_free};
+    rd_ldm_req.tag = slot_free;
   end
 
   assign rd_cmd_skip_valid = beat_valid_q && beat_error_q;

@@ -157,7 +157,7 @@ module bmt_dma_wr
     wr_ldm_req.write = 1'b0;
     wr_ldm_req.addr = head.dmem_addr;
     wr_ldm_req.strb = low_strobes(head_nbytes);
-    wr_ldm_req.tag = {1'b0, rob_wr_q[DMA_LDM_IDX_W-1:0]};
+    wr_ldm_req.tag = rob_wr_q[DMA_LDM_IDX_W-1:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

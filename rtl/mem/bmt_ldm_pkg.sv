@@ -9,14 +9,14 @@ package bmt_ldm_pkg;
   localparam int unsigned ROW_MAX_W = DMEM_WORD_W - SB_W;
   localparam int unsigned BLOCK_WORDS = VBYTES / WORD_BYTES + 1;
 
-  // Window slots, in requester order. The CRC and DMA ports have three because
-  // a slot turns over in two cycles, and a third keeps their streams going
-  // while one block waits a cycle for a sub-bank.
-  localparam int unsigned WINDOW_SLOTS = 11;
+  // Window slots, in requester order. The CRC port and the two DMA ports have
+  // three because a slot turns over in two cycles, and a third keeps their
+  // streams going while one block waits a cycle for a sub-bank.
+  localparam int unsigned WINDOW_SLOTS = 14;
   localparam int unsigned WINDOW_SLOT_W = $clog2(WINDOW_SLOTS);
   localparam int unsigned LANE_SLOTS = 3;
-  localparam int unsigned REQ_FIRST_SLOT[LDM_NUM_REQ] = '{0, 3, 6, 7, 10};
-  localparam int unsigned REQ_NUM_SLOTS[LDM_NUM_REQ] = '{3, 3, 1, 3, 1};
+  localparam int unsigned REQ_FIRST_SLOT[LDM_NUM_REQ] = '{0, 3, 6, 7, 10, 11};
+  localparam int unsigned REQ_NUM_SLOTS[LDM_NUM_REQ] = '{3, 3, 1, 3, 1, 3};
 
   // Word accesses of a lane request: access k < 16 is the first word of lane
   // k, and access 16 + k is the second word of a field lane k.

@@ -32,6 +32,7 @@ constexpr int kBeat = 64;
 constexpr int kBurstBytes = 1024;
 constexpr int kEntry = 64;
 constexpr int kLdmLatency = 5;
+constexpr int kLdmPorts = 2;
 constexpr int kWatchdog = 20000;
 constexpr uint64_t kCycleLimit = 4000000;
 
@@ -447,7 +448,8 @@ class Bench {
     }
     expect_rd_.clear();
     expect_wr_.clear();
-    ldm_rsp_.clear();
+    ldm_rsp_[0].clear();
+    ldm_rsp_[1].clear();
     for (auto& ar : ar_) {
       ar.dropped = true;
     }
@@ -476,7 +478,8 @@ class Bench {
     }
     expect_rd_.clear();
     expect_wr_.clear();
-    ldm_rsp_.clear();
+    ldm_rsp_[0].clear();
+    ldm_rsp_[1].clear();
     ar_.clear();
     aw_.clear();
     b_.clear();
@@ -554,15 +557,15 @@ class Bench {
   std::deque<ReadBurst> ar_;        // accepted, not finished
   std::deque<WriteBurst> aw_;       // accepted, data not complete
   std::deque<WriteResp> b_;
-  std::deque<LdmRsp> ldm_rsp_;
+  std::deque<LdmRsp> ldm_rsp_[kLdmPorts];
   int r_cur_ = -1;
   int r_resp_ = 0;
   int b_cur_ = -1;
   bool arready_ = false;
   bool awready_ = false;
   bool wready_ = false;
-  bool ldm_ready_ = false;
-  std::deque<uint64_t> ldm_accepts_;
+  bool ldm_ready_[kLdmPorts] = {};
+  std::deque<uint64_t> ldm_accepts_[kLdmPorts];
   int reads_out_ = 0;
   int writes_out_ = 0;
   int pre_reset_reads_ = 0;
@@ -585,6 +588,7 @@ class Bench {
     top_->mem_arready = 0;
     top_->mem_rvalid = 0;
     top_->ldm_dma_req_ready = 0;
+    top_->ldm_dma_fill_ready = 0;
     top_->lsu_dma_pending_valid = 0;
     top_->lsu_dma_pending_seq = 0;
     for (int i = 0; i < 7; i++) {
@@ -592,6 +596,7 @@ class Bench {
     }
     for (int i = 0; i < 17; i++) {
       top_->ldm_dma_rsp[i] = 0;
+      top_->ldm_dma_fill_rsp[i] = 0;
     }
   }
 
@@ -722,23 +727,19 @@ class Bench {
       top_->mem_bresp = b_[b_cur_].resp;
     }
 
-    // Data memory: ready low in reset and the cycle after, and while every window slot turns over
+    // Data memory ports: ready low in reset and the cycle after, and while every window slot turns over
     const bool core_live = top_->core_rst_n && prev_core_rst_n_;
-    int slots_turning = 0;
-    for (uint64_t accepted : ldm_accepts_) {
-      slots_turning += accepted + 1 == cycle;
-    }
-    ldm_ready_ = core_live && chance(ldm.ready) && !(ldm.slots > 0 && slots_turning >= ldm.slots);
-    top_->ldm_dma_req_ready = ldm_ready_;
-    put_bits(top_->ldm_dma_rsp, kRspValid, 1, 0);
-    if (!ldm_rsp_.empty() && ldm_rsp_.front().at <= cycle) {
-      const LdmRsp& rsp = ldm_rsp_.front();
-      put_bits(top_->ldm_dma_rsp, kRspValid, 1, 1);
-      put_bits(top_->ldm_dma_rsp, kRspTag, 4, rsp.tag);
-      for (int j = 0; j < kBeat; j++) {
-        put_bits(top_->ldm_dma_rsp, kRspRdata + 8 * j, 8, rsp.data[j]);
+    for (int port = 0; port < kLdmPorts; port++) {
+      int slots_turning = 0;
+      for (uint64_t accepted : ldm_accepts_[port]) {
+        slots_turning += accepted + 1 == cycle;
       }
+      ldm_ready_[port] = core_live && chance(ldm.ready) && !(ldm.slots > 0 && slots_turning >= ldm.slots);
     }
+    top_->ldm_dma_req_ready = ldm_ready_[0];
+    top_->ldm_dma_fill_ready = ldm_ready_[1];
+    drive_ldm_rsp(top_->ldm_dma_rsp, ldm_rsp_[0]);
+    drive_ldm_rsp(top_->ldm_dma_fill_rsp, ldm_rsp_[1]);
     top_->lsu_dma_pending_valid = lsu_pending;
     top_->lsu_dma_pending_seq = lsu_pending_seq;
   }
@@ -752,8 +753,10 @@ class Bench {
       }
       return;
     }
-    if (!ldm_rsp_.empty() && ldm_rsp_.front().at <= cycle) {
-      ldm_rsp_.pop_front();
+    for (auto& queue : ldm_rsp_) {
+      if (!queue.empty() && queue.front().at <= cycle) {
+        queue.pop_front();
+      }
     }
 
     if (top_->dma_host_err) {
@@ -959,31 +962,55 @@ class Bench {
       b_cur_ = -1;
     }
 
-    // Data memory port
-    if (top_->dma_ldm_req_valid && ldm_ready_) {
-      progress_++;
-      ldm_requests++;
-      ldm_accepts_.push_back(cycle);
-      while (ldm_accepts_.size() > 4) {
-        ldm_accepts_.pop_front();
-      }
-      const uint32_t addr = static_cast<uint32_t>(get_bits(top_->dma_ldm_req, kReqAddr, 18));
-      const bool write = get_bits(top_->dma_ldm_req, kReqWrite, 1);
-      const uint64_t strb = get_bits(top_->dma_ldm_req, kReqStrb, 64);
-      LdmRsp rsp;
-      rsp.tag = static_cast<int>(get_bits(top_->dma_ldm_req, kReqTag, 4));
-      rsp.at = cycle + kLdmLatency;
-      for (int j = 0; j < kBeat; j++) {
-        rsp.data[j] = 0;
-        const bool on = strb == 0 || ((strb >> j) & 1);
-        if (write && ((strb >> j) & 1)) {
-          set_dmem(addr + j, get_byte(top_->dma_ldm_req, kReqWdata + 8 * j));
-        } else if (!write && on) {
-          rsp.data[j] = dmem_byte(addr + j);
-        }
-      }
-      ldm_rsp_.push_back(rsp);
+    // Data memory ports: reads of the write path, then writes of the read path
+    if (top_->dma_ldm_req_valid && ldm_ready_[0]) {
+      accept_ldm(top_->dma_ldm_req, 0, false);
     }
+    if (top_->dma_ldm_fill_valid && ldm_ready_[1]) {
+      accept_ldm(top_->dma_ldm_fill_req, 1, true);
+    }
+  }
+
+  template <typename W>
+  void drive_ldm_rsp(W& pins, const std::deque<LdmRsp>& queue) {
+    put_bits(pins, kRspValid, 1, 0);
+    if (!queue.empty() && queue.front().at <= cycle) {
+      const LdmRsp& rsp = queue.front();
+      put_bits(pins, kRspValid, 1, 1);
+      put_bits(pins, kRspTag, 4, rsp.tag);
+      for (int j = 0; j < kBeat; j++) {
+        put_bits(pins, kRspRdata + 8 * j, 8, rsp.data[j]);
+      }
+    }
+  }
+
+  template <typename W>
+  void accept_ldm(const W& req, int port, bool expect_write) {
+    progress_++;
+    ldm_requests++;
+    ldm_accepts_[port].push_back(cycle);
+    while (ldm_accepts_[port].size() > 4) {
+      ldm_accepts_[port].pop_front();
+    }
+    const uint32_t addr = static_cast<uint32_t>(get_bits(req, kReqAddr, 18));
+    const bool write = get_bits(req, kReqWrite, 1);
+    const uint64_t strb = get_bits(req, kReqStrb, 64);
+    if (write != expect_write) {
+      error(std::string("data memory ") + (write ? "write" : "read") + " on the port of the other path");
+    }
+    LdmRsp rsp;
+    rsp.tag = static_cast<int>(get_bits(req, kReqTag, 4));
+    rsp.at = cycle + kLdmLatency;
+    for (int j = 0; j < kBeat; j++) {
+      rsp.data[j] = 0;
+      const bool on = strb == 0 || ((strb >> j) & 1);
+      if (write && ((strb >> j) & 1)) {
+        set_dmem(addr + j, get_byte(req, kReqWdata + 8 * j));
+      } else if (!write && on) {
+        rsp.data[j] = dmem_byte(addr + j);
+      }
+    }
+    ldm_rsp_[port].push_back(rsp);
   }
 };
 
@@ -1496,6 +1523,41 @@ bool test_rate_block(int slots) {
   return t.finish();
 }
 
+// A block read and a block write at once, each on its own data memory port of three slots
+bool test_rate_block_both() {
+  Test t("dma_rate_block_both", 23);
+  Bench& b = t.bench();
+  b.slave.lat_min = 20;
+  b.slave.lat_max = 20;
+  b.ldm.slots = 3;
+  const uint32_t len = std::min<uint32_t>(32768, kDmemBytes / 2);
+  b.first_r_cycle = b.last_r_cycle = b.r_beats = 0;
+  b.first_w_cycle = b.last_w_cycle = b.w_beats = 0;
+  Command rd;
+  rd.op = 0;
+  rd.host = 0x0000000300000000ull;
+  rd.dmem = 0;
+  rd.len = len;
+  rd.tag = b.free_tag();
+  Command* rd_done = b.issue(rd);
+  Command wr;
+  wr.op = 1;
+  wr.host = 0x0000000400000000ull;
+  wr.dmem = kDmemBytes / 2;
+  wr.len = len;
+  wr.tag = b.free_tag();
+  Command* wr_done = b.issue(wr);
+  b.run_until([rd_done, wr_done] { return rd_done->done && wr_done->done; });
+  const double read_rate = static_cast<double>(b.r_beats) / static_cast<double>(b.last_r_cycle - b.first_r_cycle + 1);
+  const double write_rate = static_cast<double>(b.w_beats) / static_cast<double>(b.last_w_cycle - b.first_w_cycle + 1);
+  std::printf("  block read %.3f beats per cycle and block write %.3f beats per cycle at once (%u bytes each)\n",
+              read_rate, write_rate, len);
+  if (read_rate < 0.98 || write_rate < 0.98) {
+    t.fail("block transfers at once below one beat per cycle each");
+  }
+  return t.finish();
+}
+
 bool test_rate_table() {
   Test t("dma_rate_table", 22);
   Bench& b = t.bench();
@@ -1638,6 +1700,7 @@ int main(int argc, char** argv) {
       {"dma_random_window", [] { return test_random("dma_random_window", 104, 3000, 100, 80, false, 3); }},
       {"dma_rate_block", [] { return test_rate_block(0); }},
       {"dma_rate_block_window", [] { return test_rate_block(3); }},
+      {"dma_rate_block_both", test_rate_block_both},
       {"dma_rate_table", test_rate_table},
       {"dma_core_reset_traffic", test_core_reset},
       {"dma_rst_n_traffic", test_block_reset},

@@ -18,13 +18,14 @@
 
 namespace {
 
-constexpr int kRequesters = 5;
+constexpr int kRequesters = 6;
 constexpr int kLsu = 0;
 constexpr int kCcu = 1;
 constexpr int kEgress = 2;
 constexpr int kDma = 3;
 constexpr int kHost = 4;
-const char* const kRequesterName[kRequesters] = {"lsu", "crc", "egress", "dma", "host"};
+constexpr int kDmaFill = 5;
+const char* const kRequesterName[kRequesters] = {"lsu", "crc", "egress", "dma", "host", "dma_fill"};
 
 constexpr int kLanes = 16;
 constexpr int kBlockBytes = 64;
@@ -56,9 +57,9 @@ constexpr int kRspValid = 516;
 constexpr uint32_t kMemBytes = LDM_DMEM_BYTES;
 constexpr uint32_t kMemWords = kMemBytes / 4;
 
-// Bound from the arbiter rules: three lane slots of at most 32 merges of three cycles, eight block
+// Bound from the arbiter rules: three lane slots of at most 32 merges of three cycles, eleven block
 // slots of at most 17 accesses, and one retire cycle each
-constexpr int kStarveBound = 3 * (3 * 32 + 1) + 8 * 18;
+constexpr int kStarveBound = 3 * (3 * 32 + 1) + 11 * 18;
 
 struct Request {
   int requester = 0;
@@ -717,7 +718,10 @@ struct Shapes {
         block(req, false, 1);
         break;
       case kDma:
-        block(req, chance(write_share), 0);
+        block(req, false, 0);
+        break;
+      case kDmaFill:
+        block(req, true, chance(0.5) ? 0 : 1);
         break;
       default:
         host(req);
@@ -1175,6 +1179,69 @@ void test_stream_rate(int requester, const char* name, bool write = false) {
   verdict(name, bench, assertions, per_block <= 1.0, "average " + std::to_string(per_block) + " cycles per block");
 }
 
+// Block reads on the DMA port and block writes on its fill port at once, as a block write
+// and a block read of the DMA run together; reports each port's rate
+double dma_both_rate(uint64_t seed, bool aligned) {
+  Bench bench;
+  bench.rng.seed(seed);
+  Shapes shapes{bench.rng, 0, kMemBytes};
+  constexpr int kBlocks = 4000;
+  int issued[kRequesters] = {};
+  uint64_t first[kRequesters] = {};
+  uint64_t last[kRequesters] = {};
+  uint32_t next[kRequesters] = {0, 0, 0, 0, 0, kMemBytes / 2};
+  bench.generate = [&](int k, Request& req) {
+    if ((k != kDma && k != kDmaFill) || issued[k] >= kBlocks) {
+      return false;
+    }
+    shapes.block(req, k == kDmaFill, 0);
+    if (aligned) {
+      req.addr = next[k];
+      next[k] = (next[k] + kBlockBytes) % kMemBytes;
+    }
+    issued[k]++;
+    return true;
+  };
+  while (((issued[kDma] < kBlocks || issued[kDmaFill] < kBlocks) && !bench.stalled) || bench.any_presenting()) {
+    uint64_t before[kRequesters];
+    for (int k = 0; k < kRequesters; k++) {
+      before[k] = bench.stats.accepted[k];
+    }
+    bench.step();
+    for (int k : {kDma, kDmaFill}) {
+      if (bench.stats.accepted[k] != before[k]) {
+        if (before[k] == 0) {
+          first[k] = bench.cycle;
+        }
+        last[k] = bench.cycle;
+      }
+    }
+  }
+  bench.drain();
+  bench.check_memory();
+  const double reads = static_cast<double>(last[kDma] - first[kDma]) / (kBlocks - 1);
+  const double writes = static_cast<double>(last[kDmaFill] - first[kDmaFill]) / (kBlocks - 1);
+  std::printf("  %s: %.3f cycles per read block, %.3f cycles per write block\n",
+              aligned ? "64-byte aligned streams" : "random offsets", reads, writes);
+  // An error or a failed assertion makes the rate fail the test
+  const bool clean = bench.stats.errors == 0 && bench.assertion_errors() == 0;
+  if (!clean) {
+    std::printf("  errors: %s\n", bench.stats.first_error.c_str());
+  }
+  return std::max(reads, writes) + (clean ? 0.0 : 1000.0);
+}
+
+void test_dma_both_rate() {
+  std::printf("test ldm_dma_both_rate: DMA block reads and block writes on their two ports at once\n");
+  Bench bench;
+  const int assertions = bench.assertion_errors();
+  const double aligned = dma_both_rate(31, true);
+  const double random = dma_both_rate(37, false);
+  std::printf("  largest %.3f cycles per block aligned, %.3f at random offsets\n", aligned, random);
+  verdict("ldm_dma_both_rate", bench, assertions, aligned <= 1.05,
+          "aligned streams at " + std::to_string(aligned) + " cycles per block");
+}
+
 void test_ingress_stream() {
   std::printf("test ldm_ingress_stream: a ring write every cycle beside window traffic\n");
   Bench bench;
@@ -1497,7 +1564,8 @@ int main(int argc, char** argv) {
     test_stream_rate(kCcu, "ldm_crc_stream_rate");
     test_stream_rate(kLsu, "ldm_lsu_stream_rate");
     test_stream_rate(kDma, "ldm_dma_read_stream_rate");
-    test_stream_rate(kDma, "ldm_dma_write_stream_rate", true);
+    test_stream_rate(kDmaFill, "ldm_dma_write_stream_rate", true);
+    test_dma_both_rate();
   }
   if (want("ingress")) {
     test_ingress_stream();
