@@ -237,7 +237,7 @@ DMA testbench
    * - largest number of reads outstanding
      - 32
 
-The window takes one DMA block per cycle on each port (``make test-ldm``, ``ldm_dma_read_stream_rate`` and ``ldm_dma_write_stream_rate``: 1.000 cycles per block each), and both ports at once (``ldm_dma_both_rate``: 1.000 cycles per block on each port for 64-byte aligned streams, and 1.268 cycles per read block and 1.369 per write block at random offsets). Two blocks fit in the 32 sub-banks in one cycle only when their words fall in different sub-banks, so a block read and a block write at the same time reach one beat per cycle each when their data memory addresses are 64-byte aligned, and lose cycles to sub-bank conflicts otherwise.
+The window takes one DMA block per cycle on each port (``make test-ldm``, ``ldm_dma_read_stream_rate`` and ``ldm_dma_write_stream_rate``: 1.000 cycles per block each), and both ports at once (``ldm_dma_both_rate``: 1.000 cycles per block on each port for 64-byte aligned streams, and 1.268 cycles per read block and 1.369 per write block at random offsets). Two blocks fit in the 32 sub-banks in one cycle only when their words fall in different sub-banks, so a block read and a block write at the same time reach one beat per cycle each when their data memory addresses are 64-byte aligned, and lose cycles to sub-bank conflicts otherwise. In the whole build (``make test-top``, ``dma_rate_both``) a 32 KB block read and a 32 KB block write at the same time, with 64-byte aligned data memory addresses and a memory that is always ready, moved 0.886 read beats and 0.988 write beats per cycle. The read beats arrive interleaved across IDs, so the data memory writes of the read path fall on either half of the sub-banks and collide with the reads of the write path.
 
 Faults
 ------
