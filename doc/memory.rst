@@ -320,4 +320,4 @@ Known limits
 
 * Writes of several lanes to one word take one cycle each, because they are not merged before the window. Inserts of several lanes into one word with partly covered bytes take three cycles each.
 * A merge keeps its whole sub-bank for three cycles, also from younger accesses to other words in it, because the grant loop compares no addresses.
-* The return network holds a 32-word buffer per slot and a 32-to-1 word multiplexer per lane of the load-store slots. Its area has not been measured by synthesis. A synthesis of ``bmt_ldm`` alone at the slow corner with 64 KB, run by hand with the settings of the synthesis script and not by a make target, met the 2,500 ps clock on every register-to-register path with 240 ps to spare (the grant loop, from the merge bits to the RAM request flops) and missed it by 68 ps on paths from the request inputs into the slot flops. The constraints give those inputs 750 ps of input delay, while in the core the requests come from flops.
+* The return network holds a 32-word buffer per slot and a 32-to-1 word multiplexer per lane of the load-store slots. Its area has not been measured by synthesis. A synthesis of ``bmt_ldm`` alone at the slow corner with 64 KB, run by hand with the settings of the synthesis script and not by a make target, met the 2,500 ps clock on every register-to-register path with 240 ps to spare (the grant loop, from the merge bits to the RAM request flops) and missed it by 68 ps on paths from the request inputs into the slot flops. The constraints give those inputs 750 ps of input delay, while in the core the requests come from flops. In the synthesis of the whole inline build with 256 KB (``make synth-inline``) the worst path into the data memory, which ends in the window's age matrix, has 274 ps to spare.
