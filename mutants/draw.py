@@ -22,6 +22,7 @@ UNITS = {
     "host": ("rtl/host/host.f", "test-top"),
     "dma": ("rtl/dma/dma.f", "test-dma"),
     "pkt": ("rtl/pkt/pkt.f", "test-pkt"),
+    "job": ("rtl/job/job.f", "test-job"),
 }
 
 # Fixed operator list, tried in this order on each drawn line
