@@ -83,6 +83,9 @@ constexpr int kDecErr = 3;
 int failures = 0;
 std::string name_suffix;
 
+// Thrown when a test runs past its cycle limit, which ends the test
+struct CycleLimit {};
+
 uint32_t crc32_of(const uint8_t* data, size_t len) {
   return static_cast<uint32_t>(crc32(0L, data, static_cast<uInt>(len)));
 }
@@ -436,7 +439,16 @@ class Bench {
   // Called once a cycle, outside register accesses, to run the program and the host
   std::function<void()> on_cycle;
 
+  // A livelock keeps memory traffic going, so the quiet-cycle watchdog never fires
+  void set_cycle_limit(uint64_t cycles) { cycle_limit_ = cycles; }
+
   void step() {
+    if (cycle_limit_ != 0 && cycle_ >= cycle_limit_) {
+      error("cycle limit of %llu cycles reached", static_cast<unsigned long long>(cycle_limit_));
+      diagnose();
+      cycle_limit_ = 0;
+      throw CycleLimit{};
+    }
     if (on_cycle && !in_hook_) {
       in_hook_ = true;
       on_cycle();
@@ -532,6 +544,7 @@ class Bench {
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vbmt_job_dma> dut_;
   uint64_t cycle_ = 0;
+  uint64_t cycle_limit_ = 0;
   uint64_t up_cycle_ = 0;
   uint64_t progress_ = 0;
   int errors_ = 0;
@@ -1174,6 +1187,7 @@ class Program {
   bool vary_results = true;   // end kinds, offsets, FCS and staged metadata
   bool reverse_batches = false;
   int max_batch = 16;
+  bool hold_results = false;  // keep checked frames without sending their results
   std::function<void(Job&)> on_frame;
 
   void tick() {
@@ -1184,7 +1198,7 @@ class Program {
       poll_status();
       return;
     }
-    if (!ready_.empty()) {
+    if (!ready_.empty() && !hold_results) {
       send_batch();
       return;
     }
@@ -1192,6 +1206,7 @@ class Program {
   }
 
   bool idle() const { return waiting_.empty() && ready_.empty() && b_.commands_idle(); }
+  size_t held() const { return ready_.size(); }
   void reset() {
     waiting_.clear();
     ready_.clear();
@@ -1791,26 +1806,61 @@ void test_rst_n(Bench& b, Program& p) {
   expect_quiet(b, 0);
 }
 
+// JOB_STATUS.BUSY while the program holds the results of jobs, and once they complete
+void test_busy(Bench& b, Program& p) {
+  p.vary_results = false;
+  p.hold_results = true;
+  b.setup_rings(3, 3);
+  for (int k = 0; k < 3; k++) {
+    b.add_job(random_len(b.rng(), 60, 700), 1024);
+  }
+  b.submit(3);
+  b.run_until([&] { return p.held() == 3; }, 50000, "three frames checked");
+
+  // Let every read and ring write finish, so only the held jobs are in flight
+  b.idle(2000);
+  if (b.completions != 0) {
+    b.error("%d completions posted before any result was sent", b.completions);
+  }
+  for (int read = 0; read < 4; read++) {
+    if (!(b.reg_read(BMT_REG_JOB_STATUS) & BMT_JOB_STATUS_BUSY)) {
+      b.error("JOB_STATUS.BUSY clear with three jobs waiting for their results");
+      break;
+    }
+    b.idle(100);
+  }
+
+  // Send the results, then BUSY clears once every completion is posted
+  p.hold_results = false;
+  run_jobs(b, 50000, "three held jobs");
+  b.run_until([&] { return !(b.reg_read(BMT_REG_JOB_STATUS) & BMT_JOB_STATUS_BUSY); }, 1000,
+              "JOB_STATUS.BUSY clear after the last completion");
+  expect_quiet(b, 0);
+}
+
 struct TestCase {
   const char* name;
   TestBody body;
+  uint64_t cycle_limit;
 };
 
+// A test fails once it runs past its cycle limit, the sum of the limits of its waits
 const TestCase kTests[] = {
-    {"job_basic", test_basic},
-    {"job_random", test_random},
-    {"job_stress", test_stress},
-    {"job_rate_128", test_rate_128},
-    {"job_rate_1500", test_rate_1500},
-    {"job_malformed", test_malformed},
-    {"job_desc_error", test_desc_error},
-    {"job_read_error", test_read_error},
-    {"job_write_error", test_write_error},
-    {"job_cq_full", test_cq_full},
-    {"job_cq_write_error", test_cq_write_error},
-    {"job_prod_in_flight", test_prod_in_flight},
-    {"job_core_reset", test_core_reset},
-    {"job_rst_n", test_rst_n},
+    {"job_basic", test_basic, 100000},
+    {"job_random", test_random, 2000000},
+    {"job_stress", test_stress, 4000000},
+    {"job_rate_128", test_rate_128, 4000000},
+    {"job_rate_1500", test_rate_1500, 4000000},
+    {"job_malformed", test_malformed, 200000},
+    {"job_desc_error", test_desc_error, 400000},
+    {"job_read_error", test_read_error, 300000},
+    {"job_write_error", test_write_error, 300000},
+    {"job_cq_full", test_cq_full, 300000},
+    {"job_cq_write_error", test_cq_write_error, 100000},
+    {"job_prod_in_flight", test_prod_in_flight, 400000},
+    {"job_core_reset", test_core_reset, 1200000},
+    {"job_rst_n", test_rst_n, 1200000},
+    {"job_busy", test_busy, 100000},
 };
 
 }  // namespace
@@ -1838,8 +1888,14 @@ int main(int argc, char** argv) {
       program.tick();
       bench.host_tick();
     };
-    test.body(bench, program);
+    bench.set_cycle_limit(test.cycle_limit);
+    try {
+      test.body(bench, program);
+    } catch (const CycleLimit&) {
+      std::printf("  stopped at the cycle limit\n");
+    }
     bench.on_cycle = nullptr;
+    bench.set_cycle_limit(0);
     if (bench.errors() == 0) {
       std::printf("  %llu cycles, %d completions\nPASS %s\n", static_cast<unsigned long long>(bench.cycle()),
                   bench.completions, name.c_str());
