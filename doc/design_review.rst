@@ -41,7 +41,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A reset of the block alone in mid-traffic lets the upstream's frame tail, an open AXI burst or old read responses be taken as new.
      - high
      - A core reset behind the host port, and trackers on ``rst_n`` for ingress, egress and the memory master.
-     - core reset and block reset in mid-program and mid-burst: ``make test-top`` (``core_reset``, ``block_reset``); packet port trackers: ``make test-pkt`` (``pkt_core_reset``, ``pkt_block_reset``); forwarding through a core reset and then ``rst_n`` in mid-traffic, with a register read, an ingress beat and egress ready in the first cycle after each: ``make test-fwd`` (``fwd_resets``); memory master drain: ``make test-dma`` (``dma_core_reset_traffic``, ``dma_rst_n_traffic``)
+     - core reset and block reset in mid-program and mid-burst: ``make test-top`` (``core_reset``, ``block_reset``); packet port trackers: ``make test-pkt`` (``pkt_core_reset``, ``pkt_block_reset``); forwarding through a core reset and then ``rst_n`` in mid-traffic, with a register read, an ingress beat and egress ready in the first cycle after each: ``make test-fwd`` (``fwd_resets``); memory master drain: ``make test-dma`` (``dma_core_reset_traffic``, ``dma_rst_n_traffic``); memory master in the whole build: ``make test-top`` (``dma_resets``: a core reset with bursts open, RUN in the first cycle after it and a request during the drain, then ``rst_n`` with bursts open and the memory slave reset with it); job DMA: ``make test-job`` (``job_core_reset``, ``job_rst_n``, each followed by a transfer in the first cycle after it) and ``make test-top-lookaside`` (``job_host``: core reset and ``rst_n`` with jobs in flight)
    * - DR-07
      - Back-to-back 128-byte frames at line rate with a copied header need more data memory accesses than 4.74 cycles allow.
      - high

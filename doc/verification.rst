@@ -177,7 +177,7 @@ Data memory is compared in the regions that ``;! check`` names. At the end of ev
      - ``test-top``
      - one 16-lane table read with the ``fast`` profile; prints the cycles from the first lane request to the last, and to the last beat, and requires 16 cycles at most
 
-Every program with a DMA opcode prints the slave's counts, among them the largest number of reads outstanding. With ``make test-top`` the block transfers move 1.000 read and 1.000 write beats per cycle each alone (``dma_rate``) and 0.513 each at the same time (``dma_rate_both``, a known issue, because the DMA has one data memory port), the 16 lane requests of a table read take 16 cycles and its last beat arrives 55 cycles after its first request with a 24-cycle memory (``dma_table_span``), and ``random_dma_3``, ``random_dma_6`` and ``random_dma_9`` reach 32 reads outstanding. The model's DMA instructions, faults, statuses and reset are checked in ``test-model`` (``dma_block_commands``, ``dma_error_responses``, ``dma_table_lanes``, ``dma_faults``).
+Every program with a DMA opcode prints the slave's counts, among them the largest number of reads outstanding. With ``make test-top`` the block transfers move 1.000 read and 1.000 write beats per cycle each alone (``dma_rate``) and 0.890 read and 0.988 write beats per cycle at the same time (``dma_rate_both``, a known issue: the read path's writes of interleaved beats and the write path's reads meet on sub-banks), the 16 lane requests of a table read take 16 cycles and its last beat arrives 55 cycles after its first request with a 24-cycle memory (``dma_table_span``), and ``random_dma_3``, ``random_dma_6`` and ``random_dma_9`` reach 32 reads outstanding. The model's DMA instructions, faults, statuses and reset are checked in ``test-model`` (``dma_block_commands``, ``dma_error_responses``, ``dma_table_lanes``, ``dma_faults``).
 
 Packet port
 -----------
