@@ -1,10 +1,10 @@
 -- Ingress ring protocol
 
--- The ring is a few words long and frames are one or two words, which is the
+-- The ring is four words long and frames are one or two words, which is the
 -- smallest size at which a frame's space, the program's accesses, the CRC
--- reader, egress and release all meet on one word. Each boolean constant
--- selects one ring rule of the specification; the make target also runs the
--- model with each rule switched off and expects a counterexample.
+-- reader, the DMA, egress and release all meet on one word. Each boolean
+-- constant selects one ring rule of the specification, and the make target
+-- also runs the model with each rule switched off.
 
 const
   RING: 4;
@@ -13,19 +13,24 @@ const
   BATCH: 2;
   WINDOW: 3;
   LSU_DEPTH: 2;
-  SEQ_MOD: 8;
+  SEQ_MOD: 16;
+  HOLD_LAG: 5;
   START_FULL: true;
   RELEASE_ALL: true;
   LSU_WAITS: true;
   ENGINE_AGE: true;
+  PERFORM_CRC: true;
+  DMA_DRAIN: true;
+  RING_HOLD: true;
 
 type
   word_t: 0..RING-1;
   fid_t: 0..NUM_FID-1;
   len_t: 0..MAX_LEN;
   seq_t: 0..SEQ_MOD-1;
-  kind_t: enum { STORE, CRC_READ, EGRESS_READ };
-  phase_t: enum { TAKE, WAIT_CRC, SEND };
+  lag_t: 0..SEQ_MOD-1;
+  kind_t: enum { STORE, CRC_READ, EGRESS_READ, DMA_READ };
+  phase_t: enum { TAKE, SEND };
   tx_t: enum { TX_NONE, TX_SEND, TX_DROP };
 
   word_state_t: record
@@ -48,16 +53,25 @@ type
     egress_done: boolean;
   end;
 
+  -- Seq is the age of a store or CRC block and undefined for other reads
   access_t: record
     kind: kind_t;
     fid: fid_t;
     addr: word_t;
+    seq: seq_t;
   end;
 
   lsu_op_t: record
     fid: fid_t;
     addr: word_t;
     seq: seq_t;
+  end;
+
+  dma_cmd_t: record
+    fid: fid_t;
+    addr: word_t;
+    seq: seq_t;
+    entered: boolean;
   end;
 
 var
@@ -68,7 +82,7 @@ var
   oldest: fid_t;
   in_flight: 0..NUM_FID;
   ingress_open: boolean;
-  ingress_ptr: word_t;
+  next_start: word_t;
 
   -- Program
   phase: phase_t;
@@ -93,6 +107,10 @@ var
   egress_next: fid_t;
   egress_count: 0..NUM_FID;
 
+  -- One DMA command that copies a ring word to the host
+  dma_busy: boolean;
+  dma: dma_cmd_t;
+
 function fid_add(f: fid_t; n: 0..NUM_FID): fid_t;
 begin
   return (f + n) % NUM_FID;
@@ -108,9 +126,73 @@ begin
   return a != b & ((b + SEQ_MOD - a) % SEQ_MOD) < SEQ_MOD / 2;
 end;
 
+function seq_lag(s: seq_t): lag_t;
+begin
+  return (prog_seq + SEQ_MOD - s) % SEQ_MOD;
+end;
+
 function word_at(f: fid_t; k: len_t): word_t;
 begin
   return (frames[f].start + k) % RING;
+end;
+
+function in_flight_frame(f: fid_t): boolean;
+begin
+  return fid_dist(oldest, f) < in_flight;
+end;
+
+-- Ring state as the core sees it
+function wr_ptr(): word_t;
+var
+  f: fid_t;
+begin
+  if ingress_open then
+    f := fid_add(oldest, in_flight - 1);
+    return word_at(f, frames[f].written);
+  end;
+  return next_start;
+end;
+
+function free_end(): word_t;
+begin
+  if in_flight > 0 then
+    return frames[oldest].start;
+  end;
+  return wr_ptr();
+end;
+
+-- Hold while the next frame's start lies inside a frame not yet released
+function ring_hold(): boolean;
+var
+  f: fid_t;
+begin
+  if !RING_HOLD | ingress_open then
+    return false;
+  end;
+  for n: 0..NUM_FID-1 do
+    if n < in_flight then
+      f := fid_add(oldest, n);
+      for k: 0..MAX_LEN-1 do
+        if k < frames[f].len & word_at(f, k) = next_start then
+          return true;
+        end;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function unwritten(w: word_t): boolean;
+var
+  from: word_t;
+  upto: word_t;
+begin
+  if ring_hold() then
+    return false;
+  end;
+  from := wr_ptr();
+  upto := free_end();
+  return ((w + RING - from) % RING) < ((upto + RING - from) % RING);
 end;
 
 -- An engine block may enter the window once every older load-store access has
@@ -127,18 +209,81 @@ begin
   return true;
 end;
 
-function frame_has_pending(f: fid_t; stores_too: boolean): boolean;
+-- Perform age: any load-store or CRC access older than seq left unperformed
+function older_unperformed(seq: seq_t): boolean;
+var
+  f: fid_t;
 begin
-  for i: 0..WINDOW-1 do
-    if i < window_count & window[i].fid = f & (stores_too | window[i].kind != STORE) then
+  for i: 0..LSU_DEPTH-1 do
+    if i < lsu_count & RELEASE_ALL & seq_older(lsu_q[i].seq, seq) then
       return true;
     end;
   end;
-  if stores_too then
-    for i: 0..LSU_DEPTH-1 do
-      if i < lsu_count & lsu_q[i].fid = f then
-        return true;
+  for i: 0..WINDOW-1 do
+    if i < window_count then
+      if (window[i].kind = STORE & RELEASE_ALL) | (window[i].kind = CRC_READ & PERFORM_CRC) then
+        if seq_older(window[i].seq, seq) then
+          return true;
+        end;
       end;
+    end;
+  end;
+  if PERFORM_CRC then
+    for n: 0..NUM_FID-1 do
+      if n < crc_count then
+        f := fid_add(crc_next, n);
+        if (n > 0 | crc_word < frames[f].len) & seq_older(frames[f].crc_seq, seq) then
+          return true;
+        end;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function max_lag(lag: lag_t; s: seq_t): lag_t;
+begin
+  if seq_lag(s) > lag then
+    return seq_lag(s);
+  end;
+  return lag;
+end;
+
+-- Largest lag of an age the core or the port still holds
+function oldest_lag(): lag_t;
+var
+  lag: lag_t;
+begin
+  lag := 0;
+  for i: 0..LSU_DEPTH-1 do
+    if i < lsu_count then
+      lag := max_lag(lag, lsu_q[i].seq);
+    end;
+  end;
+  for i: 0..WINDOW-1 do
+    if i < window_count & (window[i].kind = STORE | window[i].kind = CRC_READ) then
+      lag := max_lag(lag, window[i].seq);
+    end;
+  end;
+  for n: 0..NUM_FID-1 do
+    if n < crc_count then
+      lag := max_lag(lag, frames[fid_add(crc_next, n)].crc_seq);
+    end;
+    if n < in_flight & frames[fid_add(oldest, n)].tx != TX_NONE then
+      lag := max_lag(lag, frames[fid_add(oldest, n)].tx_seq);
+    end;
+  end;
+  if dma_busy then
+    lag := max_lag(lag, dma.seq);
+  end;
+  return lag;
+end;
+
+function frame_has_pending(f: fid_t; kind: kind_t): boolean;
+begin
+  for i: 0..WINDOW-1 do
+    if i < window_count & window[i].fid = f & window[i].kind = kind then
+      return true;
     end;
   end;
   return false;
@@ -159,11 +304,16 @@ begin
   return n;
 end;
 
-procedure window_push(kind: kind_t; f: fid_t; addr: word_t);
+procedure window_push(kind: kind_t; f: fid_t; addr: word_t; seq: seq_t);
 begin
   window[window_count].kind := kind;
   window[window_count].fid := f;
   window[window_count].addr := addr;
+  if kind = STORE | kind = CRC_READ then
+    window[window_count].seq := seq;
+  else
+    undefine window[window_count].seq;
+  end;
   window_count := window_count + 1;
 end;
 
@@ -176,6 +326,69 @@ begin
   end;
   window_count := window_count - 1;
   undefine window[window_count];
+end;
+
+procedure lsu_push(f: fid_t; addr: word_t);
+begin
+  lsu_q[lsu_count].fid := f;
+  lsu_q[lsu_count].addr := addr;
+  lsu_q[lsu_count].seq := prog_seq;
+  lsu_count := lsu_count + 1;
+  prog_seq := (prog_seq + 1) % SEQ_MOD;
+end;
+
+-- Rebase every age on the oldest one still held, so that equal orders give equal states
+procedure rebase();
+var
+  base: seq_t;
+  f: fid_t;
+begin
+  base := (prog_seq + SEQ_MOD - oldest_lag()) % SEQ_MOD;
+  prog_seq := (prog_seq + SEQ_MOD - base) % SEQ_MOD;
+  for i: 0..LSU_DEPTH-1 do
+    if i < lsu_count then
+      lsu_q[i].seq := (lsu_q[i].seq + SEQ_MOD - base) % SEQ_MOD;
+    end;
+  end;
+  for i: 0..WINDOW-1 do
+    if i < window_count & (window[i].kind = STORE | window[i].kind = CRC_READ) then
+      window[i].seq := (window[i].seq + SEQ_MOD - base) % SEQ_MOD;
+    end;
+  end;
+  for n: 0..NUM_FID-1 do
+    if n < crc_count then
+      f := fid_add(crc_next, n);
+      frames[f].crc_seq := (frames[f].crc_seq + SEQ_MOD - base) % SEQ_MOD;
+    end;
+  end;
+  for n: 0..NUM_FID-1 do
+    if n < in_flight then
+      f := fid_add(oldest, n);
+      if !isundefined(frames[f].tx_seq) then
+        frames[f].tx_seq := (frames[f].tx_seq + SEQ_MOD - base) % SEQ_MOD;
+      end;
+    end;
+  end;
+  if dma_busy then
+    dma.seq := (dma.seq + SEQ_MOD - base) % SEQ_MOD;
+  end;
+end;
+
+-- Complete the oldest CRC command once its last block is performed
+procedure crc_complete();
+var
+  f: fid_t;
+begin
+  if crc_count > 0 then
+    f := crc_next;
+    if crc_word = frames[f].len & !frame_has_pending(f, CRC_READ) then
+      frames[f].crc_done := true;
+      undefine frames[f].crc_seq;
+      crc_next := fid_add(crc_next, 1);
+      crc_count := crc_count - 1;
+      crc_word := 0;
+    end;
+  end;
 end;
 
 startstate "reset"
@@ -192,7 +405,7 @@ begin
   oldest := 0;
   in_flight := 0;
   ingress_open := false;
-  ingress_ptr := 0;
+  next_start := 0;
   phase := TAKE;
   prog_next := 0;
   batch_base := 0;
@@ -208,6 +421,21 @@ begin
   crc_word := 0;
   egress_next := 0;
   egress_count := 0;
+  dma_busy := false;
+  undefine dma;
+end;
+
+-- Place the next frame after tlast, back at the ring base plus its skew when a largest frame would not fit
+procedure place_next(f: fid_t);
+var
+  frame_end: word_t;
+begin
+  frame_end := (frames[f].start + frames[f].len) % RING;
+  if RING - frame_end < MAX_LEN then
+    next_start := fid_add(f, 1) % 2;
+  else
+    next_start := frame_end;
+  end;
 end;
 
 -- Ingress: first beat of a new frame
@@ -216,17 +444,11 @@ ruleset len: 1..MAX_LEN do
     !ingress_open & in_flight < NUM_FID - 1
   ==>
   var
-    start: word_t;
     f: fid_t;
   begin
-    if RING - ingress_ptr < MAX_LEN then
-      start := 0;
-    else
-      start := ingress_ptr;
-    end;
-    if (START_FULL & free_from(start) >= MAX_LEN) | (!START_FULL & free_from(start) >= 1) then
+    if (START_FULL & free_from(next_start) >= MAX_LEN) | (!START_FULL & free_from(next_start) >= 1) then
       f := fid_add(oldest, in_flight);
-      frames[f].start := start;
+      frames[f].start := next_start;
       frames[f].len := len;
       frames[f].written := 1;
       frames[f].last := (len = 1);
@@ -236,15 +458,15 @@ ruleset len: 1..MAX_LEN do
       undefine frames[f].tx_seq;
       frames[f].egress_read := 0;
       frames[f].egress_done := false;
-      assert !mem[start].busy "ingress overwrites an unreleased word";
-      mem[start].busy := true;
-      mem[start].written := true;
-      mem[start].owner := f;
-      mem[start].stored := false;
+      assert !mem[next_start].busy "ingress overwrites an unreleased word";
+      mem[next_start].busy := true;
+      mem[next_start].written := true;
+      mem[next_start].owner := f;
+      mem[next_start].stored := false;
       in_flight := in_flight + 1;
       ingress_open := (len > 1);
       if len = 1 then
-        ingress_ptr := (start + 1) % RING;
+        place_next(f);
       end;
     end;
   end;
@@ -269,33 +491,41 @@ begin
     if frames[f].written = frames[f].len then
       frames[f].last := true;
       ingress_open := false;
-      ingress_ptr := (frames[f].start + frames[f].len) % RING;
+      place_next(f);
     end;
   end;
 end;
 
--- Program: take the next visible frame, rewrite one of its words, start its CRC
-ruleset k: 0..MAX_LEN-1 do
+-- Program: take the next visible frame, store to one of its words, start its CRC,
+-- and copy its header to the host when the DMA is free
+ruleset k: 0..MAX_LEN-1; copy: boolean do
 rule "program takes a frame"
-  phase = TAKE & fid_dist(oldest, prog_next) < in_flight & lsu_count < LSU_DEPTH
+  phase = TAKE & in_flight_frame(prog_next) & lsu_count < LSU_DEPTH & oldest_lag() < HOLD_LAG
 ==>
 begin
-  if k < frames[prog_next].len then
-  if batch_count = 0 then
-    batch_base := prog_next;
-  end;
-  lsu_q[lsu_count].fid := prog_next;
-  lsu_q[lsu_count].addr := word_at(prog_next, k);
-  lsu_q[lsu_count].seq := prog_seq;
-  lsu_count := lsu_count + 1;
-  frames[prog_next].crc_seq := (prog_seq + 1) % SEQ_MOD;
-  prog_seq := (prog_seq + 2) % SEQ_MOD;
-  crc_count := crc_count + 1;
-  prog_next := fid_add(prog_next, 1);
-  batch_count := batch_count + 1;
-  if batch_count = BATCH then
-    phase := WAIT_CRC;
-  end;
+  if k < frames[prog_next].len & (!copy | !dma_busy) then
+    if batch_count = 0 then
+      batch_base := prog_next;
+    end;
+    lsu_push(prog_next, word_at(prog_next, k));
+    frames[prog_next].crc_seq := prog_seq;
+    prog_seq := (prog_seq + 1) % SEQ_MOD;
+    crc_count := crc_count + 1;
+    if copy then
+      dma_busy := true;
+      dma.fid := prog_next;
+      dma.addr := frames[prog_next].start;
+      dma.seq := prog_seq;
+      dma.entered := false;
+      prog_seq := (prog_seq + 1) % SEQ_MOD;
+    end;
+    prog_next := fid_add(prog_next, 1);
+    batch_count := batch_count + 1;
+    if batch_count = BATCH then
+      phase := SEND;
+      batch_size := batch_count;
+      batch_count := 0;
+    end;
   end;
 end;
 end;
@@ -305,55 +535,36 @@ rule "program closes a partial batch"
   phase = TAKE & batch_count > 0
 ==>
 begin
-  phase := WAIT_CRC;
+  phase := SEND;
+  batch_size := batch_count;
+  batch_count := 0;
 end;
 
--- Program: read every CRC result of the batch before sending
-rule "program reads the CRC results"
-  phase = WAIT_CRC
-==>
-var
-  ready: boolean;
-begin
-  ready := true;
-  for k: 0..BATCH-1 do
-    if k < batch_count & !frames[fid_add(batch_base, k)].crc_done then
-      ready := false;
-    end;
-  end;
-  if ready then
-    phase := SEND;
-    batch_size := batch_count;
-    batch_count := 0;
-  end;
-end;
-
--- Program: rewrite the header, then send or drop the frame
+-- Program: rewrite the header, then send the frame once its CRC is read, or drop it
 ruleset send: boolean do
   rule "program queues a tx descriptor"
-    phase = SEND & lsu_count < LSU_DEPTH
+    phase = SEND & lsu_count < LSU_DEPTH & oldest_lag() < HOLD_LAG
   ==>
   var
     f: fid_t;
   begin
     f := fid_add(batch_base, batch_count);
-    lsu_q[lsu_count].fid := f;
-    lsu_q[lsu_count].addr := frames[f].start;
-    lsu_q[lsu_count].seq := prog_seq;
-    lsu_count := lsu_count + 1;
-    prog_seq := (prog_seq + 1) % SEQ_MOD;
-    if send then
-      frames[f].tx := TX_SEND;
-    else
-      frames[f].tx := TX_DROP;
-    end;
-    frames[f].tx_seq := prog_seq;
-    prog_seq := (prog_seq + 1) % SEQ_MOD;
-    egress_count := egress_count + 1;
-    batch_count := batch_count + 1;
-    if batch_count = batch_size then
-      phase := TAKE;
-      batch_count := 0;
+    if !send | frames[f].crc_done then
+      lsu_push(f, frames[f].start);
+      if send then
+        frames[f].tx := TX_SEND;
+      else
+        frames[f].tx := TX_DROP;
+      end;
+      frames[f].tx_seq := prog_seq;
+      prog_seq := (prog_seq + 1) % SEQ_MOD;
+      egress_count := egress_count + 1;
+      batch_count := batch_count + 1;
+      if batch_count = batch_size then
+        phase := TAKE;
+        batch_count := 0;
+        batch_size := 0;
+      end;
     end;
   end;
 end;
@@ -362,14 +573,9 @@ end;
 rule "load-store access enters the window"
   lsu_count > 0 & window_count < WINDOW
 ==>
-var
-  f: fid_t;
-  w: word_t;
 begin
-  f := lsu_q[0].fid;
-  w := lsu_q[0].addr;
-  if mem[w].written | !LSU_WAITS then
-    window_push(STORE, f, w);
+  if !unwritten(lsu_q[0].addr) | !LSU_WAITS then
+    window_push(STORE, lsu_q[0].fid, lsu_q[0].addr, lsu_q[0].seq);
     for i: 0..LSU_DEPTH-2 do
       if i + 1 < lsu_count then
         lsu_q[i] := lsu_q[i + 1];
@@ -389,25 +595,23 @@ var
   w: word_t;
 begin
   f := crc_next;
-  if crc_word < frames[f].written & older_lsu_entered(frames[f].crc_seq) then
+  if crc_word < frames[f].len then
     w := word_at(f, crc_word);
-    window_push(CRC_READ, f, w);
-    crc_word := crc_word + 1;
+    if !unwritten(w) & older_lsu_entered(frames[f].crc_seq) then
+      window_push(CRC_READ, f, w, frames[f].crc_seq);
+      crc_word := crc_word + 1;
+    end;
   end;
 end;
 
-rule "CRC command completes"
-  crc_count > 0
+-- DMA: reads its source once older stores have entered the window
+rule "DMA read enters the window"
+  dma_busy & !dma.entered & window_count < WINDOW
 ==>
-var
-  f: fid_t;
 begin
-  f := crc_next;
-  if frames[f].last & crc_word = frames[f].len & !frame_has_pending(f, false) then
-    frames[f].crc_done := true;
-    crc_next := fid_add(crc_next, 1);
-    crc_count := crc_count - 1;
-    crc_word := 0;
+  if older_lsu_entered(dma.seq) then
+    window_push(DMA_READ, dma.fid, dma.addr, dma.seq);
+    dma.entered := true;
   end;
 end;
 
@@ -420,7 +624,7 @@ var
 begin
   f := egress_next;
   if frames[f].tx = TX_SEND & frames[f].egress_read < frames[f].written & older_lsu_entered(frames[f].tx_seq) then
-    window_push(EGRESS_READ, f, word_at(f, frames[f].egress_read));
+    window_push(EGRESS_READ, f, word_at(f, frames[f].egress_read), 0);
     frames[f].egress_read := frames[f].egress_read + 1;
   end;
 end;
@@ -432,7 +636,7 @@ var
   f: fid_t;
 begin
   f := egress_next;
-  if frames[f].tx = TX_DROP | (frames[f].last & frames[f].egress_read = frames[f].len & !frame_has_pending(f, false)) then
+  if frames[f].tx = TX_DROP | (frames[f].last & frames[f].egress_read = frames[f].len & !frame_has_pending(f, EGRESS_READ)) then
     frames[f].egress_done := true;
     egress_next := fid_add(egress_next, 1);
     egress_count := egress_count - 1;
@@ -463,17 +667,25 @@ ruleset slot: 0..WINDOW-1 do
       if a.kind = EGRESS_READ & a.addr = frames[a.fid].start then
         assert mem[a.addr].stored "egress sends a header before its rewrite";
       end;
+      if a.kind = DMA_READ then
+        dma_busy := false;
+        undefine dma;
+      end;
       window_remove(slot);
+      if a.kind = CRC_READ then
+        crc_complete();
+      end;
+      rebase();
     end;
   end;
 end;
 
--- Release the oldest frame in frame order
+-- Release the oldest frame once its descriptor is done and no older access or DMA command is left
 rule "release the oldest frame"
-  in_flight > 0 & frames[oldest].egress_done
+  in_flight > 0 & frames[oldest].egress_done & frames[oldest].last
 ==>
 begin
-  if !frame_has_pending(oldest, RELEASE_ALL) then
+  if !older_unperformed(frames[oldest].tx_seq) & !(DMA_DRAIN & dma_busy) then
     for k: 0..MAX_LEN-1 do
       if k < frames[oldest].len then
         mem[word_at(oldest, k)].busy := false;
@@ -482,9 +694,17 @@ begin
         mem[word_at(oldest, k)].owner := 0;
       end;
     end;
-    undefine frames[oldest];
+    if fid_dist(crc_next, oldest) < crc_count then
+      undefine frames[oldest].tx;
+      undefine frames[oldest].tx_seq;
+      undefine frames[oldest].egress_read;
+      undefine frames[oldest].egress_done;
+    else
+      undefine frames[oldest];
+    end;
     oldest := fid_add(oldest, 1);
     in_flight := in_flight - 1;
+    rebase();
   end;
 end;
 
@@ -493,3 +713,6 @@ invariant "in-flight frames fit the ring"
 
 invariant "queues stay within their bounds"
   window_count <= WINDOW & lsu_count <= LSU_DEPTH;
+
+invariant "ages stay within the range of the sequence compare"
+  oldest_lag() < SEQ_MOD / 2;
