@@ -531,6 +531,10 @@ Ordering where requests meet
      - Outcome
    * - A load-store access or a CRC block and ring bytes not yet written
      - the access waits until ingress has written them; load-store accesses wait before the memory window with younger ones behind them, a CRC block waits alone
+   * - A DMA command and ring bytes not yet written
+     - not ordered: the DMA does not see the ring state and may read or write the bytes before ingress writes them, so move a frame's bytes by DMA only after ``tlast`` of the frame is taken
+   * - A DMA command in flight and a release
+     - the release waits until the command completes, whether the command is older or younger than the ``TXPUSH``
    * - ``RXPOP`` that acts in the cycle a first beat is taken
      - the frame is seen by the next ``RXPOP``
    * - A store older than a ``TXPUSH`` to bytes the descriptor sends

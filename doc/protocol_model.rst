@@ -1,35 +1,71 @@
 Ring protocol model
 ===================
 
-The ingress ring is shared by the ingress writer, the program's loads and stores, the CRC reader, egress and the release of frame space. Its ordering rules were checked with an explicit-state model (``model/ring.m``) before the packet port is built. You run it with ``make model``, which is not part of CI because it needs the Murphi compiler package and a C compiler.
+The ingress ring is shared by the ingress writer, the program's loads and stores, the CRC reader, the DMA, egress and the release of frame space. Its ordering rules are checked with an explicit-state model (``model/ring.m``) that follows the ring state, the release condition and the ring hold of the interface specification, sections Ring state for the core, Egress and Ordering where requests meet. You run it with ``make model``, which is not part of CI because it needs the Murphi compiler (rumur) and a C compiler. Set ``BUILD_DIR`` to keep its files in your own build folder.
 
 Model
 -----
 
-The ring is four words long and frames are one or two words. This is the smallest size at which a frame's space, a program access, a CRC block, an egress read and a release all meet on one word. Frame identifiers run modulo six. The program takes up to two visible frames as a batch. For each it stores to one word of the frame and starts a CRC over the whole frame, then reads every CRC result of the batch, and then rewrites the header and either sends or drops each frame. The memory window holds three accesses and performs any access that has no older access to the same word, which is how the data memory orders accesses to one address.
+The ring is four words long and frames are one or two words. This is the smallest size at which a frame's space, a program access, a CRC block, a DMA read, an egress read and a release all meet on one word. Frame identifiers run modulo six. A frame starts at the end of the one before it. When a largest frame would not fit before the end of the ring, it starts at the ring base plus a skew of one word for an odd frame number and none for an even one, so the next frame's start can lie inside a frame that is still held, as the 128-byte rounding and the skew make it do in the design. The first beat waits until a largest frame fits from the start.
 
-The model checks that every access reaches a word written by the frame it was meant for, that egress never sends a header before its rewrite, and that no state is stuck (deadlock, in the stuttering sense). With every rule in place it explores 348,034 states in under a second.
+The program takes up to two visible frames as a batch. For each it stores to one word of the frame, starts a CRC over the whole frame and, when the DMA is idle, may start a block write that copies the frame's first word to the host. It then rewrites each header and either sends the frame, once its CRC result is read, or drops it without waiting for the CRC. Every descriptor releases its own frame. The load-store queue holds two accesses and the memory window three, and the window performs any access that has no older access to the same word, which is how the data memory orders accesses to one address.
+
+The core sees the ring through the write pointer and the free end as the interface specification defines them, so a load-store access or a CRC block waits while its word lies between the two. While ingress waits to start a frame whose start lies inside a frame not yet released, the ring hold is asserted and no word counts as unwritten.
+
+Every access and command carries an age. A release takes effect once the descriptor's reads are answered, the frame's ``tlast`` is taken, no load-store access, CRC block or unread CRC command older than the ``txpush`` is left unperformed, and no DMA command is in flight. Ages run modulo 16. After every performed access and every release the model subtracts the oldest age still held from all ages, so that two states that differ only by that offset are one state. The program stops issuing while the oldest age lags five behind, which stands for the design's hold at 64 bundles.
+
+Checks and results
+------------------
+
+The model checks that every access reaches a word written by the frame it was meant for, that egress never sends a header before its rewrite, that every age lies within the range of the sequence compare, that the queues stay within their depths, and that no state is stuck (deadlock, in the stuttering sense). It does not check that a release ever takes effect while the program keeps issuing (livelock).
+
+With every rule in place the model explores 1,684,414 states and fires 11,353,300 rules in about 42 s on one thread, and the whole of ``make model``, with the seven counterexample runs and the compiles, takes about 1 min 46 s. The runs use one thread, so each reports the same counterexample every time.
 
 Rules and their counterexamples
 -------------------------------
 
-``make model`` also runs the model with each rule switched off and expects a counterexample. Each counterexample is a case for the packet port's tests.
+``make model`` also runs the model with each rule switched off and expects a counterexample. Each counterexample is a case for a top-level test (``make test-top``, and ``make test-fwd`` for ``fwd_ring_full``). The tests named for the four older rules were chosen from their descriptions, and the design cannot switch a rule off, so no test has been seen to fail without its rule.
 
 .. list-table::
    :header-rows: 1
 
    * - Rule switched off
      - Counterexample found
+     - Test
    * - A frame's first beat is accepted only when a largest frame fits from its start (``START_FULL``)
-     - A store to the second word of a frame reaches the older frame that still holds that word. With partial batches closed early the same setting also deadlocks a batch program.
-   * - Release waits for every older load-store read and write, not only for reads (``RELEASE_ALL``)
-     - A header rewrite of a dropped frame is still queued when its space is released, and lands in the next frame.
+     - A store to the second word of a frame reaches the older frame that still holds that word.
+     - ``pkt_drop`` (frame 14 waits for the space of frames 0 and 1)
+   * - The perform age covers load-store writes as well as reads (``RELEASE_ALL``)
+     - The header rewrite of a dropped frame is still in the window when its space is released, and lands in the next frame.
+     - ``pkt_drop`` (a scatter into frame 0 just ahead of its drop)
    * - A load-store access to unwritten ring bytes waits before the window (``LSU_WAITS``)
      - A store to a word that ingress has not yet written is overwritten by ingress.
+     - ``pkt_cut_through`` (stores into bytes not yet received)
    * - An engine reads only after every older load-store access has entered the window (``ENGINE_AGE``)
      - Egress sends a header before the program's rewrite of it is performed.
+     - ``pkt_cut_through`` (a header rewrite just ahead of the descriptor)
+   * - The perform age covers CRC blocks in flight and CRC commands with bytes left to read (``PERFORM_CRC``)
+     - A frame dropped ahead of its CRC is released while its CRC has not read it. The CRC then waits for ingress to write the space again, and the issue hold stops the program, which deadlocks. When the space is written first, the CRC reads the next frame.
+     - ``pkt_dr03`` (a CRC of a held frame ahead of its drop)
+   * - Release waits while the DMA has a command in flight (``DMA_DRAIN``)
+     - A DMA block write that copies a frame to the host reads it after a drop has released its space.
+     - ``pkt_dma_drain`` (new, below)
+   * - The port asserts the ring hold while the next frame's start lies inside held frames (``RING_HOLD``)
+     - Three one-word frames fill words 0 to 2 and the next frame belongs at word 1, inside a held frame. The write pointer moves there at ``tlast`` while the free end stays at word 0, so the held words 1 and 2 count as unwritten. A store to frame 1 waits for ingress, and ingress waits for frame 1's space, which deadlocks.
+     - ``pkt_drop`` and ``fwd_ring_full``
+
+The test ``pkt_dma_drain`` fills the ring with 14 frames of 9,000 bytes, so frame 14 waits for the space of frames 0 and 1. The program copies frame 0 to the host with a block write over a slow memory master profile, and drops frames 0 and 1 in the next bundles. Frame 14 arrives over frame 0 once the release takes effect, and at the end the host must hold frame 0 as received, and data memory and egress must hold frame 14.
+
+Choices made in the model
+-------------------------
+
+* The skew is applied only when a frame goes back to the ring base, because a skew on every frame would need a larger ring to leave room for a second frame.
+* A dropped frame does not wait for its CRC result, because a program that waits would hide the CRC part of the perform age.
+* The DMA reads only the first word of a frame, which is written with the first beat. The DMA does not see the ring state, so a DMA command that reads ring bytes not yet written is not ordered after ingress. The interface specification now states this in section Ordering where requests meet.
+* A CRC command completes when its last block is performed, and its age leaves the perform age when its last block has been read and performed.
+* The ring hold is taken as a function of the port's state in the same step as the pointers, which matches the rule that the pointers change in the cycle the write is presented.
 
 What the model leaves out
 -------------------------
 
-The model works on words, not bytes, so the rule that a segment ending at the frame's end less its FCS stays 4 bytes behind the write pointer is not modelled. It has no FCS, no placement skew, no error frames and no reset. The bank structure of the data memory is abstracted to per-word age order. A second, cycle-by-cycle model of the load-store queue and the window pipeline has not been written.
+The model works on words, not bytes, so the rule that a segment ending at the frame's end less its FCS stays 4 bytes behind the write pointer is not modelled. It has no FCS, no error frames, no rx queue limit and no reset. A descriptor always releases exactly its own frame, so a release through several frames, and two descriptors naming one frame, are not modelled. Loads are not modelled apart from the CRC and DMA reads, because stores exercise the same queue and window. The DMA has one command and one read, and its write to the host is not modelled. The bank structure of the data memory is abstracted to per-word age order, and the wrap of the 8-bit sequence numbers is abstracted by the rebase of ages described above. Livelock, such as a release that never finds the perform age clear while the program keeps issuing, is not checked. A cycle-by-cycle model of the load-store queue and the window pipeline has not been written.
