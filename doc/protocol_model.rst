@@ -19,7 +19,7 @@ Checks and results
 
 The model checks that every access reaches a word written by the frame it was meant for, that egress never sends a header before its rewrite, that every age lies within the range of the sequence compare, that the queues stay within their depths, and that no state is stuck (deadlock, in the stuttering sense). It does not check that a release ever takes effect while the program keeps issuing (livelock).
 
-With every rule in place the model explores 1,684,414 states and fires 11,353,300 rules in about 42 s on one thread, and the whole of ``make model``, with the seven counterexample runs and the compiles, takes about 1 min 46 s. The runs use one thread, so each reports the same counterexample every time.
+With every rule in place the model explores 1,684,414 states and fires 11,353,300 rules in 32 to 42 s on one thread, and the whole of ``make model``, with the seven counterexample runs and the compiles, took between 1 min 6 s and 1 min 46 s on a shared machine. The search order differs between runs, so a run with a rule switched off can report either of the counterexamples given below for it.
 
 Rules and their counterexamples
 -------------------------------
