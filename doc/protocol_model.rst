@@ -12,7 +12,7 @@ The program takes up to two visible frames as a batch. For each it stores to one
 
 The core sees the ring through the write pointer and the free end as the interface specification defines them, so a load-store access or a CRC block waits while its word lies between the two. While ingress waits to start a frame whose start lies inside a frame not yet released, the ring hold is asserted and no word counts as unwritten.
 
-Every access and command carries an age. A release takes effect once the descriptor's reads are answered, the frame's ``tlast`` is taken, no load-store access, CRC block or unread CRC command older than the ``txpush`` is left unperformed, and no DMA command is in flight. Ages run modulo 16. After every performed access and every release the model subtracts the oldest age still held from all ages, so that two states that differ only by that offset are one state. The program stops issuing while the oldest age lags five behind, which stands for the design's hold at 64 bundles. Five is the largest lag for which ages modulo 16 stay within the range of the compare, and it is tighter than the design's hold, because it stops a batch's descriptors while an access of its first frame is outstanding. A single run with ages modulo 32 and the hold at a lag of nine, in which a whole batch can issue behind an outstanding access, explored 5,653,414 states in 104 s on two threads and found no error. It is not part of ``make model``, because it would take most of the five minutes that the target is allowed.
+Every access and command carries an age. A release takes effect once the descriptor's reads are answered, the frame's ``tlast`` is taken, no load-store access, CRC block or unread CRC command older than the ``txpush`` is left unperformed, and no DMA command is in flight. Ages run modulo 16. After every performed access and every release the model subtracts the oldest age still held from all ages, so that two states that differ only by that offset are one state. The program stops issuing while the oldest age lags five behind, which stands for the design's hold at 64 bundles. Five is the largest lag for which ages modulo 16 stay within the range of the compare, and it is tighter than the design's hold, because it stops the second descriptor of a batch while an access of the batch's first frame is outstanding. A single run with ages modulo 32 and the hold at a lag of nine, in which a whole batch can issue behind an outstanding access, explored 5,653,414 states in 104 s on two threads and found no error. It is not part of ``make model``, because it would take most of the five minutes that the target is allowed.
 
 Checks and results
 ------------------
