@@ -1844,7 +1844,7 @@ struct TestCase {
   uint64_t cycle_limit;
 };
 
-// A test fails once it runs past its cycle limit, the sum of the limits of its waits
+// A test fails once it runs past its cycle limit, which is at least its longest wait
 const TestCase kTests[] = {
     {"job_basic", test_basic, 100000},
     {"job_random", test_random, 2000000},
