@@ -20,6 +20,7 @@ WAIVED = ROOT / "mutants" / "waived.txt"
 KNOWN = ROOT / "dv" / "known_issues.txt"
 COPY = ["Makefile", "rtl", "dv", "tools", "lint", "include", "formal", "model", "syn", "mutants"]
 TOP_PREFIX = "test-top:"
+PROOF = "proof-eqy"
 
 # Top-level results that say the check could not run, which is no kill
 NOT_RUN = ("wall-clock time-out", "could not build the program", "testbench ended with code", "testbench error:")
@@ -96,7 +97,32 @@ def judge(output, returncode):
     return "survived", f"{passes} tests passed"
 
 
+def run_proof(row, args):
+    """Runs the row's equivalence proof, which passes only when eqy proves every partition"""
+    start = time.time()
+    work = ROOT / "build" / "mutants" / f"m{row['id']}"
+    command = shlex.split(args.wrap) + [sys.executable, str(ROOT / "mutants" / "eqy" / "prove.py"), row["id"],
+                                        "--build", str(work.relative_to(ROOT)), "--timeout", str(args.timeout)]
+    print(f"mutant {row['id']}: proving equivalence with eqy", flush=True)
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    try:
+        proc = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                              timeout=args.timeout + 120)
+    except subprocess.TimeoutExpired:
+        return row, "timeout", f"wall-clock limit of {args.timeout} s", time.time() - start
+    (work / "run.log").write_text(" ".join(command) + "\n" + proc.stdout)
+    if proc.returncode == 0 and f"PASS eqy: row {row['id']} proved equivalent" in proc.stdout:
+        return row, "proved", "equivalent by eqy", time.time() - start
+    failed = [line for line in proc.stdout.splitlines() if line.startswith("FAIL ")]
+    detail = failed[-1] if failed else f"exit code {proc.returncode} without a result line"
+    return row, "not-proved", detail[:200], time.time() - start
+
+
 def run_one(row, args, survey):
+    if row["test"] == PROOF:
+        return run_proof(row, args)
     start = time.time()
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
     copy_tree(work)
@@ -186,12 +212,14 @@ def main():
                   f"{outcome} {detail} [{elapsed:.0f} s]", flush=True)
             if outcome == "killed":
                 print(f"PASS {label}", flush=True)
+            elif outcome == "proved":
+                print(f"PASS {label}: proved equivalent", flush=True)
             elif outcome == "survived" and label in waived:
                 print(f"PASS {label}: waived, {waived[label]}", flush=True)
             else:
                 print(f"FAIL {label}: {outcome}", flush=True)
                 bad += 1
-    print(f"mutants: {len(rows) - bad} of {len(rows)} rows killed or waived in {time.time() - start:.0f} s", flush=True)
+    print(f"mutants: {len(rows) - bad} of {len(rows)} rows killed, proved or waived in {time.time() - start:.0f} s", flush=True)
     return 1 if bad else 0
 
 
