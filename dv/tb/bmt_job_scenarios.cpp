@@ -2,8 +2,10 @@
 
 #include "bmt_job_scenarios.h"
 
+#include <algorithm>
 #include <iostream>
 #include <map>
+#include <memory>
 
 #include "bmt_job_beats.h"
 #include "bmt_model_job.h"
@@ -454,11 +456,126 @@ void scenario_job_forward(Testbench& tb, const Program& program) { run_job_progr
 void scenario_irq_each(Testbench& tb, const Program& program) {
   tb.block_reset();
   tb.setup(program);
+
+  // ";! irq_masked CAUSE": the cause's event comes with every enable off, and
+  // the program stops on a breakpoint (";! bp INDEX PC") before its last halt
+  auto masked = program.directive("irq_masked");
+  if (masked.empty()) {
+    tb.run();
+    tb.wait_halted();
+    const uint64_t causes = tb.reg_read(reg::kIrqStatus);
+    check_each_cause(tb, causes, "after the program");
+    tb.finish(program);
+    return;
+  }
+  const unsigned cause = static_cast<unsigned>(parse_number(masked[0]));
+  check(cause < 6, "testbench: ;! irq_masked needs a cause from 0 to 5");
+  auto point = program.directive("bp");
+  check(point.size() == 2, "testbench: ;! irq_masked needs ;! bp INDEX PC");
+  const unsigned bp_index = static_cast<unsigned>(parse_number(point[0]));
+  const uint16_t bp_pc = static_cast<uint16_t>(parse_number(point[1]));
+  tb.reg_write(bp_index ? reg::kBp1 : reg::kBp0, bp_pc | 1u << 16);
+  tb.reg_write(reg::kIrqEnable, 0);
+  uint64_t irq_cycles = 0;
+  tb.on_tick = [&] { irq_cycles += tb.out.irq ? 1 : 0; };
+
+  // Job completion: malformed jobs, which complete without reaching the program
+  std::unique_ptr<JobHost> jobs;
+  if (cause == 5) {
+    check(kLookasideBuild, "the job completion cause needs the lookaside build");
+    jobs = std::make_unique<JobHost>(tb);
+    jobs->setup(4, 3);
+    jobs->add(1, 64);
+    jobs->add(1, 200);
+    jobs->submit();
+  }
   tb.run();
-  tb.wait_halted();
-  const uint64_t causes = tb.reg_read(reg::kIrqStatus);
-  check_each_cause(tb, causes, "after the program");
+  const uint64_t value = tb.wait_halted();
+  if (jobs) jobs->expect_completions(2);
+  tb.tick(4);
+  tb.on_tick = nullptr;
+  check(irq_cycles == 0, "irq was high for " + std::to_string(irq_cycles) + " cycles with every enable off");
+  check(!tb.lockstep.last_halt && !tb.lockstep.last_fault && tb.model.pc() == bp_pc && (value & status::kBpHit),
+        "the program did not stop on the breakpoint at PC " + std::to_string(bp_pc) + " (model PC " +
+            std::to_string(tb.model.pc()) + ", STATUS " + hex(value, 2) + ")");
+
+  // Causes the model and the stop set, and none other
+  uint64_t expected = 1u << 2;
+  if (tb.model.db_c2h() != 0) expected |= 1u << 0;
+  if (tb.model.dma_error_raised()) expected |= 1u << 4;
+  if (jobs) expected |= kCauseDmaError | kCauseJobDone;
+  const uint64_t causes = tb.reg_read(reg::kIrqStatus) & 0x3F;
+  check(causes == expected, "IRQ_STATUS reads " + hex(causes, 2) + " at the breakpoint, expected " + hex(expected, 2));
+  check(causes >> cause & 1, "IRQ_STATUS " + hex(causes, 2) + " lacks cause " + std::to_string(cause));
+  check_each_cause(tb, causes, "at the breakpoint");
+
+  // Write one to the cause alone: only its bit clears, and bit 0 ignores the write
+  tb.reg_write(reg::kIrqEnable, 1ull << cause);
+  tb.reg_write(reg::kIrqStatus, 1ull << cause);
+  tb.tick(2);
+  uint64_t after = tb.reg_read(reg::kIrqStatus) & 0x3F;
+  const uint64_t left = cause == 0 ? causes : causes & ~(1ull << cause);
+  check(after == left, "IRQ_STATUS reads " + hex(after, 2) + " after writing one to bit " + std::to_string(cause) +
+                           " of " + hex(causes, 2) + ", expected " + hex(left, 2));
+  check(tb.out.irq == ((left >> cause) & 1), "irq is " + std::to_string(tb.out.irq) + " with the enable of cause " +
+                                                 std::to_string(cause) + " alone and IRQ_STATUS " + hex(after, 2));
+  if (cause == 0) {
+    tb.reg_write(reg::kDbC2h, tb.reg_read(reg::kDbC2h));
+    tb.tick(2);
+    after = tb.reg_read(reg::kIrqStatus) & 0x3F;
+    check(!(after & 1) && !tb.out.irq, "IRQ_STATUS reads " + hex(after, 2) + " and irq is " +
+                                           std::to_string(tb.out.irq) + " after clearing DB_C2H");
+  }
+  if (cause == 4) tb.model.clear_dma_error();
+  if (jobs) tb.reg_write(kJobStatus, kStickyMask);
+  tb.reg_write(reg::kIrqEnable, 0);
+  tb.reg_write(reg::kIrqStatus, 0x3E);
+
+  // Resume past the breakpoint to the last halt
+  tb.reg_write(bp_index ? reg::kBp1 : reg::kBp0, 0);
+  tb.run();
   tb.finish(program);
+}
+
+// Table DMA reads of a program and job DMA reads at once against a slow
+// memory: the reads outstanding of both never pass 32
+void scenario_job_dma_both(Testbench& tb, const Program& program) {
+  check(kLookasideBuild, "the job DMA scenario needs the lookaside build");
+  tb.block_reset();
+  tb.setup(program);
+  tb.streams.model = nullptr;
+  job_beats().clear();
+  JobHost jobs(tb);
+  jobs.setup(6, 6);
+  const unsigned count = static_cast<unsigned>(program.number("jobs", 40));
+  for (unsigned k = 0; k < count; ++k) jobs.add(0, 1024 + static_cast<uint32_t>(tb.rng.below(1024)));
+  jobs.submit();
+
+  // Give the model the job rings and packets too, which nothing writes here
+  const auto program_pages = tb.model.host_pages();
+  for (uint64_t base : tb.mem.pages()) {
+    if (std::find(program_pages.begin(), program_pages.end(), base) != program_pages.end()) continue;
+    const auto bytes = tb.mem.read(base, MemSlave::kPageBytes);
+    tb.model.write_host(base, bytes.data(), bytes.size());
+  }
+  tb.on_tick = [&] { job_beats().clear(); };
+  tb.run();
+
+  // Every job is read into the ring and stays there, since the program takes none
+  tb.wait_halted();
+  const uint64_t stop = tb.cycle() + 100000;
+  while (!tb.mem.quiet()) {
+    check(tb.cycle() < stop, "memory requests still outstanding long after the program ended: " + tb.mem.stats());
+    tb.tick();
+  }
+  tb.finish(program);
+  tb.on_tick = nullptr;
+  const MemSlave& mem = tb.mem;
+  std::cout << "  reads outstanding: at most " << mem.max_reads_outstanding << " in all, at most "
+            << mem.max_reads_outstanding_mixed << " while both the table DMA and the job DMA had reads outstanding; "
+            << mem.stats() << std::endl;
+  check(mem.max_reads_outstanding <= 32, std::to_string(mem.max_reads_outstanding) + " reads outstanding, at most 32 allowed");
+  check(mem.max_reads_outstanding_mixed > 0, "the table DMA and the job DMA never had reads outstanding at once");
 }
 
 }  // namespace bmt_tb

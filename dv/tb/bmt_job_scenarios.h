@@ -22,5 +22,7 @@ void scenario_job_program_errors(Testbench& tb, const Program& program);
 void scenario_job_forward(Testbench& tb, const Program& program);
 // A program that raises causes, then each cause with its own enable on and the others off
 void scenario_irq_each(Testbench& tb, const Program& program);
+// Table DMA reads and job DMA reads at once, with the reads outstanding of both counted
+void scenario_job_dma_both(Testbench& tb, const Program& program);
 
 }  // namespace bmt_tb

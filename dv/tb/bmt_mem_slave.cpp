@@ -424,7 +424,11 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
     ++requests;
     ++read_bursts;
     ++reads_outstanding;
+    if (shared) ++shared_reads_outstanding;
     max_reads_outstanding = std::max(max_reads_outstanding, reads_outstanding);
+    if (shared_reads_outstanding != 0 && shared_reads_outstanding != reads_outstanding) {
+      max_reads_outstanding_mixed = std::max(max_reads_outstanding_mixed, reads_outstanding);
+    }
     read_request_cycles.push_back(cycle);
     reads_.push_back(burst);
   }
@@ -452,6 +456,7 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
     if (++burst.done == burst.beats) {
       read_ids_ &= ~(1ull << burst.id);
       --reads_outstanding;
+      if (shared_ids >> burst.id & 1) --shared_reads_outstanding;
       r_burst_id_ = -1;
       reads_.erase(reads_.begin() + static_cast<long>(r_beat_.index));
     }
@@ -493,6 +498,7 @@ void MemSlave::reset() {
   responses_.clear();
   writes_outstanding_ = 0;
   reads_outstanding = 0;
+  shared_reads_outstanding = 0;
   read_ids_ = write_ids_ = 0;
   bvalid_ = rvalid_ = false;
   r_burst_id_ = -1;

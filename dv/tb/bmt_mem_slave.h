@@ -109,6 +109,8 @@ class MemSlave {
   uint64_t error_responses = 0;
   unsigned reads_outstanding = 0;
   unsigned max_reads_outstanding = 0;
+  unsigned shared_reads_outstanding = 0;      // of the shared IDs alone
+  unsigned max_reads_outstanding_mixed = 0;   // largest total while both kinds of ID have reads outstanding
   unsigned max_writes_outstanding = 0;
   uint64_t first_read_beat = 0, last_read_beat = 0;
   uint64_t first_write_beat = 0, last_write_beat = 0;

@@ -2,6 +2,8 @@
 
 #include "bmt_pkt_scenarios.h"
 
+#include "bmt_scenarios.h"
+
 #include <iostream>
 
 namespace bmt_tb {
@@ -230,6 +232,37 @@ void scenario_packet(Testbench& tb, const Program& program) {
   check(tb.streams.rx_idle(), "the program ended before ingress took every frame");
   expect_sregs(tb, program);
   expect_cut_through(tb, program);
+  report(tb);
+}
+
+// Core reset with the core halted, RUN presented in the first cycle after it,
+// so that the program's first bundle, a queue instruction, comes as early as
+// the host can start the core; frames are offered from the release on
+void scenario_packet_reset_run(Testbench& tb, const Program& program) {
+  tb.block_reset();
+  configure(tb, program);
+  auto frames = program_frames(tb, program);
+  tb.setup(program);
+
+  // Note the release and the first commit after it
+  uint64_t release = 0;
+  uint64_t first_commit = 0;
+  bool was_in_reset = false;
+  const uint64_t commits = tb.lockstep.commits;
+  tb.on_tick = [&] {
+    if (was_in_reset && !tb.lockstep.in_core_reset()) release = tb.cycle();
+    was_in_reset = tb.lockstep.in_core_reset();
+    if (first_commit == 0 && release != 0 && tb.lockstep.commits != commits) first_commit = tb.cycle();
+  };
+  core_reset_then_run(tb);
+  offer_all(tb, frames);
+  tb.finish(program);
+  tb.on_tick = nullptr;
+  check(release != 0 && first_commit != 0, "the core reset end or the first commit after it was not seen");
+  std::cout << "  core reset ended at cycle " << release << ", the first bundle committed " << first_commit - release
+            << " cycles later" << std::endl;
+  check(tb.streams.rx_idle(), "the program ended before ingress took every frame");
+  expect_sregs(tb, program);
   report(tb);
 }
 

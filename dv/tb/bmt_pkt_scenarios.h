@@ -16,5 +16,7 @@ void scenario_packet(Testbench& tb, const Program& program);
 void scenario_packet_halts(Testbench& tb, const Program& program);
 void scenario_packet_core_reset(Testbench& tb, const Program& program);
 void scenario_packet_block_reset(Testbench& tb, const Program& program);
+// Queue instructions as the first bundles after a core reset
+void scenario_packet_reset_run(Testbench& tb, const Program& program);
 
 }  // namespace bmt_tb

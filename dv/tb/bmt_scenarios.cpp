@@ -264,6 +264,42 @@ void scenario_debug(Testbench& tb, const Program& program) {
   tb.finish(program, "halt");
 }
 
+// Mask class with an index above 7 while halted: SLVERR, a read of zero, and no change
+void scenario_debug_mask_range(Testbench& tb, const Program& program) {
+  start(tb, program);
+  tb.run();
+  tb.finish(program);
+  tb.compare_debug_state();
+  unsigned refused = 0;
+  for (unsigned index : {8u, 9u, 15u, 16u, 31u}) {
+    const uint64_t value = tb.rng.next() | 1;
+    tb.reg_write(reg::kDbgSel, 2 | index << 8);
+    uint8_t resp = 0;
+    const uint64_t seen = tb.reg_read(reg::kDbgData, &resp);
+    check(resp == kRespSlvErr && seen == 0, "DBG_DATA read of mask index " + std::to_string(index) + " answered " +
+                                                std::to_string(resp) + " with " + hex(seen, 16) +
+                                                ", SLVERR with zero expected");
+    tb.reg_write(reg::kDbgData, value, 0xFF, &resp);
+    check(resp == kRespSlvErr, "DBG_DATA write of mask index " + std::to_string(index) + " answered " +
+                                   std::to_string(resp) + ", SLVERR expected");
+    const uint64_t again = tb.reg_read(reg::kDbgData, &resp);
+    check(resp == kRespSlvErr && again == 0, "DBG_DATA read of mask index " + std::to_string(index) +
+                                                 " after the refused write answered " + std::to_string(resp) +
+                                                 " with " + hex(again, 16));
+    refused += 2;
+  }
+
+  // Masks 0 to 7 still answer OKAY and are unchanged by the refused writes
+  for (unsigned index = 0; index < 8; ++index) {
+    tb.reg_write(reg::kDbgSel, 2 | index << 8);
+    uint8_t resp = 0;
+    tb.reg_read(reg::kDbgData, &resp);
+    check(resp == 0, "DBG_DATA read of mask index " + std::to_string(index) + " answered " + std::to_string(resp));
+  }
+  tb.compare_debug_state();
+  std::cout << "  " << refused << " mask accesses above index 7 answered SLVERR" << std::endl;
+}
+
 // Several halt bundles: compare the whole state at each and resume
 void scenario_halts(Testbench& tb, const Program& program) {
   start(tb, program);
@@ -736,6 +772,9 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"power_up", scenario_power_up},     {"halt_resume", scenario_halt_resume},
       {"halts", scenario_halts},           {"div_debug", scenario_div_debug},
       {"core_reset_div", scenario_core_reset_div},
+      {"debug_mask_range", scenario_debug_mask_range},
+      {"job_dma_both", scenario_job_dma_both},
+      {"packet_reset_run", scenario_packet_reset_run},
       {"dma_resets", scenario_dma_resets},
       {"job_regs", scenario_job_regs},        {"job_host", scenario_job_host},
       {"irq_each", scenario_irq_each},        {"job_program", scenario_job_program},

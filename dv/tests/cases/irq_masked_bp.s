@@ -1,0 +1,8 @@
+; Stops on a breakpoint with every interrupt enable off, then halts
+;! irq_masked 2
+;! bp 1 3
+        li r1, 1
+        li r2, 2
+        add r3, r1, r2
+        sub r4, r3, r1
+        halt
