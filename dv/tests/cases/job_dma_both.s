@@ -27,7 +27,8 @@
         vadd.32 v15, v14, v31
         vadd.32 v16, v15, v31
         vadd.32 v17, v16, v31
-; round 0
+; four rounds, each of eight reads and the waits on their tags
+        loopi 4, round_end
         vadd.32 v3, v3, v29
         dmtrd t0, r4, v3, v10
         vadd.32 v3, v3, v29
@@ -51,80 +52,5 @@
         dmwait r14, t4
         dmwait r15, t5
         dmwait r16, t6
-        dmwait r17, t7
-; round 1
-        vadd.32 v3, v3, v29
-        dmtrd t0, r4, v3, v10
-        vadd.32 v3, v3, v29
-        dmtrd t1, r4, v3, v11
-        vadd.32 v3, v3, v29
-        dmtrd t2, r4, v3, v12
-        vadd.32 v3, v3, v29
-        dmtrd t3, r4, v3, v13
-        vadd.32 v3, v3, v29
-        dmtrd t4, r4, v3, v14
-        vadd.32 v3, v3, v29
-        dmtrd t5, r4, v3, v15
-        vadd.32 v3, v3, v29
-        dmtrd t6, r4, v3, v16
-        vadd.32 v3, v3, v29
-        dmtrd t7, r4, v3, v17
-        dmwait r10, t0
-        dmwait r11, t1
-        dmwait r12, t2
-        dmwait r13, t3
-        dmwait r14, t4
-        dmwait r15, t5
-        dmwait r16, t6
-        dmwait r17, t7
-; round 2
-        vadd.32 v3, v3, v29
-        dmtrd t0, r4, v3, v10
-        vadd.32 v3, v3, v29
-        dmtrd t1, r4, v3, v11
-        vadd.32 v3, v3, v29
-        dmtrd t2, r4, v3, v12
-        vadd.32 v3, v3, v29
-        dmtrd t3, r4, v3, v13
-        vadd.32 v3, v3, v29
-        dmtrd t4, r4, v3, v14
-        vadd.32 v3, v3, v29
-        dmtrd t5, r4, v3, v15
-        vadd.32 v3, v3, v29
-        dmtrd t6, r4, v3, v16
-        vadd.32 v3, v3, v29
-        dmtrd t7, r4, v3, v17
-        dmwait r10, t0
-        dmwait r11, t1
-        dmwait r12, t2
-        dmwait r13, t3
-        dmwait r14, t4
-        dmwait r15, t5
-        dmwait r16, t6
-        dmwait r17, t7
-; round 3
-        vadd.32 v3, v3, v29
-        dmtrd t0, r4, v3, v10
-        vadd.32 v3, v3, v29
-        dmtrd t1, r4, v3, v11
-        vadd.32 v3, v3, v29
-        dmtrd t2, r4, v3, v12
-        vadd.32 v3, v3, v29
-        dmtrd t3, r4, v3, v13
-        vadd.32 v3, v3, v29
-        dmtrd t4, r4, v3, v14
-        vadd.32 v3, v3, v29
-        dmtrd t5, r4, v3, v15
-        vadd.32 v3, v3, v29
-        dmtrd t6, r4, v3, v16
-        vadd.32 v3, v3, v29
-        dmtrd t7, r4, v3, v17
-        dmwait r10, t0
-        dmwait r11, t1
-        dmwait r12, t2
-        dmwait r13, t3
-        dmwait r14, t4
-        dmwait r15, t5
-        dmwait r16, t6
-        dmwait r17, t7
+round_end: dmwait r17, t7
         halt
