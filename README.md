@@ -24,8 +24,11 @@ Bometa-DSP is a four-slot VLIW packet DSP core for the packet engines of a 400 G
                  | bmt_ldm: 256 KB, 16 banks x 2 halves,      |<-- ingress ring writes
                  | age-ordered window, return network         |<-> egress reads
                  +--------------------------------------------+
- AXI4 512 master <-> bmt_dma: block and 16-lane table transfers (command decode not built)
+ AXI4 512 master <-> bmt_dma: block and 16-lane table transfers, tags waited on by dmwait
+                     (lookaside: shared with the job DMA through bmt_mem_arb)
  AXI4-Stream rx/tx <-> bmt_pkt_port: ingress ring, rx and tx queues, egress with FCS (inline)
+ host job rings    <-> bmt_job_dma: descriptor fetch, packet reads into the ring, result and
+                     completion writes, around its own bmt_pkt_port (lookaside)
 ```
 
 ## Features
@@ -43,9 +46,10 @@ Bometa-DSP is a four-slot VLIW packet DSP core for the packet engines of a 400 G
 | Host port: AXI4 slave, posted-write and prefetching read buffers, doorbells, debug | built |
 | Field extract and insert: per-lane bit fields of 1 to 32 bits, two-word lanes, atomic inserts | built |
 | Lane control: divergence stack of eight, divergent branches with assembler-marked joins | built |
-| Packet port (inline): ingress ring with FCS check, rx and tx queues, cut-through egress with FCS append, reset trackers | built; the load-store side of the queue instructions is not built |
-| Table DMA on the AXI4 master: block and 16-lane table reads and writes, 32 reads outstanding | built; the decode and issue of its commands are not built |
-| Job DMA (lookaside) | not built |
+| Packet port (inline): ingress ring with FCS check, rx and tx queues, queue instructions moving 16 descriptors per bundle, cut-through egress with FCS append, reset trackers | built |
+| Table DMA on the AXI4 master: block and 16-lane table reads and writes, eight tags with `dmwait`, 32 reads outstanding | built |
+| Job DMA (lookaside): job and completion rings in host memory, up to 64 jobs in flight, same queue instructions as the inline build | built |
+| Interrupt causes: doorbell, fault, breakpoint, halt, DMA error, job completion, each with an enable and a write-one-to-clear status bit | built |
 
 The instruction set is in [doc/isa.rst](doc/isa.rst), the ports, registers and ordering rules in [doc/interface.rst](doc/interface.rst), and the assembler syntax in [doc/assembler.rst](doc/assembler.rst). The register header for software is [include/bmt_regs.h](include/bmt_regs.h).
 
@@ -79,10 +83,16 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | 16-lane field extract of one field of 16 frames at the ring placement | one per cycle | 1.00 | `make test-parse` (`extract_ring`), `make test-ldm` (`ldm_field_rate`) |
 | 128-byte frames offered one every 4.74 cycles, packet port alone | ingress never backpressured | tready never fell | `make test-pkt` (`pkt_line_rate`) |
 | egress with FCS append, packet port alone | one beat per cycle | 1.000 | `make test-pkt` (`pkt_fcs_rate`) |
-| 128-byte frames at line rate through the whole inline build | ingress never backpressured | not measured (queue instructions not built) | |
-| DMA block read and write, always-ready data memory port / one window slot as in the core | one beat per cycle each way | 1.000 / 0.50 | `make test-dma` (`dma_rate_block`, `dma_rate_block_one_slot`) |
+| 128-byte frames offered one every 4.74 cycles through the forwarding program, whole inline build, egress always ready, 10,000 frames | ingress never backpressured | `rx_tready` never fell; frames taken every 4.740 cycles, egress one every 4.735 | `make test-fwd` (`fwd_line_rate`) |
+| same traffic, egress ready in 80 % of cycles | no loss, order kept | no loss, order kept, `rx_tready` never fell | `make test-fwd` (`fwd_backpressure`) |
+| forwarded egress checked by tshark (FCS, IPv4, TCP, UDP checksums) | no bad checksum or FCS | 10,000 good frames, 15,000 checksums good, 0 bad | `make test-fwd` (`fwd_line_rate`) |
+| DMA block read and write, whole inline build, each alone | one beat per cycle each way | 1.000 / 1.000 | `make test-top` (`dma_rate`) |
+| DMA block read and write at the same time, whole inline build | one beat per cycle each way | 0.890 / 0.988 (known issue) | `make test-top` (`dma_rate_both`) |
+| DMA 16-lane table read, whole inline build | lane requests within about 16 cycles | 16 requests in 16 cycles, last beat 55 cycles after the first request with a 24-cycle memory | `make test-top` (`dma_table_span`) |
 | DMA 16-lane table read | lane requests within about 16 cycles | 16 cycles; complete 70 to 86 cycles after commit with a 40-cycle memory | `make test-dma` (`dma_rate_table`) |
-| DMA reads outstanding | 32 | 32 | `make test-dma` (`dma_random_3`) |
+| DMA reads outstanding, whole inline build | 32 | 32 | `make test-top` (`random_dma_3`, `random_dma_6`, `random_dma_9`) |
+| reads outstanding across the table DMA and the job DMA, lookaside build | at most 32 | 32 at most, 32 reached while both read | `make test-top-lookaside` (`job_dma_both`) |
+| job rate, job DMA alone, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 3.34 / 44.40 cycles per job (122.8 / 108.1 Gb/s) | `make test-job` (`job_rate_128`, `job_rate_1500`) |
 | worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | -18.5 ps, total -35.3 ps on three vector ALU endpoints; 1,002,609 cells, 135,656 registers | `make synth-inline` |
 | worst setup slack, lookaside build | no negative slack | +4.9 ps, total 0; 888,131 cells, 88,511 registers | `make synth-lookaside` |
 
@@ -94,21 +104,29 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 
 | Item | Reason |
 | --- | --- |
-| Packet queue instructions | the packet port takes them through its command port, but the load-store side is not built, so opcodes 0x10 to 0x15 raise `ILLEGAL`; egress, release and the queues are tested only by `make test-pkt` |
-| Top-level packet tests and the line-rate target | the scapy to pcap to tshark tests, the forwarding program at line rate, a CRC over bytes not yet written at the top level, and the ring-nearly-full case need the queue instructions, and are not written |
-| DMA commands | the DMA is tested through its command port by `make test-dma`, but their decode, issue, tag scoreboard and `dmwait` are not built, so opcodes 0x18 to 0x1C raise `ILLEGAL`; the load-store unit does not yet wait on a DMA's unread source range |
-| DMA and egress rates in the whole build | the DMA and egress each have one data memory window slot, which takes a block every second cycle, so DMA block transfers run at 0.50 beats per cycle (one is required) and egress at 32 bytes per cycle (above the 31.25 of the port) |
-| Ring release | waits until the load-store and CRC units are idle, because they do not report the age of their oldest unfinished access; a program that keeps both always busy holds release and fills the ring |
-| Job DMA and the lookaside periphery | not built; the lookaside build runs without a job source |
-| Setup slack of the vector ALU | `make synth-inline` misses the 2,500 ps clock by 18.5 ps on three EX2 result endpoints, after several restructurings (the first full run of the merged design; the vector ALU alone met it with 13.6 ps before the data memory, packet port and DMA were added) |
-| Constant register bits | synthesis finds about 17,000 constant register bits, nearly all in the data memory window: requester slots that carry load-store lane fields they never fill, and fields of the tied-off egress and DMA requests |
+| DMA block read and write at the same time | move 0.890 read and 0.988 write beats per cycle in the whole build (`dma_rate_both`, listed in `dv/known_issues.txt`), because read beats of interleaved IDs and the write path's reads meet on sub-banks; each direction alone moves one beat per cycle |
+| Ring release and the DMA | a release waits while the DMA has any command in flight, because the DMA reports no age for its data memory accesses |
+| Queue instruction rate | `rxpop`, `rxstat` and `rxmeta` run one every 3 cycles, and a bundle with a slot-1 syllable waits in ID while four queue instructions wait for the port |
+| Load-store tags | are freed in issue order, so an answer that arrives early keeps its tag until the older ones are answered |
+| `dmwait` | its result is not forwarded, so a reader right behind it waits one cycle |
+| Forwarding program | the lane-0 digest (a CRC over bytes not yet written) is off in the line-rate tests, where its operands delay the `txpush` and the rate drops to about 5.2 cycles per frame; the program assumes frames of at least 64 bytes, does not pad a frame that a tag pop shortens below 64 bytes, and trusts lane 0's IPv4 total length for the digest (doc/programs.rst) |
+| Frames before a core reset | the core reset drops every frame accepted before it (doc/interface.rst, Packet port, Resets), so an ingress write in the two cycles before the reset that is lost belongs to a dropped frame; no test shows a loss after the reset |
+| Job results | every job must end with exactly one result frame; a job that the program drops without a result keeps its slot until a core reset, and after 64 such jobs the job DMA takes no more |
+| Lookaside programs | job packets carry no FCS, so end kind 2 sends the whole packet and end kind 1 drops four bytes; a program that stages metadata with `txmeta` must copy the slot bits 13:8 |
+| Job DMA buffers | 64 packet beats, 32 result beats and 32 descriptors are flop FIFOs, not RAMs behind the wrapper; the 1,500-byte job rate is bounded by the 64-beat packet buffer |
+| Lookaside tests | lockstep job programs take exactly 16 jobs placed before the program starts, and no program runs across a core reset with jobs in flight (the unit testbench covers those resets); the lookaside list leaves out the tests that drive the stream ports |
+| Lookaside table DMA | the memory master arbiter adds one cycle to every table DMA request |
+| Ring protocol model | `make model` is not in CI; its issue hold is tighter than the design's and livelock is not checked; it has no FCS, error frames, rx queue limit, reset, multi-frame release or DMA write into the ring (doc/protocol_model.rst). A DMA command and ring bytes not yet written are not ordered, so a program moves a frame by DMA only after its tlast; no test covers the unordered case |
+| Unperformed-access tracker | the CRC read ages that set the release age are a conservative snapshot, with no formal proof |
+| Untested corners | overlapping table-lane destinations; staged segment and metadata words across a core reset; a queue instruction in exactly the first cycle after a core reset (the closest test issues it 11 cycles after, because the core starts on a host `RUN`) |
+| `bmt_issue.sv` | about 755 lines, above the split guideline of about 600 |
 | Parse-and-rewrite program | does not check IPv4 fragments, an IHL below 5 or the IPv4 total length (stated in doc/programs.rst); its figure rests on a schedule for the measured latencies, with slot 2 in 51 of 58 bundles per batch and every mask register in use |
 | Path switch cost | a switch to a second path costs two bundles instead of one when the bundle just ahead of the join is a `dpop`, a reconvergence step or a divergent branch that can push |
 | Divergence stack proof | the restore-mask proof of `make formal` is bounded at 20 cycles |
 | Insert with a partly covered byte | holds the sub-banks of its merged words for three cycles, so 16 lanes inserting into one such word take 48 cycles |
 | Lane writes to one word | lanes of one scatter or insert that write the same word are served one after the other rather than merged |
-| Core reset and ingress | an ingress write in the two cycles before a core reset can be lost; the packet port's top-level reset tests are not written |
+| Constant register bits | synthesis found about 17,000 constant register bits in the last counted run, nearly all in the data memory window: requester slots that carry load-store lane fields they never fill |
 | Mutants 16 and 28 | survive and are waived in `mutants/waived.txt`, with reasons that were reasoned from the code and not proved (eqy did not complete on the issue stage) |
-| Debug access to a mask index above 7 | uses the low three bits instead of a stated error response |
+| Mutant rows of the new load-store and issue code | the queue-instruction, order-tracker and DMA issue lines joined no new draw; the load-store and pipeline rows in CI come from the earlier draw |
 | `make pnr`, `make coverage` | not written |
 | Cycle-by-cycle protocol model of the load-store queue and window | not written; the ring model covers the messages only |
