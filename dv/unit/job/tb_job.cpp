@@ -36,6 +36,7 @@ constexpr int kBeat = 64;
 constexpr int kLanes = 16;
 constexpr int kSlots = 64;
 constexpr uint64_t kWatchdog = 20000;
+constexpr int kErrorStop = 500;
 
 // Host memory layout of the tests
 constexpr uint64_t kJqBase = 0x0000000100000000ull;
@@ -83,8 +84,10 @@ constexpr int kDecErr = 3;
 int failures = 0;
 std::string name_suffix;
 
-// Thrown when a test runs past its cycle limit, which ends the test
-struct CycleLimit {};
+// Thrown to end a test early, with the reason
+struct TestStop {
+  const char* why;
+};
 
 uint32_t crc32_of(const uint8_t* data, size_t len) {
   return static_cast<uint32_t>(crc32(0L, data, static_cast<uInt>(len)));
@@ -447,7 +450,12 @@ class Bench {
       error("cycle limit of %llu cycles reached", static_cast<unsigned long long>(cycle_limit_));
       diagnose();
       cycle_limit_ = 0;
-      throw CycleLimit{};
+      throw TestStop{"at the cycle limit"};
+    }
+    // A failing assertion reports every cycle, so stop before the log grows without need
+    if (errors() >= kErrorStop && !stopped_) {
+      stopped_ = true;
+      throw TestStop{"after too many errors"};
     }
     if (on_cycle && !in_hook_) {
       in_hook_ = true;
@@ -545,6 +553,7 @@ class Bench {
   std::unique_ptr<Vbmt_job_dma> dut_;
   uint64_t cycle_ = 0;
   uint64_t cycle_limit_ = 0;
+  bool stopped_ = false;
   uint64_t up_cycle_ = 0;
   uint64_t progress_ = 0;
   int errors_ = 0;
@@ -1891,8 +1900,8 @@ int main(int argc, char** argv) {
     bench.set_cycle_limit(test.cycle_limit);
     try {
       test.body(bench, program);
-    } catch (const CycleLimit&) {
-      std::printf("  stopped at the cycle limit\n");
+    } catch (const TestStop& stop) {
+      std::printf("  stopped %s\n", stop.why);
     }
     bench.on_cycle = nullptr;
     bench.set_cycle_limit(0);
