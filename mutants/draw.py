@@ -133,7 +133,7 @@ def main():
 
     next_id = 1 + max((int(row["id"]) for row in existing), default=0)
     with TABLE.open("a", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         if not existing:
             writer.writeheader()
         for unit, kind, path, number, test in drawn:
