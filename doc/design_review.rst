@@ -56,7 +56,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The bank arbiter's grant loop is about 23 logic levels, more than 2.5 ns.
      - high
      - Fixed window slots ordered by an age matrix, candidate sets and same-word groups computed before the window.
-     - implemented in the data memory; ``make synth-inline`` gives the data memory a worst slack of +150.9 ps at the slow corner (the whole design misses by 18.5 ps in the vector ALU)
+     - implemented in the data memory; ``make synth-inline`` gives the data memory, with its 16 window slots, a worst slack of +218.2 ps at the slow corner, and the whole inline build +24.3 ps
    * - DR-10
      - With a 4-byte skew, same-offset fields of consecutive frames share sub-banks and each extract takes two cycles.
      - medium

@@ -93,8 +93,8 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | DMA reads outstanding, whole inline build | 32 | 32 | `make test-top` (`random_dma_3`, `random_dma_6`, `random_dma_9`) |
 | reads outstanding across the table DMA and the job DMA, lookaside build | at most 32 | 32 at most, 32 reached while both read | `make test-top-lookaside` (`job_dma_both`) |
 | job rate, job DMA alone, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 3.34 / 44.40 cycles per job (122.8 / 108.1 Gb/s) | `make test-job` (`job_rate_128`, `job_rate_1500`) |
-| worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | -18.5 ps, total -35.3 ps on three vector ALU endpoints; 1,002,609 cells, 135,656 registers | `make synth-inline` |
-| worst setup slack, lookaside build | no negative slack | +4.9 ps, total 0; 888,131 cells, 88,511 registers | `make synth-lookaside` |
+| worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | +24.3 ps, total 0 (egress assembler from `tx_tready`); 1,306,870 cells, 155,920 registers | `make synth-inline` |
+| worst setup slack, lookaside build | no negative slack | +79.0 ps, total 0 (load-store queue tags); 1,562,241 cells, 231,217 registers | `make synth-lookaside` |
 
 A packet pays for its partly filled last 64-byte block, so a stream of single lengths just above a multiple of 64 runs below 60 bytes per cycle (513 bytes: 56.7 in `make test-ccu`; `crc.rate_sweep_512_576` in `make test-crc` reports the same sweep on the whole build). This follows from one block per cycle and is expected. The rate figures count from the first descriptor load to the last result store, including the fill and drain of the loop.
 
@@ -128,5 +128,6 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Constant register bits | synthesis found about 17,000 constant register bits in the last counted run, nearly all in the data memory window: requester slots that carry load-store lane fields they never fill |
 | Mutants 16 and 28 | survive and are waived in `mutants/waived.txt`, with reasons that were reasoned from the code and not proved (eqy did not complete on the issue stage) |
 | Mutant rows of the new load-store and issue code | the queue-instruction, order-tracker and DMA issue lines joined no new draw; the load-store and pipeline rows in CI come from the earlier draw |
+| Timing margin | both builds meet the clock, but the worst endpoint moved by about 100 ps between unrelated RTL changes (a vector ALU change alone turned the lookaside +79.0 ps into -25.3 ps on a DMA command path), so either build is within about 100 ps of failing; the per-unit path list of the synthesis report does not yet cover the DMA, the packet port and the job DMA |
 | `make pnr`, `make coverage` | not written |
 | Cycle-by-cycle protocol model of the load-store queue and window | not written; the ring model covers the messages only |
