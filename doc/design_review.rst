@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan later added the cases marked R2. Each row gives the failing case, its severity, the fix now in the specification and the test or run that covers it. "Not yet covered" means that no test of the project exercises the case today, usually because the unit is not built in this release.
+The architecture was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan later added the cases marked R2. Each row gives the failing case, its severity, the fix now in the specification and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
