@@ -64,7 +64,7 @@ The instruction set is in [doc/isa.rst](doc/isa.rst), the ports, registers and o
 | `make synth` | synthesis of both builds at the slow corner, with the worst paths per unit |
 | `make formal`, `make model` | the SymbiYosys proofs and the Murphi ring model, outside CI |
 
-The commands of the synthesis, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint`, `make elab`, `make test` and `make mutants`. On a clean clone with an empty HOME, `.ci/run` took 27.6 minutes on an 8-core machine: package installation, lint, elab and test about 11 minutes (464 tests passed), and `make mutants` 16.4 minutes (40 of 40 rows killed or waived).
+The commands of the synthesis, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint`, `make elab`, `make test` and `make mutants`. On a clean clone with an empty HOME, `.ci/run` took 45.5 minutes on an 8-core machine that was also running synthesis: package installation, lint, elab and test about 20 minutes (780 passed, and the two listed known issues failed as listed), and `make mutants` 25.5 minutes (46 of 46 rows killed, proved or waived).
 
 ## Measured results
 
