@@ -70,9 +70,6 @@ module bmt_lsu_queue
   logic        [      NUM_LANES-1:0]                ring_lane_hit;
   logic                                             ring_hit;
 
-  logic        [                3:0]                unread_older;
-  logic        [                3:0]                unread_block_hit;
-  logic        [                3:0][NUM_LANES-1:0] unread_lane_hit;
   logic                                             unread_hit;
   logic                                             dma_unread_hit;
 
@@ -96,13 +93,6 @@ module bmt_lsu_queue
   logic                                             tag_held;
   logic                                             tag_retire;
   logic        [   LSU_NUM_TAGS-1:0][SEQ_W-1:0]     tag_seq_q;
-
-  // Two half-open byte ranges share a byte
-  function automatic logic spans_overlap(
-      input logic [LSU_SPAN_W-1:0] a_lo, input logic [LSU_SPAN_W-1:0] a_hi,
-      input logic [LSU_SPAN_W-1:0] b_lo, input logic [LSU_SPAN_W-1:0] b_hi);
-    return (a_lo < b_hi) && (b_lo < a_hi);
-  endfunction
 
   // Storage, written at the tail in EX1 before the commit is known
   always_ff @(posedge clk) begin
@@ -208,37 +198,13 @@ module bmt_lsu_queue
   end
 
   // Unread ranges of older CRC commands, against stores only
-  for (genvar c = 0; c < 4; c++) begin : g_unread
-    assign unread_older[c] = unread[c].valid && seq_older(unread[c].seq, head.seq);
-    assign unread_block_hit[c] = spans_overlap(
-        head.span_lo, head.span_hi, {1'b0, unread[c].lo}, unread[c].hi
-    );
-
-    for (genvar i = 0; i < NUM_LANES; i++) begin : g_lane
-      logic [LSU_SPAN_W-1:0] word_lo;
-      logic [LSU_SPAN_W-1:0] word_hi;
-
-      assign word_lo = {1'b0, head.lane_word[i], 2'b00};
-      assign word_hi = word_lo + (head.field.lane_next[i] ? LSU_SPAN_W'(8) : LSU_SPAN_W'(4));
-      assign unread_lane_hit[c][i] = head.lane_en[i] && spans_overlap(
-          word_lo, word_hi, {1'b0, unread[c].lo}, unread[c].hi
-      );
-    end
-  end
-
-  always_comb begin
-    unread_hit = 1'b0;
-    for (int c = 0; c < 4; c++) begin
-      if (unread_older[c]) begin
-        if (head.kind == LDM_LANES) begin
-          unread_hit |= unread_lane_hit[c] != '0;
-        end else begin
-          unread_hit |= unread_block_hit[c];
-        end
-      end
-    end
-    unread_hit &= head.write;
-  end
+  bmt_lsu_unread #(
+      .NUM_RANGES(4)
+  ) u_ccu_unread (
+      .head      (head),
+      .unread    (unread),
+      .unread_hit(unread_hit)
+  );
 
   // Unread sources of older DMA write commands, against stores only
   bmt_lsu_unread #(
