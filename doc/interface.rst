@@ -643,7 +643,7 @@ Other bits and bytes 32 to 63 are ignored. A descriptor is *malformed* when its 
 Jobs as frames
 ~~~~~~~~~~~~~~
 
-The job DMA holds up to 64 jobs in flight, each in a slot numbered 0 to 63. A job takes a free slot when the reads of its packet are issued and frees it when its result has been taken. Jobs become frames in job ring order, and the frame numbers, placement and queues are those of the packet port.
+The job DMA holds up to 64 jobs in flight, each in a slot numbered 0 to 63. A job takes a free slot when the reads of its packet are issued and frees it when it ends, which is when its completion entry is due. Each slot also counts the jobs that have taken it, modulo 4, as its generation. The slot and the generation together form the job's tag. Jobs become frames in job ring order, and the frame numbers, placement and queues are those of the packet port.
 
 .. list-table::
    :header-rows: 1
@@ -651,7 +651,7 @@ The job DMA holds up to 64 jobs in flight, each in a slot numbered 0 to 63. A jo
    * - Frame field
      - Value in the lookaside build
    * - metadata
-     - bits 63:16 from the descriptor, bits 13:8 the slot of the job, the other bits zero
+     - bits 63:16 from the descriptor, bits 15:8 the tag of the job (15:14 the generation, 13:8 the slot), the other bits zero
    * - length
      - the packet length; a job packet carries no FCS
    * - ``FCS_BAD``, ``TRUNCATED``
@@ -664,9 +664,29 @@ With no FCS on a job packet, end kind 2 sends the whole packet, and end kind 1 l
 Results
 ~~~~~~~
 
-Every job must end with exactly one result frame. The job DMA takes the frames of the egress stream in the order the tx descriptors were queued, and bits 13:8 of the frame's egress metadata name the slot whose job receives it. With word A bit 30 clear the egress metadata is that of frame *N*, so a result for frame *N* reaches its job with no further step. A program that stages metadata with ``TXMETA`` must copy bits 13:8 from the rx metadata of the job's frame. Bits 63:16 of the egress metadata are free, and are the usual place to return CRC and checksum values with the result.
+Every job ends exactly once, either with its result frame or with the release of its frame, and each end posts one completion entry. The job DMA takes the frames of the egress stream in the order the tx descriptors were queued, and bits 15:8 of the frame's egress metadata carry the tag of the job that receives it. With word A bit 30 clear the egress metadata is that of frame *N*, so a result for frame *N* reaches its job with no further step. A program that stages metadata with ``TXMETA`` must copy bits 15:8 from the rx metadata of the job's frame. Bits 63:16 of the egress metadata are free, and are the usual place to return CRC and checksum values with the result.
 
-The frame's bytes are written to the result buffer from its start, whole 64-byte beats with ``wstrb`` for the bytes sent. Bytes beyond the buffer size are not written and set ``OVERFLOW``. An appended FCS is part of the result. A frame whose slot holds no job is dropped and sets ``JOB_STATUS.STRAY``.
+The frame's bytes are written to the result buffer from its start, whole 64-byte beats with ``wstrb`` for the bytes sent. Bytes beyond the buffer size are not written and set ``OVERFLOW``. An appended FCS is part of the result.
+
+A job whose frame is released without a result ends with ``NO_RESULT``. A result counts for this when its descriptor was queued before the descriptor whose release takes in the job's frame, or is that descriptor, so the usual forwarding descriptor that sends frame *N* and releases it ends its job with a result. To drop a job, queue a descriptor with end kind 3, no staged segment and a release. Because a release through frame *N* also releases every older frame, a job that the program neither answers nor releases holds its slot and its ring space only until a younger frame is released. The jobs behind it run and complete meanwhile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Result frame for a job that is in flight and has no result yet
+     - written to the job's result buffer; the job ends when every write is answered
+   * - Release of a job's frame, no result queued up to the releasing descriptor
+     - the job ends with ``NO_RESULT``, zero metadata and zero bytes written; its slot is freed
+   * - Second result frame for one job
+     - dropped, ``JOB_STATUS.STRAY`` set; the first result stands
+   * - Result frame queued after the descriptor that released the job's frame
+     - dropped, ``JOB_STATUS.STRAY`` set
+   * - Result frame whose tag names a free slot, or a slot of another generation
+     - dropped, ``JOB_STATUS.STRAY`` set
+
+The generation has two bits, so a result frame held back while its slot passes through four more jobs would be taken as a later job's result. A program that sends a result no later than the release of its frame never meets this.
 
 Completion entry
 ~~~~~~~~~~~~~~~~
@@ -719,6 +739,9 @@ The completion entry of a job is written once every write of its result has been
    * - 5
      - ``FLAGGED``
      - the last beat of the result carried the error flag, because frame *N* was bad
+   * - 6
+     - ``NO_RESULT``
+     - the job's frame was released without a result; no byte was written
 
 Errors
 ~~~~~~
@@ -742,7 +765,7 @@ No error stops the job DMA or holds up the core. Each status bit 0 to 3, a dropp
      - the entry is dropped, ``CQ_TAIL`` does not advance, ``JOB_STATUS.CQ_FULL`` is set and the slot is freed
    * - Error response on a completion write
      - ``CQ_TAIL`` advances and ``JOB_STATUS.CQ_WRITE_ERROR`` is set
-   * - Result frame for a slot with no job
+   * - Result frame for no job in flight, or a second result (see Results)
      - dropped, ``JOB_STATUS.STRAY`` set
 
 Memory master

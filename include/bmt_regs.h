@@ -183,9 +183,12 @@
 #define BMT_JOB_ADDR_ALIGN          64u
 #define BMT_JOB_META_MASK           0xFFFFFFFFFFFF0000ull
 
-/* Job slot in frame metadata */
+/* Job tag in frame metadata: slot in 13:8, generation in 15:14 */
 #define BMT_JOB_SLOT_SHIFT          8
 #define BMT_JOB_SLOT_MASK           (0x3Full << BMT_JOB_SLOT_SHIFT)
+#define BMT_JOB_GEN_SHIFT           14
+#define BMT_JOB_GEN_MASK            (0x3ull << BMT_JOB_GEN_SHIFT)
+#define BMT_JOB_TAG_MASK            (0xFFull << BMT_JOB_SLOT_SHIFT)
 #define BMT_JOB_SLOTS               64u
 
 /* Completion entry, 16 bytes: word 0 the result metadata, word 1 below */
@@ -205,6 +208,7 @@
 #define BMT_JOB_CPL_WRITE_ERROR     (1u << 3)
 #define BMT_JOB_CPL_OVERFLOW        (1u << 4)
 #define BMT_JOB_CPL_FLAGGED         (1u << 5)
+#define BMT_JOB_CPL_NO_RESULT       (1u << 6)
 
 /* Memory master IDs of the job DMA */
 #define BMT_JOB_ID_RESULT           40u
