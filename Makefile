@@ -25,11 +25,19 @@ include formal/lane/lane.mk
 TEST_SUITES := test-model test-ldm test-ccu test-pkt test-dma test-top test-crc test-parse test-fwd
 TEST_SUITES += test-job test-top-lookaside
 
-.PHONY: all lint test elab model formal mutants mutants-run $(addprefix lint-,$(BUILDS))
+.PHONY: all lint lint-format format test elab model formal mutants mutants-run $(addprefix lint-,$(BUILDS))
 
 all: lint elab test
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: lint-format $(addprefix lint-,$(BUILDS))
+
+# Every RTL and checker file must equal the formatter's output with lint/verible.flags
+lint-format:
+	lint/format.sh check
+
+# Format every RTL and checker file in place
+format:
+	lint/format.sh apply
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: bmt_dsp_$* with Verilator -Wall"
