@@ -43,6 +43,7 @@ OPERATORS = [
     ("lt-to-le", r"(?<![<])<(?![<=])", "<="),
     ("gt-to-ge", r"(?<![>-])>(?![>=])", ">="),
 ]
+OPERATOR_PATTERNS = {name: (pattern, replacement) for name, pattern, replacement in OPERATORS}
 
 CONTROL_WORDS = re.compile(
     r"\b(if|case|valid|ready|stall|commit|kill|grant|pending|state|busy|full|empty|enable|_en|req|ack|hit|fault|issue|flush|redirect)\w*",
@@ -92,15 +93,34 @@ def shuffled(items, seed):
     return [items[int(i)] for i in out.split()]
 
 
+def operator_sites(name, code):
+    """Matches of the named operator in a line's code, outside bit ranges and casts"""
+    pattern = OPERATOR_PATTERNS[name][0]
+    return list(re.finditer(pattern, searchable(code)))
+
+
+def apply_operator(name, text, match):
+    """The line with the named operator applied at one of its matches"""
+    code, sep, comment = text.partition("//")
+    return code[:match.start()] + OPERATOR_PATTERNS[name][1] + code[match.end():] + sep + comment
+
+
 def mutate(path, number):
     text = (ROOT / path).read_text().splitlines()[number - 1]
-    code, sep, comment = text.partition("//")
+    code = text.partition("//")[0]
     for name, pattern, replacement in OPERATORS:
-        match = re.search(pattern, searchable(code))
-        if match:
-            new_code = code[:match.start()] + replacement + code[match.end():]
-            return name, text, new_code + sep + comment
+        sites = operator_sites(name, code)
+        if sites:
+            return name, text, apply_operator(name, text, sites[0])
     raise ValueError(f"no operator applies to {path}:{number}")
+
+
+def write_table(rows, append=False):
+    with TABLE.open("a" if append else "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
+        if not append:
+            writer.writeheader()
+        writer.writerows(rows)
 
 
 def main():
@@ -132,16 +152,14 @@ def main():
                 drawn.append(row)
 
     next_id = 1 + max((int(row["id"]) for row in existing), default=0)
-    with TABLE.open("a", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
-        if not existing:
-            writer.writeheader()
-        for unit, kind, path, number, test in drawn:
-            operator, old, new = mutate(path, number)
-            writer.writerow({"id": next_id, "unit": unit, "kind": kind, "file": path, "line": number,
-                             "operator": operator, "old": old, "new": new, "test": test})
-            print(f"drew mutant {next_id}: {unit} {kind} {path}:{number} {operator}")
-            next_id += 1
+    rows = []
+    for unit, kind, path, number, test in drawn:
+        operator, old, new = mutate(path, number)
+        rows.append({"id": next_id, "unit": unit, "kind": kind, "file": path, "line": number,
+                     "operator": operator, "old": old, "new": new, "test": test})
+        print(f"drew mutant {next_id}: {unit} {kind} {path}:{number} {operator}")
+        next_id += 1
+    write_table(rows, append=bool(existing))
     return 0
 
 
