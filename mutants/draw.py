@@ -66,19 +66,60 @@ def searchable(code):
     return re.sub(r"\w+'\(", lambda m: " " * len(m.group(0)), code)
 
 
+def mutable_lines(path, only=None):
+    """(number, kind) of each line of a file that a fault operator applies to"""
+    lines = []
+    for number, text in enumerate((ROOT / path).read_text().splitlines(), start=1):
+        code = text.split("//")[0]
+        if not code.strip() or SKIP.match(code) or (only and not only.search(code)):
+            continue
+        for name, pattern, replacement in OPERATORS:
+            if re.search(pattern, searchable(code)):
+                lines.append((number, "control" if CONTROL_WORDS.search(code) else "data"))
+                break
+    return lines
+
+
 def candidates():
     rows = []
     for unit, (flist, test) in UNITS.items():
         for path in unit_files(flist):
-            for number, text in enumerate((ROOT / path).read_text().splitlines(), start=1):
-                code = text.split("//")[0]
-                if not code.strip() or SKIP.match(code):
-                    continue
-                for name, pattern, replacement in OPERATORS:
-                    if re.search(pattern, searchable(code)):
-                        kind = "control" if CONTROL_WORDS.search(code) else "data"
-                        rows.append((unit, kind, path, number, test))
-                        break
+            for number, kind in mutable_lines(path):
+                rows.append((unit, kind, path, number, test, unit))
+    return rows
+
+
+def read_areas(path):
+    """Areas of a draw over new code: name, file pattern and an optional pattern the line must match"""
+    areas = []
+    for number, line in enumerate(Path(path).read_text().splitlines(), start=1):
+        words = line.split("#", 1)[0].split(None, 2)
+        if not words:
+            continue
+        if len(words) < 2:
+            raise SystemExit(f"{path}:{number}: expected 'area files [line pattern]'")
+        areas.append((words[0], words[1], re.compile(words[2].strip()) if len(words) == 3 else None))
+    return areas
+
+
+def area_candidates(areas):
+    """Candidate lines of the areas, each line in the first area that names it"""
+    owner = {path: unit for unit, (flist, test) in UNITS.items() for path in unit_files(flist)}
+    rows = []
+    seen = set()
+    for area, pattern, only in areas:
+        # Packages hold types and constants, which the operators leave alone
+        paths = sorted(str(path.relative_to(ROOT)) for path in ROOT.glob(pattern) if not path.name.endswith("_pkg.sv"))
+        if not paths:
+            raise SystemExit(f"draw: area {area} names no file ({pattern})")
+        for path in paths:
+            if path not in owner:
+                raise SystemExit(f"draw: {path} of area {area} is in no unit's file list")
+            unit = owner[path]
+            for number, kind in mutable_lines(path, only):
+                if (path, number) not in seen:
+                    seen.add((path, number))
+                    rows.append((unit, kind, path, number, UNITS[unit][1], area))
     return rows
 
 
@@ -128,8 +169,9 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--units", default="", help="comma-separated units to draw for, all by default")
+    parser.add_argument("--areas", default="", help="file of areas of new code to draw over instead of whole units")
+    parser.add_argument("--dry-run", action="store_true", help="print the drawn rows without adding them")
     args = parser.parse_args()
-    units = args.units.split(",") if args.units else list(UNITS)
 
     existing = []
     if TABLE.exists():
@@ -137,29 +179,45 @@ def main():
             existing = list(csv.DictReader(handle))
     taken = {(row["file"], int(row["line"])) for row in existing}
 
-    # Draw half control and half data lines, then spread them over the units
-    pool = [row for row in candidates() if (row[2], row[3]) not in taken and row[0] in units]
+    # Take the candidate lines of whole units, or of the listed areas
+    if args.areas:
+        areas = read_areas(args.areas)
+        groups = list(dict.fromkeys(area for area, pattern, only in areas))
+        pool = [row for row in area_candidates(areas) if (row[2], row[3]) not in taken]
+    else:
+        groups = args.units.split(",") if args.units else list(UNITS)
+        pool = [row for row in candidates() if (row[2], row[3]) not in taken and row[0] in groups]
+    for group in groups:
+        kinds = [row[1] for row in pool if row[5] == group]
+        print(f"draw: {group}: {kinds.count('control')} control and {kinds.count('data')} data lines free")
+
+    # Draw half control and half data lines, then spread them over the units or areas
     drawn = []
     for kind in ("control", "data"):
         picks = shuffled([row for row in pool if row[1] == kind], args.seed)
-        per_unit = {}
-        quota = -(-args.count // 2 // len(units))
+        per_group = {}
+        quota = -(-args.count // 2 // len(groups))
         for row in picks:
             if len([d for d in drawn if d[1] == kind]) == args.count // 2:
                 break
-            if per_unit.get(row[0], 0) < quota:
-                per_unit[row[0]] = per_unit.get(row[0], 0) + 1
+            if per_group.get(row[5], 0) < quota:
+                per_group[row[5]] = per_group.get(row[5], 0) + 1
                 drawn.append(row)
 
     next_id = 1 + max((int(row["id"]) for row in existing), default=0)
     rows = []
-    for unit, kind, path, number, test in drawn:
+    for unit, kind, path, number, test, group in drawn:
         operator, old, new = mutate(path, number)
         rows.append({"id": next_id, "unit": unit, "kind": kind, "file": path, "line": number,
                      "operator": operator, "old": old, "new": new, "test": test})
-        print(f"drew mutant {next_id}: {unit} {kind} {path}:{number} {operator}")
+        where = unit if group == unit else f"{group} {unit}"
+        print(f"drew mutant {next_id}: {where} {kind} {path}:{number} {operator}")
         next_id += 1
+    if args.dry_run:
+        print(f"draw: dry run, {len(rows)} rows not added")
+        return 0
     write_table(rows, append=bool(existing))
+    print(f"draw: added {len(rows)} rows to {TABLE.relative_to(ROOT)}")
     return 0
 
 
