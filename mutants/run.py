@@ -4,6 +4,7 @@
 import argparse
 import csv
 import os
+import re
 import shlex
 import shutil
 import signal
@@ -13,6 +14,8 @@ import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
+from draw import write_table
+
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "mutants" / "table.csv"
 ENABLED = ROOT / "mutants" / "ci_units.txt"
@@ -21,6 +24,9 @@ KNOWN = ROOT / "dv" / "known_issues.txt"
 COPY = ["Makefile", "rtl", "dv", "tools", "lint", "include", "formal", "model", "syn", "mutants"]
 TOP_PREFIX = "test-top:"
 PROOF = "proof-eqy"
+
+# Failing top-level tests of each surveyed row, quickest first
+SURVEYS = {}
 
 # Top-level results that say the check could not run, which is no kill
 NOT_RUN = ("wall-clock time-out", "could not build the program", "testbench ended with code", "testbench error:")
@@ -97,6 +103,25 @@ def judge(output, returncode):
     return "survived", f"{passes} tests passed"
 
 
+def kill_cycles(output, work):
+    """(cycle, name) of each top-level test that failed, from its result line or else its log"""
+    found = []
+    for line in output.splitlines():
+        if not line.startswith("FAIL top."):
+            continue
+        name, _, reason = line[len("FAIL top."):].partition(": ")
+        if reason.startswith(NOT_RUN):
+            continue
+        cycles = re.findall(r"cycle (\d+)", reason)
+        log = work / "build" / "tb" / "logs" / f"{name}.log"
+        if not cycles and log.exists():
+            cycles = re.findall(r"cycle (\d+)|(\d+) cycles", log.read_text())
+            cycles = ["".join(pair) for pair in cycles]
+        found.append((int(cycles[-1]) if cycles else None, name))
+    # Tests that give no cycle go last
+    return sorted(found, key=lambda item: (item[0] is None, item[0] or 0, item[1]))
+
+
 def run_proof(row, args):
     """Runs the row's equivalence proof, which passes only when eqy proves every partition"""
     start = time.time()
@@ -148,7 +173,18 @@ def run_one(row, args, survey):
         proc.communicate()
         return row, "timeout", f"wall-clock limit of {args.timeout} s", time.time() - start
     (work / "run.log").write_text(" ".join(command) + "\n" + output)
+    if survey:
+        # A listed test fails without the fault, so its failure kills nothing
+        output = "\n".join(line for line in output.splitlines()
+                           if not (line.startswith("FAIL ") and line[5:].partition(":")[0] in args.known))
     outcome, detail = judge(output, proc.returncode)
+    if survey and (top_tests(row) is not None or row["test"] == "test-top"):
+        ranked = kill_cycles(output, work) if outcome == "killed" else []
+        quickest = ", ".join(f"{name} ({'cycle ' + str(cycle) if cycle is not None else 'no cycle'})"
+                             for cycle, name in ranked[:6])
+        print(f"mutant {row['id']} survey: {len(ranked)} top-level tests failed, quickest first: {quickest or 'none'}",
+              flush=True)
+        SURVEYS[row["id"]] = [name for cycle, name in ranked]
     build_log = work / "build" / "tb" / "build.log"
     if build_log.exists():
         walltime = [line for line in build_log.read_text().splitlines() if "Walltime" in line]
@@ -172,6 +208,8 @@ def main():
     parser.add_argument("--ids", default="", help="comma-separated row ids to run instead")
     parser.add_argument("--survey", action="store_true",
                         help="run every top-level test on the top-level rows to find the tests that catch them")
+    parser.add_argument("--pick", type=int, default=0,
+                        help="with --survey, name this many of the quickest failing tests in each killed row")
     parser.add_argument("--wrap", default="", help="command put in front of each mutant's make, such as a job slot")
     parser.add_argument("--keep", action="store_true", help="keep each mutant's simulation objects")
     args = parser.parse_args()
@@ -179,6 +217,7 @@ def main():
     enabled = listed(ENABLED)
     waived = listed(WAIVED)
     known = listed(KNOWN)
+    args.known = known
     with TABLE.open() as handle:
         rows = list(csv.DictReader(handle))
     if args.units:
@@ -220,6 +259,17 @@ def main():
                 print(f"FAIL {label}: {outcome}", flush=True)
                 bad += 1
     print(f"mutants: {len(rows) - bad} of {len(rows)} rows killed, proved or waived in {time.time() - start:.0f} s", flush=True)
+
+    # Name the quickest failing tests in the surveyed rows, leaving out tests that fail without a fault
+    if args.survey and args.pick:
+        with TABLE.open() as handle:
+            table = list(csv.DictReader(handle))
+        for row in table:
+            names = SURVEYS.get(row["id"], [])[:args.pick]
+            if names:
+                row["test"] = TOP_PREFIX + ",".join(names)
+                print(f"mutants: row {row['id']} now runs {row['test']}", flush=True)
+        write_table(table)
     return 1 if bad else 0
 
 
