@@ -349,4 +349,4 @@ The random programs come from ``dv/tests/gen_random.py --divergent``. Per-lane l
 Coverage, formal proofs and mutants
 -----------------------------------
 
-Line and branch coverage and the formal proofs are not yet part of CI. The proof of one CRC fold step is in ``formal/ccu_fold`` and the proofs of the divergence stack and the masked-lane write enables are in ``formal/lane``; both run with ``make formal``. The mutant table in ``mutants/table.csv`` lists deliberate test bugs that are applied to copies of the tree, never to the product. CI runs the rows of every unit listed in ``mutants/ci_units.txt`` with ``make mutants``. A row of a unit with its own testbench runs that testbench, and a row of a unit tested at the top level runs the one or two top-level tests named in its test column on a build without optimisation.
+Line and branch coverage and the formal proofs are not yet part of CI. The proof of one CRC fold step is in ``formal/ccu_fold`` and the proofs of the divergence stack and the masked-lane write enables are in ``formal/lane``; both run with ``make formal``. The mutant table in ``mutants/table.csv`` lists deliberate test bugs that are applied to copies of the tree, never to the product. CI runs the rows of every unit listed in ``mutants/ci_units.txt`` with ``make mutants``. A row of a unit with its own testbench runs that testbench, and a row of a unit tested at the top level runs the one or two top-level tests named in its test column on a build without optimisation. Each row holds the exact text of its line, so an edit or a formatting run that moves or respaces a drawn line is followed by ``mutants/relocate.py``, which finds the line again and drops a row only when its text is gone. New code gets rows from ``draw.py --areas``, which draws over the areas listed in ``mutants/areas.txt`` with the operators and random source of the earlier draws (Mutants, sections Moving rows after an edit and Drawing rows for new code).
