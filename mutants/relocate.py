@@ -108,8 +108,10 @@ class Relocator:
         return self.current[path]
 
     def anchor(self, row, target):
-        """The row's new line index by the diff from a revision where its old line stands, or None"""
+        """(place or None, how) by the diff from a revision whose line at the row's number holds its text,
+        or None when no revision does"""
         index = int(row["line"]) - 1
+        stream = self.streams[row["file"]]
         for base in self.bases:
             key = (base, row["file"])
             if key not in self.base_lines:
@@ -123,16 +125,16 @@ class Relocator:
                                                   autojunk=False)
                 self.maps[key] = matcher.get_opcodes()
             for tag, i1, i2, j1, j2 in self.maps[key]:
-                if i1 <= index < i2:
-                    if tag == "equal":
-                        return j1 + index - i1, f"by the diff from {base[:12]}"
-                    # A reflowed or edited block: look for the text inside it
-                    window = [c for c in self.streams[row["file"]].occurrences(target) if j1 - 2 <= c[2] < j2 + 2]
-                    expected = j1 + (index - i1) * max(j2 - j1, 1) // max(i2 - i1, 1)
-                    choice = best(window, expected) if window else None
-                    if choice:
-                        return choice, f"in a changed block of the diff from {base[:12]}"
-                    break
+                if not i1 <= index < i2:
+                    continue
+                if tag == "equal":
+                    number = j1 + index - i1
+                    place = next((c for c in stream.occurrences(target) if c[2] == number and c[1] == 3), None)
+                    return place, f"by the diff from {base[:12]}"
+                # A reflowed or edited block: look for the text inside it
+                window = [c for c in stream.occurrences(target) if j1 - 2 <= c[2] < j2 + 2]
+                expected = j1 + (index - i1) * max(j2 - j1, 1) // max(i2 - i1, 1)
+                return (best(window, expected) if window else None), f"in a changed block of the diff from {base[:12]}"
         return None
 
     def locate(self, row):
@@ -146,23 +148,22 @@ class Relocator:
             return "error", None, f"operator {row['operator']} does not turn the old text into the new"
         stream = self.streams[row["file"]]
         expected = int(row["line"]) - 1
+        everywhere = stream.occurrences(target)
 
-        found = self.anchor(row, target)
-        choice = None
-        how = ""
-        if found is not None:
-            where, how = found
-            if isinstance(where, tuple):
-                choice = where
-            else:
-                choice = next((c for c in stream.occurrences(target) if c[2] == where and c[1] == 3), None)
-                if choice is None:
-                    choice = next((c for c in stream.occurrences(target) if c[2] == where), None)
-        if choice is None:
-            everywhere = stream.occurrences(target)
+        anchored = self.anchor(row, target)
+        if anchored is not None:
+            choice, how = anchored
+            if choice is None:
+                # The diff removed or rewrote the line, so only a text that stands once elsewhere is the same line
+                if len(everywhere) != 1:
+                    return "dropped", None, f"its line is gone {how.replace('a changed block of ', '')}"
+                choice = everywhere[0]
+                how = "by its text, once in the file"
+        else:
             if not everywhere:
                 return "dropped", None, "its line is gone"
             near = [c for c in everywhere if abs(c[2] - expected) <= NEAR]
+            choice = None
             if near:
                 choice = best(near, expected)
                 how = f"by its text within {NEAR} lines"
