@@ -21,6 +21,7 @@ TABLE = ROOT / "mutants" / "table.csv"
 ENABLED = ROOT / "mutants" / "ci_units.txt"
 WAIVED = ROOT / "mutants" / "waived.txt"
 KNOWN = ROOT / "dv" / "known_issues.txt"
+TOP_LIST = ROOT / "dv" / "tests" / "test_list.txt"
 COPY = ["Makefile", "rtl", "dv", "tools", "lint", "include", "formal", "model", "syn", "mutants"]
 TOP_PREFIX = "test-top:"
 PROOF = "proof-eqy"
@@ -59,7 +60,7 @@ def command_for(row, args, survey):
     tests = top_tests(row)
     if tests is None and row["test"] != "test-top":
         return make + [row["test"]]
-    names = [] if survey or tests is None else tests
+    names = args.survey_tests if survey else ([] if tests is None else tests)
     return make + [f"MUTANT_TESTS={' '.join(names)}", "mutant-top"]
 
 
@@ -162,7 +163,9 @@ def run_one(row, args, survey):
     target.write_text("\n".join(lines))
 
     command = shlex.split(args.wrap) + command_for(row, args, survey)
-    print(f"mutant {row['id']}: running {row['test']}{' (every top-level test)' if survey else ''}", flush=True)
+    scope = f" ({len(args.survey_tests)} surveyed tests)" if survey and args.survey_tests else \
+        " (every top-level test)" if survey else ""
+    print(f"mutant {row['id']}: running {row['test']}{scope}", flush=True)
     # Run in a session of its own, so that a time-out ends the compilers and simulators too
     proc = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             start_new_session=True)
@@ -208,11 +211,22 @@ def main():
     parser.add_argument("--ids", default="", help="comma-separated row ids to run instead")
     parser.add_argument("--survey", action="store_true",
                         help="run every top-level test on the top-level rows to find the tests that catch them")
+    parser.add_argument("--survey-tests", default="",
+                        help="comma-separated top-level tests that a survey runs instead of every test")
     parser.add_argument("--pick", type=int, default=0,
                         help="with --survey, name this many of the quickest failing tests in each killed row")
     parser.add_argument("--wrap", default="", help="command put in front of each mutant's make, such as a job slot")
     parser.add_argument("--keep", action="store_true", help="keep each mutant's simulation objects")
     args = parser.parse_args()
+
+    # Refuse a survey test that the top-level list does not hold, which would run nothing
+    listed_tests = {line.split()[0] for line in TOP_LIST.read_text().splitlines()
+                    if line.split("#", 1)[0].strip()}
+    args.survey_tests = [name for name in args.survey_tests.split(",") if name]
+    unknown = [name for name in args.survey_tests if name not in listed_tests]
+    if unknown:
+        print(f"FAIL mutants: survey tests {' '.join(unknown)} are not in {TOP_LIST.relative_to(ROOT)}")
+        return 1
 
     enabled = listed(ENABLED)
     waived = listed(WAIVED)
