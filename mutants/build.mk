@@ -2,7 +2,9 @@
 
 # Compile every generated file without optimisation. A mutant build runs a
 # few short tests, so a slower simulation costs less than the optimised compile.
-TB_VFLAGS += -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# A survey of every test runs faster with MUTANT_OPT=-O1.
+MUTANT_OPT ?= -O0
+TB_VFLAGS += -MAKEFLAGS "OPT_FAST=$(MUTANT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(MUTANT_OPT)"
 
 MUTANT_TESTS ?=
 

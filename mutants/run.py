@@ -61,7 +61,9 @@ def command_for(row, args, survey):
     if tests is None and row["test"] != "test-top":
         return make + [row["test"]]
     names = args.survey_tests if survey else ([] if tests is None else tests)
-    return make + [f"MUTANT_TESTS={' '.join(names)}", "mutant-top"]
+    # Every top-level test runs long enough to pay for the optimised compile
+    opt = "-O1" if not names else "-O0"
+    return make + [f"MUTANT_OPT={opt}", f"MUTANT_TESTS={' '.join(names)}", "mutant-top"]
 
 
 def copy_tree(work):
