@@ -106,6 +106,10 @@ def judge(output, returncode):
     return "survived", f"{passes} tests passed"
 
 
+def top_list_names():
+    return [line.split()[0] for line in TOP_LIST.read_text().splitlines() if line.split("#", 1)[0].strip()]
+
+
 def kill_cycles(output, work):
     """(cycle, name) of each top-level test that failed, from its result line or else its log"""
     found = []
@@ -121,8 +125,9 @@ def kill_cycles(output, work):
             cycles = re.findall(r"cycle (\d+)|(\d+) cycles", log.read_text())
             cycles = ["".join(pair) for pair in cycles]
         found.append((int(cycles[-1]) if cycles else None, name))
-    # Tests that give no cycle go last
-    return sorted(found, key=lambda item: (item[0] is None, item[0] or 0, item[1]))
+    # Tests that give no cycle go last, and tests that fail at the same cycle keep the order of the list
+    order = {name: index for index, name in enumerate(top_list_names())}
+    return sorted(found, key=lambda item: (item[0] is None, item[0] or 0, order.get(item[1], len(order))))
 
 
 def run_proof(row, args):
@@ -222,8 +227,7 @@ def main():
     args = parser.parse_args()
 
     # Refuse a survey test that the top-level list does not hold, which would run nothing
-    listed_tests = {line.split()[0] for line in TOP_LIST.read_text().splitlines()
-                    if line.split("#", 1)[0].strip()}
+    listed_tests = set(top_list_names())
     args.survey_tests = [name for name in args.survey_tests.split(",") if name]
     unknown = [name for name in args.survey_tests if name not in listed_tests]
     if unknown:
