@@ -53,6 +53,7 @@ void PacketQueue::reset() {
   held_from_ = 0;
   unsent_from_ = 0;
   egress.clear();
+  releases.clear();
   popped_ = 0;
   descriptors_ = 0;
   staged_segment_.assign(kNumLanes, 0);
@@ -293,6 +294,7 @@ void PacketQueue::push(uint32_t word_a, uint32_t word_b, unsigned lane) {
       Record& held = records_[held_from_++];
       held.released = true;
       held.release_descriptor = descriptor;
+      if (record_releases) releases.push_back({held_from_ - 1, descriptor});
       if (&held == record) break;
     }
   }

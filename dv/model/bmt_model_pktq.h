@@ -66,6 +66,14 @@ class PacketQueue {
 
   // Egress frames in descriptor order, taken by the egress monitor
   std::deque<EgressFrame> egress;
+  // Frames released, counted from the last reset, with the descriptor that released each,
+  // kept only when record_releases is set
+  bool record_releases = false;
+  struct Release {
+    size_t frame = 0;
+    uint64_t descriptor = 0;
+  };
+  std::deque<Release> releases;
   // Egress monitor: every frame of descriptors up to this one has been sent
   void sent_through(uint64_t descriptor, uint64_t cycle);
   uint64_t descriptors() const { return descriptors_; }

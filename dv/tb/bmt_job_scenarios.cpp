@@ -8,6 +8,7 @@
 #include <memory>
 
 #include "bmt_job_beats.h"
+#include "bmt_job_host.h"
 #include "bmt_model_job.h"
 #include "bmt_model_pktq.h"
 #include "bmt_scenarios.h"
@@ -16,39 +17,13 @@ namespace bmt_tb {
 
 namespace {
 
-// Job registers and their fields
-constexpr uint16_t kJqBase = 0x0080;
-constexpr uint16_t kJqSize = 0x0088;
-constexpr uint16_t kJqProd = 0x0090;
-constexpr uint16_t kJqCons = 0x0098;
-constexpr uint16_t kCqBase = 0x00A0;
-constexpr uint16_t kCqSize = 0x00A8;
-constexpr uint16_t kCqHead = 0x00B0;
-constexpr uint16_t kCqTail = 0x00B8;
-constexpr uint16_t kJobCtrl = 0x00C0;
-constexpr uint16_t kJobStatus = 0x00C8;
-constexpr uint64_t kEnable = 1;
-constexpr uint64_t kStickyMask = 0x7F;
-constexpr uint64_t kJobBusy = 1ull << 16;
-constexpr uint64_t kStickyDescError = 1u << 0;
-constexpr uint64_t kStickyMalformed = 1u << 1;
-constexpr uint64_t kStickyReadError = 1u << 2;
-constexpr uint64_t kCauseDmaError = 1u << 4;
-constexpr uint64_t kCauseJobDone = 1u << 5;
-constexpr unsigned kJobIdFirst = 40;
-constexpr unsigned kJobIdLast = 43;
+using namespace jobreg;
 
 // Host memory of the tests
 constexpr uint64_t kRingBase = 0x0000004000000000ull;
 constexpr uint64_t kCplBase = 0x0000004000100000ull;
 constexpr uint64_t kPacketBase = 0x0000004100000000ull;
 constexpr uint64_t kResultBase = 0x0000004200000000ull;
-
-void write64(MemSlave& mem, uint64_t addr, uint64_t value) {
-  std::vector<uint8_t> bytes(8);
-  for (unsigned byte = 0; byte < 8; ++byte) bytes[byte] = static_cast<uint8_t>(value >> (8 * byte));
-  mem.fill(addr, bytes);
-}
 
 // The host side of the job rings: descriptors into host memory, registers, completions checked
 class JobHost {
@@ -58,7 +33,8 @@ class JobHost {
         model_([&tb](uint64_t addr) { return tb.mem.read_byte(addr); },
                [&tb](uint64_t addr, bool write) { return write ? tb.mem.write_response(addr) : tb.mem.read_response(addr); }) {
     tb.mem.expect_idle = false;
-    for (unsigned id = kJobIdFirst; id <= kJobIdLast; ++id) tb.mem.shared_ids |= 1ull << id;
+    tb.model.packet_queue().record_releases = true;
+    for (unsigned id = kIdResult; id <= kIdPacket; ++id) tb.mem.shared_ids |= 1ull << id;
   }
 
   void setup(unsigned jq_log2, unsigned cq_log2) {
@@ -78,10 +54,10 @@ class JobHost {
     const uint64_t serial = serial_++;
     uint64_t packet = kPacketBase + serial * 0x4000;
     if (kind == 1) packet += 8 * (1 + tb_.rng.below(7));
-    write64(tb_.mem, entry, packet);
-    write64(tb_.mem, entry + 8, kResultBase + serial * 0x4000);
-    write64(tb_.mem, entry + 16, length | (uint64_t(length + 64) << 16));
-    write64(tb_.mem, entry + 24, tb_.rng.next() & ~0xFFFFull);
+    write_host64(tb_.mem, entry, packet);
+    write_host64(tb_.mem, entry + 8, kResultBase + serial * 0x4000);
+    write_host64(tb_.mem, entry + 16, length | (uint64_t(length + 64) << 16));
+    write_host64(tb_.mem, entry + 24, tb_.rng.next() & ~0xFFFFull);
     std::vector<uint8_t> bytes(length);
     for (auto& byte : bytes) byte = static_cast<uint8_t>(tb_.rng.next());
     if (contents) bytes = *contents;
@@ -94,9 +70,6 @@ class JobHost {
   void submit() {
     tb_.reg_write(kJqProd, next_);
     model_.producer(next_);
-    for (const auto& job : model_.jobs()) {
-      if (!job.runs() && !results_.count(job.index)) results_[job.index].completion = model_.not_run(job);
-    }
   }
 
   // Polls CQ_TAIL until count entries have arrived, and checks each against the model
@@ -110,12 +83,11 @@ class JobHost {
     }
     for (uint16_t k = 0; k < count; ++k, ++seen_) {
       bmt::JobCompletion seen = model_.read_completion(seen_);
-      check(seen.index < model_.jobs().size(), "completion " + std::to_string(seen_) + " names job " +
-                                                   std::to_string(seen.index) + ", not yet submitted");
-      bmt::JobCompletion expected = model_.not_run(model_.jobs()[seen.index]);
+      bmt::JobEnd end;
+      check(model_.take_end(seen.index, &end), "completion " + std::to_string(seen_) + " names job " +
+                                                   std::to_string(seen.index) + ", which the model has not ended");
+      bmt::JobCompletion expected = end.completion;
       expected.phase = model_.phase_of(seen_);
-      check(!model_.jobs()[seen.index].runs(), "completion for job " + std::to_string(seen.index) +
-                                                  ", which reached the program and has no result");
       std::string difference = bmt::JobModel::compare(seen, expected);
       check(difference.empty(), difference);
     }
@@ -123,27 +95,16 @@ class JobHost {
   }
 
   // The job DMA handed a frame's first or last beat to its port: the model's
-  // packet queue takes the job's packet as the frame, with the slot the design chose
+  // packet queue takes the job's packet as the frame, with the tag the design chose
   std::string beat(const JobBeat& beat, uint64_t cycle) {
     if (beat.first) {
-      auto running = model_.frames();
-      const size_t index = slots_.size();
-      if (index >= running.size()) return "frame " + std::to_string(index) + " has no job that runs";
-      const bmt::JobRecord& job = *running[index];
-      const unsigned slot = (beat.user >> 8) & 0x3F;
-      const uint64_t kept = beat.last ? beat.user & ~0x3F01ull : beat.user & ~0x3F00ull;
-      if (kept != job.meta) {
-        return "frame of job " + std::to_string(job.index) + " has metadata " + hex(beat.user, 16) + ", descriptor " +
-               hex(job.meta, 16);
-      }
-      for (size_t other = 0; other < slots_.size(); ++other) {
-        if (slots_[other] == slot && !done_[other]) return "slot " + std::to_string(slot) + " taken twice";
-      }
-      slots_.push_back(slot);
-      done_.push_back(false);
+      const size_t number = model_.frames_taken();
+      std::string error = model_.take_frame(beat.user, cycle);
+      if (!error.empty()) return error;
+      const bmt::JobRecord& job = *model_.frame_job(number);
       bmt::IngressFrame frame;
       frame.bytes = model_.packet_bytes(job);
-      frame.meta = job.meta | uint64_t(slot) << 8;
+      frame.meta = job.meta | (beat.user & bmt::JobModel::kTagMask);
       frame.error = job.read_error;
       std::string refusal = tb_.model.packet_queue().arrive(frame, cycle);
       if (!refusal.empty()) return refusal;
@@ -151,29 +112,7 @@ class JobHost {
     if (beat.last) tb_.model.packet_queue().finish(cycle);
     return "";
   }
-  size_t frames_seen() const { return slots_.size(); }
-
-  // Egress frames of the model become results: the expected completion of each job by its index
-  void take_results() {
-    auto& egress = tb_.model.packet_queue().egress;
-    auto running = model_.frames();
-    while (!egress.empty()) {
-      const bmt::EgressFrame frame = egress.front();
-      egress.pop_front();
-      const unsigned slot = (frame.meta >> 8) & 0x3F;
-      size_t index = 0;
-      while (index < slots_.size() && (slots_[index] != slot || done_[index])) ++index;
-      check(index < slots_.size(), "egress frame with metadata " + hex(frame.meta, 16) + " names slot " +
-                                       std::to_string(slot) + ", which holds no job");
-      done_[index] = true;
-      const bmt::JobRecord& job = *running[index];
-      Expected expected;
-      std::string error = model_.result(job, frame.bytes, frame.meta, frame.error, &expected.completion, &expected.bytes);
-      check(error.empty(), error);
-      expected.address = job.result;
-      results_[job.index] = expected;
-    }
-  }
+  size_t frames_seen() const { return model_.frames_taken(); }
 
   // Completions of jobs that ran, against the results the model expects, and the result buffers
   void expect_results(uint16_t count, uint64_t limit = 40000) {
@@ -184,21 +123,21 @@ class JobHost {
       tb_.tick(8);
     }
     // The model makes a job's egress frame when the program's push commits, before the result is written
-    take_results();
+    feed_job_model(tb_.model.packet_queue(), model_);
     for (uint16_t k = 0; k < count; ++k, ++seen_) {
       const bmt::JobCompletion seen = model_.read_completion(seen_);
-      auto found = results_.find(seen.index);
-      check(found != results_.end(), "completion " + std::to_string(seen_) + " names job " + std::to_string(seen.index) +
-                                         ", which has no result in the model");
-      bmt::JobCompletion expected = found->second.completion;
+      bmt::JobEnd end;
+      check(model_.take_end(seen.index, &end), "completion " + std::to_string(seen_) + " names job " +
+                                                   std::to_string(seen.index) + ", which has no end in the model");
+      bmt::JobCompletion expected = end.completion;
       expected.phase = model_.phase_of(seen_);
       std::string difference = bmt::JobModel::compare(seen, expected);
       check(difference.empty(), difference);
-      const auto written = tb_.mem.read(found->second.address, found->second.bytes.size());
-      check(written == found->second.bytes, "result buffer of job " + std::to_string(seen.index) +
-                                                " differs from the model's egress frame");
-      results_.erase(found);
+      const auto written = tb_.mem.read(end.address, end.written.size());
+      check(written == end.written, "result buffer of job " + std::to_string(seen.index) +
+                                        " differs from the model's egress frame");
     }
+    check(model_.strays() == 0, "the model dropped a stray result: " + model_.last_stray());
     tb_.reg_write(kCqHead, seen_);
   }
 
@@ -219,35 +158,7 @@ class JobHost {
   uint16_t next_ = 0;
   uint16_t seen_ = 0;
   uint64_t serial_ = 0;
-  std::vector<unsigned> slots_;  // slot of each frame, in frame order
-  std::vector<bool> done_;
-  struct Expected {
-    bmt::JobCompletion completion;
-    std::vector<uint8_t> bytes;
-    uint64_t address = 0;
-  };
-  std::map<uint16_t, Expected> results_;
 };
-
-// An Ethernet frame with an IPv4 header (TTL 64, valid header checksum), a
-// random payload and its FCS, as the forwarding program expects on ingress
-std::vector<uint8_t> ipv4_frame(Testbench& tb, uint32_t length) {
-  std::vector<uint8_t> frame(length);
-  for (auto& byte : frame) byte = static_cast<uint8_t>(tb.rng.next());
-  frame[12] = 0x08;
-  frame[13] = 0x00;
-  const uint32_t total = length - 14 - 4;
-  const uint8_t header[12] = {0x45, 0, uint8_t(total >> 8), uint8_t(total), 0x12, 0x34, 0, 0, 64, 17, 0, 0};
-  std::copy(header, header + 12, frame.begin() + 14);
-  uint32_t sum = 0;
-  for (unsigned at = 14; at < 34; at += 2) sum += uint32_t(frame[at]) << 8 | frame[at + 1];
-  while (sum >> 16) sum = (sum & 0xFFFF) + (sum >> 16);
-  frame[24] = static_cast<uint8_t>(~sum >> 8);
-  frame[25] = static_cast<uint8_t>(~sum);
-  const uint32_t fcs = bmt::ethernet_crc(frame.data(), length - 4);
-  for (unsigned byte = 0; byte < 4; ++byte) frame[length - 4 + byte] = static_cast<uint8_t>(fcs >> (8 * byte));
-  return frame;
-}
 
 }  // namespace
 
@@ -321,7 +232,7 @@ void scenario_job_host(Testbench& tb, const Program&) {
   check((causes & (kCauseDmaError | kCauseJobDone)) == (kCauseDmaError | kCauseJobDone),
         "IRQ_STATUS " + hex(causes, 2) + " lacks the DMA error or job completion cause");
   const uint64_t sticky = tb.reg_read(kJobStatus) & kStickyMask;
-  check(sticky == (kStickyDescError | kStickyMalformed), "JOB_STATUS sticky bits " + hex(sticky, 2));
+  check(sticky == (kDescError | kMalformed), "JOB_STATUS sticky bits " + hex(sticky, 2));
   check_each_cause(tb, causes, "after malformed jobs");
 
   // Each cause cleared alone
@@ -339,7 +250,7 @@ void scenario_job_host(Testbench& tb, const Program&) {
   for (unsigned k = 0; k < 5; ++k) jobs.add(0, 100 + 300 * k);
   jobs.submit();
   tb.tick(400);
-  check(tb.reg_read(kJobStatus) & kJobBusy, "JOB_STATUS.BUSY clear with jobs in flight");
+  check(tb.reg_read(kJobStatus) & kBusy, "JOB_STATUS.BUSY clear with jobs in flight");
 
   // Core reset with jobs in flight, then a producer index write in the first cycle after it
   core_reset_wait(tb);
@@ -398,7 +309,7 @@ void run_job_program(Testbench& tb, const Program& program, bool errors, bool fo
   jobs.setup(5, 5);
   for (unsigned k = 0; k < count; ++k) {
     if (forward) {
-      const std::vector<uint8_t> frame = ipv4_frame(tb, 64 + static_cast<uint32_t>(tb.rng.below(1437)));
+      const std::vector<uint8_t> frame = ipv4_frame(tb.rng, 64 + static_cast<uint32_t>(tb.rng.below(1437)), 64);
       jobs.add(0, static_cast<uint32_t>(frame.size()), &frame);
       continue;
     }
@@ -434,7 +345,7 @@ void run_job_program(Testbench& tb, const Program& program, bool errors, bool fo
 
   // Job errors raise the DMA error cause, which the table DMA model does not know, so clear it here
   const uint64_t sticky = tb.reg_read(kJobStatus) & kStickyMask;
-  const uint64_t sticky_expected = errors ? (kStickyDescError | kStickyMalformed | kStickyReadError) : 0;
+  const uint64_t sticky_expected = errors ? (kDescError | kMalformed | kReadError) : 0;
   check(sticky == sticky_expected, "JOB_STATUS sticky bits " + hex(sticky, 2) + ", expected " + hex(sticky_expected, 2));
   const uint64_t causes = tb.reg_read(reg::kIrqStatus);
   check(((causes & kCauseDmaError) != 0) == errors, "IRQ_STATUS " + hex(causes, 2) + " after jobs " +

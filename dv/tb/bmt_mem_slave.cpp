@@ -19,8 +19,13 @@ constexpr unsigned kSizeBeat = 6;
 constexpr unsigned kBurstIncr = 1;
 // The core reset is seen through the trace a cycle or two away from the
 // master's own reset, so a request or beat presented that close to it may
-// belong to either side.
+// belong to either side. In the lookaside build a table DMA request granted
+// just before the reset waits one more cycle in the arbiter's register.
+#ifdef BMT_LOOKASIDE
+constexpr uint64_t kResetSlack = 3;
+#else
 constexpr uint64_t kResetSlack = 2;
+#endif
 
 uint64_t mix(uint64_t value) {
   value ^= value >> 33;
@@ -192,6 +197,16 @@ bool MemSlave::quiet() const {
   return reads_.empty() && aw_.empty() && early_w_.empty() && responses_.empty() && !rvalid_ && !bvalid_;
 }
 
+unsigned MemSlave::bursts_open(uint8_t id, bool write) const {
+  unsigned open = 0;
+  if (write) {
+    for (const auto& burst : aw_) open += burst.id == id;
+  } else {
+    for (const auto& burst : reads_) open += burst.id == id;
+  }
+  return open;
+}
+
 unsigned MemSlave::pre_reset_left() const {
   unsigned left = 0;
   for (const auto& burst : reads_) left += burst.before_reset;
@@ -296,7 +311,14 @@ void MemSlave::check_stable(const DutOutputs& out, uint64_t cycle) {
   if (last_.mem_wvalid && !last_wready_) {
     check(out.mem_wvalid && out.mem_wdata == last_.mem_wdata && out.mem_wstrb == last_.mem_wstrb &&
               out.mem_wlast == last_.mem_wlast,
-          "memory master: write beat dropped or changed before mem_wready" + at(cycle));
+          "memory master: write beat dropped or changed before mem_wready (wvalid " + std::to_string(out.mem_wvalid) +
+              ", wstrb " + hex(last_.mem_wstrb, 16) + " then " + hex(out.mem_wstrb, 16) + ", wlast " +
+              std::to_string(last_.mem_wlast) + " then " + std::to_string(out.mem_wlast) + ", data " +
+              (out.mem_wdata == last_.mem_wdata ? "same" : "changed") +
+              (aw_.empty() ? std::string(", no write address taken for it")
+                           : ", burst ID " + std::to_string(aw_.front().id) + " at " + hex(aw_.front().addr) + " beat " +
+                                 std::to_string(aw_.front().done) + " of " + std::to_string(aw_.front().beats)) +
+              ")" + at(cycle));
   }
 }
 
@@ -377,9 +399,12 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
     bool new_aw = out.mem_awvalid && !(last_.mem_awvalid && !last_awready_);
     bool new_ar = out.mem_arvalid && !(last_.mem_arvalid && !last_arready_);
     if (new_aw || new_ar) {
-      fail(std::string("memory master: new ") + (new_aw ? "write" : "read") + " request raised " +
+      fail(std::string("memory master: new ") + (new_aw ? "write" : "read") + " request ID " +
+           std::to_string(new_aw ? out.mem_awid : out.mem_arid) + " at " + hex(new_aw ? out.mem_awaddr : out.mem_araddr) +
+           " raised " +
            (in_core_reset_ ? "during the core reset" : "before every request from before the core reset was answered") +
-           " (" + std::to_string(pre_reset_left()) + " left)" + at(cycle));
+           " (" + std::to_string(pre_reset_left()) + " left, the core reset seen at cycle " +
+           std::to_string(core_reset_cycle_) + ")" + at(cycle));
     }
   }
 

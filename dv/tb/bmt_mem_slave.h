@@ -90,6 +90,8 @@ class MemSlave {
 
   // True when no request is outstanding and no write data is pending
   bool quiet() const;
+  // Read bursts of an ID with beats still to return, or write bursts of an ID with beats still to come
+  unsigned bursts_open(uint8_t id, bool write) const;
   std::string stats() const;
 
   // IDs outside the table DMA's (job DMA in the lookaside build) may have

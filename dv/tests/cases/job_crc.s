@@ -1,5 +1,5 @@
 ; CRC-32C and the Internet checksum of sixteen job packets, returned with each
-; job's result: metadata bits 31:16 the checksum, 63:32 the CRC, 13:8 the slot
+; job's result: metadata bits 31:16 the checksum, 63:32 the CRC, 15:8 the tag
 ;! data 0x3000 256 zero
 ;! check 0x3000 256
         crcctx ctx1, 32, 0x1EDC6F41, 0xFFFFFFFF, 0xFFFFFFFF, 1, r20, r21
@@ -33,7 +33,7 @@ lane:   add r9, r3, r4
 ; staged metadata and one descriptor per lane
         vld v6, 128(r3)
         vld v7, 192(r3)
-        li r13, 0x3F00
+        li r13, 0xFF00
         vbcst.32 v23, r13
         vand.32 v8, v5, v23
         vslli.32 v9, v7, 16
