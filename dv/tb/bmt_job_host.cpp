@@ -220,6 +220,8 @@ void JobStream::submit_batch() {
     }
     for (const auto& range : host.ranges) tb_.mem.error_ranges.push_back(range);
     jobs_[next_] = host;
+    counts.shortest = std::min(counts.shortest, length);
+    counts.longest = std::max(counts.longest, length);
     counts.bytes_in += length;
     ++counts.submitted;
     ++next_;
@@ -443,6 +445,7 @@ void JobStream::restart_after_reset(bool block) {
     free_buffers_.push_back(job.second.buffer);
   }
   jobs_.clear();
+  tb_.mem.expect_idle = false;
   model_.reset();
   job_beats().clear();
   next_ = cons_seen_ = head_ = head_written_ = tail_seen_ = 0;
@@ -538,6 +541,26 @@ void JobStream::final_checks() {
         "IRQ_STATUS " + hex(causes, 2) + " DMA error cause with JOB_STATUS " + hex(sticky, 2));
 }
 
+void JobStream::cover_checks() const {
+  auto need = [](bool hit, const std::string& what) { check(hit, "cover point not reached: " + what); };
+  const uint64_t jobs = counts.completed + counts.dropped_by_reset;
+  need(jobs >= 2ull << mix_.jq_log2, "the job ring wrapped twice");
+  need(counts.completed >= 2ull << mix_.cq_log2, "the completion ring wrapped twice");
+  need(counts.producer_writes_reading > 0, "a producer index write while descriptor reads were outstanding");
+  if (mix_.irq_pct > 0) need(counts.taken_on_irq > 0, "a completion taken on the interrupt");
+  if (mix_.irq_pct < 100) need(counts.taken_by_poll > 0, "a completion taken by polling the phase bit");
+  if (mix_.fixed_length == 0) {
+    need(counts.shortest <= 80 && counts.longest == mix_.max_length, "jobs of 64 to 80 bytes and of 9,216 bytes");
+  }
+  if (mix_.drop_pct) need(counts.no_result > 0, "a job ended with NO_RESULT");
+  if (mix_.double_pct || mix_.wrong_generation_pct) need(model_.strays() > 0, "a stray result");
+  if (mix_.desc_error_pct) need(counts.desc_error > 0, "an error response on a descriptor read");
+  if (mix_.malformed_pct) need(counts.malformed > 0, "a malformed descriptor");
+  if (mix_.read_error_pct) need(counts.read_error > 0, "an error response on a packet read");
+  if (mix_.write_error_pct) need(counts.write_error > 0, "an error response on a result write");
+  if (mix_.overflow_pct) need(counts.overflow > 0, "a result longer than its buffer");
+}
+
 std::string JobStream::summary() const {
   std::ostringstream text;
   text << counts.completed << " jobs completed (" << counts.with_result << " with a result, " << counts.no_result
@@ -548,7 +571,7 @@ std::string JobStream::summary() const {
        << counts.irq_rounds << " rounds, " << counts.taken_by_poll << " by polling in " << counts.poll_rounds
        << " rounds; " << counts.producer_writes << " producer writes, " << counts.producer_writes_reading
        << " while descriptor reads were outstanding; " << counts.bytes_in << " bytes in, " << counts.bytes_out
-       << " out";
+       << " out; jobs of " << counts.shortest << " to " << counts.longest << " bytes";
   return text.str();
 }
 

@@ -105,6 +105,8 @@ struct JobCounts {
   uint64_t cq_write_errors_before_block_reset = 0;
   uint64_t bytes_in = 0;
   uint64_t bytes_out = 0;
+  uint32_t shortest = 0xFFFFFFFF;
+  uint32_t longest = 0;
 };
 
 class JobStream {
@@ -144,6 +146,8 @@ class JobStream {
   uint64_t expected_sticky() const;
   // Checks at the end: nothing in flight, no end left, sticky bits
   void final_checks();
+  // Every kind of event that the mix asks for happened at least once
+  void cover_checks() const;
   std::string summary() const;
 
   // Cycles at which each completion was taken, for the rate figure

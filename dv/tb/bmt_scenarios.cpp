@@ -5,6 +5,7 @@
 #include "bmt_dma_host.h"
 #include "bmt_fwd_scenarios.h"
 #include "bmt_job_scenarios.h"
+#include "bmt_job_traffic.h"
 #include "bmt_pkt_scenarios.h"
 
 #include <algorithm>
@@ -781,6 +782,10 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"job_program_errors", scenario_job_program_errors}, {"job_forward", scenario_job_forward},
       {"packet", scenario_packet},         {"packet_core_reset", scenario_packet_core_reset},
       {"packet_block_reset", scenario_packet_block_reset}, {"packet_halts", scenario_packet_halts},
+      {"job_stream", scenario_job_stream},    {"job_stream_fwd", scenario_job_stream_fwd},
+      {"job_stream_resets", scenario_job_stream_resets},
+      {"job_stream_fwd_resets", scenario_job_stream_fwd_resets},
+      {"job_stream_rate", scenario_job_stream_rate},
   };
   if (run_fwd_scenario(tb, name, program)) return true;
   auto it = table.find(name);
