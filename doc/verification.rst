@@ -285,7 +285,9 @@ The top-level testbench is built a second time for ``bmt_dsp_lookaside`` (``make
 
 ``job_host`` (lookaside list) runs no program. It submits malformed jobs and jobs whose descriptor read gets SLVERR through the harness's memory slave, and compares each completion entry with the job model (``dv/model/bmt_model_job.cpp``), which reads the descriptors from host memory and the responses from the slave's error ranges. It checks the DMA error and job completion causes with each enable alone, clears each one, then leaves jobs in flight that no program takes, and checks a core reset with a producer index write in the first cycle after it, and ``rst_n`` with the memory slave reset alongside, each followed by new jobs.
 
-Programs run on jobs in lockstep with the model in the ``job_program`` scenario. A probe bound into the packet port of the lookaside build (``dv/tb/bmt_job_probe.sv``) reports each beat that the job DMA hands to the port. At a frame's first beat the testbench checks the metadata against the job's descriptor and that the slot in bits 13:8 is free, and gives the packet queue model the job's packet from host memory as the frame, with that slot, because the interface specification leaves the choice of a free slot to the design. The model takes frames without an FCS check in this build. The model's egress frames become the expected results: the job model maps each one to its job by the slot, and the completion entries and result buffers in host memory are compared with them. The scenario submits 16 jobs of 1 to 1,500 bytes, waits until their frames are in the ring, and runs the program.
+Programs run on jobs in lockstep with the model in the ``job_program`` scenario. A probe bound into the packet port of the lookaside build (``dv/tb/bmt_job_probe.sv``) reports each beat that the job DMA hands to the port. At a frame's first beat the testbench checks the metadata against the job's descriptor, and gives the packet queue model the job's packet from host memory as the frame, with the tag in bits 15:8 that the design chose, because the interface specification leaves the choice of a free slot to the design. The job model (``dv/model/bmt_model_job.cpp``) requires each slot's generation to move on by one from one job to the next. The first job of a slot after a reset may carry any generation, because the specification does not say whether a reset clears them. The model takes frames without an FCS check in this build.
+
+The packet queue model hands the job model its egress frames and its releases in the order their descriptors were queued, a result ahead of a release by the same descriptor. A result goes to the job in flight with its slot and generation, and ends that job. A release ends every job of the released frames that has no result yet with ``NO_RESULT`` (and ``READ_ERROR`` when its packet read failed). A second result, a result queued after the release, and a result whose tag names no job in flight are counted as strays, and the run expects ``JOB_STATUS.STRAY`` exactly when there was one. A job can share its slot with a younger one in the model for a few cycles, because the model ends a job when the program's descriptor commits while the design can free the slot a little earlier. A slot taken again while the model still holds its older job for 2,000 cycles fails the test. The completion entries and result buffers in host memory are compared with the expected ends. The ``job_program`` scenario submits 16 jobs of 1 to 1,500 bytes, waits until their frames are in the ring, and runs the program.
 
 .. list-table::
    :header-rows: 1
@@ -301,7 +303,64 @@ Programs run on jobs in lockstep with the model in the ``job_program`` scenario.
    * - ``job_forward``
      - the forwarding program of the programs guide on 16 jobs that are Ethernet frames with an IPv4 header and an FCS; the host halts the program once every result is in, and the halted state is compared with the model
 
-A program never runs across a core reset with jobs in flight, and each program takes exactly 16 jobs that are all in the ring before it starts, so random job mixes at the top level are limited to the random lengths and errors above.
+Job streams
+~~~~~~~~~~~
+
+The stream scenarios (``dv/tb/bmt_job_traffic.cpp``) feed jobs without pause while a program that never halts takes them, in lockstep with the model. The host model (``dv/tb/bmt_job_host.cpp``) writes batches of 1 to 16 descriptors and their packets to host memory and then writes ``JQ_PROD`` without waiting for earlier jobs, so the producer index moves while descriptor reads are outstanding. It reads ``JQ_CONS`` when the job ring looks full, keeps no more jobs outstanding than the completion ring holds, and gives every job its own pair of 16 KB buffers, which it reuses only after the job's completion. Completions are taken in rounds after a random delay of up to 40 cycles. Half of the rounds wait for ``irq`` with only cause 5 enabled, clear the cause, read ``CQ_TAIL`` and take the entries up to it. The others poll the phase bit of the next entry in host memory and may therefore run ahead of ``CQ_TAIL``. Each round ends with a write of ``CQ_HEAD``. Before a job is submitted its result buffer is filled with a marker byte from its start to 256 bytes past its size, and after its completion the bytes past the result must still hold the marker.
+
+Job lengths are 64 to 256 bytes for 60 % of the jobs, 257 to 1,600 bytes for 32 % and 1,601 to 9,216 bytes for 8 %, a fifth of which are exactly 9,216 bytes. ``;! job_mix NAME=VALUE`` sets the percentages of jobs that the program drops (``drop``, metadata bit 16, or a TTL of 0 or 1 for the forwarding program), that get a second result (``double``, bit 17) or a first result under the other generation (``wrong_generation``, bit 18), that are malformed, whose descriptor beat, one packet beat or one result block answers SLVERR or DECERR, and whose buffer is smaller than the result. Each error range stays until the job's completion has been taken, and a ring entry under a descriptor error is not reused before then. A completion write with an error response is tested at a third and at two thirds of the jobs: with no job outstanding, the 1 KB block of the next completion entry answers SLVERR for one job, and ``CQ_TAIL`` must move on with ``CQ_WRITE_ERROR`` set and the entry unwritten. The memory slave uses the ``random`` profile, so latency, reordering across IDs, interleaving and backpressure apply to the job DMA and the table DMA alike.
+
+At the end the host halts the program, the registers are compared through debug access, every job must have ended exactly once, ``JOB_STATUS`` must hold the sticky bits of the errors and strays that happened, and at most 32 reads may have been outstanding across both DMAs. Each test then requires its cover points, listed below, and fails when one was not reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Program
+     - What it does
+   * - ``job_stream_crc``
+     - ``job_stream_crc.s``
+     - 10,000 jobs whose CRC-32C and checksum return in the result metadata, 5 % dropped, 1 % each of malformed jobs and of descriptor, packet and result errors, 3 % overflows; each pass also reads a 16-lane table and writes the last pass's values to host memory, and that host memory is compared with the model at the end
+   * - ``job_stream_fwd``
+     - ``fwd.s``
+     - 10,000 IPv4 jobs through the forwarding program, 5 % with a TTL that drops them, and the same error mix
+   * - ``job_stream_stray``
+     - ``job_stream_stray.s``
+     - 2,000 jobs with drops, second results (before the releasing result), results under the other generation, and a late result after each pass for a job released in the pass before
+   * - ``job_stream_resets``, ``job_stream_fwd_resets``
+     - ``job_stream_crc.s``, ``fwd.s``
+     - 3,000 jobs with three core resets and two ``rst_n`` at random points; each reset waits 500 to 4,500 cycles and then for a descriptor read or a result write burst to be open. Before a core reset the host lets its open accesses end, writes ``JQ_PROD`` in the first cycle after the reset, checks that ``JQ_CONS``, ``CQ_TAIL`` and ``JOB_CTRL`` read zero, sets the rings up again and restarts the program from PC 0. ``rst_n`` is followed by an ``ID`` read in the first cycle, a check that ``JOB_STATUS`` reads zero, and a fresh load of the program and the rings. The flow then runs to the end and is checked as above, except for the program's host memory
+   * - ``job_stream_rate``
+     - ``fwd.s``
+     - 1,024 jobs of 128 bytes, then 256 of 1,500 bytes, with a fixed 100-cycle memory latency, every ready high and a host that polls with no delay; prints the cycles per job from the completion of the first quarter of each size to its last
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Required in
+   * - the job ring and the completion ring each wrapped at least twice
+     - every stream test but ``job_stream_rate``
+   * - a ``JQ_PROD`` write while a descriptor read was outstanding
+     - every stream test but ``job_stream_rate``
+   * - completions taken on the interrupt and by polling the phase bit
+     - every stream test but ``job_stream_rate``
+   * - jobs of 80 bytes or less and of 9,216 bytes
+     - every stream test but ``job_stream_rate``
+   * - a job ended with ``NO_RESULT``
+     - every test with drops
+   * - a stray result
+     - ``job_stream_stray``
+   * - an error response on a descriptor read, a packet read and a result write, a malformed descriptor, an overflow
+     - every test whose mix asks for them
+   * - an error response on a completion write
+     - ``job_stream_crc``, ``job_stream_fwd``, ``job_stream_stray``
+   * - table DMA and job DMA reads outstanding at once
+     - every stream test whose program has a DMA command
+   * - a core reset that found a request of the memory master outstanding
+     - ``job_stream_resets``, ``job_stream_fwd_resets``
+
+The stream tests print the job counts by outcome, the completions taken each way, the producer writes made while descriptor reads were outstanding and the largest number of reads outstanding. A job whose result frame is held back while its slot passes through four more jobs is not tested, because the specification lets it be taken as a later job's result.
 
 Divergent code
 --------------
