@@ -18,7 +18,7 @@ constexpr uint64_t kBufferBytes = 0x4000;
 constexpr uint64_t kBlockBytes = 1024;
 constexpr uint8_t kUnwritten = 0xC3;
 constexpr uint64_t kEntryPatience = 6000;
-constexpr uint64_t kStallCycles = 60000;
+constexpr uint64_t kStallCycles = 20000;
 
 bool same_range(const MemErrorRange& a, const MemErrorRange& b) {
   return a.first == b.first && a.last == b.last && a.reads == b.reads && a.writes == b.writes;
