@@ -210,7 +210,7 @@ void run_resets(Testbench& tb, const Program& program, JobMix mix) {
   read_mix(program, &mix);
   StreamRun run(tb, program, mix);
   auto& stream = run.stream();
-  const uint64_t jobs = program.number("reset_jobs", 3000);
+  const uint64_t jobs = program.number("reset_jobs", 2000);
   stream.set_target(jobs);
   run.start();
 

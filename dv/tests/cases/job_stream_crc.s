@@ -8,7 +8,7 @@
 ; the table DMA shares the memory master with the job DMA.
 ;! scenario job_stream
 ;! jobs 10000
-;! job_mix drop=5 read_error=1 write_error=1 desc_error=1 malformed=1 overflow=3
+;! job_mix drop=5 read_error=1 write_error=1 desc_error=1 malformed=1 overflow=3 short=75 long=3
 ;! data 0x3000 0x800 zero
 ;! host 0x900000000 0x10000 random
 ;! host 0x900010000 0x8000 zero
