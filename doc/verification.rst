@@ -320,14 +320,14 @@ At the end the host halts the program, the registers are compared through debug 
      - What it does
    * - ``job_stream_crc``
      - ``job_stream_crc.s``
-     - 10,000 jobs whose CRC-32C and checksum return in the result metadata, 75 % of them up to 256 bytes and 3 % above 1,600 bytes, 5 % dropped, 1 % each of malformed jobs and of descriptor, packet and result errors, 3 % overflows; each pass also reads a 16-lane table and writes the last pass's values to host memory, and that host memory is compared with the model at the end
+     - 10,000 jobs whose CRC-32C and checksum return in the result metadata, 75 % of them up to 256 bytes and 3 % above 1,600 bytes, 5 % dropped, 1 % each of malformed jobs and of descriptor, packet and result errors, 3 % overflows; every fourth pass also reads a 16-lane table and writes the values of the pass before to host memory, and that host memory is compared with the model at the end
    * - ``job_stream_fwd``
      - ``fwd.s``
      - 10,000 IPv4 jobs through the forwarding program, 5 % with a TTL that drops them, and the same error mix
    * - ``job_stream_stray``
      - ``job_stream_stray.s``
      - 2,000 jobs with drops, second results (before the releasing result), results under the other generation, and a late result after each pass for a job released in the pass before
-   * - ``job_stream_resets``, ``job_stream_fwd_resets``
+   * - ``job_stream_resets``, ``job_stream_resets_5``, ``job_stream_fwd_resets``
      - ``job_stream_crc.s``, ``fwd.s``
      - 2,000 jobs with three core resets and two ``rst_n`` at random points; each reset waits 500 to 4,500 cycles and then for a descriptor read or a result write burst to be open. Before a core reset the host lets its open accesses end, writes ``JQ_PROD`` in the first cycle after the reset, checks that ``JQ_CONS``, ``CQ_TAIL`` and ``JOB_CTRL`` read zero, sets the rings up again and restarts the program from PC 0. ``rst_n`` is followed by an ``ID`` read in the first cycle, a check that ``JOB_STATUS`` reads zero, and a fresh load of the program and the rings. The flow then runs to the end and is checked as above, except for the program's host memory
    * - ``job_stream_rate``
@@ -358,7 +358,7 @@ At the end the host halts the program, the registers are compared through debug 
    * - table DMA and job DMA reads outstanding at once
      - every stream test whose program has a DMA command
    * - a core reset that found a request of the memory master outstanding
-     - ``job_stream_resets``, ``job_stream_fwd_resets``
+     - ``job_stream_resets``, ``job_stream_resets_5``, ``job_stream_fwd_resets``
 
 The stream tests print the job counts by outcome, the completions taken each way, the producer writes made while descriptor reads were outstanding and the largest number of reads outstanding. A job whose result frame is held back while its slot passes through four more jobs is not tested, because the specification lets it be taken as a later job's result.
 
