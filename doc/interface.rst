@@ -429,11 +429,11 @@ The load-store unit and the CRC reader see the ring through ``ring_state_t``. Th
    * - ``active``
      - set except during the core reset and the cycle after it
    * - ``wr_ptr``
-     - inside a frame, its start plus 64 times the beats written; between frames, the start of the next frame
+     - inside a frame, its start plus 64 times the beats written; between frames, the start of the next frame, or ``free_end`` while ingress holds off the next frame
    * - ``free_end``
      - the start of the oldest frame not yet released, or ``wr_ptr`` when every frame is released
 
-A read of a finished frame past its end does not wait, because ``wr_ptr`` moves to the next frame's start at ``tlast``. The next frame's start may lie inside frames that are still held, while ingress waits for room there or for the rx queue. In that state the port asserts ``pkt_core_ring_hold``, and the core then takes ``wr_ptr`` as equal to ``free_end``, so that no byte counts as unwritten. Every frame that a program can name is complete then. The pointers change in the same cycle as the ring write is presented to data memory, so an access that sees a byte as written is ordered after the write.
+A read of a finished frame past its end does not wait, because ``wr_ptr`` moves to the next frame's start at ``tlast``. The next frame's start may lie inside frames that are still held, while ingress waits for room there or for the rx queue. In that state the port drives ``wr_ptr`` equal to ``free_end``, so that no byte counts as unwritten. Every frame that a program can name is complete then. The port enters this state one cycle after ingress first refuses the next first beat, and leaves it once that beat is taken. The pointers change in the same cycle as the ring write is presented to data memory, so an access that sees a byte as written is ordered after the write. The DMA registers the ring state and so sees it one cycle late, which only makes it wait one cycle longer for bytes just written.
 
 Queue instructions
 ~~~~~~~~~~~~~~~~~~

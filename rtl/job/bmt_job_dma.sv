@@ -40,7 +40,6 @@ module bmt_job_dma
   output logic                       job_core_busy,
   output logic                       job_core_age_valid,
   output logic [SEQ_W-1:0]           job_core_age_seq,
-  output logic                       job_core_ring_hold,
 
   // Memory master, through the arbiter
   output logic                       job_mem_arvalid,
@@ -277,8 +276,7 @@ module bmt_job_dma
     .pkt_core_ring     (job_core_ring),
     .pkt_core_busy     (job_core_busy),
     .pkt_core_age_valid(job_core_age_valid),
-    .pkt_core_age_seq  (job_core_age_seq),
-    .pkt_core_ring_hold(job_core_ring_hold)
+    .pkt_core_age_seq  (job_core_age_seq)
   );
 
   bmt_job_result u_result (

@@ -51,10 +51,7 @@ module bmt_pkt_port
 
     // Oldest tx descriptor age still compared with the core's ages
     output logic             pkt_core_age_valid,
-    output logic [SEQ_W-1:0] pkt_core_age_seq,
-
-    // Ingress holds off the next first beat while frames are held
-    output logic pkt_core_ring_hold
+    output logic [SEQ_W-1:0] pkt_core_age_seq
 );
 
   // Core domain up, low during the core reset and the cycle after it
@@ -100,6 +97,8 @@ module bmt_pkt_port
   logic                                           track_asm_ready;
   logic                                           rd_busy;
   logic                                           ring_hold_q;
+  logic                                           ring_hold;
+  logic         [DMEM_ADDR_W-1:0]                 ring_free_end;
   logic                                           rd_age_valid;
   logic         [      SEQ_W-1:0]                 rd_age_seq;
   logic                                           asm_busy;
@@ -287,12 +286,13 @@ module bmt_pkt_port
 
   // Unwritten ring bytes run from the write pointer to the start of the
   // oldest held frame; with no frame held nothing is unwritten
-  assign pkt_core_ring.active = core_up_q;
-  assign pkt_core_ring.wr_ptr = ing_all_progress.wr_end[DMEM_ADDR_W-1:0];
-  assign pkt_core_ring.free_end = rxq_ing_held ? rxq_ing_oldest : ing_all_progress.wr_end[DMEM_ADDR_W-1:0];
+  assign ring_free_end = rxq_ing_held ? rxq_ing_oldest : ing_all_progress.wr_end[DMEM_ADDR_W-1:0];
 
-  // Register the hold to keep the room compare off the readers' paths. It
-  // drops with the first beat, and no program can name a frame earlier.
+  // While ingress holds off the next frame, its start may lie inside held
+  // frames, so report the write pointer at the free end and no byte as
+  // unwritten. Every frame that a program can name is complete then. The
+  // hold is registered to keep the room compare off the readers' paths, and
+  // drops with the first beat, before any program can name the frame.
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       ring_hold_q <= 1'b0;
@@ -301,7 +301,11 @@ module bmt_pkt_port
     end
   end
 
-  assign pkt_core_ring_hold = ring_hold_q && !ing_all_progress.open;
+  assign ring_hold = ring_hold_q && !ing_all_progress.open;
+
+  assign pkt_core_ring.active = core_up_q;
+  assign pkt_core_ring.wr_ptr = ring_hold ? ring_free_end : ing_all_progress.wr_end[DMEM_ADDR_W-1:0];
+  assign pkt_core_ring.free_end = ring_free_end;
 
   assign pkt_core_busy = txq_egr_valid || rd_busy || asm_busy;
 

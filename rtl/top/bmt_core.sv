@@ -91,7 +91,6 @@ module bmt_core
   output pkt_order_t                    core_pkt_order,
   input  logic                          periph_core_age_valid,
   input  logic [SEQ_W-1:0]              periph_core_age_seq,
-  input  logic                          periph_core_ring_hold,
   input  logic                          periph_host_job_done,
   input  logic                          periph_host_job_err,
   output logic                          host_periph_reg_wr_valid,
@@ -182,7 +181,6 @@ module bmt_core
   logic [SEQ_W-1:0]                     lsu_guard_pkt_seq;
   logic                                 lsu_core_perform_valid;
   logic [SEQ_W-1:0]                     lsu_core_perform_seq;
-  ring_state_t                          core_ring;
 
   // DMA commands
   dma_uop_t                             pipe_dma_uop;
@@ -412,7 +410,7 @@ module bmt_core
     .lsu_ccu_pending_seq    (lsu_ccu_pending_seq),
     .ccu_lsu_unread         (ccu_lsu_unread),
     .dma_lsu_unread         (dma_lsu_unread),
-    .periph_lsu_ring        (core_ring),
+    .periph_lsu_ring        (periph_core_ring),
     .lsu_pkt_cmd_valid      (lsu_pkt_cmd_valid),
     .pkt_lsu_cmd_ready      (pkt_lsu_cmd_ready),
     .lsu_pkt_cmd            (lsu_pkt_cmd),
@@ -446,7 +444,7 @@ module bmt_core
     .lsu_ccu_pending_valid (lsu_ccu_pending_valid),
     .lsu_ccu_pending_seq   (lsu_ccu_pending_seq),
     .ccu_lsu_unread        (ccu_lsu_unread),
-    .periph_ccu_ring       (core_ring),
+    .periph_ccu_ring       (periph_core_ring),
     .ccu_busy              (ccu_busy)
   );
 
@@ -487,16 +485,6 @@ module bmt_core
     .order_perform_valid (core_pkt_order.perform_valid),
     .order_perform_seq   (core_pkt_order.perform_seq)
   );
-
-  // While ingress holds off the next frame, its start may lie inside held
-  // frames, so report no unwritten byte to the load-store and CRC readers.
-  // Every frame that a program can name is complete then.
-  always_comb begin
-    core_ring = periph_core_ring;
-    if (periph_core_ring_hold) begin
-      core_ring.wr_ptr = periph_core_ring.free_end;
-    end
-  end
 
   assign core_pkt_order.enter_valid = lsu_ccu_pending_valid;
   assign core_pkt_order.enter_seq = lsu_ccu_pending_seq;

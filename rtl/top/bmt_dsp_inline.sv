@@ -111,7 +111,6 @@ module bmt_dsp_inline
   pkt_order_t             core_pkt_order;
   logic                   periph_core_age_valid;
   logic [SEQ_W-1:0]       periph_core_age_seq;
-  logic                   periph_core_ring_hold;
 
   // The inline build has no periphery registers
   /* verilator lint_off UNUSEDSIGNAL */
@@ -212,7 +211,6 @@ module bmt_dsp_inline
     .core_pkt_order       (core_pkt_order),
     .periph_core_age_valid(periph_core_age_valid),
     .periph_core_age_seq  (periph_core_age_seq),
-    .periph_core_ring_hold(periph_core_ring_hold),
     .periph_host_job_done (1'b0),
     .periph_host_job_err  (1'b0),
     .host_periph_reg_wr_valid (host_periph_reg_wr_valid),
@@ -259,8 +257,7 @@ module bmt_dsp_inline
     .pkt_core_ring    (periph_core_ring),
     .pkt_core_busy    (periph_core_busy),
     .pkt_core_age_valid(periph_core_age_valid),
-    .pkt_core_age_seq  (periph_core_age_seq),
-    .pkt_core_ring_hold(periph_core_ring_hold)
+    .pkt_core_age_seq  (periph_core_age_seq)
   );
 
 endmodule

@@ -79,7 +79,6 @@ module bmt_dsp_lookaside
   logic                   periph_core_busy;
   logic                   periph_core_age_valid;
   logic [SEQ_W-1:0]       periph_core_age_seq;
-  logic                   periph_core_ring_hold;
   logic                   periph_ldm_ing_valid;
   logic [DMEM_ADDR_W-1:0] periph_ldm_ing_addr;
   logic [VBYTES-1:0]      periph_ldm_ing_strb;
@@ -242,7 +241,6 @@ module bmt_dsp_lookaside
     .periph_core_busy         (periph_core_busy),
     .periph_core_age_valid    (periph_core_age_valid),
     .periph_core_age_seq      (periph_core_age_seq),
-    .periph_core_ring_hold    (periph_core_ring_hold),
     .lsu_pkt_cmd_valid        (lsu_pkt_cmd_valid),
     .pkt_lsu_cmd_ready        (pkt_lsu_cmd_ready),
     .lsu_pkt_cmd              (lsu_pkt_cmd),
@@ -290,7 +288,6 @@ module bmt_dsp_lookaside
     .job_core_busy         (periph_core_busy),
     .job_core_age_valid    (periph_core_age_valid),
     .job_core_age_seq      (periph_core_age_seq),
-    .job_core_ring_hold    (periph_core_ring_hold),
     .job_mem_arvalid       (job_arb_arvalid),
     .mem_job_arready       (arb_job_arready),
     .job_mem_arid          (job_arb_arid),

@@ -330,6 +330,8 @@ class Bench {
   // Ring state as last seen
   uint32_t ring_wr = 0;
   uint32_t ring_free = 0;
+  // Cycles in which the port reported the hold: write pointer at the free end between frames
+  uint64_t ring_hold_cycles = 0;
 
   std::vector<int> release_order;
 
@@ -550,16 +552,25 @@ class Bench {
     if (!active || core_in_reset_) {
       return;
     }
-    // Write pointer: the end of the beats written of an open frame, else the next start
+    // Write pointer: the end of the beats written of an open frame, else the
+    // next start, or the free end while ingress holds off the next frame
     uint32_t expect = next_start_;
+    bool between = true;
     if (!rx_.empty() && !rx_.back().done) {
       const RxFrame& f = rx_.back();
       const uint32_t beats = std::min<uint32_t>((f.accepted + kBeat - 1) / kBeat, kFrameMax / kBeat);
       expect = f.start + kBeat * beats;
+      between = false;
     }
-    if ((ring_wr % kMemBytes) != (expect % kMemBytes)) {
-      error("ring write pointer 0x%05x, expected 0x%05x", ring_wr, expect);
+    if ((ring_wr % kMemBytes) == (expect % kMemBytes)) {
+      return;
     }
+    if (between && ring_wr == ring_free) {
+      ring_hold_cycles++;
+      return;
+    }
+    error("ring write pointer 0x%05x, expected 0x%05x%s", ring_wr, expect,
+          between ? " or the free end while ingress holds" : "");
   }
 
   void observe_ingress_write() {
@@ -1334,6 +1345,11 @@ void test_room(const char* name, uint32_t seed, bool small) {
   }
   for (int k = 0; k < 20; k++) {
     b.step();
+  }
+  // Stalled for room: the port reports no unwritten byte
+  if (b.ring_wr != b.ring_free || b.ring_hold_cycles == 0) {
+    b.error("ingress holds before frame %zu but the ring state shows write pointer 0x%05x, free end 0x%05x",
+            b.rx().size(), b.ring_wr, b.ring_free);
   }
   b.nothing_released = false;
   if (b.rx().size() != expect) {
