@@ -419,7 +419,7 @@ A frame is *bad* when any of the three status bits is set.
 Ring state for the core
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The load-store unit and the CRC reader see the ring through ``ring_state_t``. The bytes from ``wr_ptr`` up to ``free_end``, circularly within the ring, are not yet written, and equal pointers mean that no byte is.
+The load-store unit, the CRC reader and the DMA see the ring through ``ring_state_t``, which the port drives. The bytes from ``wr_ptr`` up to ``free_end``, circularly within the ring, are not yet written, and equal pointers mean that no byte is.
 
 .. list-table::
    :header-rows: 1
@@ -519,7 +519,7 @@ Egress takes tx descriptors in the order they were queued. It sends the ring seg
 
 Egress reads ring bytes only once they are written, so a frame can leave while it still arrives. Until ``tlast`` of frame *N* is taken, a segment with end kind 1 uses only bytes at least 4 behind ``wr_ptr``, so that no byte of the received FCS is sent as payload. The last beat of a descriptor that has a ring segment waits until ``tlast`` of frame *N* is taken, because it carries the status. Egress reads a descriptor's bytes only after every load-store request older than the ``TXPUSH`` has entered the memory window (``pkt_order_t.enter``).
 
-A descriptor with word A bit 29 set releases the ring through frame *N*, that is frame *N* and every older frame. The release takes effect once every read of the descriptor is answered, ``tlast`` of frame *N* is taken, no load-store or CRC access older than the ``TXPUSH`` is left unperformed (``pkt_order_t.perform``), and ``pkt_order_t.drain`` is clear. The core reports the oldest unperformed load-store access or CRC read through ``perform``. The DMA does not report the age of its data memory accesses, so the core sets ``drain`` while the DMA has any command in flight, and a release waits for every DMA command, older or younger. Releases take effect in descriptor order. The port reports the age of its oldest ``TXPUSH`` that is waiting for room, queued, being read or waiting for its release (``pkt_core_age_valid``, ``pkt_core_age_seq``), so that the core keeps its ages within the range of the sequence compare. A descriptor with end kind 3 and no staged segment sends nothing and only releases, which drops frames. Place the release on the last descriptor that names a frame, because a descriptor must never name a released frame.
+A descriptor with word A bit 29 set releases the ring through frame *N*, that is frame *N* and every older frame. The release takes effect once every read of the descriptor is answered, ``tlast`` of frame *N* is taken, and no load-store access, CRC read or DMA data memory read older than the ``TXPUSH`` is left unperformed (``pkt_order_t.perform``). The core reports the age of the oldest of these through ``perform``. For the DMA that is the oldest ``dmwr`` or ``dmtwr`` whose data memory reads are not all answered, so a release never waits for a younger DMA command, for the host side of a write command, or for a read command (``dmrd``, ``dmtrd``). Releases take effect in descriptor order. The port reports the age of its oldest ``TXPUSH`` that is waiting for room, queued, being read or waiting for its release (``pkt_core_age_valid``, ``pkt_core_age_seq``), so that the core keeps its ages within the range of the sequence compare. A descriptor with end kind 3 and no staged segment sends nothing and only releases, which drops frames. Place the release on the last descriptor that names a frame, because a descriptor must never name a released frame.
 
 Ordering where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -531,10 +531,16 @@ Ordering where requests meet
      - Outcome
    * - A load-store access or a CRC block and ring bytes not yet written
      - the access waits until ingress has written them; load-store accesses wait before the memory window with younger ones behind them, a CRC block waits alone
-   * - A DMA command and ring bytes not yet written
-     - not ordered: the DMA does not see the ring state and may read or write the bytes before ingress writes them, so move a frame's bytes by DMA only after ``tlast`` of the frame is taken
-   * - A DMA command in flight and a release
-     - the release waits until the command completes, whether the command is older or younger than the ``TXPUSH``
+   * - A ``dmwr`` or ``dmtwr`` whose source holds ring bytes not yet written
+     - each beat waits until ingress has written its ring bytes, so a frame can be moved to the host from its first beat on; later beats of the write path wait behind it, and a source in free ring space waits until a frame arrives there
+   * - A ``dmrd`` or ``dmtrd`` whose destination holds ring bytes not yet written
+     - each beat waits until ingress has written the ring bytes under it, so the DMA's bytes are the ones left; read beats of every command wait behind it, and a destination in free ring space waits until a frame arrives there
+   * - A ``dmwr`` or ``dmtwr`` older than a releasing ``TXPUSH``
+     - the release waits until the command's data memory reads are answered, not for its host writes
+   * - A ``dmrd`` or ``dmtrd`` into frames that a release frees
+     - not ordered: the release does not wait for DMA writes into data memory, so wait on the command's tag with ``dmwait`` before you queue the release; a later write may otherwise land in a later frame
+   * - A DMA command younger than a releasing ``TXPUSH``
+     - the release does not wait for it; as for other accesses, it must not name the released frames
    * - ``RXPOP`` that acts in the cycle a first beat is taken
      - the frame is seen by the next ``RXPOP``
    * - A store older than a ``TXPUSH`` to bytes the descriptor sends

@@ -162,9 +162,9 @@ The port takes a command in the cycle it is offered unless a ``txpush`` waits in
 
 A ``txpush`` that finds too little room in the tx queue stays in the port, and the queue instructions behind it wait. Loads and stores go on until the four-entry queue is full.
 
-Ring release waits for ``pkt_order_t.perform``, the age of the oldest load-store or CRC access that is not yet performed. The load-store unit hands out its data memory tags in issue order and frees them in that order, so the tag at its retire pointer belongs to the oldest access not yet answered. An answer that arrives early keeps its tag until the older ones are answered. ``bmt_lsu_order`` keeps the CRC block reads in the order the memory window accepts them, gives each the age of the oldest CRC command that still has bytes to read at that time, and retires them in order as well. The oldest of these, of the load-store queue and of the unread CRC commands is registered, which delays a release by one cycle. A release also waits while the DMA has any command in flight (``pkt_order_t.drain``), because the DMA reports no age for its data memory accesses.
+Ring release waits for ``pkt_order_t.perform``, the age of the oldest load-store access, CRC read or DMA data memory read that is not yet performed. The load-store unit hands out its data memory tags in issue order and frees them in that order, so the tag at its retire pointer belongs to the oldest access not yet answered. An answer that arrives early keeps its tag until the older ones are answered. ``bmt_lsu_order`` keeps the CRC block reads in the order the memory window accepts them, gives each the age of the oldest CRC command that still has bytes to read at that time, and retires them in order as well. The DMA reports the age of its oldest write command (``dmwr``, ``dmtwr``) that still has data memory reads to make or to see answered. The oldest of these, of the load-store queue and of the unread CRC commands is registered, which delays a release by one cycle. DMA read commands write data memory only and are not reported, so a release never waits for them.
 
-The load-store checker asserts that a command stays unchanged until the port takes it, that every answer carries the tag of the oldest command taken and not yet answered, that at most two commands are open at the port, that the command queue neither overflows nor underflows, and that no command comes from a bundle that does not commit. ``bmt_lsu_order_chk`` asserts that the CRC read tracker never overflows, that every answer finds its read in flight, and that an access in flight is reported in the next cycle.
+The load-store checker asserts that a command stays unchanged until the port takes it, that every answer carries the tag of the oldest command taken and not yet answered, that at most two commands are open at the port, that the command queue neither overflows nor underflows, and that no command comes from a bundle that does not commit. ``bmt_lsu_order_chk`` asserts that the CRC read tracker never overflows, that every answer finds its read in flight, and that an access in flight and the DMA's age are reported in the next cycle.
 
 DMA
 ---
@@ -226,6 +226,10 @@ Inside the DMA, the commands wait in a table indexed by tag, and a walker per di
 A synthesis of ``bmt_dma`` alone at the slow corner with 64 KB, run by hand with the settings of the synthesis script and not by a make target, met the 2,500 ps clock on every register-to-register path with 230 ps to spare, and missed it by 95 ps from the ``mem_awready`` input, which the constraints give 750 ps of input delay, through the write path's ready to the select flops of its walker. The ``mem_arready`` input has 262 ps to spare on the same kind of path. In the synthesis of the whole inline build with 256 KB (``make synth-inline``) every path met the clock, the worst with 142 ps to spare in the vector ALU, so the ``mem_awready`` path met it there too. It was not changed, so a standalone build of the DMA can still miss on it.
 
 For younger stores the DMA reports the unread source of each write command on ``dma_lsu_unread``, one range per tag. A block write reports the bytes from its next read to its end. A table write reports the span from its lowest to its highest active lane until it completes, which holds an overlapping store longer than needed but never too short. The load-store unit compares the store at the head of its queue with every range of an older command (``bmt_lsu_unread``), as it does for the CRC unit, and holds the store while they overlap. Loads never wait for these ranges.
+
+The DMA takes the ring state of the packet port and registers it as a view of the unwritten ring bytes, their start and length and whether the ring base is among them. Each path checks the beat it is about to send to data memory against the view: the write path the block it reads, and the read path the block it writes. A beat that holds an unwritten byte waits until ingress has written it. Because the write path reads in order and the read path takes read data in order, the beats behind a waiting one wait too. The check compares the beat's start and the write pointer in both directions, which is enough because two circular ranges overlap only when one holds the first byte of the other.
+
+For ring release the write path reports every tag that still has a burst in its queue or a read in its reorder buffer without an answer. The command table marks a write command as reading from its push until its last burst has left the walker and no such burst or read is left, and reports the oldest reading command by a tree of age compares, registered, as ``dma_order_valid`` and ``dma_order_seq``. Its age is already in the issue hold through ``dma_lsu_unread``, which stays valid until the command completes.
 
 DMA testbench
 ~~~~~~~~~~~~~

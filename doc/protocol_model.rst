@@ -12,7 +12,7 @@ The program takes up to two visible frames as a batch. For each it stores to one
 
 The core sees the ring through the write pointer and the free end as the interface specification defines them, so a load-store access or a CRC block waits while its word lies between the two. While ingress waits to start a frame whose start lies inside a frame not yet released, the ring hold is asserted and no word counts as unwritten.
 
-Every access and command carries an age. A release takes effect once the descriptor's reads are answered, the frame's ``tlast`` is taken, no load-store access, CRC block or unread CRC command older than the ``txpush`` is left unperformed, and no DMA command is in flight. Ages run modulo 16. After every performed access and every release the model subtracts the oldest age still held from all ages, so that two states that differ only by that offset are one state. The program stops issuing while the oldest age lags five behind, which stands for the design's hold at 64 bundles. Five is the largest lag for which ages modulo 16 stay within the range of the compare, and it is tighter than the design's hold, because it stops the second descriptor of a batch while an access of the batch's first frame is outstanding. A single run with ages modulo 32 and the hold at a lag of nine, in which a whole batch can issue behind an outstanding access, explored 5,653,414 states in 104 s on two threads and found no error. It is not part of ``make model``, because it would take most of the five minutes that the target is allowed.
+Every access and command carries an age. A release takes effect once the descriptor's reads are answered, the frame's ``tlast`` is taken, and no load-store access, CRC block, unread CRC command or DMA read older than the ``txpush`` is left unperformed. Ages run modulo 16. After every performed access and every release the model subtracts the oldest age still held from all ages, so that two states that differ only by that offset are one state. The program stops issuing while the oldest age lags five behind, which stands for the design's hold at 64 bundles. Five is the largest lag for which ages modulo 16 stay within the range of the compare, and it is tighter than the design's hold, because it stops the second descriptor of a batch while an access of the batch's first frame is outstanding. A single run with ages modulo 32 and the hold at a lag of nine, in which a whole batch can issue behind an outstanding access, explored 5,653,414 states in 104 s on two threads and found no error. It is not part of ``make model``, because it would take most of the five minutes that the target is allowed.
 
 Checks and results
 ------------------
@@ -47,7 +47,7 @@ Rules and their counterexamples
    * - The perform age covers CRC blocks in flight and CRC commands with bytes left to read (``PERFORM_CRC``)
      - A frame dropped ahead of its CRC is released while its CRC has not read it. The CRC then waits for ingress to write the space again, and the issue hold stops the program, which deadlocks. When the space is written first, the CRC reads the next frame.
      - ``pkt_dr03`` (a CRC of a held frame ahead of its drop)
-   * - Release waits while the DMA has a command in flight (``DMA_DRAIN``)
+   * - The perform age covers the DMA's data memory reads (``DMA_AGE``)
      - A DMA block write that copies a frame to the host reads it after a drop has released its space.
      - ``pkt_dma_drain`` (new, below)
    * - The port asserts the ring hold while the next frame's start lies inside held frames (``RING_HOLD``)
@@ -61,11 +61,11 @@ Choices made in the model
 
 * The skew is applied only when a frame goes back to the ring base, because a skew on every frame would need a larger ring to leave room for a second frame.
 * A dropped frame does not wait for its CRC result, because a program that waits would hide the CRC part of the perform age.
-* The DMA reads only the first word of a frame, which is written with the first beat. The DMA does not see the ring state, so a DMA command that reads ring bytes not yet written is not ordered after ingress. The interface specification now states this in section Ordering where requests meet.
+* The DMA reads only the first word of a frame, which is written with the first beat, so the DMA's wait for unwritten ring bytes is not exercised by the model. Its age leaves the perform age when its read is performed, as the age of a write command does in the design once its last data memory read is answered.
 * A CRC command completes when its last block is performed, and its age leaves the perform age when its last block has been read and performed.
 * The ring hold is taken as a function of the port's state in the same step as the pointers, which matches the rule that the pointers change in the cycle the write is presented.
 
 What the model leaves out
 -------------------------
 
-The model works on words, not bytes, so the rule that a segment ending at the frame's end less its FCS stays 4 bytes behind the write pointer is not modelled. It has no FCS, no error frames, no rx queue limit and no reset. A descriptor always releases exactly its own frame, so a release through several frames, and two descriptors naming one frame, are not modelled. Loads are not modelled apart from the CRC and DMA reads, because stores exercise the same queue and window. The DMA has one command and one read, and its write to the host is not modelled. The bank structure of the data memory is abstracted to per-word age order, and the wrap of the 8-bit sequence numbers is abstracted by the rebase of ages described above. Livelock, such as a release that never finds the perform age clear while the program keeps issuing, is not checked. A cycle-by-cycle model of the load-store queue and the window pipeline has not been written.
+The model works on words, not bytes, so the rule that a segment ending at the frame's end less its FCS stays 4 bytes behind the write pointer is not modelled. It has no FCS, no error frames, no rx queue limit and no reset. A descriptor always releases exactly its own frame, so a release through several frames, and two descriptors naming one frame, are not modelled. Loads are not modelled apart from the CRC and DMA reads, because stores exercise the same queue and window. The DMA has one command and one read, and its write to the host is not modelled. DMA read commands, which write data memory and whose age a release does not wait for, are not modelled. The bank structure of the data memory is abstracted to per-word age order, and the wrap of the 8-bit sequence numbers is abstracted by the rebase of ages described above. Livelock, such as a release that never finds the perform age clear while the program keeps issuing, is not checked. A cycle-by-cycle model of the load-store queue and the window pipeline has not been written.

@@ -20,7 +20,7 @@ const
   LSU_WAITS: true;
   ENGINE_AGE: true;
   PERFORM_CRC: true;
-  DMA_DRAIN: true;
+  DMA_AGE: true;
   RING_HOLD: true;
 
 type
@@ -209,11 +209,16 @@ begin
   return true;
 end;
 
--- Perform age: any load-store or CRC access older than seq left unperformed
+-- Perform age: any load-store access, CRC read or DMA read older than seq left unperformed
 function older_unperformed(seq: seq_t): boolean;
 var
   f: fid_t;
 begin
+  if DMA_AGE & dma_busy then
+    if seq_older(dma.seq, seq) then
+      return true;
+    end;
+  end;
   for i: 0..LSU_DEPTH-1 do
     if i < lsu_count & RELEASE_ALL & seq_older(lsu_q[i].seq, seq) then
       return true;
@@ -680,12 +685,12 @@ ruleset slot: 0..WINDOW-1 do
   end;
 end;
 
--- Release the oldest frame once its descriptor is done and no older access or DMA command is left
+-- Release the oldest frame once its descriptor is done and no older access is left
 rule "release the oldest frame"
   in_flight > 0 & frames[oldest].egress_done & frames[oldest].last
 ==>
 begin
-  if !older_unperformed(frames[oldest].tx_seq) & !(DMA_DRAIN & dma_busy) then
+  if !older_unperformed(frames[oldest].tx_seq) then
     for k: 0..MAX_LEN-1 do
       if k < frames[oldest].len then
         mem[word_at(oldest, k)].busy := false;

@@ -40,7 +40,7 @@ run_case() {
 }
 
 run_case ALL_RULES_ON pass
-for rule in START_FULL RELEASE_ALL LSU_WAITS ENGINE_AGE PERFORM_CRC DMA_DRAIN RING_HOLD; do
+for rule in START_FULL RELEASE_ALL LSU_WAITS ENGINE_AGE PERFORM_CRC DMA_AGE RING_HOLD; do
   run_case "$rule" counterexample
 done
 exit $status

@@ -128,6 +128,19 @@ void finish_host_memory(Testbench& tb, const Program& program) {
               << " cycles)\n";
     check(rate >= std::stod(args[1]), args[0] + " beats per cycle " + fixed3(rate) + ", target " + args[1]);
   }
+  // ";! expect_first_beat_before_last_read FRAME": ingress took the frame's first
+  // beat before the last read beat of the memory master arrived
+  auto before_read = program.directive("expect_first_beat_before_last_read");
+  if (!before_read.empty()) {
+    const size_t frame = parse_number(before_read[0]);
+    const auto& firsts = tb.streams.rx_first_cycles();
+    check(frame < firsts.size(), "frame " + before_read[0] + " never took its first beat");
+    check(mem.read_beats != 0, "no read beat seen");
+    std::cout << "  frame " << frame << " first beat at cycle " << firsts[frame] << ", last read beat at cycle "
+              << mem.last_read_beat << "\n";
+    check(firsts[frame] < mem.last_read_beat,
+          "frame " + before_read[0] + " took its first beat after the last read beat");
+  }
   auto span_bound = program.directive("expect_read_span");
   if (!span_bound.empty()) {
     const auto& cycles = mem.read_request_cycles;

@@ -13,5 +13,8 @@ bind bmt_lsu_order bmt_lsu_order_chk #(
     .wr_ptr_q           (wr_ptr_q),
     .rd_ptr_q           (rd_ptr_q),
     .lsu_order_valid    (lsu_order_valid),
-    .order_perform_valid(order_perform_valid)
+    .dma_order_valid    (dma_order_valid),
+    .dma_order_seq      (dma_order_seq),
+    .order_perform_valid(order_perform_valid),
+    .order_perform_seq  (order_perform_seq)
 );

@@ -9,14 +9,17 @@ module bmt_lsu_order_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                          ccu_order_req_take,
-    input logic                          ccu_order_rsp_valid,
-    input logic [  FLIGHT_PTR_W-1:0]     rsp_slot,
-    input logic [  FLIGHT_DEPTH-1:0]     flight_busy_q,
-    input logic [    FLIGHT_PTR_W:0]     wr_ptr_q,
-    input logic [    FLIGHT_PTR_W:0]     rd_ptr_q,
-    input logic                          lsu_order_valid,
-    input logic                          order_perform_valid
+    input logic                    ccu_order_req_take,
+    input logic                    ccu_order_rsp_valid,
+    input logic [FLIGHT_PTR_W-1:0] rsp_slot,
+    input logic [FLIGHT_DEPTH-1:0] flight_busy_q,
+    input logic [  FLIGHT_PTR_W:0] wr_ptr_q,
+    input logic [  FLIGHT_PTR_W:0] rd_ptr_q,
+    input logic                    lsu_order_valid,
+    input logic                    dma_order_valid,
+    input logic [       SEQ_W-1:0] dma_order_seq,
+    input logic                    order_perform_valid,
+    input logic [       SEQ_W-1:0] order_perform_seq
 );
 
   logic [FLIGHT_PTR_W:0] held;
@@ -54,5 +57,12 @@ module bmt_lsu_order_chk
   a_perform_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
     lsu_order_valid || (open_q != '0) |=> order_perform_valid);
+
+  // A DMA read age is reported one cycle later, as old or older
+  a_dma_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_order_valid |=> order_perform_valid && !seq_older(
+      $past(dma_order_seq), order_perform_seq
+  ));
 
 endmodule

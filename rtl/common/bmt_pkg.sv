@@ -477,6 +477,22 @@ package bmt_pkg;
     return (diff != '0) && !diff[SEQ_W-1];
   endfunction
 
+  // Age of the oldest of a set of accesses, and the older of two such ages
+  typedef struct packed {
+    logic             valid;
+    logic [SEQ_W-1:0] seq;
+  } age_t;
+
+  function automatic age_t age_older(input age_t a, input age_t b);
+    if (!a.valid) begin
+      return b;
+    end
+    if (!b.valid) begin
+      return a;
+    end
+    return seq_older(b.seq, a.seq) ? b : a;
+  endfunction
+
   // Packet port queue instructions, load-store unit to packet port
   localparam logic [5:0] OP1_RXPOP = 6'h10;
   localparam logic [5:0] OP1_RXSTAT = 6'h11;
@@ -516,7 +532,6 @@ package bmt_pkg;
     logic [SEQ_W-1:0] enter_seq;
     logic             perform_valid;
     logic [SEQ_W-1:0] perform_seq;
-    logic             drain;
   } pkt_order_t;
 
 endpackage

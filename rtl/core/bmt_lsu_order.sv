@@ -17,6 +17,10 @@ module bmt_lsu_order
     input logic                          ccu_order_rsp_valid,
     input logic          [LDM_TAG_W-1:0] ccu_order_rsp_tag,
 
+    // Oldest DMA write command with data memory reads not yet answered
+    input logic             dma_order_valid,
+    input logic [SEQ_W-1:0] dma_order_seq,
+
     output logic             order_perform_valid,
     output logic [SEQ_W-1:0] order_perform_seq
 );
@@ -27,11 +31,6 @@ module bmt_lsu_order
   localparam int unsigned NUM_TAGS = 2 ** LDM_TAG_W;
   localparam int unsigned FLIGHT_DEPTH = 2 * NUM_TAGS;
   localparam int unsigned FLIGHT_PTR_W = $clog2(FLIGHT_DEPTH);
-
-  typedef struct packed {
-    logic             valid;
-    logic [SEQ_W-1:0] seq;
-  } age_t;
 
   logic [FLIGHT_DEPTH-1:0][SEQ_W-1:0]        flight_seq_q;
   logic [FLIGHT_DEPTH-1:0]                   flight_busy_q;
@@ -50,19 +49,9 @@ module bmt_lsu_order
   age_t                                      lsu_age;
   age_t                                      flight_age;
   age_t                                      core_low;
+  age_t                                      engine_oldest;
   age_t                                      core_oldest;
   age_t                                      perform_q;
-
-  // Pick the older of two ages
-  function automatic age_t age_older(input age_t a, input age_t b);
-    if (!a.valid) begin
-      return b;
-    end
-    if (!b.valid) begin
-      return a;
-    end
-    return seq_older(b.seq, a.seq) ? b : a;
-  endfunction
 
   // Oldest CRC command with bytes left to read
   assign unread_low = age_older(
@@ -128,13 +117,14 @@ module bmt_lsu_order
     end
   end
 
-  // Oldest of the three sources, registered. A late value only makes an
+  // Oldest of the four sources, registered. A late value only makes an
   // access look unperformed one cycle longer, because every access older than
   // a waiting release is already in one of the sources.
   assign lsu_age = '{valid: lsu_order_valid, seq: lsu_order_seq};
   assign flight_age = '{valid: flight_held, seq: flight_seq_q[rd_ptr_q[FLIGHT_PTR_W-1:0]]};
   assign core_low = age_older(lsu_age, flight_age);
-  assign core_oldest = age_older(core_low, unread_oldest);
+  assign engine_oldest = age_older(unread_oldest, '{valid: dma_order_valid, seq: dma_order_seq});
+  assign core_oldest = age_older(core_low, engine_oldest);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -38,6 +38,11 @@ module bmt_dma
     input  logic          [   SEQ_W-1:0] lsu_dma_pending_seq,
     output engine_range_t [DMA_TAGS-1:0] dma_lsu_unread,
 
+    // Ingress ring, and the age of the oldest data memory read for ring release
+    input  ring_state_t             periph_dma_ring,
+    output logic                    dma_order_valid,
+    output logic        [SEQ_W-1:0] dma_order_seq,
+
     // Memory master
     output logic [    MEM_ID_W-1:0] mem_awid,
     output logic [  MEM_ADDR_W-1:0] mem_awaddr,
@@ -74,6 +79,8 @@ module bmt_dma
 
   localparam int unsigned HOST_END_W = MEM_ADDR_W + 2;
   localparam int unsigned DMEM_END_W = XLEN + 1;
+  localparam logic [DMEM_ADDR_W-1:0] RING_BASE = DMEM_ADDR_W'(DMEM_BYTES / 2);
+  localparam logic [DMEM_ADDR_W-1:0] RING_MASK = RING_BASE - 1'b1;
 
   // EX1 stage
   dma_uop_t                                                          uop_ex1;
@@ -145,6 +152,11 @@ module bmt_dma
   logic                                                              wr_cmd_read_valid;
   logic       [     DMA_TAG_W-1:0]                                   wr_cmd_read_tag;
   logic       [   DMEM_ADDR_W-1:0]                                   wr_cmd_read_lo;
+  logic       [      DMA_TAGS-1:0]                                   wr_cmd_reading;
+
+  // Ingress ring
+  logic       [   DMEM_ADDR_W-1:0]                                   ring_length;
+  dma_ring_t                                                         ring_view_q;
   logic                                                              rd_busy;
   logic                                                              wr_busy;
 
@@ -346,10 +358,13 @@ module bmt_dma
       .wr_cmd_read_valid    (wr_cmd_read_valid),
       .wr_cmd_read_tag      (wr_cmd_read_tag),
       .wr_cmd_read_lo       (wr_cmd_read_lo),
+      .wr_cmd_reading       (wr_cmd_reading),
       .cmd_pipe_done        (dma_pipe_done),
       .cmd_host_err         (dma_host_err),
       .cmd_lsu_unread       (dma_lsu_unread),
-      .cmd_busy             (cmd_busy)
+      .cmd_busy             (cmd_busy),
+      .cmd_order_valid      (dma_order_valid),
+      .cmd_order_seq        (dma_order_seq)
   );
 
   bmt_dma_walk u_rdwalk (
@@ -406,7 +421,27 @@ module bmt_dma
   assign rd_id_avail = axi_rd_id_avail
                      && !(rin_valid_q && rin_last_q && (axi_rd_id_free == rin_id_q));
 
-  bmt_dma_rd u_rd (
+  // Register the ring view for both paths. A view one cycle late shows the
+  // bytes that ingress has just written as unwritten, which only delays a beat,
+  // and the space that a release has just freed as written. No legal command
+  // reaches released space, and the release of a frame waits for every older
+  // read of it, so the late free end needs no hold.
+  assign ring_length = (periph_dma_ring.free_end - periph_dma_ring.wr_ptr) & RING_MASK;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ring_view_q <= '{none: 1'b1, default: '0};
+    end else begin
+      ring_view_q.none <= !periph_dma_ring.active || (ring_length == '0);
+      ring_view_q.base_unwritten <= ((RING_BASE - periph_dma_ring.wr_ptr) & RING_MASK) < ring_length;
+      ring_view_q.wr_ptr <= periph_dma_ring.wr_ptr;
+      ring_view_q.length <= ring_length;
+    end
+  end
+
+  bmt_dma_rd #(
+      .DMEM_BYTES(DMEM_BYTES)
+  ) u_rd (
       .clk                (clk),
       .rst_n              (core_rst_n),
       .walk_rd_valid      (walk_rd_valid),
@@ -442,10 +477,13 @@ module bmt_dma
       .ldm_rd_ready       (ldm_rd_ready),
       .ldm_rd_rsp_valid   (ldm_dma_fill_rsp.valid),
       .ldm_rd_rsp_idx     (ldm_dma_fill_rsp.tag[DMA_LDM_IDX_W-1:0]),
+      .ring_rd_view       (ring_view_q),
       .rd_busy            (rd_busy)
   );
 
-  bmt_dma_wr u_wr (
+  bmt_dma_wr #(
+      .DMEM_BYTES(DMEM_BYTES)
+  ) u_wr (
       .clk                (clk),
       .rst_n              (core_rst_n),
       .walk_wr_valid      (walk_wr_valid),
@@ -478,6 +516,8 @@ module bmt_dma
       .wr_cmd_read_valid  (wr_cmd_read_valid),
       .wr_cmd_read_tag    (wr_cmd_read_tag),
       .wr_cmd_read_lo     (wr_cmd_read_lo),
+      .wr_cmd_reading     (wr_cmd_reading),
+      .ring_wr_view       (ring_view_q),
       .wr_ldm_valid       (wr_ldm_valid),
       .wr_ldm_req         (wr_ldm_req),
       .ldm_wr_ready       (ldm_wr_ready),

@@ -60,12 +60,17 @@ module bmt_dma_cmd
     input logic                    wr_cmd_read_valid,
     input logic [   DMA_TAG_W-1:0] wr_cmd_read_tag,
     input logic [ DMEM_ADDR_W-1:0] wr_cmd_read_lo,
+    input logic [    DMA_TAGS-1:0] wr_cmd_reading,
 
     // Completion
     output dma_done_t                    cmd_pipe_done,
     output logic                         cmd_host_err,
     output engine_range_t [DMA_TAGS-1:0] cmd_lsu_unread,
-    output logic                         cmd_busy
+    output logic                         cmd_busy,
+
+    // Oldest write command with data memory reads not yet answered
+    output logic             cmd_order_valid,
+    output logic [SEQ_W-1:0] cmd_order_seq
 );
 
   localparam int unsigned QUEUE_W = DMA_TAG_W;
@@ -93,6 +98,12 @@ module bmt_dma_cmd
   // Completion pick
   logic                                   done_pick_valid;
   logic [DMA_TAG_W-1:0]                   done_pick_tag;
+
+  // Age of the data memory reads
+  logic [ DMA_TAGS-1:0]                   reading;
+  age_t [ DMA_TAGS-1:0]                   read_age;
+  age_t                                   read_oldest;
+  age_t                                   order_q;
 
   // Queue each command in its direction
   assign push_write = ex1_cmd_cmd.op[0];
@@ -239,7 +250,35 @@ module bmt_dma_cmd
     assign cmd_lsu_unread[t].hi = src_hi_q[t];
 
     assign finished[t] = active_q[t] && issued_q[t] && (count_q[t] == '0);
+
+    // A write command reads until its last burst has left the walker and the
+    // write path has every read answered
+    assign reading[t] = active_q[t] && cmd_all_cmd[t].op[0] && (!issued_q[t] || wr_cmd_reading[t]);
+    assign read_age[t] = '{valid: reading[t], seq: seq_q[t]};
   end
+
+  // Oldest reading command, as a tree, registered
+  always_comb begin
+    age_t [DMA_TAGS-1:0] stage;
+    stage = read_age;
+    for (int width = DMA_TAGS >> 1; width >= 1; width = width >> 1) begin
+      for (int i = 0; i < width; i++) begin
+        stage[i] = age_older(stage[2*i], stage[2*i+1]);
+      end
+    end
+    read_oldest = stage[0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_q <= '0;
+    end else begin
+      order_q <= read_oldest;
+    end
+  end
+
+  assign cmd_order_valid = order_q.valid;
+  assign cmd_order_seq   = order_q.seq;
 
   // Complete one tag per cycle
   always_comb begin

@@ -80,6 +80,39 @@ package bmt_dma_pkg;
     logic [DMA_NBYTES_W-1:0] nbytes;
   } dma_wbeat_t;
 
+  // Registered view of the ingress ring: bytes from wr_ptr on, length bytes long
+  // and circular within the ring, are not yet written
+  typedef struct packed {
+    logic                   none;
+    logic                   base_unwritten;
+    logic [DMEM_ADDR_W-1:0] wr_ptr;
+    logic [DMEM_ADDR_W-1:0] length;
+  } dma_ring_t;
+
+  // Beat that reaches unwritten ring bytes. The ring is the top half of data
+  // memory. A beat that starts below the ring reaches it only through its
+  // base, and two circular ranges overlap when either one holds the other's
+  // first byte.
+  function automatic logic dma_ring_hit(input dma_ring_t ring, input logic [DMEM_ADDR_W-1:0] addr,
+                                        input logic [DMA_NBYTES_W-1:0] nbytes,
+                                        input logic [DMEM_ADDR_W-1:0] ring_base);
+    logic                   in_ring;
+    logic [DMEM_ADDR_W-1:0] from_write;
+    logic [DMEM_ADDR_W-1:0] to_write;
+    logic [DMEM_ADDR_W-1:0] to_base;
+    logic                   start_hit;
+    logic                   write_hit;
+    logic                   base_hit;
+    in_ring    = (addr & ring_base) != '0;
+    from_write = (addr - ring.wr_ptr) & (ring_base - 1'b1);
+    to_write   = ring.wr_ptr - addr;
+    to_base    = ring_base - addr;
+    start_hit  = in_ring && (from_write < ring.length);
+    write_hit  = to_write < DMEM_ADDR_W'(nbytes);
+    base_hit   = !in_ring && ring.base_unwritten && (to_base < DMEM_ADDR_W'(nbytes));
+    return !ring.none && (start_hit || write_hit || base_hit);
+  endfunction
+
   // Bytes of the next beat: up to the beat end or the burst end
   function automatic logic [DMA_NBYTES_W-1:0] beat_bytes(input logic [DMA_OFF_W-1:0] offset,
                                                          input logic [DMA_BBYTES_W-1:0] left);

@@ -3,7 +3,9 @@
 module bmt_dma_rd
   import bmt_pkg::*;
   import bmt_dma_pkg::*;
-(
+#(
+    parameter int unsigned DMEM_BYTES = 262144
+) (
     input logic clk,
     input logic rst_n,
 
@@ -50,6 +52,9 @@ module bmt_dma_rd
     input  logic                         ldm_rd_rsp_valid,
     input  logic     [DMA_LDM_IDX_W-1:0] ldm_rd_rsp_idx,
 
+    // Ingress ring bytes not yet written
+    input dma_ring_t ring_rd_view,
+
     output logic rd_busy
 );
 
@@ -73,6 +78,7 @@ module bmt_dma_rd
   logic     [   MEM_DATA_W-1:0]                beat_data_q;
   logic                                        beat_move;
   logic                                        beat_write;
+  logic                                        beat_ring_wait;
 
   // Data memory write slots
   logic                                        slot_idle;
@@ -154,7 +160,8 @@ module bmt_dma_rd
     end
   end
 
-  // Write the beat's bytes, or drop a beat with an error response
+  // Write the beat's bytes once ingress has written the ring bytes under them,
+  // so that the DMA's bytes are the ones left, or drop a beat with an error response
   bmt_dma_idpool #(
       .IDS (DMA_LDM_SLOTS),
       .ID_W(DMA_LDM_IDX_W)
@@ -169,7 +176,11 @@ module bmt_dma_rd
       .pool_free_id(slot_free),
       .pool_empty  (slot_idle)
   );
-  assign beat_write = beat_valid_q && !beat_error_q && cmd_rd_ordered[beat_tag_q] && slot_avail;
+  assign beat_ring_wait = dma_ring_hit(
+      ring_rd_view, beat_dmem_q, beat_nbytes_q, DMEM_ADDR_W'(DMEM_BYTES / 2)
+  );
+  assign beat_write = beat_valid_q && !beat_error_q && cmd_rd_ordered[beat_tag_q] && slot_avail
+                    && !beat_ring_wait;
   assign beat_move = beat_valid_q && (beat_error_q || (beat_write && ldm_rd_ready));
 
   assign rd_ldm_valid = beat_write;

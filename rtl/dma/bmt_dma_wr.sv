@@ -3,7 +3,9 @@
 module bmt_dma_wr
   import bmt_pkg::*;
   import bmt_dma_pkg::*;
-(
+#(
+    parameter int unsigned DMEM_BYTES = 262144
+) (
     input logic clk,
     input logic rst_n,
 
@@ -42,6 +44,10 @@ module bmt_dma_wr
     output logic                    wr_cmd_read_valid,
     output logic [   DMA_TAG_W-1:0] wr_cmd_read_tag,
     output logic [ DMEM_ADDR_W-1:0] wr_cmd_read_lo,
+    output logic [    DMA_TAGS-1:0] wr_cmd_reading,
+
+    // Ingress ring bytes not yet written
+    input dma_ring_t ring_wr_view,
 
     // Data memory reads
     output logic                         wr_ldm_valid,
@@ -72,6 +78,7 @@ module bmt_dma_wr
   logic                                           head_last;
   logic                                           read_valid;
   logic                                           read_take;
+  logic                                           ring_wait;
 
   // Reorder buffer, indexed by data memory tag
   logic       [  DMA_LDM_IDX_W:0]                 rob_wr_q;
@@ -82,6 +89,11 @@ module bmt_dma_wr
   logic                                           rob_room;
   dma_wbeat_t                                     rob_head;
   logic                                           w_take;
+
+  // Tags with data memory reads not yet answered
+  logic       [   DMA_WR_IDS-1:0]                 queue_live;
+  logic       [DMA_LDM_SLOTS-1:0]                 rob_wait_q;
+  logic       [DMA_LDM_SLOTS-1:0][ DMA_TAG_W-1:0] rob_tag_q;
 
   // Issue a burst when the port has a free ID
   assign queue_valid = queue_wr_q != queue_rd_q;
@@ -144,9 +156,13 @@ module bmt_dma_wr
     end
   end
 
-  // Read each beat's bytes once the command is ordered behind older stores
+  // Read each beat's bytes once the command is ordered behind older stores and
+  // ingress has written every ring byte of the beat
+  assign ring_wait = dma_ring_hit(
+      ring_wr_view, head.dmem_addr, head_nbytes, DMEM_ADDR_W'(DMEM_BYTES / 2)
+  );
   assign rob_room = (rob_wr_q - rob_rd_q) < (DMA_LDM_IDX_W + 1)'(DMA_LDM_SLOTS);
-  assign read_valid = queue_valid && cmd_wr_ordered[head.tag] && rob_room;
+  assign read_valid = queue_valid && cmd_wr_ordered[head.tag] && rob_room && !ring_wait;
   assign read_take = read_valid && ldm_wr_ready;
 
   assign wr_ldm_valid = read_valid;
@@ -184,6 +200,7 @@ module bmt_dma_wr
   always_ff @(posedge clk) begin
     if (read_take) begin
       rob_beat_q[rob_wr_q[DMA_LDM_IDX_W-1:0]] <= '{offset: head.offset, nbytes: head_nbytes};
+      rob_tag_q[rob_wr_q[DMA_LDM_IDX_W-1:0]]  <= head.tag;
     end
   end
 
@@ -199,6 +216,16 @@ module bmt_dma_wr
         rob_valid_q[s] <= 1'b0;
       end else if (fill_here || pop_here) begin
         rob_valid_q[s] <= fill_here;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rob_wait_q[s] <= 1'b0;
+      end else if (fill_here) begin
+        rob_wait_q[s] <= 1'b0;
+      end else if (read_take && (rob_wr_q[DMA_LDM_IDX_W-1:0] == DMA_LDM_IDX_W'(s))) begin
+        rob_wait_q[s] <= 1'b1;
       end
     end
 
@@ -221,6 +248,28 @@ module bmt_dma_wr
       rob_rd_q <= '0;
     end else if (w_take) begin
       rob_rd_q <= rob_rd_q + 1'b1;
+    end
+  end
+
+  // Report the tags whose bursts wait here or whose reads are not yet answered
+  for (genvar e = 0; e < DMA_WR_IDS; e++) begin : g_live
+    logic [QUEUE_W-1:0] from_head;
+
+    assign from_head = QUEUE_W'(e) - queue_rd_q[QUEUE_W-1:0];
+    assign queue_live[e] = (QUEUE_W + 1)'(from_head) < (queue_wr_q - queue_rd_q);
+  end
+
+  always_comb begin
+    wr_cmd_reading = '0;
+    for (int e = 0; e < DMA_WR_IDS; e++) begin
+      if (queue_live[e]) begin
+        wr_cmd_reading[queue_q[e].tag] = 1'b1;
+      end
+    end
+    for (int s = 0; s < DMA_LDM_SLOTS; s++) begin
+      if (rob_wait_q[s]) begin
+        wr_cmd_reading[rob_tag_q[s]] = 1'b1;
+      end
     end
   end
 

@@ -424,7 +424,6 @@ module bmt_pkt_egr_rd
 
   assign rel_pop = (rel_count_q != '0) && rel_answered[rel_head_q]
                  && (!rxq_rel_present || rxq_rel_done)
-                 && !core_egr_order.drain
                  && !(core_egr_order.perform_valid
                       && seq_older(
       core_egr_order.perform_seq, rel_seq_q[rel_head_q]

@@ -189,6 +189,8 @@ module bmt_core
   fault_t                               dma_pipe_fault;
   dma_done_t                            dma_pipe_done;
   engine_range_t [DMA_TAGS-1:0]         dma_lsu_unread;
+  logic                                 dma_order_valid;
+  logic [SEQ_W-1:0]                     dma_order_seq;
 
   bmt_host #(
     .DMEM_BYTES (DMEM_BYTES),
@@ -471,7 +473,7 @@ module bmt_core
   assign ldm_periph_egr_rsp = ldm_all_rsp[LDM_REQ_EGRESS];
 
   // Order egress reads behind older load-store requests, and ring release
-  // behind every older load-store access and CRC read not yet performed
+  // behind every older load-store access, CRC read and DMA read not yet performed
   bmt_lsu_order u_order (
     .clk                 (clk),
     .rst_n               (core_rst_n),
@@ -482,15 +484,14 @@ module bmt_core
     .ccu_order_req_tag   (all_ldm_req[LDM_REQ_CCU].tag),
     .ccu_order_rsp_valid (ldm_all_rsp[LDM_REQ_CCU].valid),
     .ccu_order_rsp_tag   (ldm_all_rsp[LDM_REQ_CCU].tag),
+    .dma_order_valid     (dma_order_valid),
+    .dma_order_seq       (dma_order_seq),
     .order_perform_valid (core_pkt_order.perform_valid),
     .order_perform_seq   (core_pkt_order.perform_seq)
   );
 
   assign core_pkt_order.enter_valid = lsu_ccu_pending_valid;
   assign core_pkt_order.enter_seq = lsu_ccu_pending_seq;
-  // The DMA reports no age of its data memory accesses, so a release waits
-  // while it has any command in flight
-  assign core_pkt_order.drain = dma_busy;
 
   // Table DMA on the memory master
   bmt_dma #(
@@ -518,6 +519,9 @@ module bmt_core
     .lsu_dma_pending_valid (lsu_ccu_pending_valid),
     .lsu_dma_pending_seq   (lsu_ccu_pending_seq),
     .dma_lsu_unread        (dma_lsu_unread),
+    .periph_dma_ring       (periph_core_ring),
+    .dma_order_valid       (dma_order_valid),
+    .dma_order_seq         (dma_order_seq),
     .mem_awid              (mem_awid),
     .mem_awaddr            (mem_awaddr),
     .mem_awlen             (mem_awlen),

@@ -591,6 +591,8 @@ class Bench {
     top_->ldm_dma_fill_ready = 0;
     top_->lsu_dma_pending_valid = 0;
     top_->lsu_dma_pending_seq = 0;
+    // Ring inactive: no byte waits for ingress
+    top_->periph_dma_ring = 0;
     for (int i = 0; i < 7; i++) {
       top_->pipe_dma_uop[i] = 0;
     }

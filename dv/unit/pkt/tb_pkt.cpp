@@ -62,11 +62,10 @@ constexpr int kCmdOp = 1053;
 constexpr int kRspData = 0;
 constexpr int kRspTag = 512;
 constexpr int kRspValid = 516;
-constexpr int kOrderDrain = 0;
-constexpr int kOrderPerformSeq = 1;
-constexpr int kOrderPerformValid = 9;
-constexpr int kOrderEnterSeq = 10;
-constexpr int kOrderEnterValid = 18;
+constexpr int kOrderPerformSeq = 0;
+constexpr int kOrderPerformValid = 8;
+constexpr int kOrderEnterSeq = 9;
+constexpr int kOrderEnterValid = 17;
 constexpr int kReqTag = 0;
 constexpr int kReqStrb = 516;
 constexpr int kReqAddr = 852;
@@ -213,7 +212,8 @@ class Bench {
   bool strict_dr01 = true;
   bool order_enter_hold = false;
   bool order_perform_hold = false;
-  bool order_drain = false;
+  // An access older than every descriptor of the test (sequence 0) is not yet performed
+  bool order_perform_first = false;
   bool nothing_released = false;
   // Frames up to this one are known to be released: their releasing frame has left
   int released_upto = -1;
@@ -497,8 +497,9 @@ class Bench {
       order |= 1u << kOrderPerformValid;
       order |= static_cast<uint32_t>((oldest - 1) & 0xFF) << kOrderPerformSeq;
     }
-    if (order_drain) {
-      order |= 1u << kOrderDrain;
+    if (order_perform_first) {
+      order |= 1u << kOrderPerformValid;
+      order &= ~(0xFFu << kOrderPerformSeq);
     }
     dut_->core_pkt_order = order;
 
@@ -1588,14 +1589,14 @@ void test_release_order(const char* name, uint32_t seed) {
     b.error("ring released to 0x%05x while an older access is outstanding", b.ring_free);
   }
   b.order_perform_hold = false;
-  b.order_drain = true;
+  b.order_perform_first = true;
   for (int k = 0; k < 100; k++) {
     b.step();
   }
   if (b.ring_free != first_start) {
-    b.error("ring released while the core drains");
+    b.error("ring released while an access older than every descriptor is outstanding");
   }
-  b.order_drain = false;
+  b.order_perform_first = false;
   // Released in frame order: the free end steps through the frame starts, then meets the write pointer
   std::vector<uint32_t> seen;
   b.run_until(
@@ -1628,7 +1629,7 @@ void test_release_order(const char* name, uint32_t seed) {
   for (int i = 8; i < 22; i++) {
     b.offer(small[i]);
   }
-  b.order_drain = true;
+  b.order_perform_first = true;
   b.run_until(
       [&] {
         q.tick();
@@ -1638,9 +1639,9 @@ void test_release_order(const char* name, uint32_t seed) {
       20000, "frames sent behind held releases");
   const uint32_t held_start = b.rx()[8].start;
   if (b.ring_free != held_start) {
-    b.error("ring released to 0x%05x while the core drains", b.ring_free);
+    b.error("ring released to 0x%05x while an older access is outstanding", b.ring_free);
   }
-  b.order_drain = false;
+  b.order_perform_first = false;
   b.run_until([&] { return b.ring_free == b.rx()[12].start; }, 2000, "held releases taking effect");
   report(name, b, p.completed == 8 && sent_held >= 4 && q.completed == 14,
          std::to_string(sent_held) + " frames sent while release waited, " + std::to_string(p.completed + q.completed) +
