@@ -225,7 +225,7 @@ Inside the DMA, the commands wait in a table indexed by tag, and a walker per di
 
 A synthesis of ``bmt_dma`` alone at the slow corner with 64 KB, run by hand with the settings of the synthesis script and not by a make target, met the 2,500 ps clock on every register-to-register path with 230 ps to spare, and missed it by 95 ps from the ``mem_awready`` input, which the constraints give 750 ps of input delay, through the write path's ready to the select flops of its walker. The ``mem_arready`` input has 262 ps to spare on the same kind of path. In the synthesis of the whole inline build with 256 KB (``make synth-inline``) every path met the clock, the worst with 142 ps to spare in the vector ALU, so the ``mem_awready`` path met it there too. It was not changed, so a standalone build of the DMA can still miss on it.
 
-For younger stores the DMA reports the unread source of each write command on ``dma_lsu_unread``, one range per tag. A block write reports the bytes from its next read to its end. A table write reports the span from its lowest to its highest active lane until it completes, which holds an overlapping store longer than needed but never too short. The load-store unit compares the store at the head of its queue with every range of an older command (``bmt_lsu_unread``), as it does for the CRC unit, and holds the store while they overlap. Loads never wait for these ranges.
+For younger stores the DMA reports the unread source of each write command on ``dma_lsu_unread``, one range per tag. A block write reports the bytes from its next read to its end. A table write reports the whole of data memory in the cycle it is queued, and from the next cycle the span from its lowest to its highest active lane until it completes, which holds an overlapping store longer than needed but never too short. The span is found by a tree of compares over the 16 lanes, in groups of four in EX1 and over the four groups in the cycle after, so that no part of the tree sits in the same cycle as the queue write. The load-store unit compares the store at the head of its queue with every range of an older command (``bmt_lsu_unread``), as it does for the CRC unit, and holds the store while they overlap. Loads never wait for these ranges.
 
 The DMA takes the ring state of the packet port and registers it as a view of the unwritten ring bytes, their start and length and whether the ring base is among them. Each path checks the beat it is about to send to data memory against the view: the write path the block it reads, and the read path the block it writes. A beat that holds an unwritten byte waits until ingress has written it. Because the write path reads in order and the read path takes read data in order, the beats behind a waiting one wait too. The check compares the beat's start and the write pointer in both directions, which is enough because two circular ranges overlap only when one holds the first byte of the other.
 

@@ -81,6 +81,8 @@ module bmt_dma
   localparam int unsigned DMEM_END_W = XLEN + 1;
   localparam logic [DMEM_ADDR_W-1:0] RING_BASE = DMEM_ADDR_W'(DMEM_BYTES / 2);
   localparam logic [DMEM_ADDR_W-1:0] RING_MASK = RING_BASE - 1'b1;
+  localparam int unsigned SPAN_GROUPS = 4;
+  localparam int unsigned SPAN_GROUP_LANES = NUM_LANES / SPAN_GROUPS;
 
   // EX1 stage
   dma_uop_t                                                          uop_ex1;
@@ -101,10 +103,18 @@ module bmt_dma
   logic       [     NUM_LANES-1:0][DMEM_ADDR_W-1:0]                  lane_dmem_ex1;
   logic       [   DMEM_ADDR_W-1:0]                                   src_lo_ex1;
   logic       [     DMEM_ADDR_W:0]                                   src_hi_ex1;
-  logic       [   DMEM_ADDR_W-1:0]                                   lane_lo_ex1;
-  logic       [   DMEM_ADDR_W-1:0]                                   lane_hi_ex1;
   logic       [     NUM_LANES-1:0][DMEM_ADDR_W-1:0]                  lane_lo_in_ex1;
   logic       [     NUM_LANES-1:0][DMEM_ADDR_W-1:0]                  lane_hi_in_ex1;
+  logic       [   SPAN_GROUPS-1:0][DMEM_ADDR_W-1:0]                  span_lo_ex1;
+  logic       [   SPAN_GROUPS-1:0][DMEM_ADDR_W-1:0]                  span_hi_ex1;
+
+  // EX2 stage: source span of a table write
+  logic                                                              span_valid_q;
+  logic       [     DMA_TAG_W-1:0]                                   span_tag_q;
+  logic       [   SPAN_GROUPS-1:0][DMEM_ADDR_W-1:0]                  span_lo_q;
+  logic       [   SPAN_GROUPS-1:0][DMEM_ADDR_W-1:0]                  span_hi_q;
+  logic       [   DMEM_ADDR_W-1:0]                                   span_lo_ex2;
+  logic       [     DMEM_ADDR_W:0]                                   span_hi_ex2;
 
   // Command table and walkers
   logic                                                              cmd_rdwalk_valid;
@@ -209,12 +219,12 @@ module bmt_dma
   logic                                                              axi_all_flush;
   logic                                                              core_live_q;
 
-  // Smallest or largest of the lanes, pairwise in log2(NUM_LANES) levels
-  function automatic logic [DMEM_ADDR_W-1:0] tree_pick(
-      input logic [NUM_LANES-1:0][DMEM_ADDR_W-1:0] values, input logic largest);
-    logic [NUM_LANES-1:0][DMEM_ADDR_W-1:0] stage;
+  // Smallest or largest of a group of four, pairwise in two levels
+  function automatic logic [DMEM_ADDR_W-1:0] group_pick(
+      input logic [SPAN_GROUP_LANES-1:0][DMEM_ADDR_W-1:0] values, input logic largest);
+    logic [SPAN_GROUP_LANES-1:0][DMEM_ADDR_W-1:0] stage;
     stage = values;
-    for (int width = NUM_LANES >> 1; width >= 1; width = width >> 1) begin
+    for (int width = SPAN_GROUP_LANES >> 1; width >= 1; width = width >> 1) begin
       for (int i = 0; i < width; i++) begin
         stage[i] = ((stage[2*i+1] > stage[2*i]) == largest) ? stage[2*i+1] : stage[2*i];
       end
@@ -272,16 +282,15 @@ module bmt_dma
     end
   end
 
-  // Bound the source of a write command for younger stores, as a tree of compares
+  // Bound the source of a write command for younger stores. A table command
+  // takes the whole of data memory when it is queued, and its lane span one
+  // cycle later, because the compare tree over 16 lanes does not fit in EX1.
   always_comb begin
     for (int i = 0; i < NUM_LANES; i++) begin
       lane_lo_in_ex1[i] = lane_active_ex1[i] ? lane_dmem_ex1[i] : '1;
       lane_hi_in_ex1[i] = lane_active_ex1[i] ? lane_dmem_ex1[i] : '0;
     end
   end
-
-  assign lane_lo_ex1 = tree_pick(lane_lo_in_ex1, 1'b0);
-  assign lane_hi_ex1 = tree_pick(lane_hi_in_ex1, 1'b1);
 
   always_comb begin
     if (!table_ex1) begin
@@ -291,13 +300,41 @@ module bmt_dma
       src_lo_ex1 = '0;
       src_hi_ex1 = '0;
     end else begin
-      src_lo_ex1 = lane_lo_ex1;
-      src_hi_ex1 = (DMEM_ADDR_W + 1)'(lane_hi_ex1) + (DMEM_ADDR_W + 1)'(DMA_ENTRY_BYTES);
+      src_lo_ex1 = '0;
+      src_hi_ex1 = (DMEM_ADDR_W + 1)'(DMEM_BYTES);
     end
+  end
+
+  // Reduce each group of lanes in EX1
+  for (genvar g = 0; g < SPAN_GROUPS; g++) begin : g_span
+    assign span_lo_ex1[g] = group_pick(lane_lo_in_ex1[SPAN_GROUP_LANES*g+:SPAN_GROUP_LANES], 1'b0);
+    assign span_hi_ex1[g] = group_pick(lane_hi_in_ex1[SPAN_GROUP_LANES*g+:SPAN_GROUP_LANES], 1'b1);
   end
 
   // Queue a committed command under its tag
   assign push_ex1 = uop_ex1.valid && pipe_all_commit;
+
+  // Finish the span of a table write with active lanes in EX2
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      span_valid_q <= 1'b0;
+    end else begin
+      span_valid_q <= push_ex1 && (uop_ex1.op == DMA_TABLE_WRITE) && (lane_active_ex1 != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_ex1 && (uop_ex1.op == DMA_TABLE_WRITE)) begin
+      span_tag_q <= uop_ex1.tag;
+      span_lo_q  <= span_lo_ex1;
+      span_hi_q  <= span_hi_ex1;
+    end
+  end
+
+  assign span_lo_ex2 = group_pick(span_lo_q, 1'b0);
+  assign span_hi_ex2 = (DMEM_ADDR_W + 1)'(group_pick(
+      span_hi_q, 1'b1
+  )) + (DMEM_ADDR_W + 1)'(DMA_ENTRY_BYTES);
 
   always_comb begin
     cmd_ex1 = '0;
@@ -322,6 +359,10 @@ module bmt_dma
       .ex1_cmd_lane_dmem    (lane_dmem_ex1),
       .ex1_cmd_src_lo       (src_lo_ex1),
       .ex1_cmd_src_hi       (src_hi_ex1),
+      .ex2_cmd_span_valid   (span_valid_q),
+      .ex2_cmd_span_tag     (span_tag_q),
+      .ex2_cmd_span_lo      (span_lo_ex2),
+      .ex2_cmd_span_hi      (span_hi_ex2),
       .cmd_rdwalk_valid     (cmd_rdwalk_valid),
       .cmd_rdwalk_tag       (cmd_rdwalk_tag),
       .rdwalk_cmd_pop       (rdwalk_cmd_pop),

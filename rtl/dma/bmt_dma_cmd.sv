@@ -17,6 +17,12 @@ module bmt_dma_cmd
     input logic     [DMEM_ADDR_W-1:0]                  ex1_cmd_src_lo,
     input logic     [  DMEM_ADDR_W:0]                  ex1_cmd_src_hi,
 
+    // Lane span of a table write, one cycle after its push
+    input logic                   ex2_cmd_span_valid,
+    input logic [  DMA_TAG_W-1:0] ex2_cmd_span_tag,
+    input logic [DMEM_ADDR_W-1:0] ex2_cmd_span_lo,
+    input logic [  DMEM_ADDR_W:0] ex2_cmd_span_hi,
+
     // Queues of the two directions
     output logic                                                     cmd_rdwalk_valid,
     output logic     [DMA_TAG_W-1:0]                                 cmd_rdwalk_tag,
@@ -238,6 +244,9 @@ module bmt_dma_cmd
       end else if (push_here) begin
         src_lo_q[t] <= ex1_cmd_src_lo;
         src_hi_q[t] <= ex1_cmd_src_hi;
+      end else if (ex2_cmd_span_valid && (ex2_cmd_span_tag == DMA_TAG_W'(t))) begin
+        src_lo_q[t] <= ex2_cmd_span_lo;
+        src_hi_q[t] <= ex2_cmd_span_hi;
       end else if (wr_cmd_read_valid && (wr_cmd_read_tag == DMA_TAG_W'(t))
                    && !cmd_all_cmd[t].op[1]) begin
         src_lo_q[t] <= wr_cmd_read_lo;

@@ -1454,6 +1454,12 @@ bool test_unread() {
     }
     w.tag = 2;
     Command* table = b.issue(w);
+    // The cycle of the push may report a wider range, never a narrower one
+    if (lanes != 0 && !table->done && (!b.unread_valid(2) || b.unread_lo(2) > lo || b.unread_hi(2) < hi)) {
+      t.fail("table write first reports [" + std::to_string(b.unread_lo(2)) + ", " +
+             std::to_string(b.unread_hi(2)) + "), narrower than its active lanes' span [" + std::to_string(lo) +
+             ", " + std::to_string(hi) + ")");
+    }
     b.tick();
     if (lanes != 0 && !table->done &&
         (!b.unread_valid(2) || b.unread_lo(2) != lo || b.unread_hi(2) != hi)) {
