@@ -112,3 +112,23 @@ The architecture was reviewed before design work by reviewers who had no part in
      - medium
      - ``dbset`` acts only after every earlier store is performed, and the host port discards its read buffer then.
      - ``make test-top`` (``doorbell``: the read buffer is filled before the stores and read after ``dbset``)
+   * - CR-1
+     - A ``dmwr`` issued at a frame's first beat reads ring bytes that ingress has not yet written, and the host receives stale bytes with a good status.
+     - high
+     - Each DMA beat waits until ingress has written the ring bytes it reads, and a DMA beat into ring bytes not yet written waits until ingress has written them, so the DMA's bytes are the ones left.
+     - ``make test-top`` (``dma_ring_unwritten``: a 2,999-byte frame moved to the host from its first beat while ingress takes a beat in about one cycle of ten, host bytes equal to the model's and the stimulus frame; ``dma_ring_fill``: a block read over bytes of a frame not yet received, data memory equal to the model's)
+   * - CR-2
+     - A ring release waits while the DMA has any command in flight, older or younger, so a long block read of another buffer holds the ring full and stalls ingress.
+     - medium
+     - The DMA reports the age of its oldest write command whose data memory reads are not all answered, and a release waits only for that age, as for load-store and CRC accesses.
+     - ``make test-top`` (``pkt_release_dma``: frame 14 takes its first beat over released frames before the last read beat of a 48 KB block read; ``pkt_dma_drain``: a release still waits for an older block write of the frame); ``make test-pkt`` (``pkt_release_order``); ``make model`` (``DMA_AGE``)
+   * - CR-3
+     - The source span of a table write, a compare tree over 16 lanes, was computed in EX1 and written to the command table in the same cycle, and that path set the lookaside build's worst slack (-26.6 ps in ``make synth-lookaside`` before the change).
+     - medium
+     - The span is reduced in groups of four lanes in EX1 and over the groups in the next cycle, and the table reports the whole of data memory for the command's first cycle.
+     - ``make test-dma`` (``dma_unread_range``: a wider range in the cycle of the push, the exact span after it); ``make synth-lookaside`` and ``make synth-inline``
+   * - CR-4
+     - The ring hold was applied to the ring state inside the core from a separate port, so the ring state that the packet port drives showed held space as unwritten to any other reader.
+     - low
+     - The packet port drives ``wr_ptr`` equal to ``free_end`` while it holds off the next frame, and the separate port is removed.
+     - ``make test-pkt`` (``pkt_room_ring``, ``pkt_room_queue``: the ring state shows no unwritten byte while ingress waits for room or for the rx queue; every cycle's write pointer is checked)
