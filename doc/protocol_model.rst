@@ -19,7 +19,7 @@ Checks and results
 
 The model checks that every access reaches a word written by the frame it was meant for, that egress never sends a header before its rewrite, that every age lies within the range of the sequence compare, that the queues stay within their depths, and that no state is stuck (deadlock, in the stuttering sense). It does not check that a release ever takes effect while the program keeps issuing (livelock).
 
-With every rule in place the model explores 1,684,414 states and fires 11,353,300 rules in 32 to 42 s on one thread, and the whole of ``make model``, with the seven counterexample runs and the compiles, took between 1 min 6 s and 1 min 46 s on a shared machine. The search order differs between runs, so a run with a rule switched off can report either of the counterexamples given below for it.
+With every rule in place and the drain rule that ``DMA_AGE`` replaced, the model explored 1,684,414 states and fired 11,353,300 rules in 32 to 42 s, and the whole of ``make model``, with the seven counterexample runs and the compiles, took between 1 min 6 s and 1 min 46 s on a shared machine. The model with ``DMA_AGE`` has not yet been run to completion: on a heavily loaded machine a run of ``make model`` stopped at its 300 s limit after about 1,250,000 states, and a single-threaded run of the same model stopped at a 1,800 s limit after 900,000 states, both with no error found. The verifier that ``make model`` builds uses every hardware thread, because the thread count is an option of the model generator and not of the verifier. The search order differs between runs, so a run with a rule switched off can report either of the counterexamples given below for it.
 
 Rules and their counterexamples
 -------------------------------
