@@ -433,7 +433,7 @@ The load-store unit, the CRC reader and the DMA see the ring through ``ring_stat
    * - ``free_end``
      - the start of the oldest frame not yet released, or ``wr_ptr`` when every frame is released
 
-A read of a finished frame past its end does not wait, because ``wr_ptr`` moves to the next frame's start at ``tlast``. The next frame's start may lie inside frames that are still held, while ingress waits for room there or for the rx queue. In that state the port drives ``wr_ptr`` equal to ``free_end``, so that no byte counts as unwritten. Every frame that a program can name is complete then. The port enters this state one cycle after ingress first refuses the next first beat, and leaves it once that beat is taken. The pointers change in the same cycle as the ring write is presented to data memory, so an access that sees a byte as written is ordered after the write. The DMA registers the ring state and so sees it one cycle late, which only makes it wait one cycle longer for bytes just written.
+A read of a finished frame past its end does not wait, because ``wr_ptr`` moves to the next frame's start at ``tlast``. The next frame's start may lie inside frames that are still held, while ingress waits for room there or for the rx queue. In that state the port drives ``wr_ptr`` equal to ``free_end``, so that no byte counts as unwritten. Every frame that a program can name is complete then. The port enters this state one cycle after ingress first refuses the next first beat, and leaves it once that beat is taken. The pointers change in the same cycle as the ring write is presented to data memory, so an access that sees a byte as written is ordered after the write. The DMA registers the ring state and so sees it one cycle late. A DMA beat therefore waits one cycle longer for bytes just written, and sees space that a release has just freed as written for one more cycle, which no legal command reaches.
 
 Queue instructions
 ~~~~~~~~~~~~~~~~~~
