@@ -126,7 +126,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The source span of a table write, a compare tree over 16 lanes, was computed in EX1 and written to the command table in the same cycle, and that path set the lookaside build's worst slack (-26.6 ps in ``make synth-lookaside`` before the change).
      - medium
      - The span is reduced in groups of four lanes in EX1 and over the groups in the next cycle, and the table reports the whole of data memory for the command's first cycle.
-     - ``make test-dma`` (``dma_unread_range``: a wider range in the cycle of the push, the exact span after it); ``make synth-lookaside`` and ``make synth-inline``
+     - ``make test-dma`` (``dma_unread_range``: a wider range in the cycle of the push, the exact span after it); a synthesis of the DMA alone by hand (the DMA section of the pipeline description), in which the source bounds no longer appear among the ten worst endpoints; ``make synth-lookaside`` and ``make synth-inline`` have not been run since the change
    * - CR-4
      - The ring hold was applied to the ring state inside the core from a separate port, so the ring state that the packet port drives showed held space as unwritten to any other reader.
      - low
