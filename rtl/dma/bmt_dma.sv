@@ -38,6 +38,11 @@ module bmt_dma
     input  logic          [   SEQ_W-1:0] lsu_dma_pending_seq,
     output engine_range_t [DMA_TAGS-1:0] dma_lsu_unread,
 
+    // Ingress ring, and the age of the oldest data memory read for ring release
+    input  ring_state_t             periph_dma_ring,
+    output logic                    dma_order_valid,
+    output logic        [SEQ_W-1:0] dma_order_seq,
+
     // Memory master
     output logic [    MEM_ID_W-1:0] mem_awid,
     output logic [  MEM_ADDR_W-1:0] mem_awaddr,
@@ -74,6 +79,10 @@ module bmt_dma
 
   localparam int unsigned HOST_END_W = MEM_ADDR_W + 2;
   localparam int unsigned DMEM_END_W = XLEN + 1;
+  localparam logic [DMEM_ADDR_W-1:0] RING_BASE = DMEM_ADDR_W'(DMEM_BYTES / 2);
+  localparam logic [DMEM_ADDR_W-1:0] RING_MASK = RING_BASE - 1'b1;
+  localparam int unsigned SPAN_GROUPS = 4;
+  localparam int unsigned SPAN_GROUP_LANES = NUM_LANES / SPAN_GROUPS;
 
   // EX1 stage
   dma_uop_t                                                          uop_ex1;
@@ -94,10 +103,18 @@ module bmt_dma
   logic       [     NUM_LANES-1:0][DMEM_ADDR_W-1:0]                  lane_dmem_ex1;
   logic       [   DMEM_ADDR_W-1:0]                                   src_lo_ex1;
   logic       [     DMEM_ADDR_W:0]                                   src_hi_ex1;
-  logic       [   DMEM_ADDR_W-1:0]                                   lane_lo_ex1;
-  logic       [   DMEM_ADDR_W-1:0]                                   lane_hi_ex1;
   logic       [     NUM_LANES-1:0][DMEM_ADDR_W-1:0]                  lane_lo_in_ex1;
   logic       [     NUM_LANES-1:0][DMEM_ADDR_W-1:0]                  lane_hi_in_ex1;
+  logic       [   SPAN_GROUPS-1:0][DMEM_ADDR_W-1:0]                  span_lo_ex1;
+  logic       [   SPAN_GROUPS-1:0][DMEM_ADDR_W-1:0]                  span_hi_ex1;
+
+  // EX2 stage: source span of a table write
+  logic                                                              span_valid_q;
+  logic       [     DMA_TAG_W-1:0]                                   span_tag_q;
+  logic       [   SPAN_GROUPS-1:0][DMEM_ADDR_W-1:0]                  span_lo_q;
+  logic       [   SPAN_GROUPS-1:0][DMEM_ADDR_W-1:0]                  span_hi_q;
+  logic       [   DMEM_ADDR_W-1:0]                                   span_lo_ex2;
+  logic       [     DMEM_ADDR_W:0]                                   span_hi_ex2;
 
   // Command table and walkers
   logic                                                              cmd_rdwalk_valid;
@@ -145,6 +162,11 @@ module bmt_dma
   logic                                                              wr_cmd_read_valid;
   logic       [     DMA_TAG_W-1:0]                                   wr_cmd_read_tag;
   logic       [   DMEM_ADDR_W-1:0]                                   wr_cmd_read_lo;
+  logic       [      DMA_TAGS-1:0]                                   wr_cmd_reading;
+
+  // Ingress ring
+  logic       [   DMEM_ADDR_W-1:0]                                   ring_length;
+  dma_ring_t                                                         ring_view_q;
   logic                                                              rd_busy;
   logic                                                              wr_busy;
 
@@ -197,12 +219,12 @@ module bmt_dma
   logic                                                              axi_all_flush;
   logic                                                              core_live_q;
 
-  // Smallest or largest of the lanes, pairwise in log2(NUM_LANES) levels
-  function automatic logic [DMEM_ADDR_W-1:0] tree_pick(
-      input logic [NUM_LANES-1:0][DMEM_ADDR_W-1:0] values, input logic largest);
-    logic [NUM_LANES-1:0][DMEM_ADDR_W-1:0] stage;
+  // Smallest or largest of a group of four, pairwise in two levels
+  function automatic logic [DMEM_ADDR_W-1:0] group_pick(
+      input logic [SPAN_GROUP_LANES-1:0][DMEM_ADDR_W-1:0] values, input logic largest);
+    logic [SPAN_GROUP_LANES-1:0][DMEM_ADDR_W-1:0] stage;
     stage = values;
-    for (int width = NUM_LANES >> 1; width >= 1; width = width >> 1) begin
+    for (int width = SPAN_GROUP_LANES >> 1; width >= 1; width = width >> 1) begin
       for (int i = 0; i < width; i++) begin
         stage[i] = ((stage[2*i+1] > stage[2*i]) == largest) ? stage[2*i+1] : stage[2*i];
       end
@@ -260,16 +282,15 @@ module bmt_dma
     end
   end
 
-  // Bound the source of a write command for younger stores, as a tree of compares
+  // Bound the source of a write command for younger stores. A table command
+  // takes the whole of data memory when it is queued, and its lane span one
+  // cycle later, because the compare tree over 16 lanes does not fit in EX1.
   always_comb begin
     for (int i = 0; i < NUM_LANES; i++) begin
       lane_lo_in_ex1[i] = lane_active_ex1[i] ? lane_dmem_ex1[i] : '1;
       lane_hi_in_ex1[i] = lane_active_ex1[i] ? lane_dmem_ex1[i] : '0;
     end
   end
-
-  assign lane_lo_ex1 = tree_pick(lane_lo_in_ex1, 1'b0);
-  assign lane_hi_ex1 = tree_pick(lane_hi_in_ex1, 1'b1);
 
   always_comb begin
     if (!table_ex1) begin
@@ -279,13 +300,41 @@ module bmt_dma
       src_lo_ex1 = '0;
       src_hi_ex1 = '0;
     end else begin
-      src_lo_ex1 = lane_lo_ex1;
-      src_hi_ex1 = (DMEM_ADDR_W + 1)'(lane_hi_ex1) + (DMEM_ADDR_W + 1)'(DMA_ENTRY_BYTES);
+      src_lo_ex1 = '0;
+      src_hi_ex1 = (DMEM_ADDR_W + 1)'(DMEM_BYTES);
     end
+  end
+
+  // Reduce each group of lanes in EX1
+  for (genvar g = 0; g < SPAN_GROUPS; g++) begin : g_span
+    assign span_lo_ex1[g] = group_pick(lane_lo_in_ex1[SPAN_GROUP_LANES*g+:SPAN_GROUP_LANES], 1'b0);
+    assign span_hi_ex1[g] = group_pick(lane_hi_in_ex1[SPAN_GROUP_LANES*g+:SPAN_GROUP_LANES], 1'b1);
   end
 
   // Queue a committed command under its tag
   assign push_ex1 = uop_ex1.valid && pipe_all_commit;
+
+  // Finish the span of a table write with active lanes in EX2
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      span_valid_q <= 1'b0;
+    end else begin
+      span_valid_q <= push_ex1 && (uop_ex1.op == DMA_TABLE_WRITE) && (lane_active_ex1 != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_ex1 && (uop_ex1.op == DMA_TABLE_WRITE)) begin
+      span_tag_q <= uop_ex1.tag;
+      span_lo_q  <= span_lo_ex1;
+      span_hi_q  <= span_hi_ex1;
+    end
+  end
+
+  assign span_lo_ex2 = group_pick(span_lo_q, 1'b0);
+  assign span_hi_ex2 = (DMEM_ADDR_W + 1)'(group_pick(
+      span_hi_q, 1'b1
+  )) + (DMEM_ADDR_W + 1)'(DMA_ENTRY_BYTES);
 
   always_comb begin
     cmd_ex1 = '0;
@@ -310,6 +359,10 @@ module bmt_dma
       .ex1_cmd_lane_dmem    (lane_dmem_ex1),
       .ex1_cmd_src_lo       (src_lo_ex1),
       .ex1_cmd_src_hi       (src_hi_ex1),
+      .ex2_cmd_span_valid   (span_valid_q),
+      .ex2_cmd_span_tag     (span_tag_q),
+      .ex2_cmd_span_lo      (span_lo_ex2),
+      .ex2_cmd_span_hi      (span_hi_ex2),
       .cmd_rdwalk_valid     (cmd_rdwalk_valid),
       .cmd_rdwalk_tag       (cmd_rdwalk_tag),
       .rdwalk_cmd_pop       (rdwalk_cmd_pop),
@@ -346,10 +399,13 @@ module bmt_dma
       .wr_cmd_read_valid    (wr_cmd_read_valid),
       .wr_cmd_read_tag      (wr_cmd_read_tag),
       .wr_cmd_read_lo       (wr_cmd_read_lo),
+      .wr_cmd_reading       (wr_cmd_reading),
       .cmd_pipe_done        (dma_pipe_done),
       .cmd_host_err         (dma_host_err),
       .cmd_lsu_unread       (dma_lsu_unread),
-      .cmd_busy             (cmd_busy)
+      .cmd_busy             (cmd_busy),
+      .cmd_order_valid      (dma_order_valid),
+      .cmd_order_seq        (dma_order_seq)
   );
 
   bmt_dma_walk u_rdwalk (
@@ -406,7 +462,27 @@ module bmt_dma
   assign rd_id_avail = axi_rd_id_avail
                      && !(rin_valid_q && rin_last_q && (axi_rd_id_free == rin_id_q));
 
-  bmt_dma_rd u_rd (
+  // Register the ring view for both paths. A view one cycle late shows the
+  // bytes that ingress has just written as unwritten, which only delays a beat,
+  // and the space that a release has just freed as written. No legal command
+  // reaches released space, and the release of a frame waits for every older
+  // read of it, so the late free end needs no hold.
+  assign ring_length = (periph_dma_ring.free_end - periph_dma_ring.wr_ptr) & RING_MASK;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ring_view_q <= '{none: 1'b1, default: '0};
+    end else begin
+      ring_view_q.none <= !periph_dma_ring.active || (ring_length == '0);
+      ring_view_q.base_unwritten <= ((RING_BASE - periph_dma_ring.wr_ptr) & RING_MASK) < ring_length;
+      ring_view_q.wr_ptr <= periph_dma_ring.wr_ptr;
+      ring_view_q.length <= ring_length;
+    end
+  end
+
+  bmt_dma_rd #(
+      .DMEM_BYTES(DMEM_BYTES)
+  ) u_rd (
       .clk                (clk),
       .rst_n              (core_rst_n),
       .walk_rd_valid      (walk_rd_valid),
@@ -442,10 +518,13 @@ module bmt_dma
       .ldm_rd_ready       (ldm_rd_ready),
       .ldm_rd_rsp_valid   (ldm_dma_fill_rsp.valid),
       .ldm_rd_rsp_idx     (ldm_dma_fill_rsp.tag[DMA_LDM_IDX_W-1:0]),
+      .ring_rd_view       (ring_view_q),
       .rd_busy            (rd_busy)
   );
 
-  bmt_dma_wr u_wr (
+  bmt_dma_wr #(
+      .DMEM_BYTES(DMEM_BYTES)
+  ) u_wr (
       .clk                (clk),
       .rst_n              (core_rst_n),
       .walk_wr_valid      (walk_wr_valid),
@@ -478,6 +557,8 @@ module bmt_dma
       .wr_cmd_read_valid  (wr_cmd_read_valid),
       .wr_cmd_read_tag    (wr_cmd_read_tag),
       .wr_cmd_read_lo     (wr_cmd_read_lo),
+      .wr_cmd_reading     (wr_cmd_reading),
+      .ring_wr_view       (ring_view_q),
       .wr_ldm_valid       (wr_ldm_valid),
       .wr_ldm_req         (wr_ldm_req),
       .ldm_wr_ready       (ldm_wr_ready),

@@ -91,7 +91,6 @@ module bmt_core
   output pkt_order_t                    core_pkt_order,
   input  logic                          periph_core_age_valid,
   input  logic [SEQ_W-1:0]              periph_core_age_seq,
-  input  logic                          periph_core_ring_hold,
   input  logic                          periph_host_job_done,
   input  logic                          periph_host_job_err,
   output logic                          host_periph_reg_wr_valid,
@@ -182,7 +181,6 @@ module bmt_core
   logic [SEQ_W-1:0]                     lsu_guard_pkt_seq;
   logic                                 lsu_core_perform_valid;
   logic [SEQ_W-1:0]                     lsu_core_perform_seq;
-  ring_state_t                          core_ring;
 
   // DMA commands
   dma_uop_t                             pipe_dma_uop;
@@ -191,6 +189,8 @@ module bmt_core
   fault_t                               dma_pipe_fault;
   dma_done_t                            dma_pipe_done;
   engine_range_t [DMA_TAGS-1:0]         dma_lsu_unread;
+  logic                                 dma_order_valid;
+  logic [SEQ_W-1:0]                     dma_order_seq;
 
   bmt_host #(
     .DMEM_BYTES (DMEM_BYTES),
@@ -412,7 +412,7 @@ module bmt_core
     .lsu_ccu_pending_seq    (lsu_ccu_pending_seq),
     .ccu_lsu_unread         (ccu_lsu_unread),
     .dma_lsu_unread         (dma_lsu_unread),
-    .periph_lsu_ring        (core_ring),
+    .periph_lsu_ring        (periph_core_ring),
     .lsu_pkt_cmd_valid      (lsu_pkt_cmd_valid),
     .pkt_lsu_cmd_ready      (pkt_lsu_cmd_ready),
     .lsu_pkt_cmd            (lsu_pkt_cmd),
@@ -446,7 +446,7 @@ module bmt_core
     .lsu_ccu_pending_valid (lsu_ccu_pending_valid),
     .lsu_ccu_pending_seq   (lsu_ccu_pending_seq),
     .ccu_lsu_unread        (ccu_lsu_unread),
-    .periph_ccu_ring       (core_ring),
+    .periph_ccu_ring       (periph_core_ring),
     .ccu_busy              (ccu_busy)
   );
 
@@ -473,7 +473,7 @@ module bmt_core
   assign ldm_periph_egr_rsp = ldm_all_rsp[LDM_REQ_EGRESS];
 
   // Order egress reads behind older load-store requests, and ring release
-  // behind every older load-store access and CRC read not yet performed
+  // behind every older load-store access, CRC read and DMA read not yet performed
   bmt_lsu_order u_order (
     .clk                 (clk),
     .rst_n               (core_rst_n),
@@ -484,25 +484,14 @@ module bmt_core
     .ccu_order_req_tag   (all_ldm_req[LDM_REQ_CCU].tag),
     .ccu_order_rsp_valid (ldm_all_rsp[LDM_REQ_CCU].valid),
     .ccu_order_rsp_tag   (ldm_all_rsp[LDM_REQ_CCU].tag),
+    .dma_order_valid     (dma_order_valid),
+    .dma_order_seq       (dma_order_seq),
     .order_perform_valid (core_pkt_order.perform_valid),
     .order_perform_seq   (core_pkt_order.perform_seq)
   );
 
-  // While ingress holds off the next frame, its start may lie inside held
-  // frames, so report no unwritten byte to the load-store and CRC readers.
-  // Every frame that a program can name is complete then.
-  always_comb begin
-    core_ring = periph_core_ring;
-    if (periph_core_ring_hold) begin
-      core_ring.wr_ptr = periph_core_ring.free_end;
-    end
-  end
-
   assign core_pkt_order.enter_valid = lsu_ccu_pending_valid;
   assign core_pkt_order.enter_seq = lsu_ccu_pending_seq;
-  // The DMA reports no age of its data memory accesses, so a release waits
-  // while it has any command in flight
-  assign core_pkt_order.drain = dma_busy;
 
   // Table DMA on the memory master
   bmt_dma #(
@@ -530,6 +519,9 @@ module bmt_core
     .lsu_dma_pending_valid (lsu_ccu_pending_valid),
     .lsu_dma_pending_seq   (lsu_ccu_pending_seq),
     .dma_lsu_unread        (dma_lsu_unread),
+    .periph_dma_ring       (periph_core_ring),
+    .dma_order_valid       (dma_order_valid),
+    .dma_order_seq         (dma_order_seq),
     .mem_awid              (mem_awid),
     .mem_awaddr            (mem_awaddr),
     .mem_awlen             (mem_awlen),

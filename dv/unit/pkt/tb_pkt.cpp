@@ -62,11 +62,10 @@ constexpr int kCmdOp = 1053;
 constexpr int kRspData = 0;
 constexpr int kRspTag = 512;
 constexpr int kRspValid = 516;
-constexpr int kOrderDrain = 0;
-constexpr int kOrderPerformSeq = 1;
-constexpr int kOrderPerformValid = 9;
-constexpr int kOrderEnterSeq = 10;
-constexpr int kOrderEnterValid = 18;
+constexpr int kOrderPerformSeq = 0;
+constexpr int kOrderPerformValid = 8;
+constexpr int kOrderEnterSeq = 9;
+constexpr int kOrderEnterValid = 17;
 constexpr int kReqTag = 0;
 constexpr int kReqStrb = 516;
 constexpr int kReqAddr = 852;
@@ -213,7 +212,8 @@ class Bench {
   bool strict_dr01 = true;
   bool order_enter_hold = false;
   bool order_perform_hold = false;
-  bool order_drain = false;
+  // An access older than every descriptor of the test (sequence 0) is not yet performed
+  bool order_perform_first = false;
   bool nothing_released = false;
   // Frames up to this one are known to be released: their releasing frame has left
   int released_upto = -1;
@@ -330,6 +330,8 @@ class Bench {
   // Ring state as last seen
   uint32_t ring_wr = 0;
   uint32_t ring_free = 0;
+  // Cycles in which the port reported the hold: write pointer at the free end between frames
+  uint64_t ring_hold_cycles = 0;
 
   std::vector<int> release_order;
 
@@ -495,8 +497,9 @@ class Bench {
       order |= 1u << kOrderPerformValid;
       order |= static_cast<uint32_t>((oldest - 1) & 0xFF) << kOrderPerformSeq;
     }
-    if (order_drain) {
-      order |= 1u << kOrderDrain;
+    if (order_perform_first) {
+      order |= 1u << kOrderPerformValid;
+      order &= ~(0xFFu << kOrderPerformSeq);
     }
     dut_->core_pkt_order = order;
 
@@ -550,16 +553,25 @@ class Bench {
     if (!active || core_in_reset_) {
       return;
     }
-    // Write pointer: the end of the beats written of an open frame, else the next start
+    // Write pointer: the end of the beats written of an open frame, else the
+    // next start, or the free end while ingress holds off the next frame
     uint32_t expect = next_start_;
+    bool between = true;
     if (!rx_.empty() && !rx_.back().done) {
       const RxFrame& f = rx_.back();
       const uint32_t beats = std::min<uint32_t>((f.accepted + kBeat - 1) / kBeat, kFrameMax / kBeat);
       expect = f.start + kBeat * beats;
+      between = false;
     }
-    if ((ring_wr % kMemBytes) != (expect % kMemBytes)) {
-      error("ring write pointer 0x%05x, expected 0x%05x", ring_wr, expect);
+    if ((ring_wr % kMemBytes) == (expect % kMemBytes)) {
+      return;
     }
+    if (between && ring_wr == ring_free) {
+      ring_hold_cycles++;
+      return;
+    }
+    error("ring write pointer 0x%05x, expected 0x%05x%s", ring_wr, expect,
+          between ? " or the free end while ingress holds" : "");
   }
 
   void observe_ingress_write() {
@@ -1335,6 +1347,11 @@ void test_room(const char* name, uint32_t seed, bool small) {
   for (int k = 0; k < 20; k++) {
     b.step();
   }
+  // Stalled for room: the port reports no unwritten byte
+  if (b.ring_wr != b.ring_free || b.ring_hold_cycles == 0) {
+    b.error("ingress holds before frame %zu but the ring state shows write pointer 0x%05x, free end 0x%05x",
+            b.rx().size(), b.ring_wr, b.ring_free);
+  }
   b.nothing_released = false;
   if (b.rx().size() != expect) {
     b.error("ingress took %zu frames, expected %zu before the ring or queue is full", b.rx().size(), expect);
@@ -1572,14 +1589,14 @@ void test_release_order(const char* name, uint32_t seed) {
     b.error("ring released to 0x%05x while an older access is outstanding", b.ring_free);
   }
   b.order_perform_hold = false;
-  b.order_drain = true;
+  b.order_perform_first = true;
   for (int k = 0; k < 100; k++) {
     b.step();
   }
   if (b.ring_free != first_start) {
-    b.error("ring released while the core drains");
+    b.error("ring released while an access older than every descriptor is outstanding");
   }
-  b.order_drain = false;
+  b.order_perform_first = false;
   // Released in frame order: the free end steps through the frame starts, then meets the write pointer
   std::vector<uint32_t> seen;
   b.run_until(
@@ -1612,7 +1629,7 @@ void test_release_order(const char* name, uint32_t seed) {
   for (int i = 8; i < 22; i++) {
     b.offer(small[i]);
   }
-  b.order_drain = true;
+  b.order_perform_first = true;
   b.run_until(
       [&] {
         q.tick();
@@ -1622,9 +1639,9 @@ void test_release_order(const char* name, uint32_t seed) {
       20000, "frames sent behind held releases");
   const uint32_t held_start = b.rx()[8].start;
   if (b.ring_free != held_start) {
-    b.error("ring released to 0x%05x while the core drains", b.ring_free);
+    b.error("ring released to 0x%05x while an older access is outstanding", b.ring_free);
   }
-  b.order_drain = false;
+  b.order_perform_first = false;
   b.run_until([&] { return b.ring_free == b.rx()[12].start; }, 2000, "held releases taking effect");
   report(name, b, p.completed == 8 && sent_held >= 4 && q.completed == 14,
          std::to_string(sent_held) + " frames sent while release waited, " + std::to_string(p.completed + q.completed) +
