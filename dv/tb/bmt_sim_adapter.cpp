@@ -2,7 +2,15 @@
 
 #include "bmt_sim_adapter.h"
 
+#include <unistd.h>
+
+#include <chrono>
+#include <cstdlib>
+
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #ifdef BMT_LOOKASIDE
 #include "Vbmt_dsp_lookaside.h"
@@ -156,6 +164,21 @@ bool SimAdapter::take_error(std::string& message) {
   return false;
 }
 
-void SimAdapter::finish() { impl_->top->final(); }
+void SimAdapter::finish() {
+  impl_->top->final();
+#if VM_COVERAGE
+  // Write the counts of this run to a file of its own in BMT_COVERAGE_DIR
+  const char* folder = std::getenv("BMT_COVERAGE_DIR");
+  if (folder == nullptr || *folder == '\0') return;
+#ifdef BMT_LOOKASIDE
+  const std::string build = "lookaside";
+#else
+  const std::string build = "inline";
+#endif
+  auto stamp = std::chrono::steady_clock::now().time_since_epoch().count();
+  impl_->context.coveragep()->write(std::string(folder) + "/" + build + "/runs/" + std::to_string(getpid()) + "-" +
+                                    std::to_string(stamp) + ".dat");
+#endif
+}
 
 }  // namespace bmt_tb

@@ -10,6 +10,6 @@ endif
 
 .PHONY: test-crc
 
-test-crc: $(TB_BIN) $(MODEL_BUILD)/bmt_run
+test-crc: $(TB_BIN) $(MODEL_BUILD)/bmt_run | coverage-dirs
 	@echo "test-crc: CRC sweeps, scapy checksums, incremental updates and the CRC-32C and checksum rate"
 	python3 dv/tests/crc/run_crc.py --bin $(TB_BIN) --model $(MODEL_BUILD)/bmt_run --list $(CRC_LIST) --build $(CRC_BUILD) --jobs $(CRC_JOBS)

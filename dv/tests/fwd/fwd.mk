@@ -15,7 +15,7 @@ $(FWD_MODEL): dv/tests/fwd/fwd_model.cpp dv/tb/bmt_fwd_files.h $(MODEL_SRCS) $(M
 	@mkdir -p $(FWD_BUILD)
 	g++ $(MODEL_CXXFLAGS) -I$(TB_DIR) -o $@ dv/tests/fwd/fwd_model.cpp $(MODEL_SRCS) -lz
 
-test-fwd: $(FWD_MODEL) $(TB_BIN)
+test-fwd: $(FWD_MODEL) $(TB_BIN) | coverage-dirs
 	@echo "test-fwd: forwarding program against scapy, tshark and the model, traffic, resets and ring fill"
 	python3 dv/tests/fwd/run_fwd.py --model $(FWD_MODEL) --bin $(TB_BIN) --list $(FWD_LIST) --build $(FWD_BUILD) \
 	  --jobs $(FWD_JOBS)

@@ -10,7 +10,7 @@ endif
 
 .PHONY: test-parse
 
-test-parse: $(TB_BIN) $(MODEL_BUILD)/bmt_run
+test-parse: $(TB_BIN) $(MODEL_BUILD)/bmt_run | coverage-dirs
 	@echo "test-parse: parse and rewrite against scapy and the model, gather and extract rates"
 	python3 dv/tests/parse/run_parse.py --bin $(TB_BIN) --model $(MODEL_BUILD)/bmt_run --list $(PARSE_LIST) \
 	  --build $(PARSE_BUILD) --jobs $(PARSE_JOBS)
