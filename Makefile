@@ -25,7 +25,17 @@ include formal/lane/lane.mk
 TEST_SUITES := test-model test-ldm test-ccu test-pkt test-dma test-top test-crc test-parse test-fwd
 TEST_SUITES += test-job test-top-lookaside
 
-.PHONY: all lint test elab model formal mutants mutants-run $(addprefix lint-,$(BUILDS))
+# Programs of every suite, built ahead of the suites that share them
+TEST_BUILDS := $(MODEL_BUILD)/test_model $(MODEL_BUILD)/bmt_run $(TB_BIN) $(TB_LA_BIN) $(TB_SLAVE_TEST) \
+               $(LDM_BUILD)/flops/Vbmt_ldm $(LDM_BUILD)/full/Vbmt_ldm $(LDM_BUILD)/macros/Vbmt_ldm $(LDM_RAM_BINS) \
+               $(CCU_SIM) $(PKT_BUILD)/small/Vbmt_pkt_port $(PKT_BUILD)/full/Vbmt_pkt_port $(PKT_FRAMES) \
+               $(DMA_SIMS) $(JOB_BUILD)/Vbmt_job_dma $(FWD_MODEL)
+
+# Suites whose runs give the coverage of each build
+COVERAGE_SUITES := test-top test-crc test-parse test-fwd test-top-lookaside
+COVERAGE_MIN ?= 90
+
+.PHONY: all lint test test-build elab model formal coverage mutants mutants-run $(addprefix lint-,$(BUILDS))
 
 all: lint elab test
 
@@ -37,20 +47,32 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: bmt_dsp_$* with slang"
 	slang -q -Werror -f rtl/bmt_$*.f --top bmt_dsp_$*
 
-test:
-	python3 dv/run_suites.py $(TEST_SUITES)
+test-build: $(TEST_BUILDS)
 
-# Formal proofs, outside CI for now
+# Run the suites side by side; every run writes its coverage counts afresh
+test:
+	rm -rf $(COVERAGE_DIR)
+	mkdir -p $(COVERAGE_DIR)/inline/runs $(COVERAGE_DIR)/lookaside/runs
+	python3 dv/run_suites.py --jobs $(JOBS) --build test-build --record $(COVERAGE_DIR)/suites.txt $(TEST_SUITES)
+
+# Line, branch and cover point report of the last make test
+coverage:
+	python3 dv/coverage/report.py --data $(COVERAGE_DIR) --exclude dv/coverage/exclude.txt \
+	  --points dv/coverage/cover_points.txt --suites $(COVERAGE_SUITES) --min $(COVERAGE_MIN)
+
+# Formal proofs
 formal: formal-ccu formal-lane
 
 # Deliberate one-line faults, each run on a copy of the tree
 mutants:
 	python3 dv/run_suites.py mutants-run
 
+# Mutants built at once, two compile jobs each, without coverage
+MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
 MUTANT_OPTIONS ?=
 
 mutants-run:
-	python3 mutants/run.py --jobs 3 $(MUTANT_OPTIONS)
+	COVERAGE=0 python3 mutants/run.py --jobs $(MUTANT_JOBS) --build-jobs 2 --test-jobs 2 $(MUTANT_OPTIONS)
 
 # Protocol model of the ingress ring, outside CI
 model:

@@ -1,15 +1,40 @@
 #!/usr/bin/env python3
 # Test suite runner
 
+import argparse
+import os
 import re
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 KNOWN_FILE = ROOT / "dv" / "known_issues.txt"
 RESULT = re.compile(r"^(PASS|FAIL) (\S+?)(:.*)?$")
+
+# Make variables that set how many simulations a suite runs at once. A suite
+# not named here runs one simulation at a time.
+SUITE_JOBS = {
+    "test-top": "TB_JOBS",
+    "test-top-lookaside": "TB_JOBS",
+    "test-crc": "CRC_JOBS",
+    "test-parse": "PARSE_JOBS",
+    "test-fwd": "FWD_JOBS",
+}
+
+# Share of the machine that a suite's simulations get, from the measured run
+# times of the suites; the largest suites start first
+SUITE_SHARE = {
+    "test-top": 1.0,
+    "test-top-lookaside": 0.5,
+    "test-crc": 0.5,
+    "test-fwd": 0.5,
+    "test-parse": 0.25,
+}
+
+print_lock = threading.Lock()
 
 
 def load_known():
@@ -23,38 +48,89 @@ def load_known():
     return known
 
 
-def run_suite(target, results):
-    # Stream the suite and collect its result lines
-    print(f"== suite {target}", flush=True)
-    start = time.time()
-    proc = subprocess.Popen(["make", "--no-print-directory", target], cwd=ROOT,
-                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    count = 0
-    for line in proc.stdout:
-        sys.stdout.write(f"[{target}] {line}")
+def say(text):
+    with print_lock:
+        sys.stdout.write(text)
         sys.stdout.flush()
+
+
+def build(target, jobs):
+    """Builds every suite's programs first, so that suites that share one do not build it together"""
+    builds = max(1, jobs // 2)
+    compile_jobs = max(1, jobs // builds)
+    say(f"== build {target}: {builds} builds at once, {compile_jobs} compile jobs each\n")
+    start = time.time()
+    command = ["make", "--no-print-directory", f"-j{builds}", f"JOBS={compile_jobs}",
+               f"TB_BUILD_JOBS={compile_jobs}", target]
+    proc = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    for line in proc.stdout:
+        say(f"[build] {line}")
+    proc.wait()
+    say(f"== build {target}: exit {proc.returncode}, {time.time() - start:.0f} s\n")
+    return proc.returncode == 0
+
+
+def run_suite(target, jobs, results, record):
+    # Stream the suite and collect its result lines
+    variables = []
+    if target in SUITE_JOBS:
+        share = max(1, round(jobs * SUITE_SHARE.get(target, 0.25)))
+        variables = [f"{SUITE_JOBS[target]}={share}"]
+    say(f"== suite {target} {' '.join(variables)}\n")
+    start = time.time()
+    proc = subprocess.Popen(["make", "--no-print-directory", target] + variables, cwd=ROOT,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    found = []
+    for line in proc.stdout:
+        say(f"[{target}] {line}")
         match = RESULT.match(line.strip())
         if match:
-            results.append((target, match.group(1), match.group(2), (match.group(3) or "")[1:].strip()))
-            count += 1
+            found.append((target, match.group(1), match.group(2), (match.group(3) or "")[1:].strip()))
     proc.wait()
     elapsed = time.time() - start
-    print(f"== suite {target}: exit {proc.returncode}, {count} results, {elapsed:.0f} s", flush=True)
+    say(f"== suite {target}: exit {proc.returncode}, {len(found)} results, {elapsed:.0f} s\n")
     if proc.returncode != 0:
-        results.append((target, "FAIL", f"{target}.suite", f"suite exited with {proc.returncode}"))
-    elif count == 0:
-        results.append((target, "FAIL", f"{target}.suite", "suite reported no test"))
+        found.append((target, "FAIL", f"{target}.suite", f"suite exited with {proc.returncode}"))
+    elif not found:
+        found.append((target, "FAIL", f"{target}.suite", "suite reported no test"))
+    with print_lock:
+        results.extend(found)
+        if record:
+            with open(record, "a") as handle:
+                handle.write(f"{target} exit {proc.returncode}, {len(found)} results, {elapsed:.0f} s\n")
+    return elapsed
 
 
 def main():
-    targets = sys.argv[1:]
-    if not targets:
-        print("no suites given")
-        return 2
+    parser = argparse.ArgumentParser(description="Runs test suites side by side and sums their results.")
+    parser.add_argument("suites", nargs="+")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="cores to fill")
+    parser.add_argument("--build", help="make target that builds every suite's programs first")
+    parser.add_argument("--record", help="file that gets one line per finished suite")
+    parser.add_argument("--serial", action="store_true", help="run the suites one after the other")
+    args = parser.parse_args()
+
     known = load_known()
     results = []
-    for target in targets:
-        run_suite(target, results)
+    start = time.time()
+    serial = args.serial
+    if args.build and not build(args.build, args.jobs):
+        # Let every suite report its own build failure, one at a time
+        results.append(("build", "FAIL", "test-build", "the build of the suites failed"))
+        serial = True
+
+    # Start the largest suites first
+    order = sorted(args.suites, key=lambda name: -SUITE_SHARE.get(name, 0.0))
+    if serial:
+        for target in order:
+            run_suite(target, args.jobs, results, args.record)
+    else:
+        threads = [threading.Thread(target=run_suite, args=(target, args.jobs, results, args.record))
+                   for target in order]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
 
     passed = [r for r in results if r[1] == "PASS"]
     failed = [r for r in results if r[1] == "FAIL" and r[2] not in known]
@@ -69,7 +145,7 @@ def main():
     for suite, _, name, _ in known_passed:
         print(f"known issue now passes, remove it from the list: {name} ({suite})")
     print(f"{len(known_failed)} listed known issues failed and do not fail the run")
-    print(f"{len(passed)} passed, {len(failed)} failed")
+    print(f"{len(passed)} passed, {len(failed)} failed in {time.time() - start:.0f} s")
     return 1 if failed else 0
 
 
