@@ -81,10 +81,10 @@ def parse_point(line):
     return fields, int(count)
 
 
-def merge(build_dir):
-    """Merges the run files of one build into merged.dat and returns its path and the run count"""
-    runs = sorted(str(path) for path in build_dir.glob("runs/*.dat"))
-    merged = build_dir / "merged.dat"
+def merge(build_dir, kind):
+    """Merges the run files of one build into one file and returns its path and the run count"""
+    runs = sorted(str(path) for path in build_dir.glob("runs/*.dat") if path.name.endswith(".cover.dat") == (kind == "cover"))
+    merged = build_dir / f"merged_{kind}.dat"
     if not runs:
         return None, 0
     # Merge in groups to keep the command line short
@@ -100,19 +100,26 @@ def merge(build_dir):
     return merged, len(runs)
 
 
-def measure(merged, globs, excluded_lines):
-    """Per source point counts, summed over instances, and cover point counts by name"""
-    points = defaultdict(int)
+def measure_covers(merged):
+    """Cover point counts by instance path below the top module"""
     covers = defaultdict(int)
+    for line in merged.read_text(errors="replace").splitlines():
+        if line.startswith("C '"):
+            fields, count = parse_point(line)
+            # Only the probes of dv/coverage, not the covers of the bound checkers
+            if fields.get("t") == "user" and fields.get("f", "").startswith("dv/coverage/"):
+                covers[".".join(fields.get("h", "").split(".")[2:])] += count
+    return covers
+
+
+def measure(merged, globs, excluded_lines):
+    """Per source point counts, summed over instances"""
+    points = defaultdict(int)
     for line in merged.read_text(errors="replace").splitlines():
         if not line.startswith("C '"):
             continue
         fields, count = parse_point(line)
         kind = fields.get("t", "")
-        if kind == "user":
-            # Drop TOP and the top module from the instance path
-            covers[".".join(fields.get("h", "").split(".")[2:])] += count
-            continue
         name = fields.get("f", "")
         if kind not in ("line", "branch") or not name.startswith("rtl/"):
             continue
@@ -122,7 +129,7 @@ def measure(merged, globs, excluded_lines):
         if (name, number) in excluded_lines:
             continue
         points[(name, number, kind, fields.get("o", ""), fields.get("S", ""))] += count
-    return points, covers
+    return points
 
 
 def unit_of(name):
@@ -216,18 +223,21 @@ def main():
         if len(fields) != 3:
             verdicts.fail("coverage.points", f"{args.points}:{number}: expected 'NAME | BUILDS | WHAT IT COUNTS'")
             continue
+        # Builds 'none': counted, and required in no build for the reason given
         for build in fields[1].split():
             expected[build].append(fields[0])
     listed = {name for names in expected.values() for name in names}
 
     for build in args.builds:
         build_dir = data / build
-        merged, runs = merge(build_dir)
-        if merged is None:
-            verdicts.fail(f"coverage.{build}", f"no run wrote coverage data in {build_dir}")
+        merged, runs = merge(build_dir, "line")
+        merged_covers, cover_runs = merge(build_dir, "cover")
+        if merged is None or cover_runs != runs:
+            verdicts.fail(f"coverage.{build}", f"{runs} line and {cover_runs} cover point files in {build_dir}")
             continue
-        print(f"coverage {build}: {runs} runs merged into {shown(merged)}", flush=True)
-        points, covers = measure(merged, globs, excluded_lines)
+        print(f"coverage {build}: {runs} runs merged into {shown(merged)} and {shown(merged_covers)}", flush=True)
+        points = measure(merged, globs, excluded_lines)
+        covers = measure_covers(merged_covers)
         report_build(build, points, args.min, build_dir / "uncovered.txt", verdicts)
 
         # Cover points, named by their instance path below the top

@@ -176,8 +176,16 @@ void SimAdapter::finish() {
   const std::string build = "inline";
 #endif
   auto stamp = std::chrono::steady_clock::now().time_since_epoch().count();
-  impl_->context.coveragep()->write(std::string(folder) + "/" + build + "/runs/" + std::to_string(getpid()) + "-" +
-                                    std::to_string(stamp) + ".dat");
+  const std::string stem =
+      std::string(folder) + "/" + build + "/runs/" + std::to_string(getpid()) + "-" + std::to_string(stamp);
+  auto* coverage = impl_->context.coveragep();
+  coverage->write(stem + ".dat");
+
+  // Write the cover points again, one per instance, because the first file
+  // sums the instances of a probe that is bound into several modules
+  coverage->clearNonMatch("v_user/");
+  coverage->forcePerInstance(true);
+  coverage->write(stem + ".cover.dat");
 #endif
 }
 
