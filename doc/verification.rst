@@ -349,4 +349,77 @@ The random programs come from ``dv/tests/gen_random.py --divergent``. Per-lane l
 Coverage, formal proofs and mutants
 -----------------------------------
 
-Line and branch coverage and the formal proofs are not yet part of CI. The proof of one CRC fold step is in ``formal/ccu_fold`` and the proofs of the divergence stack and the masked-lane write enables are in ``formal/lane``; both run with ``make formal``. The mutant table in ``mutants/table.csv`` lists deliberate test bugs that are applied to copies of the tree, never to the product. CI runs the rows of every unit listed in ``mutants/ci_units.txt`` with ``make mutants``. A row of a unit with its own testbench runs that testbench, and a row of a unit tested at the top level runs the one or two top-level tests named in its test column on a build without optimisation.
+CI runs the formal proofs with ``make formal`` after the coverage report. The proof of one CRC fold step is in ``formal/ccu_fold`` and the proofs of the divergence stack and the masked-lane write enables are in ``formal/lane``; both run with ``make formal``. The mutant table in ``mutants/table.csv`` lists deliberate test bugs that are applied to copies of the tree, never to the product. CI runs the rows of every unit listed in ``mutants/ci_units.txt`` with ``make mutants``. A row of a unit with its own testbench runs that testbench, and a row of a unit tested at the top level runs the one or two top-level tests named in its test column on a build without optimisation.
+
+Coverage
+--------
+
+``make test`` builds both top-level testbenches with Verilator's line and branch counters and with the cover point probes of ``dv/coverage``, so one run of the test lists serves the tests and the coverage. Every run of a testbench writes its counts to files of its own under ``build/coverage/inline/runs`` or ``build/coverage/lookaside/runs``, and ``make test`` empties both folders before it starts. Verilator's writer sums the instances of a module into one count, so each run writes its cover points a second time with one count per instance (``*.cover.dat``). The inline figures come from ``test-top``, ``test-crc``, ``test-parse`` and ``test-fwd``, and the lookaside figures from ``test-top-lookaside``, with the programs and seeds of those suites. The unit testbenches count nothing. ``COVERAGE=0`` builds the testbenches without counters, as the mutant runs do.
+
+``make coverage`` merges the runs of each build with ``verilator_coverage``, prints the hit line and branch points of each folder of ``rtl`` and writes the points that were not hit, with their source lines, to ``build/coverage/inline/uncovered.txt`` and ``build/coverage/lookaside/uncovered.txt``. Verilator places a line point on every block and case item and a branch point on each side of an ``if`` and of a conditional operator in a procedural block. A point is counted once for all instances of its module, and it is hit when any instance hits it. The target fails when:
+
+- either build has less than 90 % of its line points or of its branch points hit
+- a cover point of the list below is missing from the data or was never hit
+- a suite that feeds the figures has not run since the data was cleared
+- an exclusion no longer matches the text of its line
+
+A failure whose name (``coverage.inline.lines``, ``cover.lookaside.PATH``) is listed in ``dv/known_issues.txt`` is printed and does not fail the target.
+
+Every exclusion is in ``dv/coverage/exclude.txt``, with its reason. The bound checker modules and default arms that no input can reach may be excluded, and a line that the tests do not reach may not.
+
+Cover points
+------------
+
+The probes of ``dv/coverage`` are bound into the design and count ``cover property`` statements, which Verilator writes beside the line points. A cover point is named by its instance path below the top module and its label, for example ``u_core.u_pipe.u_lane_ctrl.u_cover_depth8.cp_hit``, and ``dv/coverage/cover_points.txt`` lists every path that must be hit, with the builds in which it must be hit. A probe bound into a module that has several instances gives one cover point per instance. A point that no input of its build can reach is listed with the builds ``none`` and its reason. The covers of the bound checkers in ``rtl/check`` are not cover points of this list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Probe, bound into
+     - What it counts
+   * - a frame ending one byte into a beat
+     - ``u_cover_stream`` in ``bmt_pkt_port``
+     - ``cp_rx_end_one_byte`` and ``cp_tx_end_one_byte``: a beat taken with ``tlast`` and ``tkeep`` 0x1 on ``rx`` and on ``tx``
+   * - an odd-length checksum that starts on an odd byte
+     - ``u_cover_csum_odd_odd`` in ``bmt_ccu_cmdq``
+     - a command pushed with a checksum mode, an odd start address (``lo``) and an odd length
+   * - a UDP checksum that computes to zero
+     - ``u_cover_udp_zero`` in ``bmt_ccu_reduce``
+     - a result with ``zero_ffff`` set whose folded sum is 0xFFFF, so that the checksum computes to zero and is sent as 0xFFFF
+   * - a branch taken while all lanes are masked off
+     - ``u_cover_bmask_no_lanes`` and ``u_cover_div_no_lanes`` in ``bmt_issue``
+     - a ``bany`` or ``ball`` that issues and is taken with ``EXEC`` zero, and a divergent branch that issues with ``EXEC`` zero (``div_idle_id``)
+   * - a gather with all 16 lanes in one bank
+     - ``u_cover_gather`` in ``bmt_lsu``
+     - ``cp_one_bank`` and ``cp_one_sub_bank``: a lane read of 16 active lanes and no field, taken by the data memory, whose lane words share bits 3:0 (one bank) or 4:0 (one sub-bank)
+   * - a CRC that reaches bytes ingress has not yet written
+     - ``u_cover_ring_wait`` in ``bmt_ccu_reader``
+     - a block held in the ring check (``chk_valid_q`` and ``chk_ring_wait``)
+   * - error outcomes of the host and memory ports
+     - ``u_cover_ports`` in the top module of each build
+     - SLVERR on ``host_bresp`` and ``host_rresp``, SLVERR and DECERR on ``mem_bresp`` and ``mem_rresp``, each counted on its handshake
+   * - error outcomes of the stream ports
+     - ``u_cover_stream`` in ``bmt_pkt_port``
+     - a frame finished with a bad FCS, an upstream error or truncation (``ing_rxq_finish.status``), and a last beat sent with ``tx_tuser[0]`` set
+   * - error outcomes of the job DMA
+     - ``u_cover_job`` in ``bmt_job_result``, ``u_cover_cq_full`` and ``u_cover_cq_write_error`` in ``bmt_job_regs``
+     - a completion pushed with each of ``DESC_ERROR``, ``MALFORMED``, ``READ_ERROR``, ``WRITE_ERROR`` and ``OVERFLOW``, and the sticky ``CQ_FULL`` and ``CQ_WRITE_ERROR`` bits set
+   * - a reset in traffic followed by an access in its first cycle
+     - ``u_cover_ports.u_block_reset`` and ``u_cover_ports.u_core_reset`` in the top module
+     - ``rst_n`` or ``core_rst_n`` falling while a memory channel, a stream (inline) or, for ``rst_n``, a host channel has a valid, and ``host_awvalid`` or ``host_arvalid`` in the first cycle after it rises
+   * - full and empty of every queue and buffer
+     - ``u_cover_fill`` (``u_cover_rob_fill``, ``u_cover_tag_fill``, ``u_cover_ring_fill``) in each queue
+     - ``cp_full``: cycles at full depth; ``cp_empty``: a cycle that is empty after one that was not. The queues are every ``bmt_host_fifo``, the host write and read buffers, the CRC command queue and reorder buffer, the load-store queue and queue-instruction queue, the DMA read and write ID pools and tags, the data memory window, the rx and tx queues, the ingress ring (a largest frame no longer fits) and the job slots
+   * - the divergence stack at depth eight
+     - ``u_cover_depth8`` in ``bmt_lane_ctrl``
+     - cycles with ``depth_q`` equal to ``DIV_DEPTH``
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs its packages and then runs ``make lint`` and ``make elab`` side by side, ``make test``, ``make coverage``, ``make formal`` and ``make mutants``. A step that fails does not stop the later ones, and the run fails at the end with the names of the failed steps. Every step uses the cores that ``nproc`` reports, which is two under ``taskset -c 0,1``. The run must take at most 30 minutes on eight cores and at most 100 minutes on two, and lint, elab and test aim at ten minutes on eight cores. The whole run has not been timed since coverage and the formal proofs were added.
+
+``make test`` builds the programs of every suite first, half as many builds at once as there are cores with two compile jobs each, so that the suites that share the inline testbench (``test-top``, ``test-crc``, ``test-parse``, ``test-fwd``) do not build it together. ``dv/run_suites.py`` then starts every suite at once and gives the suites with many simulations a share of the cores in their jobs variable (``TB_JOBS``, ``CRC_JOBS``, ``PARSE_JOBS``, ``FWD_JOBS``), so that the small suites fill the cores beside them. A suite that exits with an error or reports no test fails the run, as does a failed build. ``make mutants`` runs ``nproc`` / 2 mutants at once, each built with two compile jobs and without coverage counters.
+
+The coverage counters slow every simulation down, and the coverage build of a testbench compiles more code than the plain one, but one counted run of the lists still costs less than a plain run followed by a counted one.
