@@ -70,11 +70,11 @@ def build(target, jobs):
     return proc.returncode == 0
 
 
-def run_suite(target, jobs, results, record):
-    # Stream the suite and collect its result lines
+def run_suite(target, jobs, largest, results, record):
+    # Stream the suite and collect its result lines; the largest suite given gets every core
     variables = []
     if target in SUITE_JOBS:
-        share = max(1, round(jobs * SUITE_SHARE.get(target, 0.25)))
+        share = max(1, round(jobs * SUITE_SHARE.get(target, 0.25) / largest))
         variables = [f"{SUITE_JOBS[target]}={share}"]
     say(f"== suite {target} {' '.join(variables)}\n")
     start = time.time()
@@ -121,11 +121,12 @@ def main():
 
     # Start the largest suites first
     order = sorted(args.suites, key=lambda name: -SUITE_SHARE.get(name, 0.0))
+    largest = max([SUITE_SHARE.get(name, 0.25) for name in args.suites if name in SUITE_JOBS] or [1.0])
     if serial:
         for target in order:
-            run_suite(target, args.jobs, results, args.record)
+            run_suite(target, args.jobs, largest, results, args.record)
     else:
-        threads = [threading.Thread(target=run_suite, args=(target, args.jobs, results, args.record))
+        threads = [threading.Thread(target=run_suite, args=(target, args.jobs, largest, results, args.record))
                    for target in order]
         for thread in threads:
             thread.start()
