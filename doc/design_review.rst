@@ -112,3 +112,8 @@ The architecture was reviewed before design work by reviewers who had no part in
      - medium
      - ``dbset`` acts only after every earlier store is performed, and the host port discards its read buffer then.
      - ``make test-top`` (``doorbell``: the read buffer is filled before the stores and read after ``dbset``)
+   * - CR-1
+     - Found in a review of the RTL: a job that the program drops without a result keeps its slot until a core reset, so after 64 such jobs the job DMA launches no more and hangs.
+     - high
+     - A job also ends when its frame is released with no result queued up to the releasing descriptor, with ``NO_RESULT`` in its completion. Result tags carry a 2-bit slot generation. The job DMA keeps its jobs in frame order, takes each ring release of its port with the count of egress frames queued through the releasing descriptor, and applies the release once those frames have passed its result input, holding younger first beats until then. Second results, late results and tags of free slots or other generations are strays.
+     - ``make test-job`` (``job_drop_random``: 3,000 jobs, a quarter dropped, with second results, late results and other generations, each completion checked against the outcome the testbench enters in descriptor order; ``job_drop_stress``; ``job_drop_all``: 300 jobs, all dropped; ``job_unanswered``: a job neither answered nor released ends at the next younger release). On the RTL before the fix ``job_drop_all`` stops at its cycle limit and ``job_unanswered`` gets no completion for the unanswered job.

@@ -643,7 +643,7 @@ Other bits and bytes 32 to 63 are ignored. A descriptor is *malformed* when its 
 Jobs as frames
 ~~~~~~~~~~~~~~
 
-The job DMA holds up to 64 jobs in flight, each in a slot numbered 0 to 63. A job takes a free slot when the reads of its packet are issued and frees it when it ends, which is when its completion entry is due. Each slot also counts the jobs that have taken it, modulo 4, as its generation. The slot and the generation together form the job's tag. Jobs become frames in job ring order, and the frame numbers, placement and queues are those of the packet port.
+The job DMA holds up to 64 jobs in flight, each in a slot numbered 0 to 63. A job takes a free slot when the reads of its packet are issued and frees it when it ends, which is when its completion entry is due. Each slot also counts the jobs that have taken it, modulo 4, as its generation, so the first job in a slot after a reset has generation 1. The slot and the generation together form the job's tag. Jobs become frames in job ring order, and the frame numbers, placement and queues are those of the packet port.
 
 .. list-table::
    :header-rows: 1
@@ -678,7 +678,7 @@ A job whose frame is released without a result ends with ``NO_RESULT``. A result
    * - Result frame for a job that is in flight and has no result yet
      - written to the job's result buffer; the job ends when every write is answered
    * - Release of a job's frame, no result queued up to the releasing descriptor
-     - the job ends with ``NO_RESULT``, zero metadata and zero bytes written; its slot is freed
+     - the job ends with ``NO_RESULT``, zero metadata and zero bytes written; its slot is freed, and ``READ_ERROR`` is also set when a read of its packet got an error response
    * - Second result frame for one job
      - dropped, ``JOB_STATUS.STRAY`` set; the first result stands
    * - Result frame queued after the descriptor that released the job's frame

@@ -2,6 +2,7 @@
 
 module bmt_job_chk
   import bmt_pkg::*;
+  import bmt_pkt_pkg::*;
   import bmt_job_pkg::*;
 (
   input logic                       clk,
@@ -59,6 +60,27 @@ module bmt_job_chk
   input logic                       slot_free,
   input logic [JOB_SLOT_W-1:0]      slot_free_slot,
   input logic [JOB_SLOTS-1:0]       slot_valid,
+  input logic [JOB_SLOTS-1:0]       slot_claimed,
+  input logic [JOB_SLOTS-1:0][JOB_FID_W-1:0] slot_fid,
+  input logic                       slot_end,
+  input logic [JOB_SLOT_W-1:0]      slot_end_slot,
+
+  // Release order
+  input logic                       order_push,
+  input logic                       order_ready,
+  input logic [JOB_FID_W-1:0]       order_head,
+  input logic [JOB_FID_W-1:0]       order_tail,
+  input pkt_release_t               port_release,
+  input logic                       rel_push,
+  input logic [JOB_REL_IDX_W:0]     rel_count,
+  input logic                       rel_apply,
+  input logic [JOB_FID_W-1:0]       rel_head_frames,
+  input logic [JOB_FID_W-1:0]       rel_head_fid,
+  input logic [JOB_FID_W-1:0]       rel_end,
+  input logic [JOB_FID_W-1:0]       passed,
+  input logic                       result_first,
+  input logic                       result_match,
+  input logic                       stray_set,
 
   // Ring indices
   input logic [JOB_IDX_W-1:0]       jq_prod,
@@ -146,6 +168,44 @@ module bmt_job_chk
     slot_alloc |-> !slot_valid[slot_alloc_slot]);
   a_slot_free: assert property (@(posedge clk) disable iff (!core_rst_n)
     slot_free |-> slot_valid[slot_free_slot]);
+
+  // Every job ends exactly once, by its result or by the release of its frame
+  a_end_valid: assert property (@(posedge clk) disable iff (!core_rst_n)
+    slot_end |-> slot_valid[slot_end_slot] && !slot_claimed[slot_end_slot]);
+  a_end_once: assert property (@(posedge clk) disable iff (!core_rst_n)
+    slot_end && slot_free |-> slot_end_slot != slot_free_slot);
+  a_free_claimed: assert property (@(posedge clk) disable iff (!core_rst_n)
+    slot_free |-> slot_claimed[slot_free_slot] || result_first);
+
+  // A job without a result keeps its frame in the release queue, so no job is lost
+  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
+    a_job_queued: assert property (@(posedge clk) disable iff (!core_rst_n)
+      slot_valid[s] && !slot_claimed[s] |-> (slot_fid[s] - order_head) < (order_tail - order_head));
+  end
+
+  // Release queues stay within their depths and ahead of the frames passed
+  a_order_room: assert property (@(posedge clk) disable iff (!core_rst_n)
+    order_push |-> order_ready);
+  a_order_depth: assert property (@(posedge clk) disable iff (!core_rst_n)
+    (order_tail - order_head) <= JOB_FID_W'(JOB_ORDER_DEPTH));
+  a_rel_room: assert property (@(posedge clk) disable iff (!core_rst_n)
+    rel_push |-> rel_count < (JOB_REL_IDX_W + 1)'(JOB_REL_DEPTH));
+  a_rel_named: assert property (@(posedge clk) disable iff (!core_rst_n)
+    rel_apply |-> (rel_head_fid - order_head) < (order_tail - order_head));
+  a_rel_forward: assert property (@(posedge clk) disable iff (!core_rst_n)
+    rel_apply |-> (rel_head_fid - rel_end) < (order_tail - rel_end));
+  a_rel_ahead: assert property (@(posedge clk) disable iff (!core_rst_n)
+    (rel_count != '0) |-> !((rel_head_frames - passed) >= JOB_FID_W'(JOB_ORDER_DEPTH)));
+  a_port_ahead: assert property (@(posedge clk) disable iff (!core_rst_n)
+    port_release.pending |-> !((port_release.pending_frames - passed) >= JOB_FID_W'(JOB_ORDER_DEPTH)));
+  a_take_pending: assert property (@(posedge clk) disable iff (!core_rst_n)
+    port_release.take |-> port_release.pending);
+
+  // A first beat that names no job without a result is dropped and counted as stray
+  a_stray: assert property (@(posedge clk) disable iff (!core_rst_n)
+    result_first |=> stray_set == !$past(result_match));
+  a_stray_only: assert property (@(posedge clk) disable iff (!core_rst_n)
+    !result_first |=> !stray_set);
 
   // Indices move forward by one at most and stay within their rings
   a_cons_step: assert property (@(posedge clk) disable iff (!core_rst_n)

@@ -2,6 +2,7 @@
 
 module bmt_job_dma
   import bmt_pkg::*;
+  import bmt_pkt_pkg::*;
   import bmt_job_pkg::*;
 #(
   parameter int unsigned DMEM_BYTES = 262144
@@ -86,15 +87,36 @@ module bmt_job_dma
   // Slots
   logic                       slots_fetch_free_valid;
   logic [JOB_SLOT_W-1:0]      slots_fetch_free_slot;
+  logic [JOB_GEN_W-1:0]       slots_fetch_free_gen;
   logic                       fetch_slots_alloc;
   job_slot_t                  fetch_slots_entry;
   logic                       feed_slots_err_valid;
   logic [JOB_SLOT_W-1:0]      feed_slots_err_slot;
   logic [JOB_SLOT_W-1:0]      result_slots_slot;
+  logic [JOB_GEN_W-1:0]       result_slots_gen;
   logic                       slots_result_valid;
   job_slot_t                  slots_result_entry;
   logic                       slots_result_err;
+  logic                       result_slots_claim;
   logic                       result_slots_free;
+
+  // Release order
+  logic                       order_fetch_ready;
+  logic [JOB_FID_W-1:0]       order_slots_fid;
+  pkt_release_t               pkt_order_release;
+  logic                       result_order_first;
+  logic                       order_result_hold;
+  logic [JOB_SLOT_W-1:0]      order_slots_slot;
+  logic [JOB_FID_W-1:0]       order_slots_head;
+  logic [JOB_FID_W-1:0]       order_slots_rel_end;
+  logic                       slots_order_match;
+  logic                       slots_order_err;
+  logic [JOB_IDX_W-1:0]       slots_order_index;
+  logic                       order_slots_end;
+  logic                       order_result_cpl_valid;
+  logic                       result_order_cpl_ready;
+  job_cpl_t                   order_result_cpl;
+  logic                       order_all_busy;
 
   // Fetcher, feeder and result writer
   logic                       fetch_feed_valid;
@@ -168,7 +190,8 @@ module bmt_job_dma
     .job_host_err          (job_host_err)
   );
 
-  assign all_regs_busy = fetch_all_busy || feed_all_busy || slots_all_busy || result_all_busy;
+  assign all_regs_busy = fetch_all_busy || feed_all_busy || slots_all_busy || result_all_busy
+                         || order_all_busy;
 
   bmt_job_fetch u_fetch (
     .clk                     (clk),
@@ -189,6 +212,8 @@ module bmt_job_dma
     .mem_job_rresp           (mem_job_rresp),
     .slots_fetch_free_valid  (slots_fetch_free_valid),
     .slots_fetch_free_slot   (slots_fetch_free_slot),
+    .slots_fetch_free_gen    (slots_fetch_free_gen),
+    .order_fetch_ready       (order_fetch_ready),
     .fetch_slots_alloc       (fetch_slots_alloc),
     .fetch_slots_entry       (fetch_slots_entry),
     .fetch_feed_valid        (fetch_feed_valid),
@@ -206,16 +231,50 @@ module bmt_job_dma
     .core_rst_n             (core_rst_n),
     .slots_fetch_free_valid (slots_fetch_free_valid),
     .slots_fetch_free_slot  (slots_fetch_free_slot),
+    .slots_fetch_free_gen   (slots_fetch_free_gen),
     .fetch_slots_alloc      (fetch_slots_alloc),
     .fetch_slots_entry      (fetch_slots_entry),
+    .order_slots_fid        (order_slots_fid),
     .feed_slots_err_valid   (feed_slots_err_valid),
     .feed_slots_err_slot    (feed_slots_err_slot),
     .result_slots_slot      (result_slots_slot),
+    .result_slots_gen       (result_slots_gen),
     .slots_result_valid     (slots_result_valid),
     .slots_result_entry     (slots_result_entry),
     .slots_result_err       (slots_result_err),
+    .result_slots_claim     (result_slots_claim),
     .result_slots_free      (result_slots_free),
+    .order_slots_slot       (order_slots_slot),
+    .order_slots_head       (order_slots_head),
+    .order_slots_rel_end    (order_slots_rel_end),
+    .slots_order_match      (slots_order_match),
+    .slots_order_err        (slots_order_err),
+    .slots_order_index      (slots_order_index),
+    .order_slots_end        (order_slots_end),
     .slots_all_busy         (slots_all_busy)
+  );
+
+  bmt_job_order u_order (
+    .clk                    (clk),
+    .core_rst_n             (core_rst_n),
+    .order_fetch_ready      (order_fetch_ready),
+    .fetch_order_push       (fetch_slots_alloc),
+    .fetch_order_slot       (slots_fetch_free_slot),
+    .order_slots_fid        (order_slots_fid),
+    .pkt_order_release      (pkt_order_release),
+    .result_order_first     (result_order_first),
+    .order_result_hold      (order_result_hold),
+    .order_slots_slot       (order_slots_slot),
+    .order_slots_head       (order_slots_head),
+    .order_slots_rel_end    (order_slots_rel_end),
+    .slots_order_match      (slots_order_match),
+    .slots_order_err        (slots_order_err),
+    .slots_order_index      (slots_order_index),
+    .order_slots_end        (order_slots_end),
+    .order_result_cpl_valid (order_result_cpl_valid),
+    .result_order_cpl_ready (result_order_cpl_ready),
+    .order_result_cpl       (order_result_cpl),
+    .order_all_busy         (order_all_busy)
   );
 
   bmt_job_feed u_feed (
@@ -278,7 +337,8 @@ module bmt_job_dma
     .pkt_core_busy     (job_core_busy),
     .pkt_core_age_valid(job_core_age_valid),
     .pkt_core_age_seq  (job_core_age_seq),
-    .pkt_core_ring_hold(job_core_ring_hold)
+    .pkt_core_ring_hold(job_core_ring_hold),
+    .pkt_job_release   (pkt_order_release)
   );
 
   bmt_job_result u_result (
@@ -291,10 +351,17 @@ module bmt_job_dma
     .pkt_result_tvalid       (pkt_result_tvalid),
     .result_pkt_tready       (result_pkt_tready),
     .result_slots_slot       (result_slots_slot),
+    .result_slots_gen        (result_slots_gen),
     .slots_result_valid      (slots_result_valid),
     .slots_result_entry      (slots_result_entry),
     .slots_result_err        (slots_result_err),
+    .result_slots_claim      (result_slots_claim),
     .result_slots_free       (result_slots_free),
+    .result_order_first      (result_order_first),
+    .order_result_hold       (order_result_hold),
+    .order_result_cpl_valid  (order_result_cpl_valid),
+    .result_order_cpl_ready  (result_order_cpl_ready),
+    .order_result_cpl        (order_result_cpl),
     .fetch_result_skip_valid (fetch_result_skip_valid),
     .result_fetch_skip_ready (result_fetch_skip_ready),
     .fetch_result_skip       (fetch_result_skip),

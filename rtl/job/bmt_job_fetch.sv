@@ -30,6 +30,8 @@ module bmt_job_fetch
   // Slots
   input  logic                       slots_fetch_free_valid,
   input  logic [JOB_SLOT_W-1:0]      slots_fetch_free_slot,
+  input  logic [JOB_GEN_W-1:0]       slots_fetch_free_gen,
+  input  logic                       order_fetch_ready,
   output logic                       fetch_slots_alloc,
   output job_slot_t                  fetch_slots_entry,
 
@@ -230,7 +232,7 @@ module bmt_job_fetch
   assign gen_last = pkt_issue && (gen_burst == gen_left_q);
   assign launch_ok = !gen_active_q || gen_last;
   assign launch_good = desc_valid && !head_bad && launch_ok && slots_fetch_free_valid
-                       && feed_fetch_ready;
+                       && feed_fetch_ready && order_fetch_ready;
   assign launch_skip = desc_valid && head_bad && result_fetch_skip_ready;
   assign desc_pop = launch_good || launch_skip;
 
@@ -241,8 +243,8 @@ module bmt_job_fetch
 
   assign fetch_feed_valid = launch_good;
   assign fetch_feed_frame.len = desc_head.pkt_len;
-  assign fetch_feed_frame.meta = {desc_head.meta[STREAM_USER_W-1:JOB_META_KEEP_LSB], 2'd0,
-                                  slots_fetch_free_slot, 8'd0};
+  assign fetch_feed_frame.meta = {desc_head.meta[STREAM_USER_W-1:JOB_META_KEEP_LSB],
+                                  slots_fetch_free_gen, slots_fetch_free_slot, 8'd0};
   assign fetch_feed_frame.slot = slots_fetch_free_slot;
 
   assign fetch_result_skip_valid = desc_valid && head_bad;

@@ -7,6 +7,8 @@ package bmt_job_pkg;
   // Sizes
   localparam int unsigned JOB_SLOTS = 64;
   localparam int unsigned JOB_SLOT_W = 6;
+  localparam int unsigned JOB_GEN_W = 2;
+  localparam int unsigned JOB_FID_W = bmt_pkt_pkg::PKT_FID_W;
   localparam int unsigned JOB_IDX_W = 16;
   localparam int unsigned JOB_LEN_W = 14;
   localparam int unsigned JOB_SIZE_W = 4;
@@ -29,6 +31,9 @@ package bmt_job_pkg;
   localparam int unsigned JOB_PKT_CNT_W = $clog2(JOB_PKT_DEPTH) + 1;
   localparam int unsigned JOB_CPL_CNT_W = $clog2(JOB_CPL_DEPTH) + 1;
   localparam int unsigned JOB_CPL_WRITES = 32;
+  localparam int unsigned JOB_ORDER_DEPTH = 64;
+  localparam int unsigned JOB_REL_DEPTH = 16;
+  localparam int unsigned JOB_REL_IDX_W = $clog2(JOB_REL_DEPTH);
 
   // Memory master IDs
   localparam logic [MEM_ID_W-1:0] JOB_ID_RESULT = MEM_ID_W'(40);
@@ -69,10 +74,12 @@ package bmt_job_pkg;
   localparam int unsigned CPL_WRITE_ERROR = 3;
   localparam int unsigned CPL_OVERFLOW = 4;
   localparam int unsigned CPL_FLAGGED = 5;
+  localparam int unsigned CPL_NO_RESULT = 6;
   localparam int unsigned CPL_STATUS_W = 8;
 
   // Frame metadata fields
   localparam int unsigned JOB_META_SLOT_LSB = 8;
+  localparam int unsigned JOB_META_GEN_LSB = 14;
   localparam int unsigned JOB_META_KEEP_LSB = 16;
 
   // Descriptor as read, one per beat

@@ -17,10 +17,19 @@ module bmt_job_result
 
   // Slots
   output logic [JOB_SLOT_W-1:0]      result_slots_slot,
+  output logic [JOB_GEN_W-1:0]       result_slots_gen,
   input  logic                       slots_result_valid,
   input  job_slot_t                  slots_result_entry,
   input  logic                       slots_result_err,
+  output logic                       result_slots_claim,
   output logic                       result_slots_free,
+
+  // Release order
+  output logic                       result_order_first,
+  input  logic                       order_result_hold,
+  input  logic                       order_result_cpl_valid,
+  output logic                       result_order_cpl_ready,
+  input  job_cpl_t                   order_result_cpl,
 
   // Jobs that did not run
   input  logic                       fetch_result_skip_valid,
@@ -138,6 +147,8 @@ module bmt_job_result
   logic                       marker_reserve;
   logic                       skip_take;
   logic                       skip_free;
+  logic                       end_free;
+  logic                       end_take;
   logic                       b_closes;
 
   // Write issue
@@ -197,6 +208,7 @@ module bmt_job_result
 
   // Name the job from the first beat's metadata
   assign result_slots_slot = first_q ? in_user_q[JOB_META_SLOT_LSB+:JOB_SLOT_W] : frame_slot_q;
+  assign result_slots_gen = in_user_q[JOB_META_GEN_LSB+:JOB_GEN_W];
   assign cur_valid = first_q ? slots_result_valid : frame_valid_q;
   assign cur_entry = first_q ? slots_result_entry : frame_entry_q;
   assign cur_meta = first_q ? in_user_q : frame_meta_q;
@@ -259,8 +271,12 @@ module bmt_job_result
   assign reserve_ok = reserved_q < RES_CNT_W'(JOB_CPL_DEPTH);
 
   // Wait for room of every kind whatever the beat needs, so that the egress ready does
-  // not hang on the slot lookup and the buffer compare
-  assign in_go = in_valid_q && wdata_ready && awq_ready && reserve_ok;
+  // not hang on the slot lookup and the buffer compare. A first beat also waits for the
+  // releases queued ahead of its descriptor.
+  assign in_go = in_valid_q && wdata_ready && awq_ready && reserve_ok
+                 && !(first_q && order_result_hold);
+  assign result_order_first = in_go && first_q;
+  assign result_slots_claim = in_go && first_q && slots_result_valid;
 
   assign wdata_in.data = in_data_q;
   assign wdata_in.strb = keep_written;
@@ -334,7 +350,10 @@ module bmt_job_result
   );
 
   // Reserve room in the completion queue for every completion on its way
-  assign skip_free = reserve_ok && !(in_go && marker_reserve) && !b_closes && !marker_direct;
+  assign end_free = reserve_ok && !(in_go && marker_reserve) && !b_closes && !marker_direct;
+  assign end_take = order_result_cpl_valid && end_free;
+  assign result_order_cpl_ready = end_free;
+  assign skip_free = end_free && !order_result_cpl_valid;
   assign skip_take = fetch_result_skip_valid && skip_free;
   assign result_fetch_skip_ready = skip_free;
 
@@ -342,7 +361,7 @@ module bmt_job_result
     if (!core_rst_n) begin
       reserved_q <= '0;
     end else begin
-      reserved_q <= reserved_q + RES_CNT_W'((in_go && marker_reserve) || skip_take)
+      reserved_q <= reserved_q + RES_CNT_W'((in_go && marker_reserve) || end_take || skip_take)
                     - RES_CNT_W'(cpl_pop);
     end
   end
@@ -433,6 +452,9 @@ module bmt_job_result
     end else if (marker_direct) begin
       cpl_push = 1'b1;
       cpl_in = awq_head.cpl;
+    end else if (end_take) begin
+      cpl_push = 1'b1;
+      cpl_in = order_result_cpl;
     end else if (skip_take) begin
       cpl_push = 1'b1;
     end

@@ -3,6 +3,7 @@ rtl/job/bmt_job_regs.sv
 rtl/job/bmt_job_fetch.sv
 rtl/job/bmt_job_feed.sv
 rtl/job/bmt_job_slots.sv
+rtl/job/bmt_job_order.sv
 rtl/job/bmt_job_result.sv
 rtl/job/bmt_job_guard.sv
 rtl/job/bmt_job_dma.sv

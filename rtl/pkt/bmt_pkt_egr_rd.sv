@@ -38,6 +38,10 @@ module bmt_pkt_egr_rd
     output logic             rd_age_valid,
     output logic [SEQ_W-1:0] rd_age_seq,
 
+    // Oldest queued release and the egress frames through its descriptor
+    output logic                 rd_rel_pending,
+    output logic [PKT_FID_W-1:0] rd_rel_frames,
+
     output logic rd_busy
 );
 
@@ -129,6 +133,9 @@ module bmt_pkt_egr_rd
   logic         [     PKT_RELEASES-1:0]                rel_answered;
   logic         [     PKT_RELEASES-1:0]                rel_done_q;
   logic                                                rsp_take;
+  logic         [        PKT_FID_W-1:0]                frames_q;
+  logic         [        PKT_FID_W-1:0]                frames_next;
+  logic         [     PKT_RELEASES-1:0][PKT_FID_W-1:0] rel_frames_q;
 
   // Take the head descriptor and order its segments. An inserted segment
   // from scratch memory may go ahead of the ring segment or behind it.
@@ -431,8 +438,20 @@ module bmt_pkt_egr_rd
   ));
   assign rel_rxq_release = rel_pop;
 
+  // Count egress frames, so that each release records the frames queued through its descriptor
+  assign frames_next = frames_q + PKT_FID_W'(chunk_push && chunk_new.last);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames_q <= '0;
+    end else begin
+      frames_q <= frames_next;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rel_push) begin
+      rel_frames_q[rel_tail_q] <= frames_next;
       rel_fid_q[rel_tail_q]  <= fid_q;
       rel_seq_q[rel_tail_q]  <= seq_q;
       rel_mark_q[rel_tail_q] <= issued_q;
@@ -464,6 +483,9 @@ module bmt_pkt_egr_rd
                    - (PKT_RELEASE_IDX_W + 1)'(rel_pop);
     end
   end
+
+  assign rd_rel_pending = rel_count_q != '0;
+  assign rd_rel_frames  = rel_frames_q[rel_head_q];
 
   assign rd_age_valid = (rel_count_q != '0) || act_q;
   assign rd_age_seq = (rel_count_q != '0) ? rel_seq_q[rel_head_q] : seq_q;

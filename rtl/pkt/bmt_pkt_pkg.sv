@@ -112,6 +112,15 @@ package bmt_pkt_pkg;
     logic [63:0]            meta;
   } tx_desc_t;
 
+  // Ring releases for the job DMA: the oldest release still queued with the
+  // egress frames queued through its descriptor, and each release that takes
+  typedef struct packed {
+    logic                 pending;
+    logic [PKT_FID_W-1:0] pending_frames;
+    logic                 take;
+    logic [PKT_FID_W-1:0] fid;
+  } pkt_release_t;
+
   // Read chunk on its way to the assembler
   typedef struct packed {
     logic                 need_data;

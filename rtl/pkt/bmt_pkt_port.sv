@@ -54,7 +54,10 @@ module bmt_pkt_port
     output logic [SEQ_W-1:0] pkt_core_age_seq,
 
     // Ingress holds off the next first beat while frames are held
-    output logic pkt_core_ring_hold
+    output logic pkt_core_ring_hold,
+
+    // Ring releases in egress frame order, read by the job DMA
+    output pkt_release_t pkt_job_release
 );
 
   // Core domain up, low during the core reset and the cycle after it
@@ -103,6 +106,8 @@ module bmt_pkt_port
   logic                                           rd_age_valid;
   logic         [      SEQ_W-1:0]                 rd_age_seq;
   logic                                           asm_busy;
+  logic                                           rd_rel_pending;
+  logic         [  PKT_FID_W-1:0]                 rd_rel_frames;
   logic                                           rsp_valid_q;
   logic         [  LDM_TAG_W-1:0]                 rsp_tag_q;
   logic         [  NUM_LANES-1:0][    LANE_W-1:0] rsp_data_q;
@@ -269,6 +274,8 @@ module bmt_pkt_port
       .asm_rd_pop      (asm_rd_pop),
       .rd_age_valid    (rd_age_valid),
       .rd_age_seq      (rd_age_seq),
+      .rd_rel_pending  (rd_rel_pending),
+      .rd_rel_frames   (rd_rel_frames),
       .rd_busy         (rd_busy)
   );
 
@@ -304,6 +311,12 @@ module bmt_pkt_port
   assign pkt_core_ring_hold = ring_hold_q && !ing_all_progress.open;
 
   assign pkt_core_busy = txq_egr_valid || rd_busy || asm_busy;
+
+  // A release takes only a frame that is present
+  assign pkt_job_release.pending        = rd_rel_pending;
+  assign pkt_job_release.pending_frames = rd_rel_frames;
+  assign pkt_job_release.take           = rel_rxq_release && rxq_rel_present;
+  assign pkt_job_release.fid            = rel_rxq_fid;
 
   // Report the oldest push: released or being read, queued, or still waiting for room
   always_comb begin

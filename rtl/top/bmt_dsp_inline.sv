@@ -112,6 +112,7 @@ module bmt_dsp_inline
   logic                   periph_core_age_valid;
   logic [SEQ_W-1:0]       periph_core_age_seq;
   logic                   periph_core_ring_hold;
+  bmt_pkt_pkg::pkt_release_t periph_release_unused;
 
   // The inline build has no periphery registers
   /* verilator lint_off UNUSEDSIGNAL */
@@ -260,7 +261,8 @@ module bmt_dsp_inline
     .pkt_core_busy    (periph_core_busy),
     .pkt_core_age_valid(periph_core_age_valid),
     .pkt_core_age_seq  (periph_core_age_seq),
-    .pkt_core_ring_hold(periph_core_ring_hold)
+    .pkt_core_ring_hold(periph_core_ring_hold),
+    .pkt_job_release   (periph_release_unused)
   );
 
 endmodule

@@ -49,11 +49,13 @@ constexpr uint64_t kBufStride = 16384;
 constexpr int kRxPop = 0;
 constexpr int kRxStat = 1;
 constexpr int kRxMeta = 2;
+constexpr int kTxSeg = 3;
 constexpr int kTxMeta = 4;
 constexpr int kTxPush = 5;
 constexpr int kEndLength = 0;
 constexpr int kEndLessFcs = 1;
 constexpr int kEndFrame = 2;
+constexpr int kEndNone = 3;
 
 // Field positions of the packed port structures
 constexpr int kCmdWordB = 0;
@@ -184,7 +186,10 @@ struct Job {
   int slot = -1;
   uint32_t start = 0;     // frame start in data memory
   bool popped = false;
-  bool sent = false;
+  bool sent = false;      // a result the job takes has been queued
+  bool released = false;  // a release through the job's frame has been queued
+  bool no_result = false; // released before any result: ends with NO_RESULT
+  int tag = -1;           // slot and generation from the frame metadata
   std::vector<uint8_t> result;
   uint64_t egress_meta = 0;
   bool completed = false;
@@ -263,6 +268,8 @@ class Bench {
   std::vector<int> frame_jobs;   // job of each frame, by frame order
   int completions = 0;
   int cq_seen_tail = 0;
+  int strays = 0;                      // result frames queued that no job takes
+  std::vector<int> slot_jobs = std::vector<int>(kSlots, 0);  // jobs seen in each slot
   uint32_t jq_log2 = 4;
   uint32_t cq_log2 = 4;
   uint64_t done_events = 0;
@@ -634,6 +641,7 @@ class Bench {
     submitted_ = 0;
     frames.clear();
     frame_jobs.clear();
+    std::fill(slot_jobs.begin(), slot_jobs.end(), 0);
     completions = 0;
     cq_seen_tail = 0;
     next_start_ = kRingBase;
@@ -1131,9 +1139,17 @@ class Bench {
       status_expect = BMT_JOB_CPL_DESC_ERROR;
     } else if (j.malformed) {
       status_expect = BMT_JOB_CPL_MALFORMED;
+    } else if (j.no_result) {
+      status_expect = BMT_JOB_CPL_NO_RESULT | (j.read_error ? BMT_JOB_CPL_READ_ERROR : 0);
+      for (uint32_t p = 0; p < std::min<uint32_t>(j.res_size, 128); p++) {
+        if (host.read(j.res_addr + p) != host_init(j.res_addr + p)) {
+          error("job %d ended without a result, but result byte %u was written", job_index, p);
+          break;
+        }
+      }
     } else {
       if (!j.sent) {
-        error("completion %d for job %d before its result was sent", index, job_index);
+        error("completion %d for job %d before its result or a release was queued", index, job_index);
         return;
       }
       meta_expect = j.egress_meta;
@@ -1174,6 +1190,27 @@ class Bench {
     }
   }
 
+  // Outcome of a result frame in descriptor order: the job takes it, or it is a stray
+  bool queue_result(Job& j, bool tag_matches) {
+    if (!tag_matches || j.sent || j.released) {
+      strays++;
+      return false;
+    }
+    j.sent = true;
+    return true;
+  }
+
+  // A release through frame serial ends every older job still without a result
+  void queue_release(int serial) {
+    for (const auto& f : frames) {
+      Job& j = jobs[f.job];
+      if (j.serial <= serial && !j.released) {
+        j.released = true;
+        j.no_result = !j.sent;
+      }
+    }
+  }
+
   int ring_write_pointer() const { return static_cast<int>((dut_->job_core_ring >> kRingWr) & 0x3FFFF); }
   bool ring_active() const { return (dut_->job_core_ring >> kRingActive) & 1; }
   void restart_completion_count(int tail) {
@@ -1197,6 +1234,12 @@ class Program {
   bool reverse_batches = false;
   int max_batch = 16;
   bool hold_results = false;  // keep checked frames without sending their results
+  bool release_batches = true;  // release through the newest frame of each batch
+  int drop_percent = 0;         // jobs left without a result
+  int second_percent = 0;       // jobs that get a second result
+  int late_percent = 0;         // results queued after the release of their frame
+  int wrong_gen_percent = 0;    // results whose tag names another generation
+  std::function<bool(const Job&)> drop_job;  // jobs left without a result, chosen by the test
   std::function<void(Job&)> on_frame;
 
   void tick() {
@@ -1325,17 +1368,22 @@ class Program {
 
   // The frame carries the job's metadata and slot, and its bytes are the packet's
   void check_frame(Job& j, uint64_t meta) {
-    const int slot = static_cast<int>((meta >> 8) & 0x3F);
-    if ((meta & BMT_JOB_META_MASK) != j.meta || (meta & 0xC0FF) != 0) {
-      b_.error("job %d frame metadata 0x%016llx, descriptor gives 0x%016llx", j.index,
-               static_cast<unsigned long long>(meta), static_cast<unsigned long long>(j.meta));
+    const int tag = static_cast<int>((meta & BMT_JOB_TAG_MASK) >> BMT_JOB_SLOT_SHIFT);
+    const int slot = static_cast<int>((meta & BMT_JOB_SLOT_MASK) >> BMT_JOB_SLOT_SHIFT);
+    const int gen = static_cast<int>((meta & BMT_JOB_GEN_MASK) >> BMT_JOB_GEN_SHIFT);
+    // The generation counts the jobs that have taken the slot since the reset, this one included
+    const int gen_expect = ++b_.slot_jobs[slot] & 3;
+    if ((meta & BMT_JOB_META_MASK) != j.meta || (meta & 0xFF) != 0 || gen != gen_expect) {
+      b_.error("job %d frame metadata 0x%016llx, descriptor gives 0x%016llx and generation %d", j.index,
+               static_cast<unsigned long long>(meta), static_cast<unsigned long long>(j.meta), gen_expect);
     }
     for (const auto& other : b_.jobs) {
-      if (&other != &j && other.popped && !other.sent && other.slot == slot) {
+      if (&other != &j && other.popped && !other.sent && !other.released && other.slot == slot) {
         b_.error("job %d has slot %d, which job %d still holds", j.index, slot, other.index);
       }
     }
     j.slot = slot;
+    j.tag = tag;
     for (uint32_t p = 0; p < j.pkt_len; p++) {
       if (b_.dmem()[j.start + p] != j.packet[p]) {
         b_.error("job %d frame byte %u is 0x%02x, packet byte is 0x%02x", j.index, p, b_.dmem()[j.start + p],
@@ -1348,7 +1396,8 @@ class Program {
     }
   }
 
-  // One result per job, a batch at a time, releasing through the newest frame
+  // One result per job, a batch at a time, releasing through the newest frame. The outcome
+  // of every descriptor is entered in the order the descriptors are queued.
   void send_batch() {
     std::vector<int> batch(ready_.begin(), ready_.begin() + std::min<size_t>(kLanes, ready_.size()));
     ready_.erase(ready_.begin(), ready_.begin() + static_cast<long>(batch.size()));
@@ -1361,12 +1410,30 @@ class Program {
         newest = static_cast<int>(i);
       }
     }
+    std::vector<bool> drop(batch.size(), false);
+    for (size_t i = 0; i < batch.size(); i++) {
+      const Job& j = b_.jobs[batch[i]];
+      drop[i] = (drop_job && drop_job(j)) || (drop_percent > 0 && static_cast<int>(rng_() % 100) < drop_percent);
+    }
+    const bool extras = drop_percent || second_percent || late_percent || wrong_gen_percent || drop_job;
+    // The newest frame's result releases the batch, or a descriptor of its own does
+    const bool own_release = release_batches && (reverse_batches || drop[newest] || (extras && rng_() % 2));
+
+    // Results under another generation, which no job takes
+    for (size_t i = 0; i < batch.size(); i++) {
+      if (wrong_gen_percent > 0 && static_cast<int>(rng_() % 100) < wrong_gen_percent) {
+        extra_result(b_.jobs[batch[i]], true);
+      }
+    }
 
     Command meta;
     meta.op = kTxMeta;
     Command push;
     push.op = kTxPush;
     for (size_t i = 0; i < batch.size(); i++) {
+      if (drop[i]) {
+        continue;
+      }
       Job& j = b_.jobs[batch[i]];
       uint32_t offset = 0;
       int end_kind = kEndFrame;
@@ -1399,47 +1466,113 @@ class Program {
       } else if (end_kind == kEndLength) {
         end = offset + length;
       }
-      j.result.assign(b_.dmem().begin() + j.start + offset, b_.dmem().begin() + j.start + end);
+      std::vector<uint8_t> result(b_.dmem().begin() + j.start + offset, b_.dmem().begin() + j.start + end);
       if (fcs) {
-        uint32_t value = crc32_of(j.result.data(), j.result.size());
+        uint32_t value = crc32_of(result.data(), result.size());
         if (j.read_error) {
           value = ~value;
         }
         for (int k = 0; k < 4; k++) {
-          j.result.push_back(static_cast<uint8_t>(value >> (8 * k)));
+          result.push_back(static_cast<uint8_t>(value >> (8 * k)));
         }
       }
+      uint64_t egress_meta = j.egress_meta;
       if (staged) {
         const uint64_t value = ((static_cast<uint64_t>(rng_()) << 32 | rng_()) & BMT_JOB_META_MASK) |
-                               static_cast<uint64_t>(j.slot) << 8;
+                               static_cast<uint64_t>(j.tag) << BMT_JOB_SLOT_SHIFT;
         meta.lanes |= 1u << i;
         meta.word_a[i] = static_cast<uint32_t>(value);
         meta.word_b[i] = static_cast<uint32_t>(value >> 32);
-        j.egress_meta = value;
+        egress_meta = value;
       }
       push.lanes |= 1u << i;
       // In order, the newest frame's descriptor is the last and releases the batch
-      const bool release = !reverse_batches && static_cast<int>(i) == newest;
+      const bool release = release_batches && !own_release && static_cast<int>(i) == newest;
       push.word_a[i] = ((j.start + offset) & 0x3FFFF) | (static_cast<uint32_t>(j.serial & 0xFF) << 18) |
                        (static_cast<uint32_t>(end_kind) << 26) | (fcs ? 1u << 28 : 0) | (release ? 1u << 29 : 0) |
                        (staged ? 1u << 30 : 0);
       push.word_b[i] = length & 0x3FFF;
-      j.sent = true;
+      if (b_.queue_result(j, true)) {
+        j.result = result;
+        j.egress_meta = egress_meta;
+      }
+      if (release) {
+        b_.queue_release(j.serial);
+      }
     }
     if (meta.lanes) {
       b_.command(meta);
     }
-    b_.command(push);
+    if (push.lanes) {
+      b_.command(push);
+    }
 
-    // Out of order, a descriptor that sends nothing releases through the newest frame
-    if (reverse_batches) {
+    // Second results of some jobs
+    for (size_t i = 0; i < batch.size(); i++) {
+      if (!drop[i] && second_percent > 0 && static_cast<int>(rng_() % 100) < second_percent) {
+        extra_result(b_.jobs[batch[i]], false);
+      }
+    }
+
+    // A descriptor that sends nothing releases through the newest frame
+    if (own_release) {
       const Job& j = b_.jobs[batch[newest]];
       Command release;
       release.op = kTxPush;
       release.lanes = 1;
-      release.word_a[0] = (j.start & 0x3FFFF) | (static_cast<uint32_t>(j.serial & 0xFF) << 18) | (3u << 26) | (1u << 29);
+      release.word_a[0] = (j.start & 0x3FFFF) | (static_cast<uint32_t>(j.serial & 0xFF) << 18) |
+                          (static_cast<uint32_t>(kEndNone) << 26) | (1u << 29);
       b_.command(release);
+      b_.queue_release(j.serial);
     }
+
+    // Results queued after the release of their frames
+    for (size_t i = 0; i < batch.size(); i++) {
+      if (release_batches && late_percent > 0 && static_cast<int>(rng_() % 100) < late_percent) {
+        extra_result(b_.jobs[batch[i]], false);
+      }
+    }
+  }
+
+ public:
+  // A result from scratch memory with staged metadata, which reads no ring byte
+  void extra_result(Job& j, bool other_gen) {
+    const uint32_t length = 1 + static_cast<uint32_t>(rng_() % 200);
+    const uint32_t addr = 0x1000 + static_cast<uint32_t>(rng_() % 0x4000);
+    const int tag = other_gen ? j.tag ^ (1 + static_cast<int>(rng_() % 3)) << 6 : j.tag;
+    const uint64_t value = ((static_cast<uint64_t>(rng_()) << 32 | rng_()) & BMT_JOB_META_MASK) |
+                           static_cast<uint64_t>(tag) << BMT_JOB_SLOT_SHIFT;
+    Command seg;
+    seg.op = kTxSeg;
+    seg.lanes = 1;
+    seg.word_a[0] = addr | (length << 18);
+    Command meta;
+    meta.op = kTxMeta;
+    meta.lanes = 1;
+    meta.word_a[0] = static_cast<uint32_t>(value);
+    meta.word_b[0] = static_cast<uint32_t>(value >> 32);
+    Command push;
+    push.op = kTxPush;
+    push.lanes = 1;
+    push.word_a[0] = (static_cast<uint32_t>(kEndNone) << 26) | (1u << 30) | (1u << 31);
+    b_.command(seg);
+    b_.command(meta);
+    b_.command(push);
+    if (b_.queue_result(j, !other_gen)) {
+      j.result.assign(b_.dmem().begin() + addr, b_.dmem().begin() + addr + length);
+      j.egress_meta = value;
+    }
+  }
+
+  // A descriptor that sends nothing and releases through the frame of job j
+  void release_through(const Job& j) {
+    Command release;
+    release.op = kTxPush;
+    release.lanes = 1;
+    release.word_a[0] = (j.start & 0x3FFFF) | (static_cast<uint32_t>(j.serial & 0xFF) << 18) |
+                        (static_cast<uint32_t>(kEndNone) << 26) | (1u << 29);
+    b_.command(release);
+    b_.queue_release(j.serial);
   }
 };
 
@@ -1847,6 +1980,108 @@ void test_busy(Bench& b, Program& p) {
   expect_quiet(b, 0);
 }
 
+// Expected sticky bits of a run with stray results
+uint32_t stray_sticky(const Bench& b) { return b.strays > 0 ? BMT_JOB_STATUS_STRAY : 0; }
+
+// Every slot free and nothing in flight once every job has ended
+void expect_slots_free(Bench& b) {
+  if (b.reg_read(BMT_REG_JOB_STATUS) & BMT_JOB_STATUS_BUSY) {
+    b.error("JOB_STATUS.BUSY set after every job ended");
+  }
+  int ended_without = 0;
+  for (const auto& j : b.jobs) {
+    ended_without += j.no_result ? 1 : 0;
+  }
+  std::printf("  %zu jobs, %d ended without a result, %d stray results queued\n", b.jobs.size(), ended_without,
+              b.strays);
+}
+
+// Drops mixed with results, second results, late results and results of other generations
+void mix_drops(Program& p, int drop_percent) {
+  p.drop_percent = drop_percent;
+  p.second_percent = 5;
+  p.late_percent = 5;
+  p.wrong_gen_percent = 3;
+  p.random_lanes = true;
+}
+
+// Thousands of jobs, a quarter of them dropped
+void test_drop_random(Bench& b, Program& p) {
+  mix_drops(p, 25);
+  b.setup_rings(6, 7);
+  submit_groups(b, 3000, 1500);
+  run_jobs(b, 3000000, "jobs with drops");
+  expect_quiet(b, stray_sticky(b));
+  expect_slots_free(b);
+}
+
+// The same mix under memory stress, with batches sent in reverse order
+void test_drop_stress(Bench& b, Program& p) {
+  b.slave = {55, 55, 55, 65, 65, 4, 200, true};
+  b.egr_ready_p = 0.6;
+  mix_drops(p, 30);
+  p.reverse_batches = true;
+  b.setup_rings(5, 6);
+  submit_groups(b, 600, 9216);
+  run_jobs(b, 3000000, "jobs with drops under stress");
+  expect_quiet(b, stray_sticky(b));
+  expect_slots_free(b);
+}
+
+// Every job dropped: far more than the 64 slots
+void test_drop_all(Bench& b, Program& p) {
+  p.drop_job = [](const Job&) { return true; };
+  b.setup_rings(5, 6);
+  submit_groups(b, 300, 600);
+  run_jobs(b, 600000, "dropped jobs");
+  expect_quiet(b, 0);
+  expect_slots_free(b);
+}
+
+// A job neither answered nor released: the jobs behind it complete, and it ends at the next
+// younger release with NO_RESULT
+void test_unanswered(Bench& b, Program& p) {
+  p.vary_results = false;
+  p.release_batches = false;
+  p.drop_job = [](const Job& j) { return j.index == 0; };
+  b.setup_rings(6, 6);
+  for (int k = 0; k < 40; k++) {
+    b.add_job(random_len(b.rng(), 60, 300), 512);
+  }
+  b.submit(40);
+  b.run_until(
+      [&] {
+        for (size_t k = 1; k < b.jobs.size(); k++) {
+          if (!b.jobs[k].completed) {
+            return false;
+          }
+        }
+        return true;
+      },
+      100000, "the 39 jobs behind the unanswered one");
+  b.idle(2000);
+  if (b.jobs[0].completed) {
+    b.error("the unanswered job completed before any release");
+  }
+  if (!(b.reg_read(BMT_REG_JOB_STATUS) & BMT_JOB_STATUS_BUSY)) {
+    b.error("JOB_STATUS.BUSY clear with the unanswered job in flight");
+  }
+  p.release_through(b.jobs[39]);
+  b.run_until([&] { return b.jobs[0].completed; }, 20000, "the unanswered job's completion");
+  if (!b.jobs[0].no_result) {
+    b.error("the unanswered job was not taken as released");
+  }
+  // Jobs run on as usual afterwards
+  p.release_batches = true;
+  for (int k = 0; k < 40; k++) {
+    b.add_job(random_len(b.rng(), 60, 300), 512);
+  }
+  b.submit(40);
+  run_jobs(b, 100000, "jobs after the release");
+  expect_quiet(b, 0);
+  expect_slots_free(b);
+}
+
 struct TestCase {
   const char* name;
   TestBody body;
@@ -1870,6 +2105,10 @@ const TestCase kTests[] = {
     {"job_core_reset", test_core_reset, 1200000},
     {"job_rst_n", test_rst_n, 1200000},
     {"job_busy", test_busy, 100000},
+    {"job_drop_random", test_drop_random, 3000000},
+    {"job_drop_stress", test_drop_stress, 3000000},
+    {"job_drop_all", test_drop_all, 600000},
+    {"job_unanswered", test_unanswered, 300000},
 };
 
 }  // namespace
