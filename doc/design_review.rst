@@ -117,3 +117,8 @@ The architecture was reviewed before design work by reviewers who had no part in
      - high
      - A job also ends when its frame is released with no result queued up to the releasing descriptor, with ``NO_RESULT`` in its completion. Result tags carry a 2-bit slot generation. The job DMA keeps its jobs in frame order, takes each ring release of its port with the count of egress frames queued through the releasing descriptor, and applies the release once those frames have passed its result input, holding younger first beats until then. Second results, late results and tags of free slots or other generations are strays.
      - ``make test-job`` (``job_drop_random``: 3,000 jobs, a quarter dropped, with second results, late results and other generations, each completion checked against the outcome the testbench enters in descriptor order; ``job_drop_stress``; ``job_drop_all``: 300 jobs, all dropped; ``job_unanswered``: a job neither answered nor released ends at the next younger release). On the RTL before the fix ``job_drop_all`` stops at its cycle limit and ``job_unanswered`` gets no completion for the unanswered job.
+   * - CR-2
+     - Found in a review of the RTL: the job DMA's packet buffer (64 x 513 bits), result write data (32 x 576), descriptor buffer (32 x 221) and queue of result bursts awaiting their responses (32 x 168) are flop arrays of more than 4,096 bits, which the layout flow refuses and which cost area.
+     - medium
+     - The four buffers are FIFOs in ``bmt_ram_1r1w``, which maps to the ASAP7 register files with ``BMT_ASAP7`` defined and to flops otherwise. The FIFO reads its head ahead and passes an entry for an empty FIFO straight to the head, so latency and rate are those of the flop FIFO.
+     - ``make test-job``: all tests on the flop build, and ``job_basic``, ``job_stress``, ``job_rate_128``, ``job_rate_1500``, ``job_core_reset`` and ``job_drop_random`` on a build with the register file models (suffix ``_macros``), with the job rates not below those of the flop FIFOs

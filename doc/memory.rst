@@ -229,6 +229,76 @@ With ``BMT_ASAP7`` defined, an array of byte-wide columns whose depth is a multi
 
 The layout size therefore uses 256 macros. Simulation models of the macros are in ``rtl/mem/macros`` and are listed in ``rtl/mem/macros.f``. They drive unknown data except in the cycle after a read, so a simulation with random X values tests the wrapper's hold path.
 
+``bmt_ram_1r1w`` is the wrapper for arrays with one read port and one write port. Every write writes a whole word. Read data is valid in the cycle after ``rd_en`` and holds until the next read, and a read of the word written in the same cycle returns the old word. In simulation and by default it is a flop array.
+
+With ``BMT_ASAP7`` defined, ``bmt_ram_1r1w`` tiles the array with the ASAP7 register files: ``fakeregfile_32x46`` for 32 words, ``fakeregfile_64x64`` for 64 words, and ``fakeregfile_128x64`` for every 128 words of a deeper array. The last column is padded. The register files read on the rising edge of ``rclk`` (218 ps clock to output in their Liberty files) and write on ``wclk``, and both clocks are tied to the core clock. The write mask is tied to all ones. The wrapper holds the last read word in flops, as ``bmt_ram_sp`` does. A depth that is not a multiple of the register file's stays a flop array. The simulation models (``rtl/mem/macros/fakeregfile_*.sv`` on ``bmt_regfile_model``) drive unknown data except in the cycle after a read.
+
+``bmt_fifo_ram`` keeps a FIFO in ``bmt_ram_1r1w``. It reads the head out of the RAM ahead of its pop, so it holds one entry more than its depth, and an entry written while the FIFO is empty goes straight to the head register. Its latency and rate are therefore those of a flop FIFO. ``make test-job`` runs a second build of the job DMA with ``BMT_ASAP7`` and the models.
+
+Every array of more than 4,096 bits in the design is listed below with its mapping. Combinational arrays and arrays of the data memory window, whose slots are all read every cycle, are not RAMs and are listed as flops where they hold state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Unit and file
+     - Size in bits
+     - Mapping
+   * - Data memory sub-banks
+     - ``bmt_ldm``
+     - 32 x 2,048 x 32 (layout size 32 x 512 x 32)
+     - ``bmt_ram_sp``, ``fakeram_512x8``
+   * - Instruction memory
+     - ``bmt_fetch``
+     - 4,096 x 128 = 524,288
+     - ``bmt_ram_sp``, ``fakeram_512x8``
+   * - Packet buffer of the job DMA
+     - ``bmt_job_feed``
+     - 64 x 513 = 32,832
+     - ``bmt_fifo_ram``, 9 x ``fakeregfile_64x64``
+   * - Result write data of the job DMA
+     - ``bmt_job_result``
+     - 32 x 576 = 18,432
+     - ``bmt_fifo_ram``, 13 x ``fakeregfile_32x46``
+   * - Descriptor buffer of the job DMA
+     - ``bmt_job_fetch``
+     - 32 x 221 = 7,072
+     - ``bmt_fifo_ram``, 5 x ``fakeregfile_32x46``
+   * - Result bursts awaiting their responses
+     - ``bmt_job_result``
+     - 32 x 168 = 5,376
+     - ``bmt_fifo_ram``, 4 x ``fakeregfile_32x46``
+   * - tx descriptor queue
+     - ``bmt_pkt_txq``
+     - 32 x 151 = 4,832
+     - flops; up to 16 entries are written per cycle
+   * - Load-store queue
+     - ``bmt_lsu_queue``
+     - 4,444
+     - flops
+   * - Queue instruction buffer of the load-store unit
+     - ``bmt_lsu_pktq``
+     - 4,228
+     - flops
+   * - Read reorder buffer of the CRC reader
+     - ``bmt_ccu_reader``
+     - 16 x 512 = 8,192
+     - flops
+   * - Read reorder buffer of the DMA write path
+     - ``bmt_dma_wr``
+     - 16 x 512 = 8,192
+     - flops
+   * - Return buffer of the data memory
+     - ``bmt_ldm_return``
+     - 16,384 data and 8,640 metadata
+     - flops; each slot is filled by many sub-banks in one cycle
+   * - Window slots of the data memory
+     - ``bmt_ldm_window``
+     - 96,576
+     - flops; every slot takes part in every grant
+
+The job DMA's four arrays use 31 register files. The arrays listed as flops stay flop arrays in this release.
+
 Checkers
 --------
 

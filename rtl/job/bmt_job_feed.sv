@@ -56,7 +56,7 @@ module bmt_job_feed
   assign beat_in.data = mem_job_rdata;
   assign beat_in.error = mem_job_rresp[1];
 
-  bmt_host_fifo #(
+  bmt_fifo_ram #(
     .WIDTH ($bits(job_rbeat_t)),
     .DEPTH (JOB_PKT_DEPTH)
   ) u_beat_fifo (

@@ -207,7 +207,7 @@ module bmt_job_fetch
   assign desc_in.meta = mem_job_rdata[192+:STREAM_USER_W];
   assign desc_in.error = mem_job_rresp[1];
 
-  bmt_host_fifo #(
+  bmt_fifo_ram #(
     .WIDTH ($bits(job_desc_t)),
     .DEPTH (JOB_DESC_DEPTH)
   ) u_desc_fifo (

@@ -319,7 +319,7 @@ module bmt_job_result
 
   assign result_slots_free = in_go && frame_end && cur_valid;
 
-  bmt_host_fifo #(
+  bmt_fifo_ram #(
     .WIDTH ($bits(job_wbeat_t)),
     .DEPTH (JOB_WDATA_DEPTH)
   ) u_wdata_fifo (
@@ -420,7 +420,7 @@ module bmt_job_result
   assign awq_pop = burst_issue || marker_direct;
   assign bq_push = burst_issue;
 
-  bmt_host_fifo #(
+  bmt_fifo_ram #(
     .WIDTH ($bits(job_awq_t)),
     .DEPTH (JOB_BQ_DEPTH)
   ) u_bq_fifo (

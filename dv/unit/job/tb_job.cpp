@@ -2116,7 +2116,9 @@ const TestCase kTests[] = {
 int main(int argc, char** argv) {
   std::set<std::string> only;
   for (int i = 1; i < argc; i++) {
-    if (argv[i][0] != '+' && std::string(argv[i]) != "all") {
+    if (std::string(argv[i]) == "+macros") {
+      name_suffix = "_macros";
+    } else if (argv[i][0] != '+' && std::string(argv[i]) != "all") {
       only.insert(argv[i]);
     }
   }
