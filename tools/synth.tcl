@@ -10,7 +10,8 @@ foreach group {SIMPLE AO OA INVBUF} {
   read_liberty [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]
 }
 read_liberty $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-foreach macro [glob -nocomplain $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram*.lib] {
+foreach macro [glob -nocomplain $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram*.lib \
+                   $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile*.lib] {
   read_liberty $macro
 }
 
