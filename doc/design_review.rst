@@ -122,3 +122,8 @@ The architecture was reviewed before design work by reviewers who had no part in
      - medium
      - The four buffers are FIFOs in ``bmt_ram_1r1w``, which maps to the ASAP7 register files with ``BMT_ASAP7`` defined and to flops otherwise. The FIFO reads its head ahead and passes an entry for an empty FIFO straight to the head, so latency and rate are those of the flop FIFO.
      - ``make test-job``: all tests on the flop build, and ``job_basic``, ``job_stress``, ``job_rate_128``, ``job_rate_1500``, ``job_core_reset`` and ``job_drop_random`` on a build with the register file models (suffix ``_macros``), with the job rates not below those of the flop FIFOs
+   * - CR-3
+     - Found in a review of the RTL: the flop FIFO that the host port, the job DMA and the memory master arbiter share lives in the host folder under a host name, so a unit that uses it depends on the host's file list.
+     - low
+     - The FIFO is ``bmt_fifo`` in ``rtl/common``, listed in ``rtl/common/common.f``, and every user names it so.
+     - No behaviour changes, so no test fails without it: ``make lint`` and ``make elab`` build both tops from the new lists, and ``make test-job``, ``make test-top`` and ``make test-top-lookaside`` run its users.

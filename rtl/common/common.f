@@ -1,5 +1,6 @@
 rtl/common/bmt_pkg.sv
 rtl/common/bmt_rst_sync.sv
+rtl/common/bmt_fifo.sv
 rtl/mem/bmt_ram_sp.sv
 rtl/mem/bmt_ram_1r1w.sv
 rtl/common/bmt_fifo_ram.sv

@@ -216,7 +216,7 @@ module bmt_host_axi_wr
   assign b_in.id = burst_id;
   assign b_in.resp = (burst_error_q || beat_error) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
 
-  bmt_host_fifo #(
+  bmt_fifo #(
     .WIDTH (BRESP_W),
     .DEPTH (2)
   ) u_b_fifo (

@@ -45,7 +45,7 @@ module bmt_host_burst
   assign ax_in.len = ax_len;
   assign ax_in.burst = ax_burst;
 
-  bmt_host_fifo #(
+  bmt_fifo #(
     .WIDTH (BURST_W),
     .DEPTH (2)
   ) u_ax_fifo (

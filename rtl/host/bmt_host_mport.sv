@@ -180,7 +180,7 @@ module bmt_host_mport
   // Instruction memory reads return in order, so their slots queue here
   assign imem_read_accept = imem_valid_q && !imem_write_q && pipe_host_imem_ready && !clear;
 
-  bmt_host_fifo #(
+  bmt_fifo #(
     .WIDTH (RBUF_IDX_W),
     .DEPTH (RBUF_DEPTH)
   ) u_slot_fifo (

@@ -1,5 +1,4 @@
 rtl/host/bmt_host_pkg.sv
-rtl/host/bmt_host_fifo.sv
 rtl/host/bmt_host_burst.sv
 rtl/host/bmt_host_wbuf.sv
 rtl/host/bmt_host_rbuf.sv

@@ -71,7 +71,7 @@ module bmt_job_feed
     .out_data  (beat_head)
   );
 
-  bmt_host_fifo #(
+  bmt_fifo #(
     .WIDTH ($bits(job_frame_t)),
     .DEPTH (JOB_FRAME_DEPTH)
   ) u_frame_fifo (

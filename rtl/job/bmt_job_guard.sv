@@ -139,7 +139,7 @@ module bmt_job_guard
 
   assign job_mem_awvalid = aw_valid_q && rst_n;
 
-  bmt_host_fifo #(
+  bmt_fifo #(
     .WIDTH (8),
     .DEPTH (WLEN_DEPTH)
   ) u_wlen_fifo (

@@ -72,7 +72,7 @@ module bmt_job_order
   logic                                       step;
 
   // Queue launched jobs
-  bmt_host_fifo #(
+  bmt_fifo #(
     .WIDTH (JOB_SLOT_W),
     .DEPTH (JOB_ORDER_DEPTH)
   ) u_order_fifo (

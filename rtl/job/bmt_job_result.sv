@@ -334,7 +334,7 @@ module bmt_job_result
     .out_data  (wdata_head)
   );
 
-  bmt_host_fifo #(
+  bmt_fifo #(
     .WIDTH ($bits(job_awq_t)),
     .DEPTH (JOB_AWQ_DEPTH)
   ) u_awq_fifo (
@@ -460,7 +460,7 @@ module bmt_job_result
     end
   end
 
-  bmt_host_fifo #(
+  bmt_fifo #(
     .WIDTH ($bits(job_cpl_t)),
     .DEPTH (JOB_CPL_DEPTH)
   ) u_cpl_fifo (
@@ -528,7 +528,7 @@ module bmt_job_result
   assign worder_in.cpl = cpl_issue;
   assign worder_in.len = cpl_issue ? 4'd0 : awq_head.len;
 
-  bmt_host_fifo #(
+  bmt_fifo #(
     .WIDTH ($bits(job_worder_t)),
     .DEPTH (WORDER_DEPTH)
   ) u_worder_fifo (
@@ -547,7 +547,7 @@ module bmt_job_result
   assign cbeat_in.cpl = cpl_head;
   assign cbeat_in.phase = !cq_issue_q[regs_all_cq_size];
 
-  bmt_host_fifo #(
+  bmt_fifo #(
     .WIDTH ($bits(job_cpl_beat_t)),
     .DEPTH (CPL_BEAT_DEPTH)
   ) u_cbeat_fifo (

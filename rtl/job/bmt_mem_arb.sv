@@ -205,7 +205,7 @@ module bmt_mem_arb
   assign wroute_in.job = aw_grant_job;
   assign wroute_in.len = aw_grant_job ? job_arb_awlen : dma_arb_awlen;
 
-  bmt_host_fifo #(
+  bmt_fifo #(
     .WIDTH ($bits(wroute_t)),
     .DEPTH (WROUTE_DEPTH)
   ) u_wroute_fifo (

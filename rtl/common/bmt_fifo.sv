@@ -1,6 +1,6 @@
 // Small flop FIFO
 
-module bmt_host_fifo #(
+module bmt_fifo #(
   parameter int unsigned WIDTH = 8,
   parameter int unsigned DEPTH = 2
 ) (
