@@ -245,7 +245,7 @@ Each counterexample of the ring protocol model has a test: ``START_FULL`` in ``p
 Job DMA and the lookaside build
 -------------------------------
 
-The job DMA has a testbench of its own (``dv/unit/job``, ``make test-job``). It drives ``bmt_job_dma`` alone at the layout size, with the bound checkers of the job DMA and the packet port on. An AXI4 slave stands for host memory. It holds sparse 4 KB pages whose unwritten bytes are a fixed function of the address, takes each request after a random latency, keeps the order of responses within an ID and, when asked, returns beats and write responses of different IDs in random order with beats interleaved. Ready and valid drop at random on every channel, and address ranges answer SLVERR or DECERR. The testbench stands in for the core on the other side: it answers the egress reads of data memory after a fixed latency, takes the ring writes into its own copy of data memory, and runs a program of queue instructions that takes frames with ``rxpop``, waits for their last byte with ``rxstat``, reads their metadata with ``rxmeta`` and sends one result per job with ``txpush``. The program rewrites a few bytes in place, chooses end kinds, start offsets, lengths, the FCS and staged metadata at random, and sends a batch in order with the release on its newest frame, or in reverse order with a release-only descriptor after it.
+The job DMA has a testbench of its own (``dv/unit/job``, ``make test-job``). It drives ``bmt_job_dma`` alone at the layout size, with the bound checkers of the job DMA and the packet port on. An AXI4 slave stands for host memory. It holds sparse 4 KB pages whose unwritten bytes are a fixed function of the address, takes each request after a random latency, keeps the order of responses within an ID and, when asked, returns beats and write responses of different IDs in random order with beats interleaved. Ready and valid drop at random on every channel, and address ranges answer SLVERR or DECERR. The testbench stands in for the core on the other side: it answers the egress reads of data memory after a fixed latency, takes the ring writes into its own copy of data memory, and runs a program of queue instructions that takes frames with ``rxpop``, waits for their last byte with ``rxstat``, reads their metadata with ``rxmeta`` and sends one result per job with ``txpush``. The program rewrites a few bytes in place, chooses end kinds, start offsets, lengths, the FCS and staged metadata at random, and sends a batch in order with the release on its newest frame, or in reverse order with a release-only descriptor after it. The drop tests leave jobs without a result, send second results and results after the release from scratch memory with staged metadata, and release a batch on its newest frame's result or with a descriptor of its own. The testbench enters the outcome of every descriptor in the order it queues them, as the Results section of the interface specification gives it: a result counts for a job that has none and whose frame no earlier descriptor released, and a release ends every older job that has no result with ``NO_RESULT``. Every other result is a stray, and ``JOB_STATUS.STRAY`` is expected exactly when one was sent. The generation in each frame's metadata must be the count of the jobs that have taken its slot since the reset, modulo 4. ``make test-job`` then runs six of the tests again on a build with ``BMT_ASAP7`` and the register file models, with the suffix ``_macros``.
 
 Expected values come from the interface specification, not from the design: frame placement, frame number, length, status and metadata from the job's descriptor, the frame bytes from the packet, the result bytes from data memory at the push and zlib's CRC-32 (inverted for a bad frame), the completion fields, status bits and phase from the job and the memory's responses. Every completion must name a job that has not completed, every job must complete, and no write may land outside a result buffer's size or the completion ring. A watchdog fails a test that moves no memory transfer and posts no completion for 20,000 cycles. With ``make test-job`` and a fixed 100-cycle memory latency, jobs complete every 3.34 cycles at 128 bytes and every 44.4 cycles at 1,500 bytes in steady state, with the testbench answering for the core at once, so the figures measure the job DMA alone.
 
@@ -280,6 +280,16 @@ Expected values come from the interface specification, not from the design: fram
      - three core resets with jobs in flight, a producer index write in the first cycle after each, the registers after it, and new jobs
    * - ``job_rst_n``
      - three block resets with jobs in flight and the memory reset with them, the rings set up again in the first cycle after each
+   * - ``job_busy``
+     - ``JOB_STATUS.BUSY`` while the program holds three results, and clear once they complete
+   * - ``job_drop_random``
+     - 3,000 jobs of 1 to 1,500 bytes: a quarter dropped with no result, and some second results, results queued after the release of their frame and results under another generation, with random lane masks
+   * - ``job_drop_stress``
+     - 600 jobs with the same mix under the memory stress of ``job_stress``, batches in reverse order
+   * - ``job_drop_all``
+     - 300 jobs, every one dropped, far more than the 64 slots
+   * - ``job_unanswered``
+     - one job neither answered nor released while the 39 behind it complete; it ends with ``NO_RESULT`` at the release of a younger frame, and 40 more jobs follow
 
 The top-level testbench is built a second time for ``bmt_dsp_lookaside`` (``make test-top-lookaside``) in its own object folder, with every checker list of the lookaside build. It runs the tests of the top-level list except those of kind ``pkt``, which drive the stream ports, and the tests of ``dv/tests/lookaside_list.txt``. ``job_regs`` checks the job registers in both builds (``SLVERR`` in the inline build), and ``irq_each_halt`` and ``irq_each_fault`` raise the doorbell, halt and fault causes and then check ``irq`` with each enable alone and with every other enable. The ``breakpoint`` test does the same at its first breakpoint.
 
