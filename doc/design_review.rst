@@ -127,3 +127,8 @@ The architecture was reviewed before design work by reviewers who had no part in
      - low
      - The FIFO is ``bmt_fifo`` in ``rtl/common``, listed in ``rtl/common/common.f``, and every user names it so.
      - No behaviour changes, so no test fails without it: ``make lint`` and ``make elab`` build both tops from the new lists, and ``make test-job``, ``make test-top`` and ``make test-top-lookaside`` run its users.
+   * - CR-4
+     - Found in a review of the RTL: the job DMA's memory side writes again the core-reset rules of the DMA's memory master port (a held request is issued, a burst already issued gets its remaining beats with ``wstrb`` zero, old responses are taken and dropped, nothing new is issued until every earlier request is answered), so a fix to one copy can miss the other.
+     - low
+     - Both masters use ``bmt_axi_drain`` in ``rtl/common``, which holds the address registers, the queue of burst lengths, the write data register and the count of requests not yet answered. Each master keeps its own response routing and, for the DMA, its ID pools.
+     - No behaviour of the rules changes, so no test fails without it: ``make test-dma`` (``dma_core_reset_traffic``, ``dma_rst_n_traffic``), ``make test-job`` (``job_core_reset``, ``job_rst_n``) and ``make test-top`` (``dma_resets``) run the drain. The job DMA's write data now leaves through a register, one cycle later than before.

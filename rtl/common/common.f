@@ -4,3 +4,4 @@ rtl/common/bmt_fifo.sv
 rtl/mem/bmt_ram_sp.sv
 rtl/mem/bmt_ram_1r1w.sv
 rtl/common/bmt_fifo_ram.sv
+rtl/common/bmt_axi_drain.sv

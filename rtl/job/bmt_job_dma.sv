@@ -164,7 +164,13 @@ module bmt_job_dma
   logic                       guard_unit_wready;
   logic                       guard_unit_rvalid;
   logic                       guard_unit_bvalid;
-  logic                       guard_all_drain;
+  logic                       drain_live;
+  logic                       drain_flush;
+  logic                       drain_active;
+  logic                       drain_open;
+  logic                       drain_ar_load;
+  logic                       drain_aw_load;
+  logic                       drain_w_load;
 
   bmt_job_regs u_regs (
     .clk                   (clk),
@@ -387,50 +393,64 @@ module bmt_job_dma
     .result_all_busy         (result_all_busy)
   );
 
-  bmt_job_guard u_guard (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .core_rst_n         (core_rst_n),
-    .unit_guard_arvalid (unit_guard_arvalid),
-    .guard_unit_arready (guard_unit_arready),
-    .unit_guard_arid    (unit_guard_arid),
-    .unit_guard_araddr  (unit_guard_araddr),
-    .unit_guard_arlen   (unit_guard_arlen),
-    .unit_guard_awvalid (unit_guard_awvalid),
-    .guard_unit_awready (guard_unit_awready),
-    .unit_guard_awid    (unit_guard_awid),
-    .unit_guard_awaddr  (unit_guard_awaddr),
-    .unit_guard_awlen   (unit_guard_awlen),
-    .unit_guard_wdata   (unit_guard_wdata),
-    .unit_guard_wstrb   (unit_guard_wstrb),
-    .unit_guard_wlast   (unit_guard_wlast),
-    .unit_guard_wvalid  (unit_guard_wvalid),
-    .guard_unit_wready  (guard_unit_wready),
-    .guard_unit_rvalid  (guard_unit_rvalid),
-    .guard_unit_bvalid  (guard_unit_bvalid),
-    .job_mem_arvalid    (job_mem_arvalid),
-    .mem_job_arready    (mem_job_arready),
-    .job_mem_arid       (job_mem_arid),
-    .job_mem_araddr     (job_mem_araddr),
-    .job_mem_arlen      (job_mem_arlen),
-    .mem_job_rvalid     (mem_job_rvalid),
-    .job_mem_rready     (job_mem_rready),
-    .mem_job_rlast      (mem_job_rlast),
-    .job_mem_awvalid    (job_mem_awvalid),
-    .mem_job_awready    (mem_job_awready),
-    .job_mem_awid       (job_mem_awid),
-    .job_mem_awaddr     (job_mem_awaddr),
-    .job_mem_awlen      (job_mem_awlen),
-    .job_mem_wdata      (job_mem_wdata),
-    .job_mem_wstrb      (job_mem_wstrb),
-    .job_mem_wlast      (job_mem_wlast),
-    .job_mem_wvalid     (job_mem_wvalid),
-    .mem_job_wready     (mem_job_wready),
-    .mem_job_bvalid     (mem_job_bvalid),
-    .job_mem_bready     (job_mem_bready),
-    .guard_all_drain    (guard_all_drain)
+  // Hold, drain and answer requests through a core reset as every master of the memory does.
+  // Write data passes straight through, as the result writer sends it from its buffers.
+  bmt_axi_drain #(
+    .WLEN_DEPTH (32),
+    .OUT_W      (7),
+    .W_FLOP     (1'b0)
+  ) u_drain (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .core_live         (core_rst_n),
+    .core_axi_ar_valid (unit_guard_arvalid),
+    .axi_core_ar_ready (guard_unit_arready),
+    .core_axi_ar_id    (unit_guard_arid),
+    .core_axi_ar_addr  (unit_guard_araddr),
+    .core_axi_ar_len   (unit_guard_arlen),
+    .core_axi_aw_valid (unit_guard_awvalid),
+    .axi_core_aw_ready (guard_unit_awready),
+    .core_axi_aw_id    (unit_guard_awid),
+    .core_axi_aw_addr  (unit_guard_awaddr),
+    .core_axi_aw_len   (unit_guard_awlen),
+    .core_axi_w_valid  (unit_guard_wvalid),
+    .axi_core_w_ready  (guard_unit_wready),
+    .core_axi_w_data   (unit_guard_wdata),
+    .core_axi_w_strb   (unit_guard_wstrb),
+    .mem_axi_r_done    (mem_job_rvalid && mem_job_rlast),
+    .mem_axi_b_done    (mem_job_bvalid),
+    .mem_arvalid       (job_mem_arvalid),
+    .mem_arready       (mem_job_arready),
+    .mem_arid          (job_mem_arid),
+    .mem_araddr        (job_mem_araddr),
+    .mem_arlen         (job_mem_arlen),
+    .mem_awvalid       (job_mem_awvalid),
+    .mem_awready       (mem_job_awready),
+    .mem_awid          (job_mem_awid),
+    .mem_awaddr        (job_mem_awaddr),
+    .mem_awlen         (job_mem_awlen),
+    .mem_wvalid        (job_mem_wvalid),
+    .mem_wready        (mem_job_wready),
+    .mem_wdata         (job_mem_wdata),
+    .mem_wstrb         (job_mem_wstrb),
+    .mem_wlast         (job_mem_wlast),
+    .axi_all_live      (drain_live),
+    .axi_all_drain_q   (drain_flush),
+    .axi_all_drain     (drain_active),
+    .axi_all_open      (drain_open),
+    .axi_all_ar_load   (drain_ar_load),
+    .axi_all_aw_load   (drain_aw_load),
+    .axi_all_w_load    (drain_w_load)
   );
 
-  assign job_unused = guard_all_drain;
+  // Take every response, and drop those that answer requests from before a core reset.
+  // The arbiter keeps the memory's ready low in reset.
+  assign job_mem_rready = 1'b1;
+  assign job_mem_bready = 1'b1;
+  assign guard_unit_rvalid = mem_job_rvalid && drain_open;
+  assign guard_unit_bvalid = mem_job_bvalid && drain_open;
+
+  assign job_unused = ^{unit_guard_wlast, drain_live, drain_flush, drain_active, drain_ar_load,
+                        drain_aw_load, drain_w_load};
 
 endmodule

@@ -1,0 +1,235 @@
+// Memory master requests kept through a core reset
+
+module bmt_axi_drain
+  import bmt_pkg::*;
+#(
+  parameter int unsigned WLEN_DEPTH = 32,
+  parameter int unsigned OUT_W      = 7,
+  parameter bit          W_FLOP     = 1'b1
+) (
+  input  logic                    clk,
+  input  logic                    rst_n,
+  input  logic                    core_live,
+
+  // Requests of the core side
+  input  logic                    core_axi_ar_valid,
+  output logic                    axi_core_ar_ready,
+  input  logic [MEM_ID_W-1:0]     core_axi_ar_id,
+  input  logic [MEM_ADDR_W-1:0]   core_axi_ar_addr,
+  input  logic [7:0]              core_axi_ar_len,
+  input  logic                    core_axi_aw_valid,
+  output logic                    axi_core_aw_ready,
+  input  logic [MEM_ID_W-1:0]     core_axi_aw_id,
+  input  logic [MEM_ADDR_W-1:0]   core_axi_aw_addr,
+  input  logic [7:0]              core_axi_aw_len,
+  input  logic                    core_axi_w_valid,
+  output logic                    axi_core_w_ready,
+  input  logic [MEM_DATA_W-1:0]   core_axi_w_data,
+  input  logic [MEM_DATA_W/8-1:0] core_axi_w_strb,
+
+  // Last read beats and write responses taken from the memory
+  input  logic                    mem_axi_r_done,
+  input  logic                    mem_axi_b_done,
+
+  // Memory master requests and write data
+  output logic                    mem_arvalid,
+  input  logic                    mem_arready,
+  output logic [MEM_ID_W-1:0]     mem_arid,
+  output logic [MEM_ADDR_W-1:0]   mem_araddr,
+  output logic [7:0]              mem_arlen,
+  output logic                    mem_awvalid,
+  input  logic                    mem_awready,
+  output logic [MEM_ID_W-1:0]     mem_awid,
+  output logic [MEM_ADDR_W-1:0]   mem_awaddr,
+  output logic [7:0]              mem_awlen,
+  output logic                    mem_wvalid,
+  input  logic                    mem_wready,
+  output logic [MEM_DATA_W-1:0]   mem_wdata,
+  output logic [MEM_DATA_W/8-1:0] mem_wstrb,
+  output logic                    mem_wlast,
+
+  // Port state
+  output logic                    axi_all_live,
+  output logic                    axi_all_drain_q,
+  output logic                    axi_all_drain,
+  output logic                    axi_all_open,
+  output logic                    axi_all_ar_load,
+  output logic                    axi_all_aw_load,
+  output logic                    axi_all_w_load
+);
+
+  logic             live_q;
+  logic             drain_q;
+  logic             drain;
+  logic             drained;
+  logic [OUT_W-1:0] reads_q;
+  logic [OUT_W-1:0] writes_q;
+
+  // Address registers
+  logic             arvalid_q;
+  logic             awvalid_q;
+  logic             ar_load;
+  logic             aw_load;
+
+  // Write data
+  logic             wlen_ready;
+  logic             wlen_valid;
+  logic [7:0]       wlen_head;
+  logic             wbeat_last;
+  logic [7:0]       wbeat_q;
+  logic             w_busy;
+  logic             w_load;
+
+  // Take no transfer in the cycle after reset, and gate with the raw reset before any edge
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // Drain what was issued before a core reset, and issue nothing new meanwhile
+  assign drained = (reads_q == '0) && (writes_q == '0) && !wlen_valid && !w_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q <= 1'b0;
+    end else if (!core_live || drained) begin
+      drain_q <= !core_live;
+    end
+  end
+
+  assign drain = drain_q || !core_live;
+  assign axi_all_live = live_q && rst_n;
+  assign axi_all_drain_q = drain_q;
+  assign axi_all_drain = drain;
+  assign axi_all_open = live_q && rst_n && !drain;
+
+  // Count requests from their address register until their answers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_q <= '0;
+      writes_q <= '0;
+    end else begin
+      reads_q <= reads_q + OUT_W'(ar_load) - OUT_W'(mem_axi_r_done);
+      writes_q <= writes_q + OUT_W'(aw_load) - OUT_W'(mem_axi_b_done);
+    end
+  end
+
+  // Read address register, held until the memory takes it
+  assign axi_core_ar_ready = axi_all_open && (!arvalid_q || mem_arready);
+  assign ar_load = core_axi_ar_valid && axi_core_ar_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arvalid_q <= 1'b0;
+      mem_arid <= '0;
+      mem_araddr <= '0;
+      mem_arlen <= '0;
+    end else begin
+      if (ar_load || mem_arready) begin
+        arvalid_q <= ar_load;
+      end
+      if (ar_load) begin
+        mem_arid <= core_axi_ar_id;
+        mem_araddr <= core_axi_ar_addr;
+        mem_arlen <= core_axi_ar_len;
+      end
+    end
+  end
+
+  // Write address register; each burst's length waits for its data
+  assign axi_core_aw_ready = axi_all_open && (!awvalid_q || mem_awready) && wlen_ready;
+  assign aw_load = core_axi_aw_valid && axi_core_aw_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awvalid_q <= 1'b0;
+      mem_awid <= '0;
+      mem_awaddr <= '0;
+      mem_awlen <= '0;
+    end else begin
+      if (aw_load || mem_awready) begin
+        awvalid_q <= aw_load;
+      end
+      if (aw_load) begin
+        mem_awid <= core_axi_aw_id;
+        mem_awaddr <= core_axi_aw_addr;
+        mem_awlen <= core_axi_aw_len;
+      end
+    end
+  end
+
+  bmt_fifo #(
+    .WIDTH (8),
+    .DEPTH (WLEN_DEPTH)
+  ) u_wlen_fifo (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (1'b0),
+    .in_valid  (aw_load),
+    .in_ready  (wlen_ready),
+    .in_data   (core_axi_aw_len),
+    .out_valid (wlen_valid),
+    .out_ready (w_load && wbeat_last),
+    .out_data  (wlen_head)
+  );
+
+  // Send the core's beats, or beats with no strobe for every beat owed while draining
+  assign wbeat_last = wbeat_q == wlen_head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wbeat_q <= '0;
+    end else if (w_load) begin
+      wbeat_q <= wbeat_last ? '0 : wbeat_q + 1'b1;
+    end
+  end
+
+  if (W_FLOP) begin : g_w_flop
+    logic wvalid_q;
+    logic w_free;
+
+    assign w_free = !wvalid_q || mem_wready;
+    assign axi_core_w_ready = axi_all_open && wlen_valid && w_free;
+    assign w_load = live_q && rst_n && wlen_valid && w_free && (drain || core_axi_w_valid);
+    assign w_busy = wvalid_q;
+    assign mem_wvalid = wvalid_q && rst_n;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wvalid_q <= 1'b0;
+        mem_wdata <= '0;
+        mem_wstrb <= '0;
+        mem_wlast <= 1'b0;
+      end else begin
+        if (w_load) begin
+          mem_wdata <= drain ? '0 : core_axi_w_data;
+          mem_wstrb <= drain ? '0 : core_axi_w_strb;
+          mem_wlast <= wbeat_last;
+        end
+        if (w_load || mem_wready) begin
+          wvalid_q <= w_load;
+        end
+      end
+    end
+  end else begin : g_w_direct
+    // Pass the beat through in the cycle it is offered
+    assign mem_wvalid = live_q && rst_n && wlen_valid && (drain || core_axi_w_valid);
+    assign axi_core_w_ready = axi_all_open && wlen_valid && mem_wready;
+    assign w_load = mem_wvalid && mem_wready;
+    assign w_busy = 1'b0;
+    assign mem_wdata = drain ? '0 : core_axi_w_data;
+    assign mem_wstrb = drain ? '0 : core_axi_w_strb;
+    assign mem_wlast = wbeat_last;
+  end
+
+  // Drive the addresses from flops
+  assign mem_arvalid = arvalid_q && rst_n;
+  assign mem_awvalid = awvalid_q && rst_n;
+  assign axi_all_ar_load = ar_load;
+  assign axi_all_aw_load = aw_load;
+  assign axi_all_w_load = w_load;
+
+endmodule
