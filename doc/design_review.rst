@@ -132,3 +132,23 @@ The architecture was reviewed before design work by reviewers who had no part in
      - low
      - The packet port drives ``wr_ptr`` equal to ``free_end`` while it holds off the next frame, and the separate port is removed.
      - ``make test-pkt`` (``pkt_room_ring``, ``pkt_room_queue``: the ring state shows no unwritten byte while ingress waits for room or for the rx queue; every cycle's write pointer is checked)
+   * - CR-5
+     - Found in a review of the RTL: a job that the program drops without a result keeps its slot until a core reset, so after 64 such jobs the job DMA launches no more and hangs.
+     - high
+     - A job also ends when its frame is released with no result queued up to the releasing descriptor, with ``NO_RESULT`` in its completion. Result tags carry a 2-bit slot generation. The job DMA keeps its jobs in frame order, takes each ring release of its port with the count of egress frames queued through the releasing descriptor, and applies the release once those frames have passed its result input, holding younger first beats until then. Second results, late results and tags of free slots or other generations are strays.
+     - ``make test-job`` (``job_drop_random``: 3,000 jobs, a quarter dropped, with second results, late results and other generations, each completion checked against the outcome the testbench enters in descriptor order; ``job_drop_stress``; ``job_drop_all``: 300 jobs, all dropped; ``job_unanswered``: a job neither answered nor released ends at the next younger release). On the RTL before the fix ``job_drop_all`` stops at its cycle limit and ``job_unanswered`` gets no completion for the unanswered job.
+   * - CR-6
+     - Found in a review of the RTL: the job DMA's packet buffer (64 x 513 bits), result write data (32 x 576), descriptor buffer (32 x 221) and queue of result bursts awaiting their responses (32 x 168) are flop arrays of more than 4,096 bits, which the layout flow refuses and which cost area.
+     - medium
+     - The four buffers are FIFOs in ``bmt_ram_1r1w``, which maps to the ASAP7 register files with ``BMT_ASAP7`` defined and to flops otherwise. The FIFO reads its head ahead and passes an entry for an empty FIFO straight to the head, so latency and rate are those of the flop FIFO.
+     - ``make test-job``: all tests on the flop build, and ``job_basic``, ``job_stress``, ``job_rate_128``, ``job_rate_1500``, ``job_core_reset`` and ``job_drop_random`` on a build with the register file models (suffix ``_macros``), with the job rates not below those of the flop FIFOs
+   * - CR-7
+     - Found in a review of the RTL: the flop FIFO that the host port, the job DMA and the memory master arbiter share lives in the host folder under a host name, so a unit that uses it depends on the host's file list.
+     - low
+     - The FIFO is ``bmt_fifo`` in ``rtl/common``, listed in ``rtl/common/common.f``, and every user names it so.
+     - No behaviour changes, so no test fails without it: ``make lint`` and ``make elab`` build both tops from the new lists, and ``make test-job``, ``make test-top`` and ``make test-top-lookaside`` run its users.
+   * - CR-8
+     - Found in a review of the RTL: the job DMA's memory side writes again the core-reset rules of the DMA's memory master port (a held request is issued, a burst already issued gets its remaining beats with ``wstrb`` zero, old responses are taken and dropped, nothing new is issued until every earlier request is answered), so a fix to one copy can miss the other.
+     - low
+     - Both masters use ``bmt_axi_drain`` in ``rtl/common``, which holds the address registers, the queue of burst lengths, the write data register and the count of requests not yet answered. Each master keeps its own response routing and, for the DMA, its ID pools.
+     - No behaviour of the rules changes, so no test fails without it: ``make test-dma`` (``dma_core_reset_traffic``, ``dma_rst_n_traffic``), ``make test-job`` (``job_core_reset``, ``job_rst_n``) and ``make test-top`` (``dma_resets``) run the drain.

@@ -649,7 +649,7 @@ Other bits and bytes 32 to 63 are ignored. A descriptor is *malformed* when its 
 Jobs as frames
 ~~~~~~~~~~~~~~
 
-The job DMA holds up to 64 jobs in flight, each in a slot numbered 0 to 63. A job takes a free slot when the reads of its packet are issued and frees it when it ends, which is when its completion entry is due. Each slot also counts the jobs that have taken it, modulo 4, as its generation. The slot and the generation together form the job's tag. Jobs become frames in job ring order, and the frame numbers, placement and queues are those of the packet port.
+The job DMA holds up to 64 jobs in flight, each in a slot numbered 0 to 63. A job takes a free slot when the reads of its packet are issued and frees it when it ends, which is when its completion entry is due. Each slot also counts the jobs that have taken it, modulo 4, as its generation, so the first job in a slot after a reset has generation 1. The slot and the generation together form the job's tag. Jobs become frames in job ring order, and the frame numbers, placement and queues are those of the packet port.
 
 .. list-table::
    :header-rows: 1
@@ -684,7 +684,7 @@ A job whose frame is released without a result ends with ``NO_RESULT``. A result
    * - Result frame for a job that is in flight and has no result yet
      - written to the job's result buffer; the job ends when every write is answered
    * - Release of a job's frame, no result queued up to the releasing descriptor
-     - the job ends with ``NO_RESULT``, zero metadata and zero bytes written; its slot is freed
+     - the job ends with ``NO_RESULT``, zero metadata and zero bytes written; its slot is freed, and ``READ_ERROR`` is also set when a read of its packet got an error response
    * - Second result frame for one job
      - dropped, ``JOB_STATUS.STRAY`` set; the first result stands
    * - Result frame queued after the descriptor that released the job's frame
@@ -815,4 +815,4 @@ The core reset drops every job in flight without a completion entry, clears ``JO
 Checker
 ~~~~~~~
 
-``bmt_job_chk`` is bound into ``bmt_job_dma`` and ``bmt_arb_chk`` into the arbiter ``bmt_mem_arb``. Both are listed in ``rtl/check/job_chk.f``, which belongs to the lookaside build only. They check that memory requests, write data and stream beats are held until taken, that every burst of the job DMA keeps the burst rules and its own IDs, that the job DMA never holds ``rready`` or ``bready`` low, that no buffer overflows, that slots are taken only when free, that the ring indices move forward by one at a time and stay within their rings, that at most 32 reads are outstanding, that the job DMA takes no new request while responses from before a core reset are due, and that the master is quiet in reset.
+``bmt_job_chk`` is bound into ``bmt_job_dma`` and ``bmt_arb_chk`` into the arbiter ``bmt_mem_arb``. Both are listed in ``rtl/check/job_chk.f``, which belongs to the lookaside build only. They check that memory requests, write data and stream beats are held until taken, that every burst of the job DMA keeps the burst rules and its own IDs, that the job DMA never holds ``rready`` or ``bready`` low, that no buffer overflows, that slots are taken only when free, that the ring indices move forward by one at a time and stay within their rings, that at most 32 reads are outstanding, that the job DMA takes no new request while responses from before a core reset are due, and that the master is quiet in reset. For the ends of jobs, ``bmt_job_chk`` checks that a job ended by a release holds its slot and has no result, that a release and a result never end the same slot in one cycle, that every job without a result still has its frame in the frame-order queue, that the queues of jobs and releases stay within their depths, that a taken release names a queued frame, and that ``STRAY`` is set exactly for a first beat that names no job.

@@ -2,6 +2,7 @@
 
 module bmt_job_dma
   import bmt_pkg::*;
+  import bmt_pkt_pkg::*;
   import bmt_job_pkg::*;
 #(
   parameter int unsigned DMEM_BYTES = 262144
@@ -85,15 +86,36 @@ module bmt_job_dma
   // Slots
   logic                       slots_fetch_free_valid;
   logic [JOB_SLOT_W-1:0]      slots_fetch_free_slot;
+  logic [JOB_GEN_W-1:0]       slots_fetch_free_gen;
   logic                       fetch_slots_alloc;
   job_slot_t                  fetch_slots_entry;
   logic                       feed_slots_err_valid;
   logic [JOB_SLOT_W-1:0]      feed_slots_err_slot;
   logic [JOB_SLOT_W-1:0]      result_slots_slot;
+  logic [JOB_GEN_W-1:0]       result_slots_gen;
   logic                       slots_result_valid;
   job_slot_t                  slots_result_entry;
   logic                       slots_result_err;
+  logic                       result_slots_claim;
   logic                       result_slots_free;
+
+  // Release order
+  logic                       order_fetch_ready;
+  logic [JOB_FID_W-1:0]       order_slots_fid;
+  pkt_release_t               pkt_order_release;
+  logic                       result_order_first;
+  logic                       order_result_hold;
+  logic [JOB_SLOT_W-1:0]      order_slots_slot;
+  logic [JOB_FID_W-1:0]       order_slots_head;
+  logic [JOB_FID_W-1:0]       order_slots_rel_end;
+  logic                       slots_order_match;
+  logic                       slots_order_err;
+  logic [JOB_IDX_W-1:0]       slots_order_index;
+  logic                       order_slots_end;
+  logic                       order_result_cpl_valid;
+  logic                       result_order_cpl_ready;
+  job_cpl_t                   order_result_cpl;
+  logic                       order_all_busy;
 
   // Fetcher, feeder and result writer
   logic                       fetch_feed_valid;
@@ -141,7 +163,13 @@ module bmt_job_dma
   logic                       guard_unit_wready;
   logic                       guard_unit_rvalid;
   logic                       guard_unit_bvalid;
-  logic                       guard_all_drain;
+  logic                       drain_live;
+  logic                       drain_flush;
+  logic                       drain_active;
+  logic                       drain_open;
+  logic                       drain_ar_load;
+  logic                       drain_aw_load;
+  logic                       drain_w_load;
 
   bmt_job_regs u_regs (
     .clk                   (clk),
@@ -167,7 +195,8 @@ module bmt_job_dma
     .job_host_err          (job_host_err)
   );
 
-  assign all_regs_busy = fetch_all_busy || feed_all_busy || slots_all_busy || result_all_busy;
+  assign all_regs_busy = fetch_all_busy || feed_all_busy || slots_all_busy || result_all_busy
+                         || order_all_busy;
 
   bmt_job_fetch u_fetch (
     .clk                     (clk),
@@ -188,6 +217,8 @@ module bmt_job_dma
     .mem_job_rresp           (mem_job_rresp),
     .slots_fetch_free_valid  (slots_fetch_free_valid),
     .slots_fetch_free_slot   (slots_fetch_free_slot),
+    .slots_fetch_free_gen    (slots_fetch_free_gen),
+    .order_fetch_ready       (order_fetch_ready),
     .fetch_slots_alloc       (fetch_slots_alloc),
     .fetch_slots_entry       (fetch_slots_entry),
     .fetch_feed_valid        (fetch_feed_valid),
@@ -205,16 +236,50 @@ module bmt_job_dma
     .core_rst_n             (core_rst_n),
     .slots_fetch_free_valid (slots_fetch_free_valid),
     .slots_fetch_free_slot  (slots_fetch_free_slot),
+    .slots_fetch_free_gen   (slots_fetch_free_gen),
     .fetch_slots_alloc      (fetch_slots_alloc),
     .fetch_slots_entry      (fetch_slots_entry),
+    .order_slots_fid        (order_slots_fid),
     .feed_slots_err_valid   (feed_slots_err_valid),
     .feed_slots_err_slot    (feed_slots_err_slot),
     .result_slots_slot      (result_slots_slot),
+    .result_slots_gen       (result_slots_gen),
     .slots_result_valid     (slots_result_valid),
     .slots_result_entry     (slots_result_entry),
     .slots_result_err       (slots_result_err),
+    .result_slots_claim     (result_slots_claim),
     .result_slots_free      (result_slots_free),
+    .order_slots_slot       (order_slots_slot),
+    .order_slots_head       (order_slots_head),
+    .order_slots_rel_end    (order_slots_rel_end),
+    .slots_order_match      (slots_order_match),
+    .slots_order_err        (slots_order_err),
+    .slots_order_index      (slots_order_index),
+    .order_slots_end        (order_slots_end),
     .slots_all_busy         (slots_all_busy)
+  );
+
+  bmt_job_order u_order (
+    .clk                    (clk),
+    .core_rst_n             (core_rst_n),
+    .order_fetch_ready      (order_fetch_ready),
+    .fetch_order_push       (fetch_slots_alloc),
+    .fetch_order_slot       (slots_fetch_free_slot),
+    .order_slots_fid        (order_slots_fid),
+    .pkt_order_release      (pkt_order_release),
+    .result_order_first     (result_order_first),
+    .order_result_hold      (order_result_hold),
+    .order_slots_slot       (order_slots_slot),
+    .order_slots_head       (order_slots_head),
+    .order_slots_rel_end    (order_slots_rel_end),
+    .slots_order_match      (slots_order_match),
+    .slots_order_err        (slots_order_err),
+    .slots_order_index      (slots_order_index),
+    .order_slots_end        (order_slots_end),
+    .order_result_cpl_valid (order_result_cpl_valid),
+    .result_order_cpl_ready (result_order_cpl_ready),
+    .order_result_cpl       (order_result_cpl),
+    .order_all_busy         (order_all_busy)
   );
 
   bmt_job_feed u_feed (
@@ -276,7 +341,8 @@ module bmt_job_dma
     .pkt_core_ring     (job_core_ring),
     .pkt_core_busy     (job_core_busy),
     .pkt_core_age_valid(job_core_age_valid),
-    .pkt_core_age_seq  (job_core_age_seq)
+    .pkt_core_age_seq  (job_core_age_seq),
+    .pkt_job_release   (pkt_order_release)
   );
 
   bmt_job_result u_result (
@@ -289,10 +355,17 @@ module bmt_job_dma
     .pkt_result_tvalid       (pkt_result_tvalid),
     .result_pkt_tready       (result_pkt_tready),
     .result_slots_slot       (result_slots_slot),
+    .result_slots_gen        (result_slots_gen),
     .slots_result_valid      (slots_result_valid),
     .slots_result_entry      (slots_result_entry),
     .slots_result_err        (slots_result_err),
+    .result_slots_claim      (result_slots_claim),
     .result_slots_free       (result_slots_free),
+    .result_order_first      (result_order_first),
+    .order_result_hold       (order_result_hold),
+    .order_result_cpl_valid  (order_result_cpl_valid),
+    .result_order_cpl_ready  (result_order_cpl_ready),
+    .order_result_cpl        (order_result_cpl),
     .fetch_result_skip_valid (fetch_result_skip_valid),
     .result_fetch_skip_ready (result_fetch_skip_ready),
     .fetch_result_skip       (fetch_result_skip),
@@ -318,50 +391,64 @@ module bmt_job_dma
     .result_all_busy         (result_all_busy)
   );
 
-  bmt_job_guard u_guard (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .core_rst_n         (core_rst_n),
-    .unit_guard_arvalid (unit_guard_arvalid),
-    .guard_unit_arready (guard_unit_arready),
-    .unit_guard_arid    (unit_guard_arid),
-    .unit_guard_araddr  (unit_guard_araddr),
-    .unit_guard_arlen   (unit_guard_arlen),
-    .unit_guard_awvalid (unit_guard_awvalid),
-    .guard_unit_awready (guard_unit_awready),
-    .unit_guard_awid    (unit_guard_awid),
-    .unit_guard_awaddr  (unit_guard_awaddr),
-    .unit_guard_awlen   (unit_guard_awlen),
-    .unit_guard_wdata   (unit_guard_wdata),
-    .unit_guard_wstrb   (unit_guard_wstrb),
-    .unit_guard_wlast   (unit_guard_wlast),
-    .unit_guard_wvalid  (unit_guard_wvalid),
-    .guard_unit_wready  (guard_unit_wready),
-    .guard_unit_rvalid  (guard_unit_rvalid),
-    .guard_unit_bvalid  (guard_unit_bvalid),
-    .job_mem_arvalid    (job_mem_arvalid),
-    .mem_job_arready    (mem_job_arready),
-    .job_mem_arid       (job_mem_arid),
-    .job_mem_araddr     (job_mem_araddr),
-    .job_mem_arlen      (job_mem_arlen),
-    .mem_job_rvalid     (mem_job_rvalid),
-    .job_mem_rready     (job_mem_rready),
-    .mem_job_rlast      (mem_job_rlast),
-    .job_mem_awvalid    (job_mem_awvalid),
-    .mem_job_awready    (mem_job_awready),
-    .job_mem_awid       (job_mem_awid),
-    .job_mem_awaddr     (job_mem_awaddr),
-    .job_mem_awlen      (job_mem_awlen),
-    .job_mem_wdata      (job_mem_wdata),
-    .job_mem_wstrb      (job_mem_wstrb),
-    .job_mem_wlast      (job_mem_wlast),
-    .job_mem_wvalid     (job_mem_wvalid),
-    .mem_job_wready     (mem_job_wready),
-    .mem_job_bvalid     (mem_job_bvalid),
-    .job_mem_bready     (job_mem_bready),
-    .guard_all_drain    (guard_all_drain)
+  // Hold, drain and answer requests through a core reset as every master of the memory does.
+  // Write data passes straight through, as the result writer sends it from its buffers.
+  bmt_axi_drain #(
+    .WLEN_DEPTH (32),
+    .OUT_W      (7),
+    .W_FLOP     (1'b0)
+  ) u_drain (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .core_live         (core_rst_n),
+    .core_axi_ar_valid (unit_guard_arvalid),
+    .axi_core_ar_ready (guard_unit_arready),
+    .core_axi_ar_id    (unit_guard_arid),
+    .core_axi_ar_addr  (unit_guard_araddr),
+    .core_axi_ar_len   (unit_guard_arlen),
+    .core_axi_aw_valid (unit_guard_awvalid),
+    .axi_core_aw_ready (guard_unit_awready),
+    .core_axi_aw_id    (unit_guard_awid),
+    .core_axi_aw_addr  (unit_guard_awaddr),
+    .core_axi_aw_len   (unit_guard_awlen),
+    .core_axi_w_valid  (unit_guard_wvalid),
+    .axi_core_w_ready  (guard_unit_wready),
+    .core_axi_w_data   (unit_guard_wdata),
+    .core_axi_w_strb   (unit_guard_wstrb),
+    .mem_axi_r_done    (mem_job_rvalid && mem_job_rlast),
+    .mem_axi_b_done    (mem_job_bvalid),
+    .mem_arvalid       (job_mem_arvalid),
+    .mem_arready       (mem_job_arready),
+    .mem_arid          (job_mem_arid),
+    .mem_araddr        (job_mem_araddr),
+    .mem_arlen         (job_mem_arlen),
+    .mem_awvalid       (job_mem_awvalid),
+    .mem_awready       (mem_job_awready),
+    .mem_awid          (job_mem_awid),
+    .mem_awaddr        (job_mem_awaddr),
+    .mem_awlen         (job_mem_awlen),
+    .mem_wvalid        (job_mem_wvalid),
+    .mem_wready        (mem_job_wready),
+    .mem_wdata         (job_mem_wdata),
+    .mem_wstrb         (job_mem_wstrb),
+    .mem_wlast         (job_mem_wlast),
+    .axi_all_live      (drain_live),
+    .axi_all_drain_q   (drain_flush),
+    .axi_all_drain     (drain_active),
+    .axi_all_open      (drain_open),
+    .axi_all_ar_load   (drain_ar_load),
+    .axi_all_aw_load   (drain_aw_load),
+    .axi_all_w_load    (drain_w_load)
   );
 
-  assign job_unused = guard_all_drain;
+  // Take every response, and drop those that answer requests from before a core reset.
+  // The arbiter keeps the memory's ready low in reset.
+  assign job_mem_rready = 1'b1;
+  assign job_mem_bready = 1'b1;
+  assign guard_unit_rvalid = mem_job_rvalid && drain_open;
+  assign guard_unit_bvalid = mem_job_bvalid && drain_open;
+
+  assign job_unused = ^{unit_guard_wlast, drain_live, drain_flush, drain_active, drain_ar_load,
+                        drain_aw_load, drain_w_load};
 
 endmodule
