@@ -211,7 +211,9 @@ module bmt_job_result
   assign result_slots_gen = in_user_q[JOB_META_GEN_LSB+:JOB_GEN_W];
   assign cur_valid = first_q ? slots_result_valid : frame_valid_q;
   assign cur_entry = first_q ? slots_result_entry : frame_entry_q;
-  assign cur_meta = first_q ? in_user_q : frame_meta_q;
+  // Read bit 0 of a one-beat frame as zero, because it carries the error flag there
+  assign cur_meta = first_q ? {in_user_q[STREAM_USER_W-1:1], in_user_q[0] && !in_last_q}
+                            : frame_meta_q;
   assign cur_addr = first_q ? slots_result_entry.res_beat : addr_q;
 
   // Cut the beat at the end of the result buffer
