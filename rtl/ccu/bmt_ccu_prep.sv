@@ -40,18 +40,18 @@ module bmt_ccu_prep
   assign kset      = ctx_all_kset[rd_prep_meta_d1.info.ctx];
   assign data_byte = rd_prep_data_d1;
 
-  for (genvar j = 0; j < CCU_BLOCK_BYTES; j++) begin : g_reverse
-    for (genvar b = 0; b < 8; b++) begin : g_bit
-      assign reversed_byte[j][b] = masked_byte[j][7-b];
-    end
-  end
-
+  // Mask every byte before any step reads it, so that the block settles in one pass
   always_comb begin
     for (int unsigned j = 0; j < CCU_BLOCK_BYTES; j++) begin
       // Zero the bytes past the region
       byte_valid[j] = CCU_FILL_W'(j) < rd_prep_meta_d1.fill;
       masked_byte[j] = byte_valid[j] ? data_byte[j] : 8'h00;
+      for (int unsigned b = 0; b < 8; b++) begin
+        reversed_byte[j][b] = masked_byte[j][7-b];
+      end
+    end
 
+    for (int unsigned j = 0; j < CCU_BLOCK_BYTES; j++) begin
       // Reflect the input bits, then add the initial accumulator
       crc_byte[j] = reflect ? reversed_byte[j] : masked_byte[j];
       if (rd_prep_meta_d1.first && (j < INIT_BYTES) && byte_valid[j]) begin
