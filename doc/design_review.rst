@@ -112,3 +112,8 @@ The architecture was reviewed before design work by reviewers who had no part in
      - medium
      - ``dbset`` acts only after every earlier store is performed, and the host port discards its read buffer then.
      - ``make test-top`` (``doorbell``: the read buffer is filled before the stores and read after ``dbset``)
+   * - CR-CCU
+     - The preparation block of the CRC unit reads ``masked_byte`` through the bit-reversal wires before it writes it. A simulator that passes the change on at once does not run the block again, so simulation and synthesis can disagree on the block polynomial.
+     - medium
+     - The block masks and reverses every byte in a first loop, and the reflection, the initial value and the checksum words read them only after that.
+     - ``make test-ccu`` and ``make test-crc``; the synthesis lint of ``bmt_ccu_prep`` gives no warning on the block
