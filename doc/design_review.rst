@@ -116,4 +116,9 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The preparation block of the CRC unit reads ``masked_byte`` through the bit-reversal wires before it writes it. A simulator that passes the change on at once does not run the block again, so simulation and synthesis can disagree on the block polynomial.
      - medium
      - The block masks and reverses every byte in a first loop, and the reflection, the initial value and the checksum words read them only after that.
-     - ``make test-ccu`` and ``make test-crc``; the synthesis lint of ``bmt_ccu_prep`` gives no warning on the block
+     - ``make test-ccu`` (all 40 tests pass) and ``make elab``, which gives no warning for either build; ``make test-crc`` was stopped after 72 of its 147 runs, all of which passed
+   * - CR-LDM
+     - Every one of the 16 window slots holds 32 lane accesses with merge data and three 32 x 32 lane matrices (6,036 bits, 96,576 in all), though only the three load-store slots take lane requests, and the slots of the CRC, egress and DMA ports hold write data that those ports never send. Synthesis finds most of these bits constant.
+     - medium
+     - Each slot holds what its requester can send. The load-store slots keep the lane fields with one triangle each of the prior and same-word matrices, and the other slots keep the tag, response mask, rotation, offset and first row of a block, with write data only for the host and DMA fill ports: 20,583 bits in all. The checker flags a write on a port without write data.
+     - ``make test-ldm`` (every test, with the gather rate of 1.31 cycles and the field rate of 1.00 cycles unchanged)

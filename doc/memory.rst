@@ -62,6 +62,8 @@ Each requester has its own valid/ready port with an ``ldm_req_t`` request and an
 
 Only the load-store port accepts lane requests, because only its slots carry the lane crossbar. A lane request on another port is flagged by the checker and is served as a block request.
 
+Only the load-store, host and DMA fill ports write. The window slots of the CRC, egress and DMA ports keep no write data, so a write on one of these ports is flagged by the checker and is served as a read.
+
 Every accepted request, read or write, gets exactly one response: ``ldm_all_rsp[k].valid`` is set for one cycle with the request's own tag once all its accesses are performed. A write's response carries zero data. The slots of the load-store, CRC and egress ports finish independently, so their responses can return in another order than the requests were accepted. Use the tag to match them, and keep tags of outstanding requests distinct.
 
 Request kinds
@@ -134,9 +136,27 @@ The write is owed from the moment the insert enters the window. An owed write ma
 Arbitration
 -----------
 
-Accepted requests wait in a window of fourteen fixed slots, each owned by one requester. An age matrix orders the slots by the cycle they were accepted in. Requests accepted in the same cycle are ordered by requester index, and the lower index is older. A slot is never moved or compacted.
+Accepted requests wait in a window of sixteen fixed slots, each owned by one requester. An age matrix orders the slots by the cycle they were accepted in. Requests accepted in the same cycle are ordered by requester index, and the lower index is older. A slot is never moved or compacted.
 
 A request is decoded in the cycle it is accepted: its words are rotated into sub-bank order, and for a lane request the sub-bank of every access, the order of accesses within a sub-bank and the groups of accesses that read the same word are computed. The grant loop therefore only has to pick, for every sub-bank, the oldest slot that still needs it. The access that a lane slot would make in each sub-bank, with its row, data and merge bits, is chosen from flops alongside the grant, so the grant selects among slots only.
+
+Each slot holds only what its requester can send. A load-store slot holds a block or a lane request: a word, its byte enables and its merge bits for each of the 32 accesses, the sub-bank of each access in binary and one-hot form, and the field metadata. In lane order its prior matrix is zero on and above the diagonal and its same-word matrix is symmetric, so it keeps one triangle of each (496 bits) and the same-word diagonal as a lane enable. A block slot holds the tag, the response mask, the rotation, the byte offset and the first row of its block. The row of each sub-bank is the first row, or the next row for a sub-bank below the rotation, and is formed from the slot's flops alongside the grant. Only the block slots of the host and DMA fill ports also hold the write data and byte enables of every sub-bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slots
+     - Requesters
+     - Bits per slot
+   * - 0 to 2
+     - load-store
+     - 4,948
+   * - 3 to 11
+     - CRC, egress, DMA
+     - 87
+   * - 12 to 15
+     - host, DMA fill
+     - 1,239
 
 Every cycle, each sub-bank grants one access: the ingress write if ingress takes the sub-bank, otherwise the oldest slot with a pending access to it. Within a lane slot the first pending access of the sub-bank, in lane order, is served. A slot whose insert owes a merge write in a sub-bank keeps it until the write is made. A request leaves the window at the end of the cycle in which its last access is granted, and its slot can accept a new request one cycle later. Only one slot of a requester leaves per cycle, the oldest first, so that two responses of one requester never fall in the same cycle. A slot held back this way leaves in a later cycle with no access pending.
 
@@ -269,6 +289,8 @@ Checkers
      - a lane write request gives no access to a lane that is off
    * - Two-word lane
      - a field lane that reaches the next word gets an access to it
+   * - Read only
+     - the CRC, egress and DMA ports send no write
 
 The starvation bound is three lane slots of at most 32 merges of three cycles, thirteen block slots of at most 17 accesses, and one retire cycle each. In a cycle without ingress the oldest slot is granted at least one access, is waiting for its merge data, or leaves the window. The response bound is the starvation bound and 8 cycles.
 
@@ -320,4 +342,4 @@ Known limits
 
 * Writes of several lanes to one word take one cycle each, because they are not merged before the window. Inserts of several lanes into one word with partly covered bytes take three cycles each.
 * A merge keeps its whole sub-bank for three cycles, also from younger accesses to other words in it, because the grant loop compares no addresses.
-* The return network holds a 32-word buffer per slot and a 32-to-1 word multiplexer per lane of the load-store slots. Its area has not been measured by synthesis. A synthesis of ``bmt_ldm`` alone at the slow corner with 64 KB, run by hand with the settings of the synthesis script and not by a make target, met the 2,500 ps clock on every register-to-register path with 240 ps to spare (the grant loop, from the merge bits to the RAM request flops) and missed it by 68 ps on paths from the request inputs into the slot flops. The constraints give those inputs 750 ps of input delay, while in the core the requests come from flops. In the synthesis of the whole inline build with 256 KB (``make synth-inline``) the worst path into the data memory, which ends in the window's age matrix, has 274 ps to spare.
+* The return network holds a 32-word buffer per slot and a 32-to-1 word multiplexer per lane of the load-store slots. Its area has not been measured by synthesis.

@@ -28,7 +28,7 @@ bind bmt_ldm_window bmt_ldm_window_chk u_window_chk (
   .merge_pend_q       (merge_pend_q),
   .merge_write        (merge_write),
   .lane_held          (lane_held),
-  .slot_entry_q       (slot_entry_q),
+  .lane_hot           (lane_hot),
   .ingress_window_take(ingress_window_take),
   .older_q            (older_q)
 );

@@ -104,6 +104,13 @@ module bmt_ldm_chk
       end
     end
 
+    if (!REQ_WRITES[req]) begin : g_read_only
+      a_read_only :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        all_ldm_req_valid[req] |-> !all_ldm_req[req].write)
+      else $error("requester %0d sent a write, and its window slots keep no write data", req);
+    end
+
     if (REQ_FIRST_SLOT[req] >= LANE_SLOTS) begin : g_block_only
       a_block_only :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -18,7 +18,7 @@ module bmt_ldm_window_chk
   input logic       [ WINDOW_SLOTS-1:0][LANE_ACCESSES-1:0] merge_pend_q,
   input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] merge_write,
   input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_held,
-  input ldm_entry_t [ WINDOW_SLOTS-1:0]                    slot_entry_q,
+  input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0][DMEM_SUBBANKS-1:0] lane_hot,
   input logic       [DMEM_SUBBANKS-1:0]                    ingress_window_take,
   input logic       [ WINDOW_SLOTS-1:0][ WINDOW_SLOTS-1:0] older_q
 );
@@ -40,7 +40,7 @@ module bmt_ldm_window_chk
       end
       for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
         for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
-          sb_lane_grants[slot][sb][access] = lane_grant[slot][access] && slot_entry_q[slot].lane_hot[access][sb];
+          sb_lane_grants[slot][sb][access] = lane_grant[slot][access] && lane_hot[slot][access][sb];
         end
       end
     end
@@ -52,7 +52,7 @@ module bmt_ldm_window_chk
     for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
       for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
         for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
-          sb_merge_owner[sb][slot] |= merge_pend_q[slot][access] && slot_entry_q[slot].lane_hot[access][sb];
+          sb_merge_owner[sb][slot] |= merge_pend_q[slot][access] && lane_hot[slot][access][sb];
         end
       end
     end

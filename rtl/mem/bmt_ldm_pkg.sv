@@ -55,6 +55,70 @@ package bmt_ldm_pkg;
     logic [LANE_ACCESSES-1:0][LANE_ACCESSES-1:0] lane_same;
   } ldm_entry_t;
 
+  // Requesters that send write data. A window slot of any other requester
+  // keeps no write data and serves every request as a read.
+  localparam bit REQ_WRITES[LDM_NUM_REQ] = '{1'b1, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+
+  // Requester that owns a window slot
+  function automatic int unsigned slot_owner(input int unsigned slot);
+    int unsigned owner;
+    owner = 0;
+    for (int unsigned req = 0; req < LDM_NUM_REQ; req++) begin
+      if (slot >= REQ_FIRST_SLOT[req]) begin
+        owner = req;
+      end
+    end
+    return owner;
+  endfunction
+
+  // Position of a lane access in lane order: lane k's first word, then its second
+  function automatic int unsigned lane_order(input int unsigned access);
+    return (access < NUM_LANES) ? 2 * access : 2 * (access - NUM_LANES) + 1;
+  endfunction
+
+  // Bit of an access pair in a triangle indexed by the later access in lane
+  // order. The prior and same-word matrices of a lane request are stored this way,
+  // because the first is zero at and above the diagonal and the second is symmetric.
+  localparam int unsigned LANE_PAIRS = LANE_ACCESSES * (LANE_ACCESSES - 1) / 2;
+
+  function automatic int unsigned pair_bit(input int unsigned access, input int unsigned other);
+    int unsigned later;
+    int unsigned earlier;
+    later = (lane_order(access) > lane_order(other)) ? lane_order(access) : lane_order(other);
+    earlier = (lane_order(access) > lane_order(other)) ? lane_order(other) : lane_order(access);
+    return ((later * (later - 1)) >> 1) + earlier;
+  endfunction
+
+  // Load-store slot, which holds a block or a lane request
+  typedef struct packed {
+    ldm_meta_t                                   meta;
+    ldm_word_t [LANE_ACCESSES-1:0]               words;
+    logic [LANE_ACCESSES-1:0]                    lane_merge;
+    logic [LANE_ACCESSES-1:0][LANE_W-1:0]        merge_bits;
+    logic [LANE_ACCESSES-1:0][SB_W-1:0]          lane_sb;
+    logic [LANE_ACCESSES-1:0][DMEM_SUBBANKS-1:0] lane_hot;
+    logic [LANE_PAIRS-1:0]                       prior_pairs;
+    logic [LANE_ACCESSES-1:0]                    lane_en;
+    logic [LANE_PAIRS-1:0]                       same_pairs;
+  } ldm_lane_slot_t;
+
+  // Block slot of any other requester; the row of every sub-bank follows
+  // from the first row and the rotation
+  typedef struct packed {
+    logic                 write;
+    logic [LDM_TAG_W-1:0] tag;
+    logic [SB_W-1:0]      rotate;
+    logic [1:0]           offset;
+    logic [VBYTES-1:0]    rsp_mask;
+    logic [ROW_MAX_W-1:0] row;
+  } ldm_block_slot_t;
+
+  // Write data of a block slot in one sub-bank
+  typedef struct packed {
+    logic [WORD_BYTES-1:0] be;
+    logic [LANE_W-1:0]     wdata;
+  } ldm_block_data_t;
+
   // Access presented to one sub-bank
   typedef struct packed {
     logic                  en;

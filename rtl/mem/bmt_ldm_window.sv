@@ -33,7 +33,12 @@ module bmt_ldm_window
   output logic [WINDOW_SLOTS-1:0] window_slot_valid_q
 );
 
-  ldm_entry_t  [ WINDOW_SLOTS-1:0]                    slot_entry_q;
+  ldm_lane_slot_t  [   LANE_SLOTS-1:0]                    lane_slot_q;
+  ldm_word_t       [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] slot_words;
+  ldm_meta_t       [ WINDOW_SLOTS-1:0]                    slot_meta;
+  logic            [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0][DMEM_SUBBANKS-1:0] lane_hot;
+  logic            [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0][LANE_ACCESSES-1:0] lane_prior;
+  logic            [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0][LANE_ACCESSES-1:0] lane_same;
   logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] block_pend_q;
   logic        [ WINDOW_SLOTS-1:0][LANE_ACCESSES-1:0] lane_pend_q;
   logic        [ WINDOW_SLOTS-1:0][LANE_ACCESSES-1:0] merge_pend_q;
@@ -93,7 +98,7 @@ module bmt_ldm_window
       lane_owed[slot] = lane_pend_q[slot] | merge_pend_q[slot];
       for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
         for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
-          lane_cand[slot][sb] |= lane_owed[slot][access] & slot_entry_q[slot].lane_hot[access][sb];
+          lane_cand[slot][sb] |= lane_owed[slot][access] & lane_hot[slot][access][sb];
         end
       end
     end
@@ -122,10 +127,10 @@ module bmt_ldm_window
     for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
       for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
         lane_first[slot][access] = lane_owed[slot][access]
-            && !(|(lane_owed[slot] & slot_entry_q[slot].lane_prior[access]));
+            && !(|(lane_owed[slot] & lane_prior[slot][access]));
         lane_grant[slot][access] = lane_first[slot][access]
-            && (|(slot_grant[slot] & slot_entry_q[slot].lane_hot[access]));
-        lane_held[slot][access] = |(merge_held_q & slot_entry_q[slot].lane_hot[access]);
+            && (|(slot_grant[slot] & lane_hot[slot][access]));
+        lane_held[slot][access] = |(merge_held_q & lane_hot[slot][access]);
       end
     end
   end
@@ -137,11 +142,11 @@ module bmt_ldm_window
     merge_read_sb  = '0;
     merge_write_sb = '0;
     for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
-      merge_read[slot] = lane_grant[slot] & lane_pend_q[slot] & slot_entry_q[slot].lane_merge;
+      merge_read[slot] = lane_grant[slot] & lane_pend_q[slot] & lane_slot_q[slot].lane_merge;
       merge_write[slot] = lane_grant[slot] & merge_pend_q[slot] & lane_held[slot];
       for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
-        merge_read_sb |= merge_read[slot][access] ? slot_entry_q[slot].lane_hot[access] : '0;
-        merge_write_sb |= merge_write[slot][access] ? slot_entry_q[slot].lane_hot[access] : '0;
+        merge_read_sb |= merge_read[slot][access] ? lane_hot[slot][access] : '0;
+        merge_write_sb |= merge_write[slot][access] ? lane_hot[slot][access] : '0;
       end
     end
   end
@@ -186,15 +191,15 @@ module bmt_ldm_window
         lane_merge_sb[slot][sb] = 1'b0;
         lane_bits_sb[slot][sb] = '0;
         for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
-          if (lane_first[slot][access] && slot_entry_q[slot].lane_hot[access][sb]) begin
+          if (lane_first[slot][access] && lane_hot[slot][access][sb]) begin
             lane_ready_sb[slot][sb] |= lane_pend_q[slot][access] || merge_held_q[sb];
             lane_merge_sb[slot][sb] |= merge_pend_q[slot][access];
-            lane_word_sb[slot][sb].we |= slot_entry_q[slot].meta.write
-                && !(lane_pend_q[slot][access] && slot_entry_q[slot].lane_merge[access]);
-            lane_word_sb[slot][sb].row |= slot_entry_q[slot].words[access].row;
-            lane_word_sb[slot][sb].be |= slot_entry_q[slot].words[access].be;
-            lane_word_sb[slot][sb].wdata |= slot_entry_q[slot].words[access].wdata;
-            lane_bits_sb[slot][sb] |= slot_entry_q[slot].merge_bits[access];
+            lane_word_sb[slot][sb].we |= lane_slot_q[slot].meta.write
+                && !(lane_pend_q[slot][access] && lane_slot_q[slot].lane_merge[access]);
+            lane_word_sb[slot][sb].row |= lane_slot_q[slot].words[access].row;
+            lane_word_sb[slot][sb].be |= lane_slot_q[slot].words[access].be;
+            lane_word_sb[slot][sb].wdata |= lane_slot_q[slot].words[access].wdata;
+            lane_bits_sb[slot][sb] |= lane_slot_q[slot].merge_bits[access];
           end
         end
       end
@@ -215,10 +220,10 @@ module bmt_ldm_window
         for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
           if (block_grant[slot][sb]) begin
             ram_req[sb].en |= 1'b1;
-            ram_req[sb].we |= slot_entry_q[slot].meta.write;
-            ram_req[sb].row |= slot_entry_q[slot].words[sb].row;
-            ram_req[sb].be |= slot_entry_q[slot].words[sb].be;
-            ram_req[sb].wdata |= slot_entry_q[slot].words[sb].wdata;
+            ram_req[sb].we |= slot_meta[slot].write;
+            ram_req[sb].row |= slot_words[slot][sb].row;
+            ram_req[sb].be |= slot_words[slot][sb].be;
+            ram_req[sb].wdata |= slot_words[slot][sb].wdata;
           end
         end
         for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
@@ -310,15 +315,118 @@ module bmt_ldm_window
     end
   end
 
-  // Capture the entry of an allocated slot
+  // Capture a load-store request with its lane fields; keep only the
+  // non-zero half of the prior matrix and one half of the same-word matrix
   always_ff @(posedge clk) begin
-    for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
-      for (int unsigned req = 0; req < LDM_NUM_REQ; req++) begin
-        if (slot_alloc_from[slot][req]) begin
-          slot_entry_q[slot] <= decode_window_entry[req];
+    for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
+      if (slot_alloc[slot]) begin
+        lane_slot_q[slot].meta <= decode_window_entry[LDM_REQ_LSU].meta;
+        lane_slot_q[slot].words <= decode_window_entry[LDM_REQ_LSU].words;
+        lane_slot_q[slot].lane_merge <= decode_window_entry[LDM_REQ_LSU].lane_merge;
+        lane_slot_q[slot].merge_bits <= decode_window_entry[LDM_REQ_LSU].merge_bits;
+        lane_slot_q[slot].lane_sb <= decode_window_entry[LDM_REQ_LSU].lane_sb;
+        lane_slot_q[slot].lane_hot <= decode_window_entry[LDM_REQ_LSU].lane_hot;
+        for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+          lane_slot_q[slot].lane_en[access] <= decode_window_entry[LDM_REQ_LSU].lane_same[access][access];
+          for (int unsigned other = 0; other < LANE_ACCESSES; other++) begin
+            if (lane_order(other) < lane_order(access)) begin
+              lane_slot_q[slot].prior_pairs[pair_bit(access, other)]
+                  <= decode_window_entry[LDM_REQ_LSU].lane_prior[access][other];
+              lane_slot_q[slot].same_pairs[pair_bit(access, other)]
+                  <= decode_window_entry[LDM_REQ_LSU].lane_same[access][other];
+            end
+          end
         end
       end
     end
+  end
+
+  // Expand the triangles of every lane slot
+  always_comb begin
+    for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
+      lane_hot[slot] = lane_slot_q[slot].lane_hot;
+      for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+        for (int unsigned other = 0; other < LANE_ACCESSES; other++) begin
+          lane_prior[slot][access][other] = (lane_order(other) < lane_order(access))
+              && lane_slot_q[slot].prior_pairs[pair_bit(access, other)];
+          if (other == access) begin
+            lane_same[slot][access][other] = lane_slot_q[slot].lane_en[access];
+          end else begin
+            lane_same[slot][access][other] = lane_slot_q[slot].same_pairs[pair_bit(access, other)];
+          end
+        end
+      end
+    end
+  end
+
+  // Words and metadata of the load-store slots
+  for (genvar slot = 0; slot < LANE_SLOTS; slot++) begin : g_lane_slot
+    assign slot_words[slot] = lane_slot_q[slot].words;
+    assign slot_meta[slot]  = lane_slot_q[slot].meta;
+  end
+
+  // Block slots of the other requesters
+  for (genvar slot = LANE_SLOTS; slot < WINDOW_SLOTS; slot++) begin : g_block_slot
+    localparam int unsigned OWNER = slot_owner(slot);
+
+    ldm_block_slot_t                     block_slot_q;
+    ldm_block_data_t [DMEM_SUBBANKS-1:0] block_data;
+    ldm_word_t       [DMEM_SUBBANKS-1:0] words;
+    ldm_meta_t                           meta;
+
+    // Capture a block request. Sub-bank 31 always holds the first row of the
+    // block, because no rotation carries it into the next row.
+    always_ff @(posedge clk) begin
+      if (slot_alloc[slot]) begin
+        block_slot_q.write <= REQ_WRITES[OWNER] && decode_window_entry[OWNER].meta.write;
+        block_slot_q.tag <= decode_window_entry[OWNER].meta.tag;
+        block_slot_q.rotate <= decode_window_entry[OWNER].meta.rotate;
+        block_slot_q.offset <= decode_window_entry[OWNER].meta.offset;
+        block_slot_q.rsp_mask <= decode_window_entry[OWNER].meta.rsp_mask;
+        block_slot_q.row <= decode_window_entry[OWNER].words[DMEM_SUBBANKS-1].row;
+      end
+    end
+
+    // Keep write data only for a requester that writes
+    if (REQ_WRITES[OWNER]) begin : g_write_data
+      ldm_block_data_t [DMEM_SUBBANKS-1:0] block_data_q;
+
+      always_ff @(posedge clk) begin
+        if (slot_alloc[slot]) begin
+          for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+            block_data_q[sb].be <= decode_window_entry[OWNER].words[sb].be;
+            block_data_q[sb].wdata <= decode_window_entry[OWNER].words[sb].wdata;
+          end
+        end
+      end
+
+      assign block_data = block_data_q;
+    end else begin : g_read_only
+      assign block_data = '0;
+    end
+
+    // Place the row in every sub-bank, one row further below the rotation
+    always_comb begin
+      for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+        words[sb].row = (SB_W'(sb) < block_slot_q.rotate) ? block_slot_q.row + ROW_MAX_W'(1) : block_slot_q.row;
+        words[sb].be = block_data[sb].be;
+        words[sb].wdata = block_data[sb].wdata;
+      end
+    end
+
+    // Rebuild the metadata; a block slot serves every request as a block
+    always_comb begin
+      meta = '0;
+      meta.write = block_slot_q.write;
+      meta.kind = LDM_BLOCK;
+      meta.tag = block_slot_q.tag;
+      meta.rotate = block_slot_q.rotate;
+      meta.offset = block_slot_q.offset;
+      meta.rsp_mask = block_slot_q.rsp_mask;
+    end
+
+    assign slot_words[slot] = words;
+    assign slot_meta[slot]  = meta;
   end
 
   // Order a new slot behind every valid slot; lower slots are older within one cycle
@@ -341,16 +449,16 @@ module bmt_ldm_window
   // Hand grants and completions to the return network
   always_comb begin
     for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
-      window_return_block_cap[slot] = slot_entry_q[slot].meta.write ? '0 : block_grant[slot];
-      window_return_meta[slot] = slot_entry_q[slot].meta;
+      window_return_block_cap[slot] = slot_meta[slot].write ? '0 : block_grant[slot];
+      window_return_meta[slot] = slot_meta[slot];
     end
     window_return_lane_cap = '0;
     for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
-      window_return_lane_sb[slot] = slot_entry_q[slot].lane_sb;
+      window_return_lane_sb[slot] = lane_slot_q[slot].lane_sb;
       for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
         for (int unsigned leader = 0; leader < LANE_ACCESSES; leader++) begin
-          if (lane_grant[slot][leader] && slot_entry_q[slot].lane_same[leader][access]
-              && !slot_entry_q[slot].meta.write) begin
+          if (lane_grant[slot][leader] && lane_same[slot][leader][access]
+              && !lane_slot_q[slot].meta.write) begin
             window_return_lane_cap[slot][access] = 1'b1;
           end
         end

@@ -896,7 +896,7 @@ void test_smoke() {
   const int assertions = bench.assertion_errors();
   std::vector<Request> script;
   Request w;
-  w.requester = kDma;
+  w.requester = kDmaFill;
   w.write = true;
   w.addr = 0x103;
   for (int j = 0; j < kBlockBytes; j++) {
@@ -915,7 +915,7 @@ void test_smoke() {
     g.lane_word[lane] = static_cast<uint16_t>(0x40 + (lane * 5) % 17);
   }
   std::deque<Request> queue[kRequesters];
-  queue[kDma].push_back(w);
+  queue[kDmaFill].push_back(w);
   int phase = 0;
   bench.generate = [&](int k, Request& req) {
     if (queue[k].empty()) {
@@ -1048,7 +1048,7 @@ void test_lane_conflicts() {
   }
   for (int i = 0; i < 200; i++) {
     Request req;
-    req.requester = kDma;
+    req.requester = kDmaFill;
     shapes.block(req, shapes.chance(0.5), static_cast<int>(shapes.uniform(5)));
     expect("random lone block", req, 1);
   }
@@ -1337,12 +1337,12 @@ void test_field_sweep() {
   // Fill the area first so that every unchanged bit is checked against known data
   for (uint32_t a = 0x4000; a < 0x4000 + 64 * 40; a += kBlockBytes) {
     Request fill;
-    fill.requester = kDma;
+    fill.requester = kDmaFill;
     fill.write = true;
     fill.addr = a;
     std::fill(std::begin(fill.strb), std::end(fill.strb), true);
     shapes.fill_data(fill);
-    script.queue[kDma].push_back(fill);
+    script.queue[kDmaFill].push_back(fill);
   }
   script.run(bench);
 
