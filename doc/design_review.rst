@@ -122,3 +122,8 @@ The architecture was reviewed before design work by reviewers who had no part in
      - medium
      - Each slot holds what its requester can send. The load-store slots keep the lane fields with one triangle each of the prior and same-word matrices, and the other slots keep the tag, response mask, rotation, offset and first row of a block, with write data only for the host and DMA fill ports: 20,583 bits in all. The checker flags a write on a port without write data.
      - ``make test-ldm`` (every test, with the gather rate of 1.31 cycles and the field rate of 1.00 cycles unchanged)
+   * - CR-ISSUE
+     - ``bmt_issue`` holds the ID and EX1 stages in 755 lines, past the limit of about 600 lines of logic in one file.
+     - low
+     - The EX1 stage (its record register, the merge of unit faults, commit and every EX1 output) is the module ``bmt_issue_commit`` in its own file.
+     - ``make test-top`` and ``make test-top-lookaside``

@@ -207,10 +207,9 @@ module bmt_issue
   div_entry_t            div_entry_id;
   logic [NUM_LANES-1:0]  div_exec_id;
 
-  fault_t [NUM_SLOTS-1:0] slot_fault_ex1;
   logic                  fault_ex1;
-  logic                  id_fault_ex1;
   logic                  commit_ex1;
+  logic                  ex1_enter_id;
   logic                  kill_ex1;
 
   // ID register
@@ -630,23 +629,54 @@ module bmt_issue
     end
   end
 
-  // EX1 holds a bundle for exactly one cycle; the record follows ID so that only the valid bit
-  // waits for the issue decision
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ex1_valid_q <= 1'b0;
-    end else begin
-      ex1_valid_q <= issue_id || act_id;
-    end
-  end
+  // EX1 stage and commit
+  assign ex1_enter_id = issue_id || act_id;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ex1_q <= '0;
-    end else if (id_valid_q) begin
-      ex1_q <= ex1_d;
-    end
-  end
+  bmt_issue_commit u_commit (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .issue_commit_load_id   (id_valid_q),
+    .issue_commit_valid_id  (ex1_enter_id),
+    .issue_commit_record_id (ex1_d),
+    .commit_issue_valid_ex1 (ex1_valid_q),
+    .commit_issue_record_ex1(ex1_q),
+    .commit_issue_fault_ex1 (fault_ex1),
+    .commit_issue_commit_ex1(commit_ex1),
+    .commit_issue_kill_ex1  (kill_ex1),
+    .lsu_pipe_fault         (lsu_pipe_fault),
+    .dma_pipe_fault         (dma_pipe_fault),
+    .ccu_pipe_fault         (ccu_pipe_fault),
+    .issue_run_fault_ex1    (issue_run_fault_ex1),
+    .issue_run_commit_ex1   (issue_run_commit_ex1),
+    .issue_run_halt_ex1     (issue_run_halt_ex1),
+    .issue_run_step_ex1     (issue_run_step_ex1),
+    .issue_sb_kill_sreg_ex1 (issue_sb_kill_sreg_ex1),
+    .issue_sb_kill_vreg_ex1 (issue_sb_kill_vreg_ex1),
+    .issue_sb_kill_mreg_ex1 (issue_sb_kill_mreg_ex1),
+    .issue_sb_kill_tag_ex1  (issue_sb_kill_tag_ex1),
+    .issue_scalar_wr_ex1    (issue_scalar_wr_ex1),
+    .issue_scalar_commit_ex1(issue_scalar_commit_ex1),
+    .issue_scalar_rd_ex1    (issue_scalar_rd_ex1),
+    .issue_scalar_res_ex1   (issue_scalar_res_ex1),
+    .issue_scalar_fn_ex1    (issue_scalar_fn_ex1),
+    .issue_scalar_opa_ex1   (issue_scalar_opa_ex1),
+    .issue_scalar_opb_ex1   (issue_scalar_opb_ex1),
+    .issue_lane_pend_ex1    (issue_lane_pend_ex1),
+    .issue_lane_commit_ex1  (issue_lane_commit_ex1),
+    .issue_lane_exec_ex1    (issue_lane_exec_ex1),
+    .issue_lane_apply_ex1   (issue_lane_apply_ex1),
+    .issue_lane_op_ex1      (issue_lane_op_ex1),
+    .issue_lane_entry_ex1   (issue_lane_entry_ex1),
+    .issue_lane_fault_ex1   (issue_lane_fault_ex1),
+    .issue_loop_valid_ex1   (issue_loop_valid_ex1),
+    .issue_loop_commit_ex1  (issue_loop_commit_ex1),
+    .issue_loop_after_ex1   (issue_loop_after_ex1),
+    .issue_all_dmwait_wr_ex1(issue_all_dmwait_wr_ex1),
+    .pipe_all_commit        (pipe_all_commit),
+    .pipe_host_db_set       (pipe_host_db_set),
+    .pipe_host_db_clr       (pipe_host_db_clr),
+    .pipe_trace_commit      (pipe_trace_commit)
+  );
 
   assign issue_guard_seq = seq_q;
 
@@ -658,97 +688,12 @@ module bmt_issue
     end
   end
 
-  // Merge unit faults behind the ID faults of their slot
-  always_comb begin
-    slot_fault_ex1 = ex1_q.slot_fault;
-    if (!slot_fault_ex1[1].valid && ex1_q.has_s1 && lsu_pipe_fault.valid) begin
-      slot_fault_ex1[1] = lsu_pipe_fault;
-    end
-    if (!slot_fault_ex1[1].valid && ex1_q.has_dma && dma_pipe_fault.valid) begin
-      slot_fault_ex1[1] = dma_pipe_fault;
-    end
-    if (!slot_fault_ex1[3].valid && ex1_q.has_s3 && ccu_pipe_fault.valid) begin
-      slot_fault_ex1[3] = ccu_pipe_fault;
-    end
-  end
-
-  // Record the lowest faulting slot
-  always_comb begin
-    issue_run_fault_ex1 = '0;
-    issue_run_fault_ex1.pc = ex1_q.pc;
-    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
-      if (slot_fault_ex1[slot].valid) begin
-        issue_run_fault_ex1.cause = slot_fault_ex1[slot].cause;
-        issue_run_fault_ex1.slot = 2'(slot);
-      end
-    end
-    issue_run_fault_ex1.valid = ex1_valid_q && !ex1_q.killed
-        && (slot_fault_ex1[0].valid || slot_fault_ex1[1].valid || slot_fault_ex1[2].valid
-            || slot_fault_ex1[3].valid);
-  end
-
-  assign fault_ex1 = issue_run_fault_ex1.valid;
-  assign id_fault_ex1 = ex1_q.slot_fault[0].valid || ex1_q.slot_fault[1].valid || ex1_q.slot_fault[2].valid
-      || ex1_q.slot_fault[3].valid;
-  assign commit_ex1 = ex1_valid_q && !ex1_q.killed && !fault_ex1;
-  assign kill_ex1 = ex1_valid_q && !commit_ex1;
-  assign pipe_all_commit = commit_ex1;
-
-  assign issue_sb_kill_sreg_ex1 = kill_ex1 ? ex1_q.sb_sreg : '0;
-  assign issue_sb_kill_vreg_ex1 = kill_ex1 ? ex1_q.sb_vreg : '0;
-  assign issue_sb_kill_mreg_ex1 = kill_ex1 ? ex1_q.sb_mreg : '0;
-  assign issue_sb_kill_tag_ex1 = kill_ex1 ? ex1_q.sb_tag : '0;
-
-  // Write the status of dmwait at commit
-  assign issue_all_dmwait_wr_ex1.valid = commit_ex1 && ex1_q.dmwait_wr;
-  assign issue_all_dmwait_wr_ex1.idx = ex1_q.dmwait_rd;
-  assign issue_all_dmwait_wr_ex1.data = XLEN'(ex1_q.dmwait_status);
-
-  // Slot 0 in EX1
-  assign issue_scalar_wr_ex1 = ex1_valid_q && ex1_q.s0_wr;
-  assign issue_scalar_commit_ex1 = commit_ex1;
-  assign issue_scalar_rd_ex1 = ex1_q.s0_rd;
-  assign issue_scalar_res_ex1 = ex1_q.s0_res;
-  assign issue_scalar_fn_ex1 = ex1_q.s0_fn;
-  assign issue_scalar_opa_ex1 = ex1_q.s0_opa;
-  assign issue_scalar_opb_ex1 = ex1_q.s0_opb;
-
-  assign issue_lane_pend_ex1 = ex1_valid_q && ex1_q.exec_wr;
-  assign issue_lane_commit_ex1 = commit_ex1 && ex1_q.exec_wr;
-  assign issue_lane_exec_ex1 = ex1_q.exec_value;
-
-  // Stack update in EX1, free of the late unit faults
-  assign issue_lane_apply_ex1 = ex1_valid_q && !ex1_q.killed && !id_fault_ex1;
-  assign issue_lane_op_ex1 = ex1_q.div_op;
-  assign issue_lane_entry_ex1 = ex1_q.div_entry;
-  assign issue_lane_fault_ex1 = fault_ex1;
-
-  assign issue_loop_valid_ex1 = ex1_valid_q && !ex1_q.killed;
-  assign issue_loop_commit_ex1 = commit_ex1;
-  assign issue_loop_after_ex1 = ex1_q.loop_after;
-
-  // Doorbells at commit
-  assign pipe_host_db_set.valid = commit_ex1 && ex1_q.db_set;
-  assign pipe_host_db_set.bits = ex1_q.s0_opa;
-  assign pipe_host_db_clr.valid = commit_ex1 && ex1_q.db_clr;
-  assign pipe_host_db_clr.bits = ex1_q.s0_opa;
-
-  // Trace and run control
-  assign pipe_trace_commit.valid = commit_ex1 && !ex1_q.reconv;
-  assign pipe_trace_commit.pc = ex1_q.pc;
-  assign pipe_trace_commit.next_pc = ex1_q.next_pc;
-  assign pipe_trace_commit.seq = ex1_q.seq;
-  assign pipe_trace_commit.halt = ex1_q.halt;
-
   assign issue_run_valid_id = id_valid_q && run_issue_running && !lane_issue_reconv_id;
   assign issue_run_pc_id = id_pc_q;
   assign issue_run_issue_id = issue_id;
   assign issue_run_act_id = act_id;
   assign issue_run_halt_id = dec_id.s0_ctl == CTL_HALT;
   assign issue_run_next_pc_id = lane_issue_reconv_id ? act_next_pc_id : next_pc_id;
-  assign issue_run_commit_ex1 = commit_ex1;
-  assign issue_run_halt_ex1 = ex1_q.halt;
-  assign issue_run_step_ex1 = ex1_valid_q && !ex1_q.killed && ex1_q.step;
 
   assign issue_all_busy = id_valid_q || ex1_valid_q;
 

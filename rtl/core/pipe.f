@@ -5,6 +5,7 @@ rtl/core/bmt_scalar.sv
 rtl/core/bmt_lane_ctrl.sv
 rtl/core/bmt_loop_ctrl.sv
 rtl/core/bmt_fetch.sv
+rtl/core/bmt_issue_commit.sv
 rtl/core/bmt_issue.sv
 rtl/core/bmt_pipe_run.sv
 rtl/core/bmt_debug.sv
