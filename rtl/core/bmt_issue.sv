@@ -159,7 +159,6 @@ module bmt_issue
   id_dec_t               dec_raw_id;
   id_dec_t               dec_id;
   logic                  ex1_valid_q;
-  ex1_t                  ex1_q;
   ex1_t                  ex1_d;
   logic [SEQ_W-1:0]      seq_q;
 
@@ -208,9 +207,13 @@ module bmt_issue
   logic [NUM_LANES-1:0]  div_exec_id;
 
   logic                  fault_ex1;
-  logic                  commit_ex1;
   logic                  ex1_enter_id;
+  // The bound checkers read the EX1 record, commit and kill here, while ID reads only a few fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  ex1_t                  ex1_q;
+  logic                  commit_ex1;
   logic                  kill_ex1;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ID register
   assign load_id = fetch_issue_valid_if && issue_fetch_take_id && !issue_fetch_redirect_id;
