@@ -51,7 +51,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Byte-wide columns for 256 KB need 512 macros, and the plan gave no count.
      - high
      - Byte columns kept for single-cycle unaligned stores, and the count stated (128 macros at the 64 KB layout size).
-     - memory guide; layout run not yet made
+     - memory guide; ``make pnr-core-pipe`` placed and routed the 128 instruction memory macros of the layout size with every net routed and no rule violation; ``make pnr-core-ldm``, which lays out the 128 data memory macros, has not finished a run
    * - DR-09
      - The bank arbiter's grant loop is about 23 logic levels, more than 2.5 ns.
      - high
@@ -152,3 +152,18 @@ The architecture was reviewed before design work by reviewers who had no part in
      - low
      - Both masters use ``bmt_axi_drain`` in ``rtl/common``, which holds the address registers, the queue of burst lengths, the write data register and the count of requests not yet answered. Each master keeps its own response routing and, for the DMA, its ID pools.
      - No behaviour of the rules changes, so no test fails without it: ``make test-dma`` (``dma_core_reset_traffic``, ``dma_rst_n_traffic``), ``make test-job`` (``job_core_reset``, ``job_rst_n``) and ``make test-top`` (``dma_resets``) run the drain.
+   * - CR-9
+     - The preparation block of the CRC unit reads ``masked_byte`` through the bit-reversal wires before it writes it. A simulator that passes the change on at once does not run the block again, so simulation and synthesis can disagree on the block polynomial.
+     - medium
+     - The block masks and reverses every byte in a first loop, and the reflection, the initial value and the checksum words read them only after that.
+     - ``make test-ccu`` (all 40 tests pass) and ``make elab``, which gives no warning for either build; ``make test-crc`` was stopped after 72 of its 147 runs, all of which passed
+   * - CR-10
+     - Every one of the 16 window slots holds 32 lane accesses with merge data and three 32 x 32 lane matrices (6,036 bits, 96,576 in all), though only the three load-store slots take lane requests, and the slots of the CRC, egress and DMA ports hold write data that those ports never send. Synthesis finds most of these bits constant.
+     - medium
+     - Each slot holds what its requester can send. The load-store slots keep the lane fields with one triangle each of the prior and same-word matrices, and the other slots keep the tag, response mask, rotation, offset and first row of a block, with write data only for the host and DMA fill ports: 20,583 bits in all. The checker flags a write on a port without write data.
+     - ``make test-ldm`` (every test, with the gather rate of 1.31 cycles and the field rate of 1.00 cycles unchanged)
+   * - CR-11
+     - ``bmt_issue`` holds the ID and EX1 stages in 755 lines, past the limit of about 600 lines of logic in one file.
+     - low
+     - The EX1 stage (its record register, the merge of unit faults, commit and every EX1 output) is the module ``bmt_issue_commit`` in its own file.
+     - ``make test-top`` and ``make test-top-lookaside``
