@@ -5,14 +5,7 @@
 
 lassign $argv top file_list out_dir dmem_bytes
 
-set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-foreach group {SIMPLE AO OA INVBUF} {
-  read_liberty [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]
-}
-read_liberty $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-foreach macro [glob -nocomplain $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram*.lib] {
-  read_liberty $macro
-}
+source tools/read_libs.tcl
 
 set sources {}
 set fh [open $file_list]
@@ -44,7 +37,13 @@ report_checks
 
 # List every failing endpoint, then the worst path into each unit
 report_checks -slack_max 0 -group_path_count 100000 -format end
-foreach unit {u_pipe u_lsu u_valu u_vrf u_ccu u_ldm u_host} {
+foreach unit {u_pipe u_lsu u_valu u_vrf u_ccu u_ldm u_host u_dma u_order u_age_guard} {
   puts "worst path into $unit"
   report_checks -to "u_core.${unit}.*"
+}
+foreach unit {u_pkt u_job u_arb} {
+  if {[llength [get_cells -quiet ${unit}.*]] > 0} {
+    puts "worst path into $unit"
+    report_checks -to "${unit}.*"
+  }
 }

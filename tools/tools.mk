@@ -37,3 +37,4 @@ test-top-poppy:
 	  $(addprefix -f ,$(TB_CHECK_LISTS)) $(TB_SV) $(abspath $(addprefix $(TB_DIR)/,$(TB_CPP))) $(abspath $(MODEL_SRCS))
 	python3 $(TB_DIR)/run_top.py --bin $(POPPY_TB_OBJ)/bmt_tb --list dv/tests/test_list.txt \
 	  --build $(BUILD_DIR)/tb-poppy --jobs $(TB_JOBS) --seed $(TB_SEED)
+
