@@ -9,6 +9,7 @@ JOBS ?= $(shell nproc)
 flat_list = $(shell awk '$$1=="-f"{while((getline l < $$2)>0) print l; next} {print}' $(1))
 
 include tools/tools.mk
+include tools/pnr.mk
 include dv/model/model.mk
 include dv/unit/ldm/ldm.mk
 include dv/unit/ccu/ccu.mk

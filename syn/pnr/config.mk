@@ -1,0 +1,36 @@
+# Layout of one unit on ASAP7 from its synthesized netlist
+
+export PLATFORM    = asap7
+export DESIGN_NAME ?= bmt_rst_sync
+export SDC_FILE    = $(abspath $(dir $(DESIGN_CONFIG))../bmt_dsp.sdc)
+
+# RAM macros behind the wrappers
+MACRO_NAMES = fakeram_512x8 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow corner for setup, fast corner for hold
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION      ?= 45
+export CORE_ASPECT_RATIO     = 1
+export CORE_MARGIN           = 2
+export PLACE_DENSITY_LB_ADDON ?= 0.20
+
+# Pins on every track of two layer pairs, because the units have wide buses
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Repair every failing endpoint, setup and hold
+export TNS_END_PERCENT   = 100
+export HOLD_SLACK_MARGIN = 0
+
+# Per-corner slack, unrouted nets and DRC count for the sign-off check
+export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))signoff.tcl)

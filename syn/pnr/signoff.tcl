@@ -1,0 +1,61 @@
+# Sign-off figures of the finished layout
+
+set signoff_dir $::env(REPORTS_DIR)
+set summary [open $signoff_dir/6_signoff.rpt w]
+
+# Write the worst and every failing endpoint of each corner and check
+foreach corner $::env(CORNERS) {
+  foreach check {max min} {
+    set worst $signoff_dir/6_signoff_${corner}_${check}_worst.rpt
+    set failing $signoff_dir/6_signoff_${corner}_${check}_failing.rpt
+    report_checks -path_delay $check -corner $corner -group_path_count 1 \
+      -format end -digits 2 > $worst
+    report_checks -path_delay $check -corner $corner -slack_max 0 \
+      -group_path_count 1000000 -endpoint_path_count 1 -format end -digits 2 > $failing
+    puts $summary "endpoints $corner $check $worst $failing"
+  }
+}
+
+# Count signal nets with two or more pins and no wire
+set block [ord::get_db_block]
+set unrouted 0
+set signal_nets 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $summary "signal_nets $signal_nets"
+puts $summary "unrouted_nets $unrouted"
+
+# Count cells, macros and area without fill, decap and tap cells
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[string match {TAPCELL*} [$master getName]] || [string match {FILLER*} [$master getName]]
+      || [string match {DECAP*} [$master getName]]} {
+    continue
+  }
+  incr cells
+  if {[$master isBlock]} {
+    incr macros
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+puts $summary "cells $cells"
+puts $summary "macros $macros"
+puts $summary [format "area_um2 %.1f" $area]
+close $summary
+
+# Run the router's rule check on the final layout
+drt::check_drc -output_file $signoff_dir/6_signoff_drc.rpt
