@@ -28,9 +28,12 @@ export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Repair every failing endpoint, setup and hold
-export TNS_END_PERCENT   = 100
-export HOLD_SLACK_MARGIN = 0
+# Repair every failing endpoint with 20 ps to spare, because the repair
+# times the fast corner's hold on estimated wires and misses by a few ps
+# once the routed wires are extracted
+export TNS_END_PERCENT    = 100
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN  = 20
 
 # Per-corner slack, unrouted nets and DRC count for the sign-off check
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))signoff.tcl)

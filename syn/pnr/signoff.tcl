@@ -12,6 +12,8 @@ foreach corner $::env(CORNERS) {
       -format end -digits 2 > $worst
     report_checks -path_delay $check -corner $corner -slack_max 0 \
       -group_path_count 1000000 -endpoint_path_count 1 -format end -digits 2 > $failing
+    report_checks -path_delay $check -corner $corner -format full -digits 2 \
+      > $signoff_dir/6_signoff_${corner}_${check}_path.rpt
     puts $summary "endpoints $corner $check $worst $failing"
   }
 }
