@@ -35,5 +35,8 @@ export TNS_END_PERCENT    = 100
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN  = 20
 
+# Hold repair beyond the buffer limit of the flow's own step
+export POST_CTS_TCL = $(abspath $(dir $(DESIGN_CONFIG))hold.tcl)
+
 # Per-corner slack, unrouted nets and DRC count for the sign-off check
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))signoff.tcl)
