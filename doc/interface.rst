@@ -22,7 +22,7 @@ Parameters
      - 32,768
      - ingress ring at the top of data memory (inline build)
 
-Instruction memory is 4,096 bundles (64 KB) in both sizes.
+Instruction memory is 4,096 bundles (64 KB) in both sizes. The layout size is the one that ``make pnr`` lays out. In the lookaside build the job DMA's packet port takes the top half of data memory as its ring in both sizes, 32,768 bytes at the layout size.
 
 Ports
 -----
