@@ -72,9 +72,12 @@ Configuration
    * - ``IO_PLACER_H``, ``IO_PLACER_V``, ``PLACE_PINS_ARGS``
      - M4 M6, M5 M7, every track
      - the units have more pins than one layer pair holds at their size
-   * - ``TNS_END_PERCENT``, ``HOLD_SLACK_MARGIN``
-     - 100, 0
-     - every failing endpoint is repaired
+   * - ``TNS_END_PERCENT``, ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
+     - 100, 20, 20
+     - every failing endpoint is repaired, with room for the change from estimated to extracted wires
+   * - ``POST_CTS_TCL``
+     - ``syn/pnr/hold.tcl``
+     - hold repair after the clock tree with a buffer limit of 60 % of the cells
    * - ``POST_FINAL_REPORT_TCL``
      - ``syn/pnr/signoff.tcl``
      - the reports of the sign-off check
@@ -82,7 +85,7 @@ Configuration
 Results
 -------
 
-The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished, as ``check.py`` printed it. Minutes are those of synthesis and layout, on two or three cores of a machine that other jobs loaded to about four times its core count. A unit that is not in the table has not finished a run.
+The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished, as ``check.py`` printed it. Minutes are those of synthesis and layout, on two or three cores of a machine that other jobs loaded to about four times its core count. A unit that is not in the table has not finished a run: ``core-ldm``, ``core-vrf``, ``core-lsu``, ``core-ccu``, ``core-dma``, ``inline-pkt`` and ``lookaside-job``.
 
 .. list-table::
    :header-rows: 1
@@ -100,15 +103,15 @@ The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished,
      - Equivalence
      - Result
    * - ``lookaside-arb``
-     - 4,909
+     - 5,356
      - 0
-     - 510
-     - 637.88 / 0.00
-     - 794.19 / 0.00
-     - 40.46 / 0.00
-     - 7.93 / 0.00
+     - 534
+     - 637.75 / 0.00
+     - 794.31 / 0.00
+     - 50.00 / 0.00
+     - 20.38 / 0.00
      - 0
-     - 2
+     - 8
      - proved
      - pass
    * - ``core-age_guard``
@@ -120,19 +123,19 @@ The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished,
      - 78.89 / 0.00
      - 36.92 / 0.00
      - 0
-     - 2
+     - 5
      - proved
      - pass
    * - ``core-order``
-     - 2,303
+     - 2,660
      - 0
-     - 290
-     - 234.94 / 0.00
-     - 997.23 / 0.00
-     - 37.43 / 0.00
-     - 7.03 / 0.00
+     - 316
+     - 174.98 / 0.00
+     - 970.11 / 0.00
+     - 72.47 / 0.00
+     - 19.76 / 0.00
      - 0
-     - 4
+     - 6
      - proved
      - pass
    * - ``core-pipe``
@@ -184,7 +187,7 @@ The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished,
      - proved
      - pass
 
-The runs of ``lookaside-arb``, ``core-age_guard``, ``core-order`` and ``core-valu`` were made with an earlier config that repaired to a margin of 0 ps and had no hold step after the clock tree, and have not been run again with the present one.
+The run of ``core-valu`` was made with an earlier config that repaired to a margin of 0 ps and had no hold step after the clock tree, and has not been run again with the present one. The first run of ``core-pipe`` was made with that config too.
 
 Misses
 ------
