@@ -85,7 +85,7 @@ Configuration
 Results
 -------
 
-The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished, as ``check.py`` printed it. Minutes are those of synthesis and layout, on two or three cores of a machine that other jobs loaded to about four times its core count. A unit that is not in the table has not finished a run: ``core-ldm``, ``core-vrf``, ``core-lsu``, ``core-ccu``, ``core-dma``, ``inline-pkt`` and ``lookaside-job``.
+The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished, as ``check.py`` printed it. Minutes are those of synthesis and layout, on two or three cores of a machine that other jobs loaded to about four times its core count. A unit that is not in the table has not finished a run: ``core-ldm``, ``core-vrf``, ``core-lsu``, ``core-ccu``, ``inline-pkt`` and ``lookaside-job``.
 
 .. list-table::
    :header-rows: 1
@@ -172,6 +172,18 @@ The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished,
      - 19.04 / 0.00
      - 0
      - 13
+     - proved
+     - pass
+   * - ``core-dma``
+     - 175,055
+     - 0
+     - 20,918
+     - 211.78 / 0.00
+     - 774.81 / 0.00
+     - 90.41 / 0.00
+     - 17.18 / 0.00
+     - 0
+     - 50
      - proved
      - pass
    * - ``core-valu``
