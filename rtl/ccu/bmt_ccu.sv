@@ -4,34 +4,34 @@ module bmt_ccu
   import bmt_pkg::*;
   import bmt_ccu_pkg::*;
 #(
-    parameter int unsigned DMEM_BYTES = 262144
+  parameter int unsigned DMEM_BYTES = 262144
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input  ccu_uop_t                   pipe_ccu_uop,
-    input  logic     [       VLEN-1:0] vrf_ccu_vd,
-    input  logic     [       VLEN-1:0] vrf_ccu_va,
-    input  logic                       pipe_all_commit,
-    output logic                       ccu_pipe_ready,
-    output logic     [NUM_CRC_CTX-1:0] ccu_pipe_ctx_inuse,
-    output logic     [NUM_CRC_CTX-1:0] ccu_pipe_ctx_wide,
-    output fault_t                     ccu_pipe_fault,
+  input  ccu_uop_t                   pipe_ccu_uop,
+  input  logic     [       VLEN-1:0] vrf_ccu_vd,
+  input  logic     [       VLEN-1:0] vrf_ccu_va,
+  input  logic                       pipe_all_commit,
+  output logic                       ccu_pipe_ready,
+  output logic     [NUM_CRC_CTX-1:0] ccu_pipe_ctx_inuse,
+  output logic     [NUM_CRC_CTX-1:0] ccu_pipe_ctx_wide,
+  output fault_t                     ccu_pipe_fault,
 
-    output sreg_wr_t [1:0] ccu_pipe_sreg_wr,
-    output vreg_wr_t       ccu_vrf_wr,
+  output sreg_wr_t [1:0] ccu_pipe_sreg_wr,
+  output vreg_wr_t       ccu_vrf_wr,
 
-    output logic     ccu_ldm_req_valid,
-    input  logic     ldm_ccu_req_ready,
-    output ldm_req_t ccu_ldm_req,
-    input  ldm_rsp_t ldm_ccu_rsp,
+  output logic     ccu_ldm_req_valid,
+  input  logic     ldm_ccu_req_ready,
+  output ldm_req_t ccu_ldm_req,
+  input  ldm_rsp_t ldm_ccu_rsp,
 
-    input  logic                      lsu_ccu_pending_valid,
-    input  logic          [SEQ_W-1:0] lsu_ccu_pending_seq,
-    output engine_range_t [      3:0] ccu_lsu_unread,
-    input  ring_state_t               periph_ccu_ring,
+  input  logic                      lsu_ccu_pending_valid,
+  input  logic          [SEQ_W-1:0] lsu_ccu_pending_seq,
+  output engine_range_t [      3:0] ccu_lsu_unread,
+  input  ring_state_t               periph_ccu_ring,
 
-    output logic ccu_busy
+  output logic ccu_busy
 );
 
   localparam int unsigned SUM_W = XLEN + 1;
@@ -152,69 +152,69 @@ module bmt_ccu
                           < (CCU_CMDQ_IDX_W + 1)'(CCU_CMDQ_DEPTH);
 
   bmt_ccu_cmdq u_cmdq (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ex1_cmdq_push       (push_ex1),
-      .ex1_cmdq_cmd        (cmd_entry_ex1),
-      .ex1_cmdq_end        (end_ex1[DMEM_ADDR_W:0]),
-      .rd_cmdq_advance     (rd_cmdq_advance),
-      .rd_cmdq_advance_idx (rd_cmdq_advance_idx),
-      .rd_cmdq_release     (rd_cmdq_release),
-      .rd_cmdq_release_idx (rd_cmdq_release_idx),
-      .rd_cmdq_null_release(rd_cmdq_null_release),
-      .rd_cmdq_null_idx    (rd_cmdq_null_idx),
-      .cmdq_rd_entry       (cmdq_rd_entry),
-      .cmdq_rd_wr_ptr      (cmdq_rd_wr_ptr),
-      .cmdq_all_count      (cmdq_all_count),
-      .cmdq_all_valid      (cmdq_all_valid),
-      .cmdq_lsu_unread     (ccu_lsu_unread)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ex1_cmdq_push       (push_ex1),
+    .ex1_cmdq_cmd        (cmd_entry_ex1),
+    .ex1_cmdq_end        (end_ex1[DMEM_ADDR_W:0]),
+    .rd_cmdq_advance     (rd_cmdq_advance),
+    .rd_cmdq_advance_idx (rd_cmdq_advance_idx),
+    .rd_cmdq_release     (rd_cmdq_release),
+    .rd_cmdq_release_idx (rd_cmdq_release_idx),
+    .rd_cmdq_null_release(rd_cmdq_null_release),
+    .rd_cmdq_null_idx    (rd_cmdq_null_idx),
+    .cmdq_rd_entry       (cmdq_rd_entry),
+    .cmdq_rd_wr_ptr      (cmdq_rd_wr_ptr),
+    .cmdq_all_count      (cmdq_all_count),
+    .cmdq_all_valid      (cmdq_all_valid),
+    .cmdq_lsu_unread     (ccu_lsu_unread)
   );
 
   bmt_ccu_reader #(
-      .DMEM_BYTES(DMEM_BYTES)
+    .DMEM_BYTES(DMEM_BYTES)
   ) u_reader (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .cmdq_rd_entry        (cmdq_rd_entry),
-      .cmdq_rd_wr_ptr       (cmdq_rd_wr_ptr),
-      .rd_cmdq_advance      (rd_cmdq_advance),
-      .rd_cmdq_advance_idx  (rd_cmdq_advance_idx),
-      .rd_cmdq_release      (rd_cmdq_release),
-      .rd_cmdq_release_idx  (rd_cmdq_release_idx),
-      .rd_cmdq_null_release (rd_cmdq_null_release),
-      .rd_cmdq_null_idx     (rd_cmdq_null_idx),
-      .ccu_ldm_req_valid    (ccu_ldm_req_valid),
-      .ldm_ccu_req_ready    (ldm_ccu_req_ready),
-      .ccu_ldm_req          (ccu_ldm_req),
-      .ldm_ccu_rsp          (ldm_ccu_rsp),
-      .lsu_ccu_pending_valid(lsu_ccu_pending_valid),
-      .lsu_ccu_pending_seq  (lsu_ccu_pending_seq),
-      .periph_ccu_ring      (periph_ccu_ring),
-      .rd_prep_valid_d1     (rd_prep_valid_d1),
-      .rd_prep_data_d1      (rd_prep_data_d1),
-      .rd_prep_meta_d1      (rd_prep_meta_d1),
-      .rd_all_busy          (rd_all_busy)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .cmdq_rd_entry        (cmdq_rd_entry),
+    .cmdq_rd_wr_ptr       (cmdq_rd_wr_ptr),
+    .rd_cmdq_advance      (rd_cmdq_advance),
+    .rd_cmdq_advance_idx  (rd_cmdq_advance_idx),
+    .rd_cmdq_release      (rd_cmdq_release),
+    .rd_cmdq_release_idx  (rd_cmdq_release_idx),
+    .rd_cmdq_null_release (rd_cmdq_null_release),
+    .rd_cmdq_null_idx     (rd_cmdq_null_idx),
+    .ccu_ldm_req_valid    (ccu_ldm_req_valid),
+    .ldm_ccu_req_ready    (ldm_ccu_req_ready),
+    .ccu_ldm_req          (ccu_ldm_req),
+    .ldm_ccu_rsp          (ldm_ccu_rsp),
+    .lsu_ccu_pending_valid(lsu_ccu_pending_valid),
+    .lsu_ccu_pending_seq  (lsu_ccu_pending_seq),
+    .periph_ccu_ring      (periph_ccu_ring),
+    .rd_prep_valid_d1     (rd_prep_valid_d1),
+    .rd_prep_data_d1      (rd_prep_data_d1),
+    .rd_prep_meta_d1      (rd_prep_meta_d1),
+    .rd_all_busy          (rd_all_busy)
   );
 
   // Contexts
   assign ctx_wr_ex1 = uop_ex1.valid && (uop_ex1.op == OP3_CCTX) && pipe_all_commit;
 
   bmt_ccu_ctx u_ctx (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .ex1_ctx_wr_valid (ctx_wr_ex1),
-      .ex1_ctx_wr_idx   (uop_ex1.ctx),
-      .ex1_ctx_wr_field (uop_ex1.field[CCU_FIELD_W-1:0]),
-      .ex1_ctx_wr_data  ({uop_ex1.opnd_b, uop_ex1.opnd_a}),
-      .ex1_ctx_use_valid(cmd_crc_ex1),
-      .ex1_ctx_use_idx  (uop_ex1.ctx),
-      .ex1_ctx_inc_valid(cmd_crc_ex1 && pipe_all_commit),
-      .out_ctx_dec_valid(red_ctx_done_valid),
-      .out_ctx_dec_idx  (red_ctx_done_idx),
-      .ctx_all_config   (ctx_all_config),
-      .ctx_all_kset     (ctx_all_kset),
-      .ctx_pipe_inuse   (ccu_pipe_ctx_inuse),
-      .ctx_pipe_wide    (ccu_pipe_ctx_wide)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ex1_ctx_wr_valid (ctx_wr_ex1),
+    .ex1_ctx_wr_idx   (uop_ex1.ctx),
+    .ex1_ctx_wr_field (uop_ex1.field[CCU_FIELD_W-1:0]),
+    .ex1_ctx_wr_data  ({uop_ex1.opnd_b, uop_ex1.opnd_a}),
+    .ex1_ctx_use_valid(cmd_crc_ex1),
+    .ex1_ctx_use_idx  (uop_ex1.ctx),
+    .ex1_ctx_inc_valid(cmd_crc_ex1 && pipe_all_commit),
+    .out_ctx_dec_valid(red_ctx_done_valid),
+    .out_ctx_dec_idx  (red_ctx_done_idx),
+    .ctx_all_config   (ctx_all_config),
+    .ctx_all_kset     (ctx_all_kset),
+    .ctx_pipe_inuse   (ccu_pipe_ctx_inuse),
+    .ctx_pipe_wide    (ccu_pipe_ctx_wide)
   );
 
   for (genvar c = 0; c < NUM_CRC_CTX; c++) begin : g_reflect
@@ -222,54 +222,54 @@ module bmt_ccu
   end
 
   bmt_ccu_prep u_prep (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .rd_prep_valid_d1      (rd_prep_valid_d1),
-      .rd_prep_data_d1       (rd_prep_data_d1),
-      .rd_prep_meta_d1       (rd_prep_meta_d1),
-      .ctx_prep_reflect      (ctx_prep_reflect),
-      .ctx_all_kset          (ctx_all_kset),
-      .prep_acc_valid_d2     (prep_acc_valid_d2),
-      .prep_acc_poly_d2      (prep_acc_poly_d2),
-      .prep_acc_k_high_d2    (prep_acc_k_high_d2),
-      .prep_acc_k_low_d2     (prep_acc_k_low_d2),
-      .prep_acc_meta_d2      (prep_acc_meta_d2),
-      .prep_acc_csum_sum_d2  (prep_acc_csum_sum_d2),
-      .prep_acc_csum_carry_d2(prep_acc_csum_carry_d2)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .rd_prep_valid_d1      (rd_prep_valid_d1),
+    .rd_prep_data_d1       (rd_prep_data_d1),
+    .rd_prep_meta_d1       (rd_prep_meta_d1),
+    .ctx_prep_reflect      (ctx_prep_reflect),
+    .ctx_all_kset          (ctx_all_kset),
+    .prep_acc_valid_d2     (prep_acc_valid_d2),
+    .prep_acc_poly_d2      (prep_acc_poly_d2),
+    .prep_acc_k_high_d2    (prep_acc_k_high_d2),
+    .prep_acc_k_low_d2     (prep_acc_k_low_d2),
+    .prep_acc_meta_d2      (prep_acc_meta_d2),
+    .prep_acc_csum_sum_d2  (prep_acc_csum_sum_d2),
+    .prep_acc_csum_carry_d2(prep_acc_csum_carry_d2)
   );
 
   bmt_ccu_accum u_accum (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .prep_acc_valid_d2     (prep_acc_valid_d2),
-      .prep_acc_poly_d2      (prep_acc_poly_d2),
-      .prep_acc_k_high_d2    (prep_acc_k_high_d2),
-      .prep_acc_k_low_d2     (prep_acc_k_low_d2),
-      .prep_acc_meta_d2      (prep_acc_meta_d2),
-      .prep_acc_csum_sum_d2  (prep_acc_csum_sum_d2),
-      .prep_acc_csum_carry_d2(prep_acc_csum_carry_d2),
-      .acc_red_valid_r1      (acc_red_valid_r1),
-      .acc_red_high_r1       (acc_red_high_r1),
-      .acc_red_low_r1        (acc_red_low_r1),
-      .acc_red_shift_r1      (acc_red_shift_r1),
-      .acc_red_tag_r1        (acc_red_tag_r1),
-      .acc_all_busy          (acc_all_busy)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .prep_acc_valid_d2     (prep_acc_valid_d2),
+    .prep_acc_poly_d2      (prep_acc_poly_d2),
+    .prep_acc_k_high_d2    (prep_acc_k_high_d2),
+    .prep_acc_k_low_d2     (prep_acc_k_low_d2),
+    .prep_acc_meta_d2      (prep_acc_meta_d2),
+    .prep_acc_csum_sum_d2  (prep_acc_csum_sum_d2),
+    .prep_acc_csum_carry_d2(prep_acc_csum_carry_d2),
+    .acc_red_valid_r1      (acc_red_valid_r1),
+    .acc_red_high_r1       (acc_red_high_r1),
+    .acc_red_low_r1        (acc_red_low_r1),
+    .acc_red_shift_r1      (acc_red_shift_r1),
+    .acc_red_tag_r1        (acc_red_tag_r1),
+    .acc_all_busy          (acc_all_busy)
   );
 
   bmt_ccu_reduce u_reduce (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .acc_red_valid_r1  (acc_red_valid_r1),
-      .acc_red_high_r1   (acc_red_high_r1),
-      .acc_red_low_r1    (acc_red_low_r1),
-      .acc_red_shift_r1  (acc_red_shift_r1),
-      .acc_red_tag_r1    (acc_red_tag_r1),
-      .ctx_all_config    (ctx_all_config),
-      .ctx_all_kset      (ctx_all_kset),
-      .red_pipe_sreg_wr  (ccu_pipe_sreg_wr),
-      .red_ctx_done_valid(red_ctx_done_valid),
-      .red_ctx_done_idx  (red_ctx_done_idx),
-      .red_all_busy      (red_all_busy)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .acc_red_valid_r1  (acc_red_valid_r1),
+    .acc_red_high_r1   (acc_red_high_r1),
+    .acc_red_low_r1    (acc_red_low_r1),
+    .acc_red_shift_r1  (acc_red_shift_r1),
+    .acc_red_tag_r1    (acc_red_tag_r1),
+    .ctx_all_config    (ctx_all_config),
+    .ctx_all_kset      (ctx_all_kset),
+    .red_pipe_sreg_wr  (ccu_pipe_sreg_wr),
+    .red_ctx_done_valid(red_ctx_done_valid),
+    .red_ctx_done_idx  (red_ctx_done_idx),
+    .red_all_busy      (red_all_busy)
   );
 
   // Update sixteen checksums and write them in the next cycle
@@ -280,11 +280,11 @@ module bmt_ccu
   end
 
   bmt_ccu_incr u_incr (
-      .checksum   (vd_ex1),
-      .field      (va_ex1),
-      .lane_active(lane_active_ex1),
-      .result     (incr_result_ex1),
-      .byte_en    (incr_byte_en_ex1)
+    .checksum   (vd_ex1),
+    .field      (va_ex1),
+    .lane_active(lane_active_ex1),
+    .result     (incr_result_ex1),
+    .byte_en    (incr_byte_en_ex1)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -4,24 +4,24 @@ module bmt_ccu_accum
   import bmt_pkg::*;
   import bmt_ccu_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input logic                                prep_acc_valid_d2,
-    input logic          [    CCU_BLOCK_W-1:0] prep_acc_poly_d2,
-    input logic          [      CCU_CRC_W-1:0] prep_acc_k_high_d2,
-    input logic          [      CCU_CRC_W-1:0] prep_acc_k_low_d2,
-    input ccu_blk_meta_t                       prep_acc_meta_d2,
-    input logic          [CCU_CSUM_TREE_W-1:0] prep_acc_csum_sum_d2,
-    input logic          [CCU_CSUM_TREE_W-1:0] prep_acc_csum_carry_d2,
+  input logic                                prep_acc_valid_d2,
+  input logic          [    CCU_BLOCK_W-1:0] prep_acc_poly_d2,
+  input logic          [      CCU_CRC_W-1:0] prep_acc_k_high_d2,
+  input logic          [      CCU_CRC_W-1:0] prep_acc_k_low_d2,
+  input ccu_blk_meta_t                       prep_acc_meta_d2,
+  input logic          [CCU_CSUM_TREE_W-1:0] prep_acc_csum_sum_d2,
+  input logic          [CCU_CSUM_TREE_W-1:0] prep_acc_csum_carry_d2,
 
-    output logic                           acc_red_valid_r1,
-    output logic         [CCU_BLOCK_W-1:0] acc_red_high_r1,
-    output logic         [CCU_BLOCK_W-1:0] acc_red_low_r1,
-    output logic         [ CCU_FILL_W-2:0] acc_red_shift_r1,
-    output ccu_red_tag_t                   acc_red_tag_r1,
+  output logic                           acc_red_valid_r1,
+  output logic         [CCU_BLOCK_W-1:0] acc_red_high_r1,
+  output logic         [CCU_BLOCK_W-1:0] acc_red_low_r1,
+  output logic         [ CCU_FILL_W-2:0] acc_red_shift_r1,
+  output ccu_red_tag_t                   acc_red_tag_r1,
 
-    output logic acc_all_busy
+  output logic acc_all_busy
 );
 
   localparam int unsigned SHIFT_W = CCU_FILL_W - 1;
@@ -42,14 +42,14 @@ module bmt_ccu_accum
   assign acc_feed = prep_acc_meta_d2.first ? '0 : acc_q;
 
   bmt_ccu_fold #(
-      .HALF_W   (CCU_CRC_W),
-      .NUM_LANES(CCU_NUM_LANES)
+    .HALF_W   (CCU_CRC_W),
+    .NUM_LANES(CCU_NUM_LANES)
   ) u_fold (
-      .acc   (acc_feed),
-      .block (prep_acc_poly_d2),
-      .k_high(prep_acc_k_high_d2),
-      .k_low (prep_acc_k_low_d2),
-      .result(acc_next)
+    .acc   (acc_feed),
+    .block (prep_acc_poly_d2),
+    .k_high(prep_acc_k_high_d2),
+    .k_low (prep_acc_k_low_d2),
+    .result(acc_next)
   );
 
   // Feed the accumulator back in one cycle

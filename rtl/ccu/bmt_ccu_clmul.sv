@@ -1,11 +1,11 @@
 // Carry-less multiplier
 
 module bmt_ccu_clmul #(
-    parameter int unsigned WIDTH = 64
+  parameter int unsigned WIDTH = 64
 ) (
-    input  logic [  WIDTH-1:0] a,
-    input  logic [  WIDTH-1:0] b,
-    output logic [2*WIDTH-2:0] product
+  input  logic [  WIDTH-1:0] a,
+  input  logic [  WIDTH-1:0] b,
+  output logic [2*WIDTH-2:0] product
 );
 
   localparam int unsigned PAD_W = 3 * WIDTH - 2;

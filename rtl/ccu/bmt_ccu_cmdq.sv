@@ -4,25 +4,25 @@ module bmt_ccu_cmdq
   import bmt_pkg::*;
   import bmt_ccu_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input logic                     ex1_cmdq_push,
-    input ccu_cmd_t                 ex1_cmdq_cmd,
-    input logic     [DMEM_ADDR_W:0] ex1_cmdq_end,
+  input logic                     ex1_cmdq_push,
+  input ccu_cmd_t                 ex1_cmdq_cmd,
+  input logic     [DMEM_ADDR_W:0] ex1_cmdq_end,
 
-    input logic                      rd_cmdq_advance,
-    input logic [CCU_CMDQ_IDX_W-1:0] rd_cmdq_advance_idx,
-    input logic                      rd_cmdq_release,
-    input logic [CCU_CMDQ_IDX_W-1:0] rd_cmdq_release_idx,
-    input logic                      rd_cmdq_null_release,
-    input logic [CCU_CMDQ_IDX_W-1:0] rd_cmdq_null_idx,
+  input logic                      rd_cmdq_advance,
+  input logic [CCU_CMDQ_IDX_W-1:0] rd_cmdq_advance_idx,
+  input logic                      rd_cmdq_release,
+  input logic [CCU_CMDQ_IDX_W-1:0] rd_cmdq_release_idx,
+  input logic                      rd_cmdq_null_release,
+  input logic [CCU_CMDQ_IDX_W-1:0] rd_cmdq_null_idx,
 
-    output ccu_cmd_t      [CCU_CMDQ_DEPTH-1:0] cmdq_rd_entry,
-    output logic          [  CCU_CMDQ_IDX_W:0] cmdq_rd_wr_ptr,
-    output logic          [  CCU_CMDQ_IDX_W:0] cmdq_all_count,
-    output logic          [CCU_CMDQ_DEPTH-1:0] cmdq_all_valid,
-    output engine_range_t [CCU_CMDQ_DEPTH-1:0] cmdq_lsu_unread
+  output ccu_cmd_t      [CCU_CMDQ_DEPTH-1:0] cmdq_rd_entry,
+  output logic          [  CCU_CMDQ_IDX_W:0] cmdq_rd_wr_ptr,
+  output logic          [  CCU_CMDQ_IDX_W:0] cmdq_all_count,
+  output logic          [CCU_CMDQ_DEPTH-1:0] cmdq_all_valid,
+  output engine_range_t [CCU_CMDQ_DEPTH-1:0] cmdq_lsu_unread
 );
 
   logic [  CCU_CMDQ_IDX_W:0]                wr_ptr_q;

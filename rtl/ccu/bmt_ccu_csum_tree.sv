@@ -1,13 +1,13 @@
 // Carry-save tree over the checksum words of a block
 
 module bmt_ccu_csum_tree #(
-    parameter int unsigned NUM_WORDS = 32,
-    parameter int unsigned WORD_W = 16,
-    parameter int unsigned SUM_W = 21
+  parameter int unsigned NUM_WORDS = 32,
+  parameter int unsigned WORD_W = 16,
+  parameter int unsigned SUM_W = 21
 ) (
-    input  logic [NUM_WORDS-1:0][WORD_W-1:0] words,
-    output logic [    SUM_W-1:0]             sum,
-    output logic [    SUM_W-1:0]             carry
+  input  logic [NUM_WORDS-1:0][WORD_W-1:0] words,
+  output logic [    SUM_W-1:0]             sum,
+  output logic [    SUM_W-1:0]             carry
 );
 
   // Operand count after each 3:2 level

@@ -4,24 +4,24 @@ module bmt_ccu_ctx
   import bmt_pkg::*;
   import bmt_ccu_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input logic                     ex1_ctx_wr_valid,
-    input logic [CCU_CTX_IDX_W-1:0] ex1_ctx_wr_idx,
-    input logic [  CCU_FIELD_W-1:0] ex1_ctx_wr_field,
-    input logic [    CCU_CRC_W-1:0] ex1_ctx_wr_data,
+  input logic                     ex1_ctx_wr_valid,
+  input logic [CCU_CTX_IDX_W-1:0] ex1_ctx_wr_idx,
+  input logic [  CCU_FIELD_W-1:0] ex1_ctx_wr_field,
+  input logic [    CCU_CRC_W-1:0] ex1_ctx_wr_data,
 
-    input logic                     ex1_ctx_use_valid,
-    input logic [CCU_CTX_IDX_W-1:0] ex1_ctx_use_idx,
-    input logic                     ex1_ctx_inc_valid,
-    input logic                     out_ctx_dec_valid,
-    input logic [CCU_CTX_IDX_W-1:0] out_ctx_dec_idx,
+  input logic                     ex1_ctx_use_valid,
+  input logic [CCU_CTX_IDX_W-1:0] ex1_ctx_use_idx,
+  input logic                     ex1_ctx_inc_valid,
+  input logic                     out_ctx_dec_valid,
+  input logic [CCU_CTX_IDX_W-1:0] out_ctx_dec_idx,
 
-    output ccu_config_t [NUM_CRC_CTX-1:0] ctx_all_config,
-    output ccu_kset_t   [NUM_CRC_CTX-1:0] ctx_all_kset,
-    output logic        [NUM_CRC_CTX-1:0] ctx_pipe_inuse,
-    output logic        [NUM_CRC_CTX-1:0] ctx_pipe_wide
+  output ccu_config_t [NUM_CRC_CTX-1:0] ctx_all_config,
+  output ccu_kset_t   [NUM_CRC_CTX-1:0] ctx_all_kset,
+  output logic        [NUM_CRC_CTX-1:0] ctx_pipe_inuse,
+  output logic        [NUM_CRC_CTX-1:0] ctx_pipe_wide
 );
 
   localparam int unsigned NARROW_MAX = 32;

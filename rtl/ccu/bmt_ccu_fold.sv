@@ -1,14 +1,14 @@
 // Fold of a block by one block distance
 
 module bmt_ccu_fold #(
-    parameter int unsigned HALF_W = 64,
-    parameter int unsigned NUM_LANES = 4
+  parameter int unsigned HALF_W = 64,
+  parameter int unsigned NUM_LANES = 4
 ) (
-    input  logic [2*HALF_W*NUM_LANES-1:0] acc,
-    input  logic [2*HALF_W*NUM_LANES-1:0] block,
-    input  logic [            HALF_W-1:0] k_high,
-    input  logic [            HALF_W-1:0] k_low,
-    output logic [2*HALF_W*NUM_LANES-1:0] result
+  input  logic [2*HALF_W*NUM_LANES-1:0] acc,
+  input  logic [2*HALF_W*NUM_LANES-1:0] block,
+  input  logic [            HALF_W-1:0] k_high,
+  input  logic [            HALF_W-1:0] k_low,
+  output logic [2*HALF_W*NUM_LANES-1:0] result
 );
 
   localparam int unsigned LANE_W = 2 * HALF_W;
@@ -24,19 +24,19 @@ module bmt_ccu_fold #(
     assign acc_low  = acc[lane*LANE_W+:HALF_W];
 
     bmt_ccu_clmul #(
-        .WIDTH(HALF_W)
+      .WIDTH(HALF_W)
     ) u_mul_high (
-        .a      (acc_high),
-        .b      (k_high),
-        .product(prod_high)
+      .a      (acc_high),
+      .b      (k_high),
+      .product(prod_high)
     );
 
     bmt_ccu_clmul #(
-        .WIDTH(HALF_W)
+      .WIDTH(HALF_W)
     ) u_mul_low (
-        .a      (acc_low),
-        .b      (k_low),
-        .product(prod_low)
+      .a      (acc_low),
+      .b      (k_low),
+      .product(prod_low)
     );
 
     // Add both products onto the lane of the next block

@@ -3,11 +3,11 @@
 module bmt_ccu_incr
   import bmt_pkg::*;
 (
-    input  logic [     VLEN-1:0] checksum,
-    input  logic [     VLEN-1:0] field,
-    input  logic [NUM_LANES-1:0] lane_active,
-    output logic [     VLEN-1:0] result,
-    output logic [   VBYTES-1:0] byte_en
+  input  logic [     VLEN-1:0] checksum,
+  input  logic [     VLEN-1:0] field,
+  input  logic [NUM_LANES-1:0] lane_active,
+  output logic [     VLEN-1:0] result,
+  output logic [   VBYTES-1:0] byte_en
 );
 
   localparam int unsigned HALF_W = LANE_W / 2;

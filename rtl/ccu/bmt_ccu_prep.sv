@@ -4,22 +4,22 @@ module bmt_ccu_prep
   import bmt_pkg::*;
   import bmt_ccu_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input logic                            rd_prep_valid_d1,
-    input logic          [CCU_BLOCK_W-1:0] rd_prep_data_d1,
-    input ccu_blk_meta_t                   rd_prep_meta_d1,
-    input logic          [NUM_CRC_CTX-1:0] ctx_prep_reflect,
-    input ccu_kset_t     [NUM_CRC_CTX-1:0] ctx_all_kset,
+  input logic                            rd_prep_valid_d1,
+  input logic          [CCU_BLOCK_W-1:0] rd_prep_data_d1,
+  input ccu_blk_meta_t                   rd_prep_meta_d1,
+  input logic          [NUM_CRC_CTX-1:0] ctx_prep_reflect,
+  input ccu_kset_t     [NUM_CRC_CTX-1:0] ctx_all_kset,
 
-    output logic                                prep_acc_valid_d2,
-    output logic          [    CCU_BLOCK_W-1:0] prep_acc_poly_d2,
-    output logic          [      CCU_CRC_W-1:0] prep_acc_k_high_d2,
-    output logic          [      CCU_CRC_W-1:0] prep_acc_k_low_d2,
-    output ccu_blk_meta_t                       prep_acc_meta_d2,
-    output logic          [CCU_CSUM_TREE_W-1:0] prep_acc_csum_sum_d2,
-    output logic          [CCU_CSUM_TREE_W-1:0] prep_acc_csum_carry_d2
+  output logic                                prep_acc_valid_d2,
+  output logic          [    CCU_BLOCK_W-1:0] prep_acc_poly_d2,
+  output logic          [      CCU_CRC_W-1:0] prep_acc_k_high_d2,
+  output logic          [      CCU_CRC_W-1:0] prep_acc_k_low_d2,
+  output ccu_blk_meta_t                       prep_acc_meta_d2,
+  output logic          [CCU_CSUM_TREE_W-1:0] prep_acc_csum_sum_d2,
+  output logic          [CCU_CSUM_TREE_W-1:0] prep_acc_csum_carry_d2
 );
 
   localparam int unsigned INIT_BYTES = CCU_CRC_W / 8;
@@ -69,13 +69,13 @@ module bmt_ccu_prep
   end
 
   bmt_ccu_csum_tree #(
-      .NUM_WORDS(CCU_CSUM_WORDS),
-      .WORD_W   (CCU_CSUM_W),
-      .SUM_W    (CCU_CSUM_TREE_W)
+    .NUM_WORDS(CCU_CSUM_WORDS),
+    .WORD_W   (CCU_CSUM_W),
+    .SUM_W    (CCU_CSUM_TREE_W)
   ) u_csum_tree (
-      .words(csum_word),
-      .sum  (csum_sum),
-      .carry(csum_carry)
+    .words(csum_word),
+    .sum  (csum_sum),
+    .carry(csum_carry)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -4,34 +4,34 @@ module bmt_ccu_reader
   import bmt_pkg::*;
   import bmt_ccu_pkg::*;
 #(
-    parameter int unsigned DMEM_BYTES = 262144
+  parameter int unsigned DMEM_BYTES = 262144
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input  ccu_cmd_t [CCU_CMDQ_DEPTH-1:0] cmdq_rd_entry,
-    input  logic     [  CCU_CMDQ_IDX_W:0] cmdq_rd_wr_ptr,
-    output logic                          rd_cmdq_advance,
-    output logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_advance_idx,
-    output logic                          rd_cmdq_release,
-    output logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_release_idx,
-    output logic                          rd_cmdq_null_release,
-    output logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_null_idx,
+  input  ccu_cmd_t [CCU_CMDQ_DEPTH-1:0] cmdq_rd_entry,
+  input  logic     [  CCU_CMDQ_IDX_W:0] cmdq_rd_wr_ptr,
+  output logic                          rd_cmdq_advance,
+  output logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_advance_idx,
+  output logic                          rd_cmdq_release,
+  output logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_release_idx,
+  output logic                          rd_cmdq_null_release,
+  output logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_null_idx,
 
-    output logic     ccu_ldm_req_valid,
-    input  logic     ldm_ccu_req_ready,
-    output ldm_req_t ccu_ldm_req,
-    input  ldm_rsp_t ldm_ccu_rsp,
+  output logic     ccu_ldm_req_valid,
+  input  logic     ldm_ccu_req_ready,
+  output ldm_req_t ccu_ldm_req,
+  input  ldm_rsp_t ldm_ccu_rsp,
 
-    input logic                    lsu_ccu_pending_valid,
-    input logic        [SEQ_W-1:0] lsu_ccu_pending_seq,
-    input ring_state_t             periph_ccu_ring,
+  input logic                    lsu_ccu_pending_valid,
+  input logic        [SEQ_W-1:0] lsu_ccu_pending_seq,
+  input ring_state_t             periph_ccu_ring,
 
-    output logic                            rd_prep_valid_d1,
-    output logic          [CCU_BLOCK_W-1:0] rd_prep_data_d1,
-    output ccu_blk_meta_t                   rd_prep_meta_d1,
+  output logic                            rd_prep_valid_d1,
+  output logic          [CCU_BLOCK_W-1:0] rd_prep_data_d1,
+  output ccu_blk_meta_t                   rd_prep_meta_d1,
 
-    output logic rd_all_busy
+  output logic rd_all_busy
 );
 
   localparam int unsigned RING_BASE = DMEM_BYTES / 2;

@@ -4,21 +4,21 @@ module bmt_ccu_reduce
   import bmt_pkg::*;
   import bmt_ccu_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input logic                           acc_red_valid_r1,
-    input logic         [CCU_BLOCK_W-1:0] acc_red_high_r1,
-    input logic         [CCU_BLOCK_W-1:0] acc_red_low_r1,
-    input logic         [ CCU_FILL_W-2:0] acc_red_shift_r1,
-    input ccu_red_tag_t                   acc_red_tag_r1,
-    input ccu_config_t  [NUM_CRC_CTX-1:0] ctx_all_config,
-    input ccu_kset_t    [NUM_CRC_CTX-1:0] ctx_all_kset,
+  input logic                           acc_red_valid_r1,
+  input logic         [CCU_BLOCK_W-1:0] acc_red_high_r1,
+  input logic         [CCU_BLOCK_W-1:0] acc_red_low_r1,
+  input logic         [ CCU_FILL_W-2:0] acc_red_shift_r1,
+  input ccu_red_tag_t                   acc_red_tag_r1,
+  input ccu_config_t  [NUM_CRC_CTX-1:0] ctx_all_config,
+  input ccu_kset_t    [NUM_CRC_CTX-1:0] ctx_all_kset,
 
-    output sreg_wr_t [              1:0] red_pipe_sreg_wr,
-    output logic                         red_ctx_done_valid,
-    output logic     [CCU_CTX_IDX_W-1:0] red_ctx_done_idx,
-    output logic                         red_all_busy
+  output sreg_wr_t [              1:0] red_pipe_sreg_wr,
+  output logic                         red_ctx_done_valid,
+  output logic     [CCU_CTX_IDX_W-1:0] red_ctx_done_idx,
+  output logic                         red_all_busy
 );
 
   localparam int unsigned W = CCU_CRC_W;
@@ -130,14 +130,14 @@ module bmt_ccu_reduce
   assign kset_r2 = ctx_all_kset[shift_tag_r2.info.ctx];
 
   bmt_ccu_fold #(
-      .HALF_W   (W),
-      .NUM_LANES(CCU_NUM_LANES)
+    .HALF_W   (W),
+    .NUM_LANES(CCU_NUM_LANES)
   ) u_tail_fold (
-      .acc   (shift_high_r2),
-      .block (shift_low_r2),
-      .k_high(kset_r2[K_FOLD_HIGH]),
-      .k_low (kset_r2[K_FOLD_LOW]),
-      .result(tail_acc)
+    .acc   (shift_high_r2),
+    .block (shift_low_r2),
+    .k_high(kset_r2[K_FOLD_HIGH]),
+    .k_low (kset_r2[K_FOLD_LOW]),
+    .result(tail_acc)
   );
 
   always_ff @(posedge clk) begin
@@ -155,11 +155,11 @@ module bmt_ccu_reduce
 
   for (genvar p = 0; p < 6; p++) begin : g_lane_mul
     bmt_ccu_clmul #(
-        .WIDTH(W)
+      .WIDTH(W)
     ) u_mul (
-        .a      (tail_acc_r3[RED_LANE_W+p*W+:W]),
-        .b      (kset_r3[LANE_K[p]]),
-        .product(lane_prod[p])
+      .a      (tail_acc_r3[RED_LANE_W+p*W+:W]),
+      .b      (kset_r3[LANE_K[p]]),
+      .product(lane_prod[p])
     );
   end
 
@@ -184,11 +184,11 @@ module bmt_ccu_reduce
   assign kset_r4 = ctx_all_kset[lane_tag_r4.info.ctx];
 
   bmt_ccu_clmul #(
-      .WIDTH(W)
+    .WIDTH(W)
   ) u_wide_mul (
-      .a      (lane_sum_r4[RED_LANE_W-1:W]),
-      .b      (kset_r4[K_LANE1_LOW]),
-      .product(wide_prod)
+    .a      (lane_sum_r4[RED_LANE_W-1:W]),
+    .b      (kset_r4[K_LANE1_LOW]),
+    .product(wide_prod)
   );
 
   always_ff @(posedge clk) begin
@@ -202,11 +202,11 @@ module bmt_ccu_reduce
   assign kset_r5 = ctx_all_kset[wide_tag_r5.info.ctx];
 
   bmt_ccu_clmul #(
-      .WIDTH(W)
+    .WIDTH(W)
   ) u_quot_mul (
-      .a      (wide_r5[RED_LANE_W-1:W]),
-      .b      (kset_r5[K_BARRETT_MU]),
-      .product(quot_prod)
+    .a      (wide_r5[RED_LANE_W-1:W]),
+    .b      (kset_r5[K_BARRETT_MU]),
+    .product(quot_prod)
   );
 
   always_ff @(posedge clk) begin
@@ -221,11 +221,11 @@ module bmt_ccu_reduce
   assign kset_r6 = ctx_all_kset[quot_tag_r6.info.ctx];
 
   bmt_ccu_clmul #(
-      .WIDTH(W)
+    .WIDTH(W)
   ) u_rem_mul (
-      .a      (quot_r6),
-      .b      (kset_r6[K_BARRETT_POLY]),
-      .product(rem_prod)
+    .a      (quot_r6),
+    .b      (kset_r6[K_BARRETT_POLY]),
+    .product(rem_prod)
   );
 
   assign init_short = quot_tag_r6.info.short_len

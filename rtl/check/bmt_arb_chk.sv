@@ -45,35 +45,60 @@ module bmt_arb_chk
 );
 
   // Requests and write data are held until taken
-  a_ar_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    mem_arvalid && !mem_arready |=> mem_arvalid && $stable(mem_arid) && $stable(mem_araddr)
-      && $stable(mem_arlen));
-  a_aw_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    mem_awvalid && !mem_awready |=> mem_awvalid && $stable(mem_awid) && $stable(mem_awaddr)
-      && $stable(mem_awlen));
-  a_w_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    mem_wvalid && !mem_wready |=> mem_wvalid && $stable(mem_wdata) && $stable(mem_wstrb)
-      && $stable(mem_wlast));
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_arvalid && !mem_arready |=> mem_arvalid && $stable(
+      mem_arid
+  ) && $stable(
+      mem_araddr
+  ) && $stable(
+      mem_arlen
+  ));
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_awvalid && !mem_awready |=> mem_awvalid && $stable(
+      mem_awid
+  ) && $stable(
+      mem_awaddr
+  ) && $stable(
+      mem_awlen
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_wvalid && !mem_wready |=> mem_wvalid && $stable(
+      mem_wdata
+  ) && $stable(
+      mem_wstrb
+  ) && $stable(
+      mem_wlast
+  ));
 
   // At most 32 reads of both are outstanding
-  a_reads: assert property (@(posedge clk) disable iff (!rst_n) reads <= 7'd32);
+  a_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) reads <= 7'd32);
 
   // The two requesters keep to their own IDs, and one grant at a time
-  a_ar_ids: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ar_ids :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (ar_grant_job |-> job_arb_arid >= JOB_ID_FIRST) and (ar_grant_dma |-> dma_arb_arid < JOB_ID_FIRST));
-  a_aw_ids: assert property (@(posedge clk) disable iff (!rst_n)
+  a_aw_ids :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (aw_grant_job |-> job_arb_awid >= JOB_ID_FIRST) and (aw_grant_dma |-> dma_arb_awid < JOB_ID_FIRST));
-  a_one_grant: assert property (@(posedge clk) disable iff (!rst_n)
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
     !(ar_grant_job && ar_grant_dma) && !(aw_grant_job && aw_grant_dma));
 
   // The burst length and the source agree on the last beat
-  a_dma_wlast: assert property (@(posedge clk) disable iff (!rst_n)
+  a_dma_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n)
     mem_wvalid && route_valid && !route_job |-> mem_wlast == dma_arb_wlast);
-  a_job_wlast: assert property (@(posedge clk) disable iff (!rst_n)
+  a_job_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n)
     mem_wvalid && route_valid && route_job |-> mem_wlast == job_arb_wlast);
 
   // Nothing is taken or offered in reset
-  a_reset_quiet: assert property (@(posedge clk)
+  a_reset_quiet :
+  assert property (@(posedge clk)
     !rst_n |-> !mem_arvalid && !mem_awvalid && !mem_wvalid && !mem_rready && !mem_bready);
 
 endmodule

@@ -4,41 +4,41 @@ module bmt_ccu_chk
   import bmt_pkg::*;
   import bmt_ccu_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // Queue
-    input logic                      push_ex1,
-    input logic [CCU_CMDQ_DEPTH-1:0] cmdq_all_valid,
-    input logic [  CCU_CMDQ_IDX_W:0] cmdq_rd_wr_ptr,
-    input logic                      rd_cmdq_release,
-    input logic [CCU_CMDQ_IDX_W-1:0] rd_cmdq_release_idx,
-    input logic                      rd_cmdq_null_release,
-    input logic [CCU_CMDQ_IDX_W-1:0] rd_cmdq_null_idx,
+  // Queue
+  input logic                      push_ex1,
+  input logic [CCU_CMDQ_DEPTH-1:0] cmdq_all_valid,
+  input logic [  CCU_CMDQ_IDX_W:0] cmdq_rd_wr_ptr,
+  input logic                      rd_cmdq_release,
+  input logic [CCU_CMDQ_IDX_W-1:0] rd_cmdq_release_idx,
+  input logic                      rd_cmdq_null_release,
+  input logic [CCU_CMDQ_IDX_W-1:0] rd_cmdq_null_idx,
 
-    // Memory port
-    input logic                         ccu_ldm_req_valid,
-    input logic                         ldm_ccu_req_ready,
-    input ldm_req_t                     ccu_ldm_req,
-    input ldm_rsp_t                     ldm_ccu_rsp,
-    input logic                         chk_req_load,
-    input logic     [        SEQ_W-1:0] chk_seq,
-    input logic                         lsu_ccu_pending_valid,
-    input logic     [        SEQ_W-1:0] lsu_ccu_pending_seq,
-    input logic     [CCU_ROB_DEPTH-1:0] rob_valid,
-    input logic     [      LDM_TAG_W:0] rob_wr,
-    input logic     [      LDM_TAG_W:0] rob_rd,
+  // Memory port
+  input logic                         ccu_ldm_req_valid,
+  input logic                         ldm_ccu_req_ready,
+  input ldm_req_t                     ccu_ldm_req,
+  input ldm_rsp_t                     ldm_ccu_rsp,
+  input logic                         chk_req_load,
+  input logic     [        SEQ_W-1:0] chk_seq,
+  input logic                         lsu_ccu_pending_valid,
+  input logic     [        SEQ_W-1:0] lsu_ccu_pending_seq,
+  input logic     [CCU_ROB_DEPTH-1:0] rob_valid,
+  input logic     [      LDM_TAG_W:0] rob_wr,
+  input logic     [      LDM_TAG_W:0] rob_rd,
 
-    // Fold step
-    input logic                   fold_valid,
-    input logic [CCU_BLOCK_W-1:0] fold_acc,
-    input logic [CCU_BLOCK_W-1:0] fold_block,
-    input logic [CCU_BLOCK_W-1:0] fold_result,
-    input logic [  CCU_CRC_W-1:0] fold_poly,
+  // Fold step
+  input logic                   fold_valid,
+  input logic [CCU_BLOCK_W-1:0] fold_acc,
+  input logic [CCU_BLOCK_W-1:0] fold_block,
+  input logic [CCU_BLOCK_W-1:0] fold_result,
+  input logic [  CCU_CRC_W-1:0] fold_poly,
 
-    // Results
-    input sreg_wr_t [1:0] ccu_pipe_sreg_wr,
-    input logic           ccu_busy
+  // Results
+  input sreg_wr_t [1:0] ccu_pipe_sreg_wr,
+  input logic           ccu_busy
 );
 
   localparam int unsigned OUTSTANDING_W = 8;
@@ -133,31 +133,31 @@ module bmt_ccu_chk
 endmodule
 
 bind bmt_ccu bmt_ccu_chk u_ccu_chk (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .push_ex1             (push_ex1),
-    .cmdq_all_valid       (cmdq_all_valid),
-    .cmdq_rd_wr_ptr       (cmdq_rd_wr_ptr),
-    .rd_cmdq_release      (rd_cmdq_release),
-    .rd_cmdq_release_idx  (rd_cmdq_release_idx),
-    .rd_cmdq_null_release (rd_cmdq_null_release),
-    .rd_cmdq_null_idx     (rd_cmdq_null_idx),
-    .ccu_ldm_req_valid    (ccu_ldm_req_valid),
-    .ldm_ccu_req_ready    (ldm_ccu_req_ready),
-    .ccu_ldm_req          (ccu_ldm_req),
-    .ldm_ccu_rsp          (ldm_ccu_rsp),
-    .chk_req_load         (u_reader.chk_req_load),
-    .chk_seq              (u_reader.chk_seq_q),
-    .lsu_ccu_pending_valid(lsu_ccu_pending_valid),
-    .lsu_ccu_pending_seq  (lsu_ccu_pending_seq),
-    .rob_valid            (u_reader.rob_valid_q),
-    .rob_wr               (u_reader.rob_wr_q),
-    .rob_rd               (u_reader.rob_rd_q),
-    .fold_valid           (prep_acc_valid_d2),
-    .fold_acc             (u_accum.acc_feed),
-    .fold_block           (prep_acc_poly_d2),
-    .fold_result          (u_accum.acc_next),
-    .fold_poly            (ctx_all_kset[prep_acc_meta_d2.info.ctx][K_BARRETT_POLY]),
-    .ccu_pipe_sreg_wr     (ccu_pipe_sreg_wr),
-    .ccu_busy             (ccu_busy)
+  .clk                  (clk),
+  .rst_n                (rst_n),
+  .push_ex1             (push_ex1),
+  .cmdq_all_valid       (cmdq_all_valid),
+  .cmdq_rd_wr_ptr       (cmdq_rd_wr_ptr),
+  .rd_cmdq_release      (rd_cmdq_release),
+  .rd_cmdq_release_idx  (rd_cmdq_release_idx),
+  .rd_cmdq_null_release (rd_cmdq_null_release),
+  .rd_cmdq_null_idx     (rd_cmdq_null_idx),
+  .ccu_ldm_req_valid    (ccu_ldm_req_valid),
+  .ldm_ccu_req_ready    (ldm_ccu_req_ready),
+  .ccu_ldm_req          (ccu_ldm_req),
+  .ldm_ccu_rsp          (ldm_ccu_rsp),
+  .chk_req_load         (u_reader.chk_req_load),
+  .chk_seq              (u_reader.chk_seq_q),
+  .lsu_ccu_pending_valid(lsu_ccu_pending_valid),
+  .lsu_ccu_pending_seq  (lsu_ccu_pending_seq),
+  .rob_valid            (u_reader.rob_valid_q),
+  .rob_wr               (u_reader.rob_wr_q),
+  .rob_rd               (u_reader.rob_rd_q),
+  .fold_valid           (prep_acc_valid_d2),
+  .fold_acc             (u_accum.acc_feed),
+  .fold_block           (prep_acc_poly_d2),
+  .fold_result          (u_accum.acc_next),
+  .fold_poly            (ctx_all_kset[prep_acc_meta_d2.info.ctx][K_BARRETT_POLY]),
+  .ccu_pipe_sreg_wr     (ccu_pipe_sreg_wr),
+  .ccu_busy             (ccu_busy)
 );

@@ -100,133 +100,211 @@ module bmt_job_chk
   assign cq_entries = 17'd1 << cq_size;
 
   // Requests are held until taken
-  a_ar_hold: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_ar_hold:
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     job_mem_arvalid && !mem_job_arready |=> job_mem_arvalid
-      && $stable(job_mem_arid) && $stable(job_mem_araddr) && $stable(job_mem_arlen));
-  a_aw_hold: assert property (@(posedge clk) disable iff (!core_rst_n)
+      && $stable(
+      job_mem_arid
+  ) && $stable(
+      job_mem_araddr
+  ) && $stable(
+      job_mem_arlen
+  ));
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     job_mem_awvalid && !mem_job_awready |=> job_mem_awvalid
-      && $stable(job_mem_awid) && $stable(job_mem_awaddr) && $stable(job_mem_awlen));
-  a_w_hold: assert property (@(posedge clk) disable iff (!core_rst_n)
+      && $stable(
+      job_mem_awid
+  ) && $stable(
+      job_mem_awaddr
+  ) && $stable(
+      job_mem_awlen
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     job_mem_wvalid && !mem_job_wready |=> job_mem_wvalid
-      && $stable(job_mem_wdata) && $stable(job_mem_wstrb) && $stable(job_mem_wlast));
+      && $stable(
+      job_mem_wdata
+  ) && $stable(
+      job_mem_wstrb
+  ) && $stable(
+      job_mem_wlast
+  ));
 
   // Bursts are aligned, at most 16 beats and inside one 1 KB block
-  a_ar_burst: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_ar_burst :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     job_mem_arvalid |-> (job_mem_araddr[5:0] == '0) && (job_mem_arlen < 8'd16)
       && ({1'b0, job_mem_araddr[9:6]} + job_mem_arlen[4:0] < 5'd16));
-  a_aw_burst: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_aw_burst :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     job_mem_awvalid |-> (job_mem_awaddr[5:0] == '0) && (job_mem_awlen < 8'd16)
       && ({1'b0, job_mem_awaddr[9:6]} + job_mem_awlen[4:0] < 5'd16));
-  a_ar_id: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_ar_id :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     job_mem_arvalid |-> (job_mem_arid == JOB_ID_DESC) || (job_mem_arid == JOB_ID_PKT));
-  a_aw_id: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_aw_id :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     job_mem_awvalid |-> (job_mem_awid == JOB_ID_RESULT) || (job_mem_awid == JOB_ID_CPL));
-  a_cpl_single: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_cpl_single :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     job_mem_awvalid && (job_mem_awid == JOB_ID_CPL) |-> job_mem_awlen == '0);
 
   // Responses are never held back
-  a_rready: assert property (@(posedge clk) disable iff (!core_rst_n) job_mem_rready);
-  a_bready: assert property (@(posedge clk) disable iff (!core_rst_n) job_mem_bready);
-  a_r_id: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_rready :
+  assert property (@(posedge clk) disable iff (!core_rst_n) job_mem_rready);
+  a_bready :
+  assert property (@(posedge clk) disable iff (!core_rst_n) job_mem_bready);
+  a_r_id :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     mem_job_rvalid |-> (mem_job_rid == JOB_ID_DESC) || (mem_job_rid == JOB_ID_PKT));
-  a_b_id: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_b_id :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     mem_job_bvalid |-> (mem_job_bid == JOB_ID_RESULT) || (mem_job_bid == JOB_ID_CPL));
-  a_b_known: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_b_known :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     mem_job_bvalid && !drain && (mem_job_bid == JOB_ID_RESULT) |-> bq_valid);
 
   // From a core reset until every earlier request is answered, nothing new is issued
-  a_drain: assert property (@(posedge clk) disable iff (!rst_n)
-    drain |-> !unit_ar_take && !unit_aw_take);
-  a_reset_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    job_mem_arvalid && !mem_job_arready |=> job_mem_arvalid && $stable(job_mem_araddr));
+  a_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) drain |-> !unit_ar_take && !unit_aw_take);
+  a_reset_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_mem_arvalid && !mem_job_arready |=> job_mem_arvalid && $stable(
+      job_mem_araddr
+  ));
 
   // Ingress beats are held, full before tlast, and carry no error flag mid-frame
-  a_rx_hold: assert property (@(posedge clk) disable iff (!core_rst_n)
-    feed_pkt_tvalid && !pkt_feed_tready |=> feed_pkt_tvalid && $stable(feed_pkt_tkeep)
-      && $stable(feed_pkt_tlast) && $stable(feed_pkt_tuser));
-  a_rx_keep: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_rx_hold :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+    feed_pkt_tvalid && !pkt_feed_tready |=> feed_pkt_tvalid && $stable(
+      feed_pkt_tkeep
+  ) && $stable(
+      feed_pkt_tlast
+  ) && $stable(
+      feed_pkt_tuser
+  ));
+  a_rx_keep :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     feed_pkt_tvalid && !feed_pkt_tlast |-> &feed_pkt_tkeep);
-  a_rx_keep_first: assert property (@(posedge clk) disable iff (!core_rst_n)
-    feed_pkt_tvalid |-> feed_pkt_tkeep[0]);
+  a_rx_keep_first :
+  assert property (@(posedge clk) disable iff (!core_rst_n) feed_pkt_tvalid |-> feed_pkt_tkeep[0]);
 
   // Buffers never overflow, because room is reserved ahead
-  a_desc_room: assert property (@(posedge clk) disable iff (!core_rst_n)
-    desc_push |-> desc_in_ready);
-  a_beat_room: assert property (@(posedge clk) disable iff (!core_rst_n)
-    beat_push |-> beat_in_ready);
-  a_cpl_room: assert property (@(posedge clk) disable iff (!core_rst_n)
-    cpl_push |-> cpl_ready);
-  a_desc_level: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_desc_room :
+  assert property (@(posedge clk) disable iff (!core_rst_n) desc_push |-> desc_in_ready);
+  a_beat_room :
+  assert property (@(posedge clk) disable iff (!core_rst_n) beat_push |-> beat_in_ready);
+  a_cpl_room :
+  assert property (@(posedge clk) disable iff (!core_rst_n) cpl_push |-> cpl_ready);
+  a_desc_level :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     desc_reserved <= JOB_DESC_CNT_W'(JOB_DESC_DEPTH));
-  a_pkt_level: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_pkt_level :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     pkt_reserved <= JOB_PKT_CNT_W'(JOB_PKT_DEPTH));
-  a_cpl_level: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_cpl_level :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     cpl_reserved <= JOB_CPL_CNT_W'(JOB_CPL_DEPTH));
 
   // Slots are taken only when free and freed only when taken
-  a_slot_alloc: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_slot_alloc :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     slot_alloc |-> !slot_valid[slot_alloc_slot]);
-  a_slot_free: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     slot_free |-> slot_valid[slot_free_slot]);
 
   // Every job ends exactly once, by its result or by the release of its frame
-  a_end_valid: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_end_valid :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     slot_end |-> slot_valid[slot_end_slot] && !slot_claimed[slot_end_slot]);
-  a_end_once: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_end_once :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     slot_end && slot_free |-> slot_end_slot != slot_free_slot);
-  a_free_claimed: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_free_claimed :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     slot_free |-> slot_claimed[slot_free_slot] || result_first);
 
   // A job without a result keeps its frame in the release queue, so no job is lost
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
-    a_job_queued: assert property (@(posedge clk) disable iff (!core_rst_n)
+    a_job_queued :
+    assert property (@(posedge clk) disable iff (!core_rst_n)
       slot_valid[s] && !slot_claimed[s] |-> (slot_fid[s] - order_head) < (order_tail - order_head));
   end
 
   // Release queues stay within their depths and ahead of the frames passed
-  a_order_room: assert property (@(posedge clk) disable iff (!core_rst_n)
-    order_push |-> order_ready);
-  a_order_depth: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!core_rst_n) order_push |-> order_ready);
+  a_order_depth :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     (order_tail - order_head) <= JOB_FID_W'(JOB_ORDER_DEPTH));
-  a_rel_room: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_rel_room :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     rel_push |-> rel_count < (JOB_REL_IDX_W + 1)'(JOB_REL_DEPTH));
-  a_rel_named: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_rel_named :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     rel_apply |-> (rel_head_fid - order_head) < (order_tail - order_head));
-  a_rel_forward: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_rel_forward :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     rel_apply |-> (rel_head_fid - rel_end) < (order_tail - rel_end));
-  a_rel_ahead: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_rel_ahead :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     (rel_count != '0) |-> !((rel_head_frames - passed) >= JOB_FID_W'(JOB_ORDER_DEPTH)));
-  a_port_ahead: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_port_ahead :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     port_release.pending |-> !((port_release.pending_frames - passed) >= JOB_FID_W'(JOB_ORDER_DEPTH)));
-  a_take_pending: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_take_pending :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     port_release.take |-> port_release.pending);
 
   // A first beat that names no job without a result is dropped and counted as stray
-  a_stray: assert property (@(posedge clk) disable iff (!core_rst_n)
-    result_first |=> stray_set == !$past(result_match));
-  a_stray_only: assert property (@(posedge clk) disable iff (!core_rst_n)
-    !result_first |=> !stray_set);
+  a_stray :
+  assert property (@(posedge clk) disable iff (!core_rst_n) result_first |=> stray_set == !$past(
+      result_match
+  ));
+  a_stray_only :
+  assert property (@(posedge clk) disable iff (!core_rst_n) !result_first |=> !stray_set);
 
   // Indices move forward by one at most and stay within their rings
-  a_cons_step: assert property (@(posedge clk) disable iff (!core_rst_n)
-    ##1 (jq_cons == $past(jq_cons)) || (jq_cons == $past(jq_cons) + 1'b1));
-  a_cons_behind: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_cons_step :
+  assert property (@(posedge clk) disable iff (!core_rst_n) ##1 (jq_cons == $past(
+      jq_cons
+  )) || (jq_cons == $past(
+      jq_cons
+  ) + 1'b1));
+  a_cons_behind :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     (jq_fetch - jq_cons) <= JOB_IDX_W'(JOB_DESC_DEPTH));
-  a_tail_step: assert property (@(posedge clk) disable iff (!core_rst_n)
-    ##1 (cq_tail == $past(cq_tail)) || (cq_tail == $past(cq_tail) + 1'b1));
-  a_tail_behind: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_tail_step :
+  assert property (@(posedge clk) disable iff (!core_rst_n) ##1 (cq_tail == $past(
+      cq_tail
+  )) || (cq_tail == $past(
+      cq_tail
+  ) + 1'b1));
+  a_tail_behind :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     (cq_issue - cq_tail) <= JOB_IDX_W'(JOB_CPL_WRITES));
-  a_cq_room: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_cq_room :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     job_mem_awvalid && mem_job_awready && (job_mem_awid == JOB_ID_CPL)
       |-> {1'b0, cq_issue - cq_head} <= cq_entries);
-  a_jq_room: assert property (@(posedge clk) disable iff (!core_rst_n)
+  a_jq_room :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     desc_push |-> {1'b0, jq_fetch - jq_cons} <= jq_entries);
 
   // Unknown values on a valid handshake
-  a_ar_known: assert property (@(posedge clk) disable iff (!core_rst_n)
-    !$isunknown(job_mem_arvalid) && !$isunknown(job_mem_awvalid) && !$isunknown(job_mem_wvalid)
-      && !$isunknown(feed_pkt_tvalid));
-  a_prod_known: assert property (@(posedge clk) disable iff (!core_rst_n)
-    !$isunknown(jq_prod));
+  a_ar_known :
+  assert property (@(posedge clk) disable iff (!core_rst_n) !$isunknown(
+      job_mem_arvalid
+  ) && !$isunknown(
+      job_mem_awvalid
+  ) && !$isunknown(
+      job_mem_wvalid
+  ) && !$isunknown(
+      feed_pkt_tvalid
+  ));
+  a_prod_known :
+  assert property (@(posedge clk) disable iff (!core_rst_n) !$isunknown(jq_prod));
 
 endmodule

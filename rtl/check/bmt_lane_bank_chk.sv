@@ -42,16 +42,24 @@ module bmt_lane_bank_chk
   end
 
   // A byte changes only under its enable, and then takes the write data
-  a_keep_disabled: assert property (@(posedge clk)
-      started_q |-> ((entry ^ $past(entry)) & ~$past(enabled_bits)) == '0);
+  a_keep_disabled :
+  assert property (@(posedge clk) started_q |-> ((entry ^ $past(
+      entry
+  )) & ~$past(
+      enabled_bits
+  )) == '0);
 
-  a_take_enabled: assert property (@(posedge clk)
-      started_q |-> ((entry ^ $past(enabled_data)) & $past(enabled_bits)) == '0);
+  a_take_enabled :
+  assert property (@(posedge clk) started_q |-> ((entry ^ $past(
+      enabled_data
+  )) & $past(
+      enabled_bits
+  )) == '0);
 
 endmodule
 
 bind bmt_vrf_bank bmt_lane_bank_chk #(
-  .NUM_WR (NUM_WR)
+  .NUM_WR(NUM_WR)
 ) u_lane_bank_chk (
   .clk        (clk),
   .wr_valid   (wr_valid),

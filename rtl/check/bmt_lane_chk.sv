@@ -91,52 +91,64 @@ module bmt_lane_chk
   end
 
   // Depth and unused entries
-  a_depth_max: assert property (@(posedge clk) disable iff (!rst_n)
-      depth_q <= FULL && depth_view <= FULL);
+  a_depth_max :
+  assert property (@(posedge clk) disable iff (!rst_n) depth_q <= FULL && depth_view <= FULL);
 
   for (genvar index = 0; index < DIV_DEPTH; index++) begin : g_unused
-    a_unused_zero: assert property (@(posedge clk) disable iff (!rst_n)
+    a_unused_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
         (DIV_DEPTH_W'(index) >= depth_q) |-> (stack_q[index] == '0));
   end
 
   // A pop restores exactly the mask pushed, with the lanes parked in it
-  a_pop_restores: assert property (@(posedge clk) disable iff (!rst_n)
+  a_pop_restores :
+  assert property (@(posedge clk) disable iff (!rst_n)
       commit_ex1 && (op_ex1 == DIV_POP) && tracking_q |-> (exec_ex1 == shadow_q[top_index[2:0]]));
 
-  a_pop_restores_exec: assert property (@(posedge clk) disable iff (!rst_n)
-      commit_ex1 && (op_ex1 == DIV_POP) |=> (exec_q == $past(exec_ex1)));
+  a_pop_restores_exec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_ex1 && (op_ex1 == DIV_POP) |=> (exec_q == $past(
+      exec_ex1
+  )));
 
-  a_shadow_depth: assert property (@(posedge clk) disable iff (!rst_n)
+  a_shadow_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
       tracking_q && !undo_q && !(ex1_valid && ex1_fault) |-> (shadow_depth_q == depth_q));
 
   // A write that reaches the stack never pops it empty or pushes it past full
   assign applied_ex1 = ex1_valid && !ex1_killed && !ex1_fault;
 
-  a_no_pop_empty: assert property (@(posedge clk) disable iff (!rst_n)
+  a_no_pop_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
       applied_ex1 && (op_ex1 == DIV_POP) |-> (depth_q != '0));
 
-  a_no_push_full: assert property (@(posedge clk) disable iff (!rst_n)
+  a_no_push_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
       applied_ex1 && (op_ex1 == DIV_PUSH) |-> (depth_q < FULL));
 
   // The prepared matches agree with the stack that ID sees
   assign settled = running && id_valid && !ex1_killed && !(ex1_valid && ex1_fault) && !undo_q;
 
-  a_reconv_match: assert property (@(posedge clk) disable iff (!rst_n)
+  a_reconv_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
       settled |-> (reconv_id == ((depth_view != '0) && (id_pc == top_view.join_pc))));
 
-  a_chain_match: assert property (@(posedge clk) disable iff (!rst_n)
+  a_chain_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
       settled && reconv_id |-> (chain_id == ((depth_view > DIV_DEPTH_W'(1)) && next_view.second
                                              && (id_pc == next_view.join_pc))));
 
-  a_fetch_copy: assert property (@(posedge clk) disable iff (!rst_n)
+  a_fetch_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
       settled |-> (fetch_second == ((depth_view != '0) && top_view.second))
                   && (!fetch_second || (fetch_join == top_view.join_pc
                                         && fetch_second_pc == top_view.second_pc)));
 
-  a_sent_switches: assert property (@(posedge clk) disable iff (!rst_n)
-      act_id && sent_id |-> top_view.second);
+  a_sent_switches :
+  assert property (@(posedge clk) disable iff (!rst_n) act_id && sent_id |-> top_view.second);
 
-  a_debug_halted: assert property (@(posedge clk) disable iff (!rst_n)
+  a_debug_halted :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (debug_stack_wr || debug_exec_wr) |-> !running && !ex1_valid && !undo_q);
 
 endmodule

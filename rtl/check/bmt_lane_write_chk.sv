@@ -68,10 +68,12 @@ module bmt_lane_write_chk
     end
   end
 
-  a_valu_vector_lanes: assert property (@(posedge clk) disable iff (!rst_n)
+  a_valu_vector_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
       valu_vrf_wr.valid |-> (valu_vrf_wr.byte_en & ~valu_allowed_q[VALU_WRITE_STAGE]) == '0);
 
-  a_valu_mask_lanes: assert property (@(posedge clk) disable iff (!rst_n)
+  a_valu_mask_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
       valu_vrf_mwr.valid |-> (valu_vrf_mwr.bit_en & ~valu_allowed_q[VALU_WRITE_STAGE]) == '0);
 
   // Bytes and lanes a load-store micro-op may touch
@@ -87,10 +89,12 @@ module bmt_lane_write_chk
     end
   end
 
-  a_lsu_vector_bytes: assert property (@(posedge clk) disable iff (!rst_n)
+  a_lsu_vector_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
       lsu_enqueue_ex1 && lsu_vector |-> (lsu_strb_ex1 & ~lsu_allowed) == '0);
 
-  a_lsu_lane_enables: assert property (@(posedge clk) disable iff (!rst_n)
+  a_lsu_lane_enables :
+  assert property (@(posedge clk) disable iff (!rst_n)
       lsu_enqueue_ex1 && lsu_lanes |-> (lsu_lane_en_ex1 & ~lsu_lane_allowed) == '0);
 
   // Lanes of the incremental checksum update
@@ -100,7 +104,8 @@ module bmt_lane_write_chk
     end
   end
 
-  a_ccu_update_lanes: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ccu_update_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
       ccu_uop_ex1.valid && (ccu_uop_ex1.op == OP3_VCUPD) |-> (ccu_incr_byte_en_ex1 & ~ccu_allowed) == '0);
 
 endmodule

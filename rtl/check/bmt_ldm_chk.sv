@@ -61,7 +61,7 @@ module bmt_ldm_chk
     a_request_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       (all_ldm_req_valid[req] && !ldm_all_req_ready[req]) |=> (all_ldm_req_valid[req] && $stable(
-      all_ldm_req[req]
+        all_ldm_req[req]
     )))
     else $error("requester %0d changed a request before it was taken", req);
 
@@ -70,7 +70,9 @@ module bmt_ldm_chk
       ldm_all_rsp[req].valid |-> owed_q[req][ldm_all_rsp[req].tag] != '0)
     else
       $error(
-        "requester %0d got a response with tag %0d that it was not owed", req, ldm_all_rsp[req].tag
+          "requester %0d got a response with tag %0d that it was not owed",
+          req,
+          ldm_all_rsp[req].tag
       );
 
     a_rsp_in_time :
@@ -129,9 +131,9 @@ module bmt_ldm_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       ing_window_take_q[sb] |=> (window_ram_en_q[sb] && window_ram_word_q[sb].we
           && window_ram_word_q[sb].wdata == $past(
-      ing_window_words_q[sb].wdata
+        ing_window_words_q[sb].wdata
     ) && window_ram_word_q[sb].be == $past(
-      ing_window_words_q[sb].be
+        ing_window_words_q[sb].be
     )))
     else $error("ingress write to sub-bank %0d was not performed", sb);
   end

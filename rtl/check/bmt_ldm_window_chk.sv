@@ -39,7 +39,7 @@ module bmt_ldm_window_chk
         sb_grants[sb][slot] = slot_grant[slot][sb];
       end
       for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
-        for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+        for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
           sb_lane_grants[slot][sb][access] = lane_grant[slot][access] && lane_hot[slot][access][sb];
         end
       end
@@ -51,7 +51,7 @@ module bmt_ldm_window_chk
     sb_merge_owner = '0;
     for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
       for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
-        for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+        for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
           sb_merge_owner[sb][slot] |= merge_pend_q[slot][access] && lane_hot[slot][access][sb];
         end
       end
@@ -116,7 +116,7 @@ module bmt_ldm_window_chk
   for (genvar req = 0; req < LDM_NUM_REQ; req++) begin : g_req
     a_one_retire :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      slot_done[REQ_FIRST_SLOT[req]+:REQ_NUM_SLOTS[req]]
+        slot_done[REQ_FIRST_SLOT[req]+:REQ_NUM_SLOTS[req]]
     ))
     else $error("requester %0d retired two slots in one cycle", req);
   end
@@ -128,10 +128,16 @@ module bmt_ldm_window_chk
 
     // An insert keeps its sub-bank from its read to its write
     a_merge_atomic :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (|sb_merge_owner[sb]) |-> $onehot(sb_merge_owner[sb])
-                                && ((sb_grants[sb][WINDOW_SLOTS-1:0] & ~sb_merge_owner[sb]) == '0))
-    else $error("sub-bank %0d granted %b while slots %b owe a merge write", sb, sb_grants[sb], sb_merge_owner[sb]);
+    assert property (@(posedge clk) disable iff (!rst_n) (|sb_merge_owner[sb]) |-> $onehot(
+        sb_merge_owner[sb]
+    ) && ((sb_grants[sb][WINDOW_SLOTS-1:0] & ~sb_merge_owner[sb]) == '0))
+    else
+      $error(
+          "sub-bank %0d granted %b while slots %b owe a merge write",
+          sb,
+          sb_grants[sb],
+          sb_merge_owner[sb]
+      );
 
     for (genvar slot = 0; slot < LANE_SLOTS; slot++) begin : g_lane_slot
       a_one_lane :

@@ -3,23 +3,23 @@
 module bmt_lsu_order_chk
   import bmt_pkg::*;
 #(
-    parameter int unsigned FLIGHT_DEPTH = 32,
-    parameter int unsigned FLIGHT_PTR_W = 5
+  parameter int unsigned FLIGHT_DEPTH = 32,
+  parameter int unsigned FLIGHT_PTR_W = 5
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input logic                    ccu_order_req_take,
-    input logic                    ccu_order_rsp_valid,
-    input logic [FLIGHT_PTR_W-1:0] rsp_slot,
-    input logic [FLIGHT_DEPTH-1:0] flight_busy_q,
-    input logic [  FLIGHT_PTR_W:0] wr_ptr_q,
-    input logic [  FLIGHT_PTR_W:0] rd_ptr_q,
-    input logic                    lsu_order_valid,
-    input logic                    dma_order_valid,
-    input logic [       SEQ_W-1:0] dma_order_seq,
-    input logic                    order_perform_valid,
-    input logic [       SEQ_W-1:0] order_perform_seq
+  input logic                    ccu_order_req_take,
+  input logic                    ccu_order_rsp_valid,
+  input logic [FLIGHT_PTR_W-1:0] rsp_slot,
+  input logic [FLIGHT_DEPTH-1:0] flight_busy_q,
+  input logic [  FLIGHT_PTR_W:0] wr_ptr_q,
+  input logic [  FLIGHT_PTR_W:0] rd_ptr_q,
+  input logic                    lsu_order_valid,
+  input logic                    dma_order_valid,
+  input logic [       SEQ_W-1:0] dma_order_seq,
+  input logic                    order_perform_valid,
+  input logic [       SEQ_W-1:0] order_perform_seq
 );
 
   logic [FLIGHT_PTR_W:0] held;

@@ -88,65 +88,74 @@ module bmt_pipe_chk
   end
 
   // Scoreboard
-  a_set_clear_bit: assert property (@(posedge clk) disable iff (!rst_n)
+  a_set_clear_bit :
+  assert property (@(posedge clk) disable iff (!rst_n)
       issue_id |-> ((set_sreg_id & pending_sreg & ~clr_sreg) == '0)
                    && ((set_vreg_id & pending_vreg & ~clr_vreg) == '0)
                    && ((set_mreg_id & pending_mreg & ~clr_mreg) == '0));
 
-  a_no_issue_pending: assert property (@(posedge clk) disable iff (!rst_n)
-      issue_id |-> !hazard_id);
+  a_no_issue_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_id |-> !hazard_id);
 
-  a_r0_m0_never_pending: assert property (@(posedge clk) disable iff (!rst_n)
-      !pending_sreg[0] && !pending_mreg[0]);
+  a_r0_m0_never_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) !pending_sreg[0] && !pending_mreg[0]);
 
-  a_kill_clears: assert property (@(posedge clk) disable iff (!rst_n)
-      kill_ex1 && !issue_id |=> (pending_sreg & $past(ex1_sreg)) == '0);
+  a_kill_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_ex1 && !issue_id |=> (pending_sreg & $past(
+      ex1_sreg
+  )) == '0);
 
   // EX1 and commit
-  a_ex1_one_cycle: assert property (@(posedge clk) disable iff (!rst_n)
-      ex1_valid |-> $past(issue_id || reconv_id));
+  a_ex1_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) ex1_valid |-> $past(issue_id || reconv_id));
 
-  a_reconv_not_issue: assert property (@(posedge clk) disable iff (!rst_n)
-      !(issue_id && reconv_id));
+  a_reconv_not_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) !(issue_id && reconv_id));
 
-  a_commit_or_kill: assert property (@(posedge clk) disable iff (!rst_n)
-      ex1_valid |-> (commit_ex1 != kill_ex1));
+  a_commit_or_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) ex1_valid |-> (commit_ex1 != kill_ex1));
 
-  a_nothing_without_ex1: assert property (@(posedge clk) disable iff (!rst_n)
-      !ex1_valid |-> !commit_ex1 && !kill_ex1);
+  a_nothing_without_ex1 :
+  assert property (@(posedge clk) disable iff (!rst_n) !ex1_valid |-> !commit_ex1 && !kill_ex1);
 
-  a_no_commit_on_fault: assert property (@(posedge clk) disable iff (!rst_n)
+  a_no_commit_on_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
       commit_ex1 |-> !lsu_fault_valid && !ccu_fault_valid);
 
   // Issue
-  a_no_issue_halted: assert property (@(posedge clk) disable iff (!rst_n)
-      issue_id |-> running);
+  a_no_issue_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_id |-> running);
 
-  a_uop_with_issue: assert property (@(posedge clk) disable iff (!rst_n)
+  a_uop_with_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (lsu_uop_valid || valu_uop_valid || ccu_uop_valid) |-> issue_id);
 
-  a_lsu_ready: assert property (@(posedge clk) disable iff (!rst_n)
-      lsu_uop_valid |-> lsu_ready);
+  a_lsu_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) lsu_uop_valid |-> lsu_ready);
 
-  a_ccu_ready: assert property (@(posedge clk) disable iff (!rst_n)
-      ccu_uop_valid |-> ccu_ready);
+  a_ccu_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) ccu_uop_valid |-> ccu_ready);
 
   // Loops
-  a_loop_depth: assert property (@(posedge clk) disable iff (!rst_n)
+  a_loop_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
       loop_issue_depth <= 2'd2 && loop_arch_depth <= 2'd2 && loop_fetch_depth <= 2'd2);
 
   // Host accesses
-  a_debug_halted: assert property (@(posedge clk) disable iff (!rst_n)
-      dbg_done |-> !running && dbg_valid);
+  a_debug_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) dbg_done |-> !running && dbg_valid);
 
-  a_debug_one_pulse: assert property (@(posedge clk) disable iff (!rst_n)
-      dbg_done |=> !dbg_done);
+  a_debug_one_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) dbg_done |=> !dbg_done);
 
-  a_imem_halted: assert property (@(posedge clk) disable iff (!rst_n)
-      imem_ready |-> !running && imem_valid);
+  a_imem_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) imem_ready |-> !running && imem_valid);
 
-  a_imem_read_data: assert property (@(posedge clk) disable iff (!rst_n)
-      imem_rvalid |-> $past(imem_ready && !imem_write));
+  a_imem_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n) imem_rvalid |-> $past(
+      imem_ready && !imem_write
+  ));
 
 endmodule
 

@@ -4,52 +4,52 @@ module bmt_pkt_chk
   import bmt_pkg::*;
   import bmt_pkt_pkg::*;
 #(
-    parameter int unsigned DMEM_BYTES = 262144,
-    parameter int unsigned RING_BYTES = 131072
+  parameter int unsigned DMEM_BYTES = 262144,
+  parameter int unsigned RING_BYTES = 131072
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic core_rst_n,
-    input logic core_up_q,
+  input logic clk,
+  input logic rst_n,
+  input logic core_rst_n,
+  input logic core_up_q,
 
-    // Streams
-    input logic [STREAM_DATA_W-1:0] rx_tdata,
-    input logic [STREAM_KEEP_W-1:0] rx_tkeep,
-    input logic                     rx_tlast,
-    input logic [STREAM_USER_W-1:0] rx_tuser,
-    input logic                     rx_tvalid,
-    input logic                     rx_tready,
-    input logic [STREAM_DATA_W-1:0] tx_tdata,
-    input logic [STREAM_KEEP_W-1:0] tx_tkeep,
-    input logic                     tx_tlast,
-    input logic [STREAM_USER_W-1:0] tx_tuser,
-    input logic                     tx_tvalid,
-    input logic                     tx_tready,
+  // Streams
+  input logic [STREAM_DATA_W-1:0] rx_tdata,
+  input logic [STREAM_KEEP_W-1:0] rx_tkeep,
+  input logic                     rx_tlast,
+  input logic [STREAM_USER_W-1:0] rx_tuser,
+  input logic                     rx_tvalid,
+  input logic                     rx_tready,
+  input logic [STREAM_DATA_W-1:0] tx_tdata,
+  input logic [STREAM_KEEP_W-1:0] tx_tkeep,
+  input logic                     tx_tlast,
+  input logic [STREAM_USER_W-1:0] tx_tuser,
+  input logic                     tx_tvalid,
+  input logic                     tx_tready,
 
-    // Queue instructions and memory
-    input logic                          lsu_pkt_cmd_valid,
-    input logic                          pkt_lsu_cmd_ready,
-    input pktq_cmd_t                     lsu_pkt_cmd,
-    input pktq_rsp_t                     pkt_lsu_rsp,
-    input logic                          cmd_go,
-    input logic                          pkt_ldm_ing_valid,
-    input logic        [DMEM_ADDR_W-1:0] pkt_ldm_ing_addr,
-    input logic                          pkt_ldm_egr_valid,
-    input logic                          ldm_pkt_egr_ready,
-    input ldm_req_t                      pkt_ldm_egr_req,
-    input ring_state_t                   pkt_core_ring,
+  // Queue instructions and memory
+  input logic                          lsu_pkt_cmd_valid,
+  input logic                          pkt_lsu_cmd_ready,
+  input pktq_cmd_t                     lsu_pkt_cmd,
+  input pktq_rsp_t                     pkt_lsu_rsp,
+  input logic                          cmd_go,
+  input logic                          pkt_ldm_ing_valid,
+  input logic        [DMEM_ADDR_W-1:0] pkt_ldm_ing_addr,
+  input logic                          pkt_ldm_egr_valid,
+  input logic                          ldm_pkt_egr_ready,
+  input ldm_req_t                      pkt_ldm_egr_req,
+  input ring_state_t                   pkt_core_ring,
 
-    // Internal state
-    input rx_progress_t                       ing_all_progress,
-    input logic                               ing_track_ready,
-    input logic                               rxq_ing_held,
-    input logic         [    PKT_TXQ_IDX_W:0] txq_port_free,
-    input logic         [      PKT_FID_W-1:0] rxq_alloc,
-    input logic         [      PKT_FID_W-1:0] rxq_pop,
-    input logic         [      PKT_FID_W-1:0] rxq_release,
-    input logic         [      PKT_FID_W-1:0] ing_fid,
-    input logic         [  PKT_CHUNK_IDX_W:0] chunk_count,
-    input logic         [PKT_RELEASE_IDX_W:0] release_count
+  // Internal state
+  input rx_progress_t                       ing_all_progress,
+  input logic                               ing_track_ready,
+  input logic                               rxq_ing_held,
+  input logic         [    PKT_TXQ_IDX_W:0] txq_port_free,
+  input logic         [      PKT_FID_W-1:0] rxq_alloc,
+  input logic         [      PKT_FID_W-1:0] rxq_pop,
+  input logic         [      PKT_FID_W-1:0] rxq_release,
+  input logic         [      PKT_FID_W-1:0] ing_fid,
+  input logic         [  PKT_CHUNK_IDX_W:0] chunk_count,
+  input logic         [PKT_RELEASE_IDX_W:0] release_count
 );
 
   localparam int unsigned RING_BASE = DMEM_BYTES - RING_BYTES;

@@ -27,46 +27,50 @@ module bmt_tag_chk
   end
 
   // Issue only on an idle tag
-  ap_issue_idle: assert property (@(posedge clk) disable iff (!rst_n)
+  ap_issue_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
       issue_id && (dma_id || dmwait_id) |-> !pending_q[tag_id])
-    else $error("tag %0d issued while pending", tag_id);
+  else $error("tag %0d issued while pending", tag_id);
 
   // Complete only a pending tag
-  ap_done_pending: assert property (@(posedge clk) disable iff (!rst_n)
-      done.valid |-> pending_q[done.tag])
-    else $error("completion of idle tag %0d", done.tag);
+  ap_done_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) done.valid |-> pending_q[done.tag])
+  else $error("completion of idle tag %0d", done.tag);
 
   // Kill only a tag that is pending
-  ap_kill_pending: assert property (@(posedge clk) disable iff (!rst_n)
-      (kill_ex1 & ~pending_q) == '0)
-    else $error("kill of idle tags %b", kill_ex1 & ~pending_q);
+  ap_kill_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (kill_ex1 & ~pending_q) == '0)
+  else $error("kill of idle tags %b", kill_ex1 & ~pending_q);
 
   // A kill and a completion never meet on one tag
-  ap_kill_done: assert property (@(posedge clk) disable iff (!rst_n)
-      done.valid |-> !kill_ex1[done.tag])
-    else $error("tag %0d killed and completed together", done.tag);
+  ap_kill_done :
+  assert property (@(posedge clk) disable iff (!rst_n) done.valid |-> !kill_ex1[done.tag])
+  else $error("tag %0d killed and completed together", done.tag);
 
   for (genvar tag = 0; tag < DMA_TAGS; tag++) begin : g_tag
     // Set by an issuing command
-    ap_set: assert property (@(posedge clk) disable iff (!rst_n)
-        set_id[tag] |=> pending_q[tag])
-      else $error("tag %0d not set by its command", tag);
+    ap_set :
+    assert property (@(posedge clk) disable iff (!rst_n) set_id[tag] |=> pending_q[tag])
+    else $error("tag %0d not set by its command", tag);
 
     // Rise only by an issuing command
-    ap_rise: assert property (@(posedge clk) disable iff (!rst_n)
+    ap_rise :
+    assert property (@(posedge clk) disable iff (!rst_n)
         !pending_q[tag] && !set_id[tag] |=> !pending_q[tag])
-      else $error("tag %0d set without a command", tag);
+    else $error("tag %0d set without a command", tag);
 
     // Cleared by its completion or its kill
-    ap_clear: assert property (@(posedge clk) disable iff (!rst_n)
+    ap_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
         (done.valid && (done.tag == DMA_TAG_W'(tag))) || kill_ex1[tag] |=> !pending_q[tag])
-      else $error("tag %0d not cleared", tag);
+    else $error("tag %0d not cleared", tag);
 
     // Fall only by its completion or its kill
-    ap_fall: assert property (@(posedge clk) disable iff (!rst_n)
+    ap_fall :
+    assert property (@(posedge clk) disable iff (!rst_n)
         pending_q[tag] && !(done.valid && (done.tag == DMA_TAG_W'(tag))) && !kill_ex1[tag]
         |=> pending_q[tag])
-      else $error("tag %0d cleared without a completion", tag);
+    else $error("tag %0d cleared without a completion", tag);
   end
 
 endmodule

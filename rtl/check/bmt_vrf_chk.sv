@@ -29,7 +29,8 @@ module bmt_vrf_chk
     return x.valid && y.valid && (x.idx == y.idx);
   endfunction
 
-  function automatic logic dbg_hits_vreg(input logic dbg_wr, input logic [4:0] dbg_idx, input vreg_wr_t port);
+  function automatic logic dbg_hits_vreg(input logic dbg_wr, input logic [4:0] dbg_idx,
+                                         input vreg_wr_t port);
     return dbg_wr && port.valid && (port.idx == dbg_idx);
   endfunction
 
@@ -75,19 +76,27 @@ module bmt_vrf_chk
 
   // Write ports carry a known index
   a_lsu_idx_known :
-  assert property (@(posedge clk) disable iff (!rst_n) lsu_vrf_wr.valid |-> !$isunknown(lsu_vrf_wr.idx))
+  assert property (@(posedge clk) disable iff (!rst_n) lsu_vrf_wr.valid |-> !$isunknown(
+      lsu_vrf_wr.idx
+  ))
   else $error("load-store vector write with an unknown index");
 
   a_valu_idx_known :
-  assert property (@(posedge clk) disable iff (!rst_n) valu_vrf_wr.valid |-> !$isunknown(valu_vrf_wr.idx))
+  assert property (@(posedge clk) disable iff (!rst_n) valu_vrf_wr.valid |-> !$isunknown(
+      valu_vrf_wr.idx
+  ))
   else $error("vector ALU vector write with an unknown index");
 
   a_ccu_idx_known :
-  assert property (@(posedge clk) disable iff (!rst_n) ccu_vrf_wr.valid |-> !$isunknown(ccu_vrf_wr.idx))
+  assert property (@(posedge clk) disable iff (!rst_n) ccu_vrf_wr.valid |-> !$isunknown(
+      ccu_vrf_wr.idx
+  ))
   else $error("checksum unit vector write with an unknown index");
 
   a_mask_idx_known :
-  assert property (@(posedge clk) disable iff (!rst_n) valu_vrf_mwr.valid |-> !$isunknown(valu_vrf_mwr.idx))
+  assert property (@(posedge clk) disable iff (!rst_n) valu_vrf_mwr.valid |-> !$isunknown(
+      valu_vrf_mwr.idx
+  ))
   else $error("vector ALU mask write with an unknown index");
 
   // Check that m0 reads as all ones

@@ -4,47 +4,47 @@ module bmt_lsu
   import bmt_pkg::*;
   import bmt_lsu_pkg::*;
 #(
-    parameter int unsigned DMEM_BYTES = 262144
+  parameter int unsigned DMEM_BYTES = 262144
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input  lsu_uop_t            pipe_lsu_uop,
-    input  logic     [VLEN-1:0] vrf_lsu_vs,
-    input  logic     [VLEN-1:0] vrf_lsu_vb,
-    input  logic                pipe_all_commit,
-    output logic                lsu_pipe_ready,
-    output fault_t              lsu_pipe_fault,
-    output logic                lsu_pipe_store_pending,
+  input  lsu_uop_t            pipe_lsu_uop,
+  input  logic     [VLEN-1:0] vrf_lsu_vs,
+  input  logic     [VLEN-1:0] vrf_lsu_vb,
+  input  logic                pipe_all_commit,
+  output logic                lsu_pipe_ready,
+  output fault_t              lsu_pipe_fault,
+  output logic                lsu_pipe_store_pending,
 
-    output sreg_wr_t lsu_pipe_sreg_wr,
-    output vreg_wr_t lsu_vrf_wr,
+  output sreg_wr_t lsu_pipe_sreg_wr,
+  output vreg_wr_t lsu_vrf_wr,
 
-    output logic     lsu_ldm_req_valid,
-    input  logic     ldm_lsu_req_ready,
-    output ldm_req_t lsu_ldm_req,
-    input  ldm_rsp_t ldm_lsu_rsp,
+  output logic     lsu_ldm_req_valid,
+  input  logic     ldm_lsu_req_ready,
+  output ldm_req_t lsu_ldm_req,
+  input  ldm_rsp_t ldm_lsu_rsp,
 
-    // Ordering against the CRC reader
-    output logic                      lsu_ccu_pending_valid,
-    output logic          [SEQ_W-1:0] lsu_ccu_pending_seq,
-    input  engine_range_t [      3:0] ccu_lsu_unread,
-    input  engine_range_t [DMA_TAGS-1:0] dma_lsu_unread,
-    input  ring_state_t               periph_lsu_ring,
+  // Ordering against the CRC reader
+  output logic                      lsu_ccu_pending_valid,
+  output logic          [SEQ_W-1:0] lsu_ccu_pending_seq,
+  input  engine_range_t [      3:0] ccu_lsu_unread,
+  input  engine_range_t [DMA_TAGS-1:0] dma_lsu_unread,
+  input  ring_state_t               periph_lsu_ring,
 
-    // Packet queue instructions
-    output logic                  lsu_pkt_cmd_valid,
-    input  logic                  pkt_lsu_cmd_ready,
-    output pktq_cmd_t             lsu_pkt_cmd,
-    input  pktq_rsp_t             pkt_lsu_rsp,
-    output logic                  lsu_guard_pkt_valid,
-    output logic      [SEQ_W-1:0] lsu_guard_pkt_seq,
+  // Packet queue instructions
+  output logic                  lsu_pkt_cmd_valid,
+  input  logic                  pkt_lsu_cmd_ready,
+  output pktq_cmd_t             lsu_pkt_cmd,
+  input  pktq_rsp_t             pkt_lsu_rsp,
+  output logic                  lsu_guard_pkt_valid,
+  output logic      [SEQ_W-1:0] lsu_guard_pkt_seq,
 
-    // Oldest access not yet performed
-    output logic             lsu_core_perform_valid,
-    output logic [SEQ_W-1:0] lsu_core_perform_seq,
+  // Oldest access not yet performed
+  output logic             lsu_core_perform_valid,
+  output logic [SEQ_W-1:0] lsu_core_perform_seq,
 
-    output logic lsu_busy
+  output logic lsu_busy
 );
 
   localparam int unsigned UOP_PAYLOAD_W = $bits(lsu_uop_t) - 1;
@@ -105,16 +105,16 @@ module bmt_lsu
 
   // Address generation and checks in EX1
   bmt_lsu_agen #(
-      .DMEM_BYTES(DMEM_BYTES)
+    .DMEM_BYTES(DMEM_BYTES)
   ) u_agen (
-      .uop_ex1    (uop_ex1),
-      .vs_ex1     (vs_ex1),
-      .vb_ex1     (vb_ex1),
-      .fault_ex1  (fault_ex1),
-      .access_ex1 (access_ex1),
-      .store_ex1  (store_ex1),
-      .enqueue_ex1(enqueue_ex1),
-      .entry_ex1  (entry_ex1)
+    .uop_ex1    (uop_ex1),
+    .vs_ex1     (vs_ex1),
+    .vb_ex1     (vb_ex1),
+    .fault_ex1  (fault_ex1),
+    .access_ex1 (access_ex1),
+    .store_ex1  (store_ex1),
+    .enqueue_ex1(enqueue_ex1),
+    .entry_ex1  (entry_ex1)
   );
 
   assign lsu_pipe_fault = fault_ex1;
@@ -141,73 +141,73 @@ module bmt_lsu
   end
 
   bmt_lsu_pktq u_pktq (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .write_ex1   (pktq_ex1),
-      .push_ex1    (pktq_push_ex1),
-      .entry_ex1   (pktq_entry_ex1),
-      .cmd_valid   (lsu_pkt_cmd_valid),
-      .cmd_ready   (pkt_lsu_cmd_ready),
-      .cmd         (lsu_pkt_cmd),
-      .rsp         (pkt_lsu_rsp),
-      .wr_valid    (pktq_wr_valid),
-      .wr_ready    (pktq_wr_ready),
-      .wr_dst      (pktq_wr_dst),
-      .wr_byte_en  (pktq_wr_byte_en),
-      .wr_data     (pktq_wr_data),
-      .count       (pktq_count),
-      .oldest_valid(lsu_guard_pkt_valid),
-      .oldest_seq  (lsu_guard_pkt_seq),
-      .busy        (pktq_busy)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .write_ex1   (pktq_ex1),
+    .push_ex1    (pktq_push_ex1),
+    .entry_ex1   (pktq_entry_ex1),
+    .cmd_valid   (lsu_pkt_cmd_valid),
+    .cmd_ready   (pkt_lsu_cmd_ready),
+    .cmd         (lsu_pkt_cmd),
+    .rsp         (pkt_lsu_rsp),
+    .wr_valid    (pktq_wr_valid),
+    .wr_ready    (pktq_wr_ready),
+    .wr_dst      (pktq_wr_dst),
+    .wr_byte_en  (pktq_wr_byte_en),
+    .wr_data     (pktq_wr_data),
+    .count       (pktq_count),
+    .oldest_valid(lsu_guard_pkt_valid),
+    .oldest_seq  (lsu_guard_pkt_seq),
+    .busy        (pktq_busy)
   );
 
   bmt_lsu_queue #(
-      .DMEM_BYTES(DMEM_BYTES)
+    .DMEM_BYTES(DMEM_BYTES)
   ) u_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .write_ex1    (access_ex1),
-      .push_ex1     (push_ex1),
-      .entry_ex1    (entry_ex1),
-      .ring         (periph_lsu_ring),
-      .unread       (ccu_lsu_unread),
-      .dma_unread   (dma_lsu_unread),
-      .req_valid    (lsu_ldm_req_valid),
-      .req_ready    (ldm_lsu_req_ready),
-      .req          (lsu_ldm_req),
-      .rsp_valid    (ldm_lsu_rsp.valid),
-      .rsp_tag      (ldm_lsu_rsp.tag),
-      .alloc_valid  (alloc_valid),
-      .alloc_tag    (alloc_tag),
-      .alloc_info   (alloc_info),
-      .local_valid  (local_valid),
-      .local_dst    (local_dst),
-      .count        (queue_count),
-      .pending_valid(lsu_ccu_pending_valid),
-      .pending_seq  (lsu_ccu_pending_seq),
-      .perform_valid(lsu_core_perform_valid),
-      .perform_seq  (lsu_core_perform_seq),
-      .busy         (queue_busy)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .write_ex1    (access_ex1),
+    .push_ex1     (push_ex1),
+    .entry_ex1    (entry_ex1),
+    .ring         (periph_lsu_ring),
+    .unread       (ccu_lsu_unread),
+    .dma_unread   (dma_lsu_unread),
+    .req_valid    (lsu_ldm_req_valid),
+    .req_ready    (ldm_lsu_req_ready),
+    .req          (lsu_ldm_req),
+    .rsp_valid    (ldm_lsu_rsp.valid),
+    .rsp_tag      (ldm_lsu_rsp.tag),
+    .alloc_valid  (alloc_valid),
+    .alloc_tag    (alloc_tag),
+    .alloc_info   (alloc_info),
+    .local_valid  (local_valid),
+    .local_dst    (local_dst),
+    .count        (queue_count),
+    .pending_valid(lsu_ccu_pending_valid),
+    .pending_seq  (lsu_ccu_pending_seq),
+    .perform_valid(lsu_core_perform_valid),
+    .perform_seq  (lsu_core_perform_seq),
+    .busy         (queue_busy)
   );
 
   bmt_lsu_return u_return (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .alloc_valid(alloc_valid),
-      .alloc_tag  (alloc_tag),
-      .alloc_info (alloc_info),
-      .local_valid(local_valid),
-      .local_dst  (local_dst),
-      .rsp        (ldm_lsu_rsp),
-      .pktq_valid  (pktq_wr_valid),
-      .pktq_ready  (pktq_wr_ready),
-      .pktq_dst    (pktq_wr_dst),
-      .pktq_byte_en(pktq_wr_byte_en),
-      .pktq_data   (pktq_wr_data),
-      .store_done (store_done),
-      .sreg_wr    (lsu_pipe_sreg_wr),
-      .vrf_wr     (lsu_vrf_wr),
-      .busy       (return_busy)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .alloc_valid(alloc_valid),
+    .alloc_tag  (alloc_tag),
+    .alloc_info (alloc_info),
+    .local_valid(local_valid),
+    .local_dst  (local_dst),
+    .rsp        (ldm_lsu_rsp),
+    .pktq_valid  (pktq_wr_valid),
+    .pktq_ready  (pktq_wr_ready),
+    .pktq_dst    (pktq_wr_dst),
+    .pktq_byte_en(pktq_wr_byte_en),
+    .pktq_data   (pktq_wr_data),
+    .store_done (store_done),
+    .sreg_wr    (lsu_pipe_sreg_wr),
+    .vrf_wr     (lsu_vrf_wr),
+    .busy       (return_busy)
   );
 
   // Committed stores not yet performed

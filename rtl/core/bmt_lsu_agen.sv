@@ -4,17 +4,17 @@ module bmt_lsu_agen
   import bmt_pkg::*;
   import bmt_lsu_pkg::*;
 #(
-    parameter int unsigned DMEM_BYTES = 262144
+  parameter int unsigned DMEM_BYTES = 262144
 ) (
-    input lsu_uop_t            uop_ex1,
-    input logic     [VLEN-1:0] vs_ex1,
-    input logic     [VLEN-1:0] vb_ex1,
+  input lsu_uop_t            uop_ex1,
+  input logic     [VLEN-1:0] vs_ex1,
+  input logic     [VLEN-1:0] vb_ex1,
 
-    output fault_t     fault_ex1,
-    output logic       access_ex1,
-    output logic       store_ex1,
-    output logic       enqueue_ex1,
-    output lsu_entry_t entry_ex1
+  output fault_t     fault_ex1,
+  output logic       access_ex1,
+  output logic       store_ex1,
+  output logic       enqueue_ex1,
+  output lsu_entry_t entry_ex1
 );
 
   localparam int unsigned ADDR_BITS = $clog2(DMEM_BYTES);

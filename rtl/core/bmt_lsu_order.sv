@@ -3,26 +3,26 @@
 module bmt_lsu_order
   import bmt_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // Load-store accesses
-    input logic             lsu_order_valid,
-    input logic [SEQ_W-1:0] lsu_order_seq,
+  // Load-store accesses
+  input logic             lsu_order_valid,
+  input logic [SEQ_W-1:0] lsu_order_seq,
 
-    // CRC commands and their block reads
-    input engine_range_t [          3:0] ccu_order_unread,
-    input logic                          ccu_order_req_take,
-    input logic          [LDM_TAG_W-1:0] ccu_order_req_tag,
-    input logic                          ccu_order_rsp_valid,
-    input logic          [LDM_TAG_W-1:0] ccu_order_rsp_tag,
+  // CRC commands and their block reads
+  input engine_range_t [          3:0] ccu_order_unread,
+  input logic                          ccu_order_req_take,
+  input logic          [LDM_TAG_W-1:0] ccu_order_req_tag,
+  input logic                          ccu_order_rsp_valid,
+  input logic          [LDM_TAG_W-1:0] ccu_order_rsp_tag,
 
-    // Oldest DMA write command with data memory reads not yet answered
-    input logic             dma_order_valid,
-    input logic [SEQ_W-1:0] dma_order_seq,
+  // Oldest DMA write command with data memory reads not yet answered
+  input logic             dma_order_valid,
+  input logic [SEQ_W-1:0] dma_order_seq,
 
-    output logic             order_perform_valid,
-    output logic [SEQ_W-1:0] order_perform_seq
+  output logic             order_perform_valid,
+  output logic [SEQ_W-1:0] order_perform_seq
 );
 
   // The CRC reader keeps at most 2**LDM_TAG_W reads from its oldest

@@ -4,31 +4,31 @@ module bmt_lsu_pktq
   import bmt_pkg::*;
   import bmt_lsu_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // Command from EX1, written whenever EX1 holds one and kept on commit
-    input logic        write_ex1,
-    input logic        push_ex1,
-    input lsu_pktq_t   entry_ex1,
+  // Command from EX1, written whenever EX1 holds one and kept on commit
+  input logic        write_ex1,
+  input logic        push_ex1,
+  input lsu_pktq_t   entry_ex1,
 
-    // Packet port
-    output logic      cmd_valid,
-    input  logic      cmd_ready,
-    output pktq_cmd_t cmd,
-    input  pktq_rsp_t rsp,
+  // Packet port
+  output logic      cmd_valid,
+  input  logic      cmd_ready,
+  output pktq_cmd_t cmd,
+  input  pktq_rsp_t rsp,
 
-    // Answer to the register file, taken when the write port is free
-    output logic              wr_valid,
-    input  logic              wr_ready,
-    output logic [       4:0] wr_dst,
-    output logic [VBYTES-1:0] wr_byte_en,
-    output logic [  VLEN-1:0] wr_data,
+  // Answer to the register file, taken when the write port is free
+  output logic              wr_valid,
+  input  logic              wr_ready,
+  output logic [       4:0] wr_dst,
+  output logic [VBYTES-1:0] wr_byte_en,
+  output logic [  VLEN-1:0] wr_data,
 
-    output logic [LSU_PKTQ_CNT_W-1:0] count,
-    output logic                      oldest_valid,
-    output logic [         SEQ_W-1:0] oldest_seq,
-    output logic                      busy
+  output logic [LSU_PKTQ_CNT_W-1:0] count,
+  output logic                      oldest_valid,
+  output logic [         SEQ_W-1:0] oldest_seq,
+  output logic                      busy
 );
 
   lsu_pktq_t [LSU_PKTQ_DEPTH-1:0] entry_q;

@@ -4,43 +4,43 @@ module bmt_lsu_queue
   import bmt_pkg::*;
   import bmt_lsu_pkg::*;
 #(
-    parameter int unsigned DMEM_BYTES = 262144
+  parameter int unsigned DMEM_BYTES = 262144
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // Entry from EX1, written whenever EX1 holds an access and kept on commit
-    input logic       write_ex1,
-    input logic       push_ex1,
-    input lsu_entry_t entry_ex1,
+  // Entry from EX1, written whenever EX1 holds an access and kept on commit
+  input logic       write_ex1,
+  input logic       push_ex1,
+  input lsu_entry_t entry_ex1,
 
-    // Ordering against ingress and the CRC reader
-    input ring_state_t         ring,
-    input engine_range_t [3:0] unread,
-    input engine_range_t [DMA_TAGS-1:0] dma_unread,
+  // Ordering against ingress and the CRC reader
+  input ring_state_t         ring,
+  input engine_range_t [3:0] unread,
+  input engine_range_t [DMA_TAGS-1:0] dma_unread,
 
-    // Data memory request
-    output logic     req_valid,
-    input  logic     req_ready,
-    output ldm_req_t req,
+  // Data memory request
+  output logic     req_valid,
+  input  logic     req_ready,
+  output ldm_req_t req,
 
-    // Tag release by the data memory response
-    input logic                 rsp_valid,
-    input logic [LDM_TAG_W-1:0] rsp_tag,
+  // Tag release by the data memory response
+  input logic                 rsp_valid,
+  input logic [LDM_TAG_W-1:0] rsp_tag,
 
-    // Tag record for write-back, and loads that need no access
-    output logic                          alloc_valid,
-    output logic          [LDM_TAG_W-1:0] alloc_tag,
-    output lsu_tag_info_t                 alloc_info,
-    output logic                          local_valid,
-    output logic          [          4:0] local_dst,
+  // Tag record for write-back, and loads that need no access
+  output logic                          alloc_valid,
+  output logic          [LDM_TAG_W-1:0] alloc_tag,
+  output lsu_tag_info_t                 alloc_info,
+  output logic                          local_valid,
+  output logic          [          4:0] local_dst,
 
-    output logic [LSU_QUEUE_CNT_W-1:0] count,
-    output logic                       pending_valid,
-    output logic [          SEQ_W-1:0] pending_seq,
-    output logic                       perform_valid,
-    output logic [          SEQ_W-1:0] perform_seq,
-    output logic                       busy
+  output logic [LSU_QUEUE_CNT_W-1:0] count,
+  output logic                       pending_valid,
+  output logic [          SEQ_W-1:0] pending_seq,
+  output logic                       perform_valid,
+  output logic [          SEQ_W-1:0] perform_seq,
+  output logic                       busy
 );
 
   localparam int unsigned ADDR_BITS = $clog2(DMEM_BYTES);
@@ -199,20 +199,20 @@ module bmt_lsu_queue
 
   // Unread ranges of older CRC commands, against stores only
   bmt_lsu_unread #(
-      .NUM_RANGES(4)
+    .NUM_RANGES(4)
   ) u_ccu_unread (
-      .head      (head),
-      .unread    (unread),
-      .unread_hit(unread_hit)
+    .head      (head),
+    .unread    (unread),
+    .unread_hit(unread_hit)
   );
 
   // Unread sources of older DMA write commands, against stores only
   bmt_lsu_unread #(
-      .NUM_RANGES(DMA_TAGS)
+    .NUM_RANGES(DMA_TAGS)
   ) u_dma_unread (
-      .head      (head),
-      .unread    (dma_unread),
-      .unread_hit(dma_unread_hit)
+    .head      (head),
+    .unread    (dma_unread),
+    .unread_hit(dma_unread_hit)
   );
 
   assign head_wait = ring_hit | (ring_moved & head_in_ring) | unread_hit | dma_unread_hit;

@@ -4,28 +4,28 @@ module bmt_lsu_return
   import bmt_pkg::*;
   import bmt_lsu_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input logic                          alloc_valid,
-    input logic          [LDM_TAG_W-1:0] alloc_tag,
-    input lsu_tag_info_t                 alloc_info,
-    input logic                          local_valid,
-    input logic          [          4:0] local_dst,
+  input logic                          alloc_valid,
+  input logic          [LDM_TAG_W-1:0] alloc_tag,
+  input lsu_tag_info_t                 alloc_info,
+  input logic                          local_valid,
+  input logic          [          4:0] local_dst,
 
-    input ldm_rsp_t rsp,
+  input ldm_rsp_t rsp,
 
-    // Packet queue answers, which yield to loads
-    input  logic              pktq_valid,
-    output logic              pktq_ready,
-    input  logic [       4:0] pktq_dst,
-    input  logic [VBYTES-1:0] pktq_byte_en,
-    input  logic [  VLEN-1:0] pktq_data,
+  // Packet queue answers, which yield to loads
+  input  logic              pktq_valid,
+  output logic              pktq_ready,
+  input  logic [       4:0] pktq_dst,
+  input  logic [VBYTES-1:0] pktq_byte_en,
+  input  logic [  VLEN-1:0] pktq_data,
 
-    output logic     store_done,
-    output sreg_wr_t sreg_wr,
-    output vreg_wr_t vrf_wr,
-    output logic     busy
+  output logic     store_done,
+  output sreg_wr_t sreg_wr,
+  output vreg_wr_t vrf_wr,
+  output logic     busy
 );
 
   lsu_tag_info_t [LSU_NUM_TAGS-1:0] info_q;

@@ -4,16 +4,16 @@ module bmt_lsu_unread
   import bmt_pkg::*;
   import bmt_lsu_pkg::*;
 #(
-    parameter int unsigned NUM_RANGES = DMA_TAGS
+  parameter int unsigned NUM_RANGES = DMA_TAGS
 ) (
-    // Head of the load-store queue; the rest of the entry is not compared
-    /* verilator lint_off UNUSEDSIGNAL */
-    input lsu_entry_t head,
-    /* verilator lint_on UNUSEDSIGNAL */
+  // Head of the load-store queue; the rest of the entry is not compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  input lsu_entry_t head,
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    input engine_range_t [NUM_RANGES-1:0] unread,
+  input engine_range_t [NUM_RANGES-1:0] unread,
 
-    output logic unread_hit
+  output logic unread_hit
 );
 
   logic [NUM_RANGES-1:0]                 older;

@@ -92,7 +92,7 @@ module bmt_valu
   always_comb begin
     for (int unsigned j = 0; j < VBYTES; j++) begin
       byte_ctrl_id[j] =
-        valu_byte_decode(pipe_valu_uop.op, pipe_valu_uop.fn, pipe_valu_uop.size, j % LANE_BYTES);
+          valu_byte_decode(pipe_valu_uop.op, pipe_valu_uop.fn, pipe_valu_uop.size, j % LANE_BYTES);
     end
   end
 

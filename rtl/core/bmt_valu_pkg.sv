@@ -59,7 +59,7 @@ package bmt_valu_pkg;
   // Decode the controls of one byte of a micro-op
   // The join names the boundary above the byte, so the top byte of a lane has none.
   function automatic valu_byte_ctrl_t valu_byte_decode(
-    input op2_e op, input logic [5:0] fn, input esz_e size, input int unsigned lane_byte);
+      input op2_e op, input logic [5:0] fn, input esz_e size, input int unsigned lane_byte);
     valu_byte_ctrl_t ctrl;
     ctrl.arith.size_8  = (size == ESZ_8);
     ctrl.arith.size_16 = (size == ESZ_16);

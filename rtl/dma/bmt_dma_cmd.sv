@@ -4,79 +4,79 @@ module bmt_dma_cmd
   import bmt_pkg::*;
   import bmt_dma_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // Committed command from EX1
-    input logic                                        ex1_cmd_push,
-    input logic     [  DMA_TAG_W-1:0]                  ex1_cmd_tag,
-    input dma_cmd_t                                    ex1_cmd_cmd,
-    input logic     [      SEQ_W-1:0]                  ex1_cmd_seq,
-    input logic     [  NUM_LANES-1:0][       XLEN-1:0] ex1_cmd_lane_offset,
-    input logic     [  NUM_LANES-1:0][DMEM_ADDR_W-1:0] ex1_cmd_lane_dmem,
-    input logic     [DMEM_ADDR_W-1:0]                  ex1_cmd_src_lo,
-    input logic     [  DMEM_ADDR_W:0]                  ex1_cmd_src_hi,
+  // Committed command from EX1
+  input logic                                        ex1_cmd_push,
+  input logic     [  DMA_TAG_W-1:0]                  ex1_cmd_tag,
+  input dma_cmd_t                                    ex1_cmd_cmd,
+  input logic     [      SEQ_W-1:0]                  ex1_cmd_seq,
+  input logic     [  NUM_LANES-1:0][       XLEN-1:0] ex1_cmd_lane_offset,
+  input logic     [  NUM_LANES-1:0][DMEM_ADDR_W-1:0] ex1_cmd_lane_dmem,
+  input logic     [DMEM_ADDR_W-1:0]                  ex1_cmd_src_lo,
+  input logic     [  DMEM_ADDR_W:0]                  ex1_cmd_src_hi,
 
-    // Lane span of a table write, one cycle after its push
-    input logic                   ex2_cmd_span_valid,
-    input logic [  DMA_TAG_W-1:0] ex2_cmd_span_tag,
-    input logic [DMEM_ADDR_W-1:0] ex2_cmd_span_lo,
-    input logic [  DMEM_ADDR_W:0] ex2_cmd_span_hi,
+  // Lane span of a table write, one cycle after its push
+  input logic                   ex2_cmd_span_valid,
+  input logic [  DMA_TAG_W-1:0] ex2_cmd_span_tag,
+  input logic [DMEM_ADDR_W-1:0] ex2_cmd_span_lo,
+  input logic [  DMEM_ADDR_W:0] ex2_cmd_span_hi,
 
-    // Queues of the two directions
-    output logic                                                     cmd_rdwalk_valid,
-    output logic     [DMA_TAG_W-1:0]                                 cmd_rdwalk_tag,
-    input  logic                                                     rdwalk_cmd_pop,
-    output logic                                                     cmd_wrwalk_valid,
-    output logic     [DMA_TAG_W-1:0]                                 cmd_wrwalk_tag,
-    input  logic                                                     wrwalk_cmd_pop,
-    output dma_cmd_t [ DMA_TAGS-1:0]                                 cmd_all_cmd,
-    output logic     [ DMA_TAGS-1:0][NUM_LANES-1:0][       XLEN-1:0] cmd_all_lane_offset,
-    output logic     [ DMA_TAGS-1:0][NUM_LANES-1:0][DMEM_ADDR_W-1:0] cmd_all_lane_dmem,
+  // Queues of the two directions
+  output logic                                                     cmd_rdwalk_valid,
+  output logic     [DMA_TAG_W-1:0]                                 cmd_rdwalk_tag,
+  input  logic                                                     rdwalk_cmd_pop,
+  output logic                                                     cmd_wrwalk_valid,
+  output logic     [DMA_TAG_W-1:0]                                 cmd_wrwalk_tag,
+  input  logic                                                     wrwalk_cmd_pop,
+  output dma_cmd_t [ DMA_TAGS-1:0]                                 cmd_all_cmd,
+  output logic     [ DMA_TAGS-1:0][NUM_LANES-1:0][       XLEN-1:0] cmd_all_lane_offset,
+  output logic     [ DMA_TAGS-1:0][NUM_LANES-1:0][DMEM_ADDR_W-1:0] cmd_all_lane_dmem,
 
-    // Order behind older load-store accesses
-    input  logic                lsu_dma_pending_valid,
-    input  logic [   SEQ_W-1:0] lsu_dma_pending_seq,
-    output logic [DMA_TAGS-1:0] cmd_all_ordered,
+  // Order behind older load-store accesses
+  input  logic                lsu_dma_pending_valid,
+  input  logic [   SEQ_W-1:0] lsu_dma_pending_seq,
+  output logic [DMA_TAGS-1:0] cmd_all_ordered,
 
-    // Read path events
-    input logic                    rd_cmd_inc_valid,
-    input logic [   DMA_TAG_W-1:0] rd_cmd_inc_tag,
-    input logic [   DMA_INC_W-1:0] rd_cmd_inc_beats,
-    input logic                    rd_cmd_issued_valid,
-    input logic [   DMA_TAG_W-1:0] rd_cmd_issued_tag,
-    input logic                    rd_cmd_dec_valid,
-    input logic [   DMA_TAG_W-1:0] rd_cmd_dec_tag,
-    input logic                    rd_cmd_skip_valid,
-    input logic [   DMA_TAG_W-1:0] rd_cmd_skip_tag,
-    input logic                    rd_cmd_err_valid,
-    input logic [   DMA_TAG_W-1:0] rd_cmd_err_tag,
-    input logic [DMA_STATUS_W-1:0] rd_cmd_err_status,
+  // Read path events
+  input logic                    rd_cmd_inc_valid,
+  input logic [   DMA_TAG_W-1:0] rd_cmd_inc_tag,
+  input logic [   DMA_INC_W-1:0] rd_cmd_inc_beats,
+  input logic                    rd_cmd_issued_valid,
+  input logic [   DMA_TAG_W-1:0] rd_cmd_issued_tag,
+  input logic                    rd_cmd_dec_valid,
+  input logic [   DMA_TAG_W-1:0] rd_cmd_dec_tag,
+  input logic                    rd_cmd_skip_valid,
+  input logic [   DMA_TAG_W-1:0] rd_cmd_skip_tag,
+  input logic                    rd_cmd_err_valid,
+  input logic [   DMA_TAG_W-1:0] rd_cmd_err_tag,
+  input logic [DMA_STATUS_W-1:0] rd_cmd_err_status,
 
-    // Write path events
-    input logic                    wr_cmd_inc_valid,
-    input logic [   DMA_TAG_W-1:0] wr_cmd_inc_tag,
-    input logic                    wr_cmd_issued_valid,
-    input logic [   DMA_TAG_W-1:0] wr_cmd_issued_tag,
-    input logic                    wr_cmd_dec_valid,
-    input logic [   DMA_TAG_W-1:0] wr_cmd_dec_tag,
-    input logic                    wr_cmd_err_valid,
-    input logic [   DMA_TAG_W-1:0] wr_cmd_err_tag,
-    input logic [DMA_STATUS_W-1:0] wr_cmd_err_status,
-    input logic                    wr_cmd_read_valid,
-    input logic [   DMA_TAG_W-1:0] wr_cmd_read_tag,
-    input logic [ DMEM_ADDR_W-1:0] wr_cmd_read_lo,
-    input logic [    DMA_TAGS-1:0] wr_cmd_reading,
+  // Write path events
+  input logic                    wr_cmd_inc_valid,
+  input logic [   DMA_TAG_W-1:0] wr_cmd_inc_tag,
+  input logic                    wr_cmd_issued_valid,
+  input logic [   DMA_TAG_W-1:0] wr_cmd_issued_tag,
+  input logic                    wr_cmd_dec_valid,
+  input logic [   DMA_TAG_W-1:0] wr_cmd_dec_tag,
+  input logic                    wr_cmd_err_valid,
+  input logic [   DMA_TAG_W-1:0] wr_cmd_err_tag,
+  input logic [DMA_STATUS_W-1:0] wr_cmd_err_status,
+  input logic                    wr_cmd_read_valid,
+  input logic [   DMA_TAG_W-1:0] wr_cmd_read_tag,
+  input logic [ DMEM_ADDR_W-1:0] wr_cmd_read_lo,
+  input logic [    DMA_TAGS-1:0] wr_cmd_reading,
 
-    // Completion
-    output dma_done_t                    cmd_pipe_done,
-    output logic                         cmd_host_err,
-    output engine_range_t [DMA_TAGS-1:0] cmd_lsu_unread,
-    output logic                         cmd_busy,
+  // Completion
+  output dma_done_t                    cmd_pipe_done,
+  output logic                         cmd_host_err,
+  output engine_range_t [DMA_TAGS-1:0] cmd_lsu_unread,
+  output logic                         cmd_busy,
 
-    // Oldest write command with data memory reads not yet answered
-    output logic             cmd_order_valid,
-    output logic [SEQ_W-1:0] cmd_order_seq
+  // Oldest write command with data memory reads not yet answered
+  output logic             cmd_order_valid,
+  output logic [SEQ_W-1:0] cmd_order_seq
 );
 
   localparam int unsigned QUEUE_W = DMA_TAG_W;

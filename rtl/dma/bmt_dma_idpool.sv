@@ -1,18 +1,18 @@
 // Outstanding AXI IDs, one per burst
 
 module bmt_dma_idpool #(
-    parameter int unsigned IDS  = 32,
-    parameter int unsigned ID_W = 5
+  parameter int unsigned IDS  = 32,
+  parameter int unsigned ID_W = 5
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
-    input  logic            alloc_valid,
-    input  logic [ID_W-1:0] alloc_id,
-    input  logic            free_valid,
-    input  logic [ID_W-1:0] free_id,
-    output logic            pool_avail,
-    output logic [ID_W-1:0] pool_free_id,
-    output logic            pool_empty
+  input  logic            clk,
+  input  logic            rst_n,
+  input  logic            alloc_valid,
+  input  logic [ID_W-1:0] alloc_id,
+  input  logic            free_valid,
+  input  logic [ID_W-1:0] free_id,
+  output logic            pool_avail,
+  output logic [ID_W-1:0] pool_free_id,
+  output logic            pool_empty
 );
 
   logic [IDS-1:0] out_q;

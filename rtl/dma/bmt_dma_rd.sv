@@ -4,58 +4,58 @@ module bmt_dma_rd
   import bmt_pkg::*;
   import bmt_dma_pkg::*;
 #(
-    parameter int unsigned DMEM_BYTES = 262144
+  parameter int unsigned DMEM_BYTES = 262144
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // Bursts from the walker
-    input  logic       walk_rd_valid,
-    input  dma_burst_t walk_rd_burst,
-    output logic       rd_walk_ready,
+  // Bursts from the walker
+  input  logic       walk_rd_valid,
+  input  dma_burst_t walk_rd_burst,
+  output logic       rd_walk_ready,
 
-    // Read address to the port
-    input  logic                   axi_rd_id_avail,
-    input  logic [DMA_RD_ID_W-1:0] axi_rd_id_free,
-    input  logic                   axi_rd_ar_ready,
-    output logic                   rd_axi_ar_valid,
-    output logic [DMA_RD_ID_W-1:0] rd_axi_ar_id,
-    output logic [ MEM_ADDR_W-1:0] rd_axi_ar_addr,
-    output logic [ DMA_ALEN_W-1:0] rd_axi_ar_len,
+  // Read address to the port
+  input  logic                   axi_rd_id_avail,
+  input  logic [DMA_RD_ID_W-1:0] axi_rd_id_free,
+  input  logic                   axi_rd_ar_ready,
+  output logic                   rd_axi_ar_valid,
+  output logic [DMA_RD_ID_W-1:0] rd_axi_ar_id,
+  output logic [ MEM_ADDR_W-1:0] rd_axi_ar_addr,
+  output logic [ DMA_ALEN_W-1:0] rd_axi_ar_len,
 
-    // Read data from the port
-    input  logic                   axi_rd_r_valid,
-    input  logic [DMA_RD_ID_W-1:0] axi_rd_r_id,
-    input  logic [ MEM_DATA_W-1:0] axi_rd_r_data,
-    input  logic [            1:0] axi_rd_r_resp,
-    output logic                   rd_axi_r_ready,
+  // Read data from the port
+  input  logic                   axi_rd_r_valid,
+  input  logic [DMA_RD_ID_W-1:0] axi_rd_r_id,
+  input  logic [ MEM_DATA_W-1:0] axi_rd_r_data,
+  input  logic [            1:0] axi_rd_r_resp,
+  output logic                   rd_axi_r_ready,
 
-    // Tag accounting
-    input  logic [    DMA_TAGS-1:0] cmd_rd_ordered,
-    output logic                    rd_cmd_inc_valid,
-    output logic [   DMA_TAG_W-1:0] rd_cmd_inc_tag,
-    output logic [   DMA_INC_W-1:0] rd_cmd_inc_beats,
-    output logic                    rd_cmd_issued_valid,
-    output logic [   DMA_TAG_W-1:0] rd_cmd_issued_tag,
-    output logic                    rd_cmd_dec_valid,
-    output logic [   DMA_TAG_W-1:0] rd_cmd_dec_tag,
-    output logic                    rd_cmd_skip_valid,
-    output logic [   DMA_TAG_W-1:0] rd_cmd_skip_tag,
-    output logic                    rd_cmd_err_valid,
-    output logic [   DMA_TAG_W-1:0] rd_cmd_err_tag,
-    output logic [DMA_STATUS_W-1:0] rd_cmd_err_status,
+  // Tag accounting
+  input  logic [    DMA_TAGS-1:0] cmd_rd_ordered,
+  output logic                    rd_cmd_inc_valid,
+  output logic [   DMA_TAG_W-1:0] rd_cmd_inc_tag,
+  output logic [   DMA_INC_W-1:0] rd_cmd_inc_beats,
+  output logic                    rd_cmd_issued_valid,
+  output logic [   DMA_TAG_W-1:0] rd_cmd_issued_tag,
+  output logic                    rd_cmd_dec_valid,
+  output logic [   DMA_TAG_W-1:0] rd_cmd_dec_tag,
+  output logic                    rd_cmd_skip_valid,
+  output logic [   DMA_TAG_W-1:0] rd_cmd_skip_tag,
+  output logic                    rd_cmd_err_valid,
+  output logic [   DMA_TAG_W-1:0] rd_cmd_err_tag,
+  output logic [DMA_STATUS_W-1:0] rd_cmd_err_status,
 
-    // Data memory writes
-    output logic                         rd_ldm_valid,
-    output ldm_req_t                     rd_ldm_req,
-    input  logic                         ldm_rd_ready,
-    input  logic                         ldm_rd_rsp_valid,
-    input  logic     [DMA_LDM_IDX_W-1:0] ldm_rd_rsp_idx,
+  // Data memory writes
+  output logic                         rd_ldm_valid,
+  output ldm_req_t                     rd_ldm_req,
+  input  logic                         ldm_rd_ready,
+  input  logic                         ldm_rd_rsp_valid,
+  input  logic     [DMA_LDM_IDX_W-1:0] ldm_rd_rsp_idx,
 
-    // Ingress ring bytes not yet written
-    input dma_ring_t ring_rd_view,
+  // Ingress ring bytes not yet written
+  input dma_ring_t ring_rd_view,
 
-    output logic rd_busy
+  output logic rd_busy
 );
 
   // Address issue
@@ -163,18 +163,18 @@ module bmt_dma_rd
   // Write the beat's bytes once ingress has written the ring bytes under them,
   // so that the DMA's bytes are the ones left, or drop a beat with an error response
   bmt_dma_idpool #(
-      .IDS (DMA_LDM_SLOTS),
-      .ID_W(DMA_LDM_IDX_W)
+    .IDS (DMA_LDM_SLOTS),
+    .ID_W(DMA_LDM_IDX_W)
   ) u_slots (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .alloc_valid (beat_write && ldm_rd_ready),
-      .alloc_id    (slot_free),
-      .free_valid  (ldm_rd_rsp_valid),
-      .free_id     (ldm_rd_rsp_idx),
-      .pool_avail  (slot_avail),
-      .pool_free_id(slot_free),
-      .pool_empty  (slot_idle)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .alloc_valid (beat_write && ldm_rd_ready),
+    .alloc_id    (slot_free),
+    .free_valid  (ldm_rd_rsp_valid),
+    .free_id     (ldm_rd_rsp_idx),
+    .pool_avail  (slot_avail),
+    .pool_free_id(slot_free),
+    .pool_empty  (slot_idle)
   );
   assign beat_ring_wait = dma_ring_hit(
       ring_rd_view, beat_dmem_q, beat_nbytes_q, DMEM_ADDR_W'(DMEM_BYTES / 2)

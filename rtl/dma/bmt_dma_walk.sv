@@ -4,23 +4,23 @@ module bmt_dma_walk
   import bmt_pkg::*;
   import bmt_dma_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // Head of the direction's command queue and its operands
-    input  logic                                      queue_walk_valid,
-    input  logic     [DMA_TAG_W-1:0]                  queue_walk_tag,
-    output logic                                      walk_queue_pop,
-    input  dma_cmd_t                                  cmd_walk_cmd,
-    input  logic     [NUM_LANES-1:0][       XLEN-1:0] cmd_walk_lane_offset,
-    input  logic     [NUM_LANES-1:0][DMEM_ADDR_W-1:0] cmd_walk_lane_dmem,
+  // Head of the direction's command queue and its operands
+  input  logic                                      queue_walk_valid,
+  input  logic     [DMA_TAG_W-1:0]                  queue_walk_tag,
+  output logic                                      walk_queue_pop,
+  input  dma_cmd_t                                  cmd_walk_cmd,
+  input  logic     [NUM_LANES-1:0][       XLEN-1:0] cmd_walk_lane_offset,
+  input  logic     [NUM_LANES-1:0][DMEM_ADDR_W-1:0] cmd_walk_lane_dmem,
 
-    // Bursts to the engine
-    output logic       walk_eng_valid,
-    output dma_burst_t walk_eng_burst,
-    input  logic       eng_walk_ready,
+  // Bursts to the engine
+  output logic       walk_eng_valid,
+  output dma_burst_t walk_eng_burst,
+  input  logic       eng_walk_ready,
 
-    output logic walk_busy
+  output logic walk_busy
 );
 
   // Lane selection

@@ -4,60 +4,60 @@ module bmt_dma_wr
   import bmt_pkg::*;
   import bmt_dma_pkg::*;
 #(
-    parameter int unsigned DMEM_BYTES = 262144
+  parameter int unsigned DMEM_BYTES = 262144
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // Bursts from the walker
-    input  logic       walk_wr_valid,
-    input  dma_burst_t walk_wr_burst,
-    output logic       wr_walk_ready,
+  // Bursts from the walker
+  input  logic       walk_wr_valid,
+  input  dma_burst_t walk_wr_burst,
+  output logic       wr_walk_ready,
 
-    // Write address, data and response at the port
-    input  logic                      axi_wr_id_avail,
-    input  logic [   DMA_WR_ID_W-1:0] axi_wr_id_free,
-    input  logic                      axi_wr_aw_ready,
-    output logic                      wr_axi_aw_valid,
-    output logic [   DMA_WR_ID_W-1:0] wr_axi_aw_id,
-    output logic [    MEM_ADDR_W-1:0] wr_axi_aw_addr,
-    output logic [    DMA_ALEN_W-1:0] wr_axi_aw_len,
-    output logic                      wr_axi_w_valid,
-    output logic [    MEM_DATA_W-1:0] wr_axi_w_data,
-    output logic [DMA_BEAT_BYTES-1:0] wr_axi_w_strb,
-    input  logic                      axi_wr_w_ready,
-    input  logic                      axi_wr_b_valid,
-    input  logic [   DMA_WR_ID_W-1:0] axi_wr_b_id,
-    input  logic [               1:0] axi_wr_b_resp,
+  // Write address, data and response at the port
+  input  logic                      axi_wr_id_avail,
+  input  logic [   DMA_WR_ID_W-1:0] axi_wr_id_free,
+  input  logic                      axi_wr_aw_ready,
+  output logic                      wr_axi_aw_valid,
+  output logic [   DMA_WR_ID_W-1:0] wr_axi_aw_id,
+  output logic [    MEM_ADDR_W-1:0] wr_axi_aw_addr,
+  output logic [    DMA_ALEN_W-1:0] wr_axi_aw_len,
+  output logic                      wr_axi_w_valid,
+  output logic [    MEM_DATA_W-1:0] wr_axi_w_data,
+  output logic [DMA_BEAT_BYTES-1:0] wr_axi_w_strb,
+  input  logic                      axi_wr_w_ready,
+  input  logic                      axi_wr_b_valid,
+  input  logic [   DMA_WR_ID_W-1:0] axi_wr_b_id,
+  input  logic [               1:0] axi_wr_b_resp,
 
-    // Tag accounting
-    input  logic [    DMA_TAGS-1:0] cmd_wr_ordered,
-    output logic                    wr_cmd_inc_valid,
-    output logic [   DMA_TAG_W-1:0] wr_cmd_inc_tag,
-    output logic                    wr_cmd_issued_valid,
-    output logic [   DMA_TAG_W-1:0] wr_cmd_issued_tag,
-    output logic                    wr_cmd_dec_valid,
-    output logic [   DMA_TAG_W-1:0] wr_cmd_dec_tag,
-    output logic                    wr_cmd_err_valid,
-    output logic [   DMA_TAG_W-1:0] wr_cmd_err_tag,
-    output logic [DMA_STATUS_W-1:0] wr_cmd_err_status,
-    output logic                    wr_cmd_read_valid,
-    output logic [   DMA_TAG_W-1:0] wr_cmd_read_tag,
-    output logic [ DMEM_ADDR_W-1:0] wr_cmd_read_lo,
-    output logic [    DMA_TAGS-1:0] wr_cmd_reading,
+  // Tag accounting
+  input  logic [    DMA_TAGS-1:0] cmd_wr_ordered,
+  output logic                    wr_cmd_inc_valid,
+  output logic [   DMA_TAG_W-1:0] wr_cmd_inc_tag,
+  output logic                    wr_cmd_issued_valid,
+  output logic [   DMA_TAG_W-1:0] wr_cmd_issued_tag,
+  output logic                    wr_cmd_dec_valid,
+  output logic [   DMA_TAG_W-1:0] wr_cmd_dec_tag,
+  output logic                    wr_cmd_err_valid,
+  output logic [   DMA_TAG_W-1:0] wr_cmd_err_tag,
+  output logic [DMA_STATUS_W-1:0] wr_cmd_err_status,
+  output logic                    wr_cmd_read_valid,
+  output logic [   DMA_TAG_W-1:0] wr_cmd_read_tag,
+  output logic [ DMEM_ADDR_W-1:0] wr_cmd_read_lo,
+  output logic [    DMA_TAGS-1:0] wr_cmd_reading,
 
-    // Ingress ring bytes not yet written
-    input dma_ring_t ring_wr_view,
+  // Ingress ring bytes not yet written
+  input dma_ring_t ring_wr_view,
 
-    // Data memory reads
-    output logic                         wr_ldm_valid,
-    output ldm_req_t                     wr_ldm_req,
-    input  logic                         ldm_wr_ready,
-    input  logic                         ldm_wr_rsp_valid,
-    input  logic     [DMA_LDM_IDX_W-1:0] ldm_wr_rsp_idx,
-    input  logic     [   MEM_DATA_W-1:0] ldm_wr_rsp_data,
+  // Data memory reads
+  output logic                         wr_ldm_valid,
+  output ldm_req_t                     wr_ldm_req,
+  input  logic                         ldm_wr_ready,
+  input  logic                         ldm_wr_rsp_valid,
+  input  logic     [DMA_LDM_IDX_W-1:0] ldm_wr_rsp_idx,
+  input  logic     [   MEM_DATA_W-1:0] ldm_wr_rsp_data,
 
-    output logic wr_busy
+  output logic wr_busy
 );
 
   localparam int unsigned QUEUE_W = $clog2(DMA_WR_IDS);

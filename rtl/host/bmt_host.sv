@@ -217,7 +217,7 @@ module bmt_host
   );
 
   bmt_host_axi_rd #(
-    .LOOKASIDE (LOOKASIDE)
+    .LOOKASIDE(LOOKASIDE)
   ) u_axi_rd (
     .clk                        (clk),
     .rst_n                      (rst_n),

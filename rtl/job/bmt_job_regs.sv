@@ -67,18 +67,18 @@ module bmt_job_regs
     end else if (host_job_reg_wr_valid) begin
       case (wr_index)
         JREG_JQ_BASE: begin
-          jq_base_q <= merge({jq_base_q, 6'd0}, host_job_reg_wr_data, wr_mask)
-                       [HOST_DATA_W-1:JOB_BEAT_SHIFT];
+          jq_base_q <= merge({jq_base_q, 6'd0}, host_job_reg_wr_data,
+                             wr_mask) [HOST_DATA_W-1:JOB_BEAT_SHIFT];
         end
         JREG_JQ_SIZE: begin
-          jq_size_q <= merge({60'd0, jq_size_q}, host_job_reg_wr_data, wr_mask)[JOB_SIZE_W-1:0];
+          jq_size_q <= merge({60'd0, jq_size_q}, host_job_reg_wr_data, wr_mask) [JOB_SIZE_W-1:0];
         end
         JREG_CQ_BASE: begin
-          cq_base_q <= merge({cq_base_q, 6'd0}, host_job_reg_wr_data, wr_mask)
-                       [HOST_DATA_W-1:JOB_BEAT_SHIFT];
+          cq_base_q <= merge({cq_base_q, 6'd0}, host_job_reg_wr_data,
+                             wr_mask) [HOST_DATA_W-1:JOB_BEAT_SHIFT];
         end
         JREG_CQ_SIZE: begin
-          cq_size_q <= merge({60'd0, cq_size_q}, host_job_reg_wr_data, wr_mask)[JOB_SIZE_W-1:0];
+          cq_size_q <= merge({60'd0, cq_size_q}, host_job_reg_wr_data, wr_mask) [JOB_SIZE_W-1:0];
         end
         default: begin
         end
@@ -95,10 +95,10 @@ module bmt_job_regs
     end else if (host_job_reg_wr_valid) begin
       case (wr_index)
         JREG_JQ_PROD: begin
-          jq_prod_q <= merge({48'd0, jq_prod_q}, host_job_reg_wr_data, wr_mask)[JOB_IDX_W-1:0];
+          jq_prod_q <= merge({48'd0, jq_prod_q}, host_job_reg_wr_data, wr_mask) [JOB_IDX_W-1:0];
         end
         JREG_CQ_HEAD: begin
-          cq_head_q <= merge({48'd0, cq_head_q}, host_job_reg_wr_data, wr_mask)[JOB_IDX_W-1:0];
+          cq_head_q <= merge({48'd0, cq_head_q}, host_job_reg_wr_data, wr_mask) [JOB_IDX_W-1:0];
         end
         JREG_JOB_CTRL: begin
           if (host_job_reg_wr_strb[0]) begin

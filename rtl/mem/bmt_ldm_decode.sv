@@ -83,7 +83,7 @@ module bmt_ldm_decode
         next_equal[lane][other]  = access_word[NUM_LANES+lane] == req.lane_word[other];
       end
     end
-    for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+    for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
       for (int unsigned other = 0; other < LANE_ACCESSES; other++) begin
         if ((access < NUM_LANES) == (other < NUM_LANES)) begin
           words_equal[access][other] = first_equal[access%NUM_LANES][other%NUM_LANES];
@@ -108,7 +108,7 @@ module bmt_ldm_decode
       insert_data[lane] = swap_bytes(pair_data[lane][PAIR_W-1:LANE_W]);
       insert_data[NUM_LANES+lane] = swap_bytes(pair_data[lane][LANE_W-1:0]);
     end
-    for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+    for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
       for (int unsigned index = 0; index < WORD_BYTES; index++) begin
         insert_be[access][index] = |insert_bits[access][8*index+:8];
         insert_full[access][index] = &insert_bits[access][8*index+:8];
@@ -132,7 +132,7 @@ module bmt_ldm_decode
       entry.meta.shift = req.field.lane_shift;
 
       // Place every access and compare it with the others
-      for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+      for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
         entry.words[access].row = access_word[access][DMEM_WORD_W-1:SB_W];
         entry.lane_sb[access] = access_word[access][SB_W-1:0];
         entry.lane_hot[access] = {{(DMEM_SUBBANKS - 1) {1'b0}}, 1'b1} << access_word[access][SB_W-1:0];
@@ -144,7 +144,7 @@ module bmt_ldm_decode
       end
 
       // Write data and byte enables; a field insert merges partly written bytes
-      for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+      for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
         if (req.field.valid) begin
           entry.words[access].be = insert_be[access];
           entry.words[access].wdata = insert_data[access];
@@ -158,7 +158,7 @@ module bmt_ldm_decode
       end
 
       // Reads of one word are served once, by the first access in lane order
-      for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+      for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
         access_leader[access] = access_en[access];
         for (int unsigned other = 0; other < LANE_ACCESSES; other++) begin
           if (entry.lane_same[access][other] && access_order[other] < access_order[access]) begin

@@ -130,8 +130,8 @@ package bmt_ldm_pkg;
 
   // Put word k of a block in sub-bank (first word + k) mod 32, in the row that holds it
   function automatic ldm_word_t [DMEM_SUBBANKS-1:0] place_words(
-    input logic [BLOCK_WORDS*LANE_W-1:0] data, input logic [BLOCK_WORDS*WORD_BYTES-1:0] strb,
-    input logic [DMEM_WORD_W-1:0] first_word);
+      input logic [BLOCK_WORDS*LANE_W-1:0] data, input logic [BLOCK_WORDS*WORD_BYTES-1:0] strb,
+      input logic [DMEM_WORD_W-1:0] first_word);
     ldm_word_t [DMEM_SUBBANKS-1:0] result;
     ldm_word_t [DMEM_SUBBANKS-1:0] stage;
     logic      [    ROW_MAX_W-1:0] row;
@@ -166,7 +166,7 @@ package bmt_ldm_pkg;
 
   // Move word (k + amount) mod 32 to position k
   function automatic logic [DMEM_SUBBANKS-1:0][LANE_W-1:0] rotate_data_down(
-    input logic [DMEM_SUBBANKS-1:0][LANE_W-1:0] words, input logic [SB_W-1:0] amount);
+      input logic [DMEM_SUBBANKS-1:0][LANE_W-1:0] words, input logic [SB_W-1:0] amount);
     logic [DMEM_SUBBANKS-1:0][LANE_W-1:0] result;
     logic [DMEM_SUBBANKS-1:0][LANE_W-1:0] stage;
     result = words;

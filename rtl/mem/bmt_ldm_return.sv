@@ -77,7 +77,7 @@ module bmt_ldm_return
       end
     end
     for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
-      for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+      for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
         if (lane_cap_q[CAP_STAGES-1][slot][access]) begin
           buffer_q[slot][access] <= ram_return_rdata[lane_sb_q[CAP_STAGES-1][slot][access]];
         end

@@ -97,7 +97,7 @@ module bmt_ldm_window
     for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
       lane_owed[slot] = lane_pend_q[slot] | merge_pend_q[slot];
       for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
-        for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+        for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
           lane_cand[slot][sb] |= lane_owed[slot][access] & lane_hot[slot][access][sb];
         end
       end
@@ -125,7 +125,7 @@ module bmt_ldm_window
   // Serve the first owed access of a slot, in lane order, in each granted sub-bank
   always_comb begin
     for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
-      for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+      for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
         lane_first[slot][access] = lane_owed[slot][access]
             && !(|(lane_owed[slot] & lane_prior[slot][access]));
         lane_grant[slot][access] = lane_first[slot][access]
@@ -144,7 +144,7 @@ module bmt_ldm_window
     for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
       merge_read[slot] = lane_grant[slot] & lane_pend_q[slot] & lane_slot_q[slot].lane_merge;
       merge_write[slot] = lane_grant[slot] & merge_pend_q[slot] & lane_held[slot];
-      for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+      for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
         merge_read_sb |= merge_read[slot][access] ? lane_hot[slot][access] : '0;
         merge_write_sb |= merge_write[slot][access] ? lane_hot[slot][access] : '0;
       end
@@ -190,7 +190,7 @@ module bmt_ldm_window
         lane_ready_sb[slot][sb] = 1'b0;
         lane_merge_sb[slot][sb] = 1'b0;
         lane_bits_sb[slot][sb] = '0;
-        for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+        for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
           if (lane_first[slot][access] && lane_hot[slot][access][sb]) begin
             lane_ready_sb[slot][sb] |= lane_pend_q[slot][access] || merge_held_q[sb];
             lane_merge_sb[slot][sb] |= merge_pend_q[slot][access];
@@ -326,7 +326,7 @@ module bmt_ldm_window
         lane_slot_q[slot].merge_bits <= decode_window_entry[LDM_REQ_LSU].merge_bits;
         lane_slot_q[slot].lane_sb <= decode_window_entry[LDM_REQ_LSU].lane_sb;
         lane_slot_q[slot].lane_hot <= decode_window_entry[LDM_REQ_LSU].lane_hot;
-        for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+        for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
           lane_slot_q[slot].lane_en[access] <= decode_window_entry[LDM_REQ_LSU].lane_same[access][access];
           for (int unsigned other = 0; other < LANE_ACCESSES; other++) begin
             if (lane_order(other) < lane_order(access)) begin
@@ -345,10 +345,10 @@ module bmt_ldm_window
   always_comb begin
     for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
       lane_hot[slot] = lane_slot_q[slot].lane_hot;
-      for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+      for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
         for (int unsigned other = 0; other < LANE_ACCESSES; other++) begin
-          lane_prior[slot][access][other] = (lane_order(other) < lane_order(access))
-              && lane_slot_q[slot].prior_pairs[pair_bit(access, other)];
+          lane_prior[slot][access][other] = (lane_order(other) < lane_order(access)) &&
+              lane_slot_q[slot].prior_pairs[pair_bit(access, other)];
           if (other == access) begin
             lane_same[slot][access][other] = lane_slot_q[slot].lane_en[access];
           end else begin
@@ -455,7 +455,7 @@ module bmt_ldm_window
     window_return_lane_cap = '0;
     for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
       window_return_lane_sb[slot] = lane_slot_q[slot].lane_sb;
-      for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+      for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
         for (int unsigned leader = 0; leader < LANE_ACCESSES; leader++) begin
           if (lane_grant[slot][leader] && lane_same[slot][leader][access]
               && !lane_slot_q[slot].meta.write) begin

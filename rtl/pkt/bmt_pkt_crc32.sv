@@ -5,10 +5,10 @@ module bmt_pkt_crc32
   import bmt_pkt_pkg::*;
   import bmt_pkt_crc32_table::*;
 (
-    input  logic [             31:0] crc_in,
-    input  logic [STREAM_DATA_W-1:0] data,
-    input  logic [    PKT_CNT_W-1:0] count,
-    output logic [             31:0] crc_out
+  input  logic [             31:0] crc_in,
+  input  logic [STREAM_DATA_W-1:0] data,
+  input  logic [    PKT_CNT_W-1:0] count,
+  output logic [             31:0] crc_out
 );
 
   localparam int unsigned PAD_W = PKT_CNT_W - 1;

@@ -4,21 +4,21 @@ module bmt_pkt_egr_asm
   import bmt_pkg::*;
   import bmt_pkt_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // Chunks from the reader
-    input  logic                   rd_asm_valid,
-    input  chunk_info_t            rd_asm_info,
-    input  logic        [VLEN-1:0] rd_asm_data,
-    output logic                   asm_rd_pop,
+  // Chunks from the reader
+  input  logic                   rd_asm_valid,
+  input  chunk_info_t            rd_asm_info,
+  input  logic        [VLEN-1:0] rd_asm_data,
+  output logic                   asm_rd_pop,
 
-    // Beats to the egress tracker
-    output logic         asm_track_valid,
-    output stream_beat_t asm_track_beat,
-    input  logic         track_asm_ready,
+  // Beats to the egress tracker
+  output logic         asm_track_valid,
+  output stream_beat_t asm_track_beat,
+  input  logic         track_asm_ready,
 
-    output logic asm_busy
+  output logic asm_busy
 );
 
   localparam int unsigned ACC_BYTES = 2 * PKT_BEAT_BYTES;
@@ -133,10 +133,10 @@ module bmt_pkt_egr_asm
   assign crc_in = emit_beat.first ? PKT_CRC_INIT : crc_q;
 
   bmt_pkt_crc32 u_crc (
-      .crc_in (crc_in),
-      .data   (emit_beat.data),
-      .count  (emit_beat.count),
-      .crc_out(crc_next)
+    .crc_in (crc_in),
+    .data   (emit_beat.data),
+    .count  (emit_beat.count),
+    .crc_out(crc_next)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -4,45 +4,45 @@ module bmt_pkt_egr_rd
   import bmt_pkg::*;
   import bmt_pkt_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // Head of the tx queue
-    input  logic     txq_egr_valid,
-    input  tx_desc_t txq_egr_desc,
-    output logic     egr_txq_pop,
+  // Head of the tx queue
+  input  logic     txq_egr_valid,
+  input  tx_desc_t txq_egr_desc,
+  output logic     egr_txq_pop,
 
-    // Frame state
-    output logic         [PKT_FID_W-1:0] egr_rxq_fid,
-    input  rx_lookup_t                   rxq_egr_lookup,
-    output logic         [PKT_FID_W-1:0] rel_rxq_fid,
-    input  logic                         rxq_rel_present,
-    input  logic                         rxq_rel_done,
-    output logic                         rel_rxq_release,
-    input  rx_progress_t                 ing_egr_progress,
-    input  pkt_order_t                   core_egr_order,
+  // Frame state
+  output logic         [PKT_FID_W-1:0] egr_rxq_fid,
+  input  rx_lookup_t                   rxq_egr_lookup,
+  output logic         [PKT_FID_W-1:0] rel_rxq_fid,
+  input  logic                         rxq_rel_present,
+  input  logic                         rxq_rel_done,
+  output logic                         rel_rxq_release,
+  input  rx_progress_t                 ing_egr_progress,
+  input  pkt_order_t                   core_egr_order,
 
-    // Data memory reads
-    output logic     egr_ldm_valid,
-    input  logic     ldm_egr_ready,
-    output ldm_req_t egr_ldm_req,
-    input  ldm_rsp_t ldm_egr_rsp,
+  // Data memory reads
+  output logic     egr_ldm_valid,
+  input  logic     ldm_egr_ready,
+  output ldm_req_t egr_ldm_req,
+  input  ldm_rsp_t ldm_egr_rsp,
 
-    // Chunks to the assembler
-    output logic                   rd_asm_valid,
-    output chunk_info_t            rd_asm_info,
-    output logic        [VLEN-1:0] rd_asm_data,
-    input  logic                   asm_rd_pop,
+  // Chunks to the assembler
+  output logic                   rd_asm_valid,
+  output chunk_info_t            rd_asm_info,
+  output logic        [VLEN-1:0] rd_asm_data,
+  input  logic                   asm_rd_pop,
 
-    // Oldest descriptor whose age is still compared
-    output logic             rd_age_valid,
-    output logic [SEQ_W-1:0] rd_age_seq,
+  // Oldest descriptor whose age is still compared
+  output logic             rd_age_valid,
+  output logic [SEQ_W-1:0] rd_age_seq,
 
-    // Oldest queued release and the egress frames through its descriptor
-    output logic                 rd_rel_pending,
-    output logic [PKT_FID_W-1:0] rd_rel_frames,
+  // Oldest queued release and the egress frames through its descriptor
+  output logic                 rd_rel_pending,
+  output logic [PKT_FID_W-1:0] rd_rel_frames,
 
-    output logic rd_busy
+  output logic rd_busy
 );
 
   localparam int unsigned ADDR_W = DMEM_ADDR_W + 2;

@@ -4,36 +4,36 @@ module bmt_pkt_ingress
   import bmt_pkg::*;
   import bmt_pkt_pkg::*;
 #(
-    parameter int unsigned DMEM_BYTES = 262144,
-    parameter int unsigned RING_BYTES = 131072,
-    parameter bit          FCS_CHECK  = 1'b1
+  parameter int unsigned DMEM_BYTES = 262144,
+  parameter int unsigned RING_BYTES = 131072,
+  parameter bit          FCS_CHECK  = 1'b1
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // Stream beat, past the ingress tracker
-    input  logic                     track_ing_valid,
-    output logic                     ing_track_ready,
-    input  logic [STREAM_DATA_W-1:0] rx_tdata,
-    input  logic [STREAM_KEEP_W-1:0] rx_tkeep,
-    input  logic                     rx_tlast,
-    input  logic [STREAM_USER_W-1:0] rx_tuser,
+  // Stream beat, past the ingress tracker
+  input  logic                     track_ing_valid,
+  output logic                     ing_track_ready,
+  input  logic [STREAM_DATA_W-1:0] rx_tdata,
+  input  logic [STREAM_KEEP_W-1:0] rx_tkeep,
+  input  logic                     rx_tlast,
+  input  logic [STREAM_USER_W-1:0] rx_tuser,
 
-    // Ring and queue room
-    input logic                   rxq_ing_full,
-    input logic                   rxq_ing_held,
-    input logic [DMEM_ADDR_W-1:0] rxq_ing_oldest,
+  // Ring and queue room
+  input logic                   rxq_ing_full,
+  input logic                   rxq_ing_held,
+  input logic [DMEM_ADDR_W-1:0] rxq_ing_oldest,
 
-    // Frame records and progress
-    output rx_alloc_t    ing_rxq_alloc,
-    output rx_finish_t   ing_rxq_finish,
-    output rx_progress_t ing_all_progress,
+  // Frame records and progress
+  output rx_alloc_t    ing_rxq_alloc,
+  output rx_finish_t   ing_rxq_finish,
+  output rx_progress_t ing_all_progress,
 
-    // Ring write into data memory
-    output logic                   ing_ldm_valid,
-    output logic [DMEM_ADDR_W-1:0] ing_ldm_addr,
-    output logic [     VBYTES-1:0] ing_ldm_strb,
-    output logic [       VLEN-1:0] ing_ldm_data
+  // Ring write into data memory
+  output logic                   ing_ldm_valid,
+  output logic [DMEM_ADDR_W-1:0] ing_ldm_addr,
+  output logic [     VBYTES-1:0] ing_ldm_strb,
+  output logic [       VLEN-1:0] ing_ldm_data
 );
 
   localparam int unsigned ADDR_W = DMEM_ADDR_W + 1;
@@ -233,10 +233,10 @@ module bmt_pkt_ingress
   assign length_next = (chk_first_q ? '0 : length_q) + PKT_LEN_W'(chk_kept_q);
 
   bmt_pkt_crc32 u_crc (
-      .crc_in (crc_in),
-      .data   (ing_ldm_data),
-      .count  (chk_count_q),
-      .crc_out(crc_next)
+    .crc_in (crc_in),
+    .data   (ing_ldm_data),
+    .count  (chk_count_q),
+    .crc_out(crc_next)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -4,57 +4,57 @@ module bmt_pkt_port
   import bmt_pkg::*;
   import bmt_pkt_pkg::*;
 #(
-    parameter int unsigned DMEM_BYTES = 262144,
-    parameter int unsigned RING_BYTES = 131072,
-    parameter bit          FCS_CHECK  = 1'b1
+  parameter int unsigned DMEM_BYTES = 262144,
+  parameter int unsigned RING_BYTES = 131072,
+  parameter bit          FCS_CHECK  = 1'b1
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic core_rst_n,
+  input logic clk,
+  input logic rst_n,
+  input logic core_rst_n,
 
-    // Ingress stream
-    input  logic [STREAM_DATA_W-1:0] rx_tdata,
-    input  logic [STREAM_KEEP_W-1:0] rx_tkeep,
-    input  logic                     rx_tlast,
-    input  logic [STREAM_USER_W-1:0] rx_tuser,
-    input  logic                     rx_tvalid,
-    output logic                     rx_tready,
+  // Ingress stream
+  input  logic [STREAM_DATA_W-1:0] rx_tdata,
+  input  logic [STREAM_KEEP_W-1:0] rx_tkeep,
+  input  logic                     rx_tlast,
+  input  logic [STREAM_USER_W-1:0] rx_tuser,
+  input  logic                     rx_tvalid,
+  output logic                     rx_tready,
 
-    // Egress stream
-    output logic [STREAM_DATA_W-1:0] tx_tdata,
-    output logic [STREAM_KEEP_W-1:0] tx_tkeep,
-    output logic                     tx_tlast,
-    output logic [STREAM_USER_W-1:0] tx_tuser,
-    output logic                     tx_tvalid,
-    input  logic                     tx_tready,
+  // Egress stream
+  output logic [STREAM_DATA_W-1:0] tx_tdata,
+  output logic [STREAM_KEEP_W-1:0] tx_tkeep,
+  output logic                     tx_tlast,
+  output logic [STREAM_USER_W-1:0] tx_tuser,
+  output logic                     tx_tvalid,
+  input  logic                     tx_tready,
 
-    // Queue instructions from the load-store unit
-    input  logic       lsu_pkt_cmd_valid,
-    output logic       pkt_lsu_cmd_ready,
-    input  pktq_cmd_t  lsu_pkt_cmd,
-    output pktq_rsp_t  pkt_lsu_rsp,
-    input  pkt_order_t core_pkt_order,
+  // Queue instructions from the load-store unit
+  input  logic       lsu_pkt_cmd_valid,
+  output logic       pkt_lsu_cmd_ready,
+  input  pktq_cmd_t  lsu_pkt_cmd,
+  output pktq_rsp_t  pkt_lsu_rsp,
+  input  pkt_order_t core_pkt_order,
 
-    // Data memory: ring writes and egress reads
-    output logic                       pkt_ldm_ing_valid,
-    output logic     [DMEM_ADDR_W-1:0] pkt_ldm_ing_addr,
-    output logic     [     VBYTES-1:0] pkt_ldm_ing_strb,
-    output logic     [       VLEN-1:0] pkt_ldm_ing_data,
-    output logic                       pkt_ldm_egr_valid,
-    input  logic                       ldm_pkt_egr_ready,
-    output ldm_req_t                   pkt_ldm_egr_req,
-    input  ldm_rsp_t                   ldm_pkt_egr_rsp,
+  // Data memory: ring writes and egress reads
+  output logic                       pkt_ldm_ing_valid,
+  output logic     [DMEM_ADDR_W-1:0] pkt_ldm_ing_addr,
+  output logic     [     VBYTES-1:0] pkt_ldm_ing_strb,
+  output logic     [       VLEN-1:0] pkt_ldm_ing_data,
+  output logic                       pkt_ldm_egr_valid,
+  input  logic                       ldm_pkt_egr_ready,
+  output ldm_req_t                   pkt_ldm_egr_req,
+  input  ldm_rsp_t                   ldm_pkt_egr_rsp,
 
-    // Ring progress for the load-store unit and the CRC reader
-    output ring_state_t pkt_core_ring,
-    output logic        pkt_core_busy,
+  // Ring progress for the load-store unit and the CRC reader
+  output ring_state_t pkt_core_ring,
+  output logic        pkt_core_busy,
 
-    // Oldest tx descriptor age still compared with the core's ages
-    output logic             pkt_core_age_valid,
-    output logic [SEQ_W-1:0] pkt_core_age_seq,
+  // Oldest tx descriptor age still compared with the core's ages
+  output logic             pkt_core_age_valid,
+  output logic [SEQ_W-1:0] pkt_core_age_seq,
 
-    // Ring releases in egress frame order, read by the job DMA
-    output pkt_release_t pkt_job_release
+  // Ring releases in egress frame order, read by the job DMA
+  output pkt_release_t pkt_job_release
 );
 
   // Core domain up, low during the core reset and the cycle after it
@@ -120,48 +120,48 @@ module bmt_pkt_port
   end
 
   bmt_pkt_track u_track (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .core_track_up  (core_up_q),
-      .rx_tvalid      (rx_tvalid),
-      .rx_tlast       (rx_tlast),
-      .rx_tready      (rx_tready),
-      .track_ing_valid(track_ing_valid),
-      .ing_track_ready(ing_track_ready),
-      .asm_track_valid(asm_track_valid),
-      .asm_track_beat (asm_track_beat),
-      .track_asm_ready(track_asm_ready),
-      .tx_tdata       (tx_tdata),
-      .tx_tkeep       (tx_tkeep),
-      .tx_tlast       (tx_tlast),
-      .tx_tuser       (tx_tuser),
-      .tx_tvalid      (tx_tvalid),
-      .tx_tready      (tx_tready)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .core_track_up  (core_up_q),
+    .rx_tvalid      (rx_tvalid),
+    .rx_tlast       (rx_tlast),
+    .rx_tready      (rx_tready),
+    .track_ing_valid(track_ing_valid),
+    .ing_track_ready(ing_track_ready),
+    .asm_track_valid(asm_track_valid),
+    .asm_track_beat (asm_track_beat),
+    .track_asm_ready(track_asm_ready),
+    .tx_tdata       (tx_tdata),
+    .tx_tkeep       (tx_tkeep),
+    .tx_tlast       (tx_tlast),
+    .tx_tuser       (tx_tuser),
+    .tx_tvalid      (tx_tvalid),
+    .tx_tready      (tx_tready)
   );
 
   bmt_pkt_ingress #(
-      .DMEM_BYTES(DMEM_BYTES),
-      .RING_BYTES(RING_BYTES),
-      .FCS_CHECK (FCS_CHECK)
+    .DMEM_BYTES(DMEM_BYTES),
+    .RING_BYTES(RING_BYTES),
+    .FCS_CHECK (FCS_CHECK)
   ) u_ingress (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .track_ing_valid (track_ing_valid),
-      .ing_track_ready (ing_track_ready),
-      .rx_tdata        (rx_tdata),
-      .rx_tkeep        (rx_tkeep),
-      .rx_tlast        (rx_tlast),
-      .rx_tuser        (rx_tuser),
-      .rxq_ing_full    (rxq_ing_full),
-      .rxq_ing_held    (rxq_ing_held),
-      .rxq_ing_oldest  (rxq_ing_oldest),
-      .ing_rxq_alloc   (ing_rxq_alloc),
-      .ing_rxq_finish  (ing_rxq_finish),
-      .ing_all_progress(ing_all_progress),
-      .ing_ldm_valid   (pkt_ldm_ing_valid),
-      .ing_ldm_addr    (pkt_ldm_ing_addr),
-      .ing_ldm_strb    (pkt_ldm_ing_strb),
-      .ing_ldm_data    (pkt_ldm_ing_data)
+    .clk             (clk),
+    .rst_n           (core_rst_n),
+    .track_ing_valid (track_ing_valid),
+    .ing_track_ready (ing_track_ready),
+    .rx_tdata        (rx_tdata),
+    .rx_tkeep        (rx_tkeep),
+    .rx_tlast        (rx_tlast),
+    .rx_tuser        (rx_tuser),
+    .rxq_ing_full    (rxq_ing_full),
+    .rxq_ing_held    (rxq_ing_held),
+    .rxq_ing_oldest  (rxq_ing_oldest),
+    .ing_rxq_alloc   (ing_rxq_alloc),
+    .ing_rxq_finish  (ing_rxq_finish),
+    .ing_all_progress(ing_all_progress),
+    .ing_ldm_valid   (pkt_ldm_ing_valid),
+    .ing_ldm_addr    (pkt_ldm_ing_addr),
+    .ing_ldm_strb    (pkt_ldm_ing_strb),
+    .ing_ldm_data    (pkt_ldm_ing_data)
   );
 
   // Register each queue instruction before it reaches the queues, so that the
@@ -191,42 +191,42 @@ module bmt_pkt_port
   assign cmd_rx = (cmd_q.op == PKTQ_RXPOP) || (cmd_q.op == PKTQ_RXSTAT) || (cmd_q.op == PKTQ_RXMETA);
 
   bmt_pkt_rxq u_rxq (
-      .clk               (clk),
-      .rst_n             (core_rst_n),
-      .ing_rxq_alloc     (ing_rxq_alloc),
-      .ing_rxq_finish    (ing_rxq_finish),
-      .rxq_ing_full      (rxq_ing_full),
-      .rxq_ing_held      (rxq_ing_held),
-      .rxq_ing_oldest    (rxq_ing_oldest),
-      .port_rxq_valid    (cmd_go && cmd_rx),
-      .port_rxq_op       (cmd_q.op),
-      .port_rxq_high     (cmd_q.high),
-      .port_rxq_lane_en  (cmd_q.lane_en),
-      .port_rxq_lane_rank(cmd_rank),
-      .port_rxq_word     (cmd_q.word_a),
-      .rxq_port_data     (rxq_port_data),
-      .egr_rxq_fid       (egr_rxq_fid),
-      .rxq_egr_lookup    (rxq_egr_lookup),
-      .rel_rxq_fid       (rel_rxq_fid),
-      .rxq_rel_present   (rxq_rel_present),
-      .rxq_rel_done      (rxq_rel_done),
-      .rel_rxq_release   (rel_rxq_release)
+    .clk               (clk),
+    .rst_n             (core_rst_n),
+    .ing_rxq_alloc     (ing_rxq_alloc),
+    .ing_rxq_finish    (ing_rxq_finish),
+    .rxq_ing_full      (rxq_ing_full),
+    .rxq_ing_held      (rxq_ing_held),
+    .rxq_ing_oldest    (rxq_ing_oldest),
+    .port_rxq_valid    (cmd_go && cmd_rx),
+    .port_rxq_op       (cmd_q.op),
+    .port_rxq_high     (cmd_q.high),
+    .port_rxq_lane_en  (cmd_q.lane_en),
+    .port_rxq_lane_rank(cmd_rank),
+    .port_rxq_word     (cmd_q.word_a),
+    .rxq_port_data     (rxq_port_data),
+    .egr_rxq_fid       (egr_rxq_fid),
+    .rxq_egr_lookup    (rxq_egr_lookup),
+    .rel_rxq_fid       (rel_rxq_fid),
+    .rxq_rel_present   (rxq_rel_present),
+    .rxq_rel_done      (rxq_rel_done),
+    .rel_rxq_release   (rel_rxq_release)
   );
 
   bmt_pkt_txq u_txq (
-      .clk               (clk),
-      .rst_n             (core_rst_n),
-      .port_txq_valid    (cmd_go && !cmd_rx),
-      .port_txq_op       (cmd_q.op),
-      .port_txq_seq      (cmd_q.seq),
-      .port_txq_lane_en  (cmd_q.lane_en),
-      .port_txq_lane_rank(cmd_rank),
-      .port_txq_word_a   (cmd_q.word_a),
-      .port_txq_word_b   (cmd_q.word_b),
-      .txq_port_free     (txq_port_free),
-      .txq_egr_valid     (txq_egr_valid),
-      .txq_egr_desc      (txq_egr_desc),
-      .egr_txq_pop       (egr_txq_pop)
+    .clk               (clk),
+    .rst_n             (core_rst_n),
+    .port_txq_valid    (cmd_go && !cmd_rx),
+    .port_txq_op       (cmd_q.op),
+    .port_txq_seq      (cmd_q.seq),
+    .port_txq_lane_en  (cmd_q.lane_en),
+    .port_txq_lane_rank(cmd_rank),
+    .port_txq_word_a   (cmd_q.word_a),
+    .port_txq_word_b   (cmd_q.word_b),
+    .txq_port_free     (txq_port_free),
+    .txq_egr_valid     (txq_egr_valid),
+    .txq_egr_desc      (txq_egr_desc),
+    .egr_txq_pop       (egr_txq_pop)
   );
 
   // Answer every queue instruction in the cycle after it acts
@@ -250,45 +250,45 @@ module bmt_pkt_port
   assign pkt_lsu_rsp.data  = rsp_data_q;
 
   bmt_pkt_egr_rd u_egr_rd (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .txq_egr_valid   (txq_egr_valid),
-      .txq_egr_desc    (txq_egr_desc),
-      .egr_txq_pop     (egr_txq_pop),
-      .egr_rxq_fid     (egr_rxq_fid),
-      .rxq_egr_lookup  (rxq_egr_lookup),
-      .rel_rxq_fid     (rel_rxq_fid),
-      .rxq_rel_present (rxq_rel_present),
-      .rxq_rel_done    (rxq_rel_done),
-      .rel_rxq_release (rel_rxq_release),
-      .ing_egr_progress(ing_all_progress),
-      .core_egr_order  (core_pkt_order),
-      .egr_ldm_valid   (pkt_ldm_egr_valid),
-      .ldm_egr_ready   (ldm_pkt_egr_ready),
-      .egr_ldm_req     (pkt_ldm_egr_req),
-      .ldm_egr_rsp     (ldm_pkt_egr_rsp),
-      .rd_asm_valid    (rd_asm_valid),
-      .rd_asm_info     (rd_asm_info),
-      .rd_asm_data     (rd_asm_data),
-      .asm_rd_pop      (asm_rd_pop),
-      .rd_age_valid    (rd_age_valid),
-      .rd_age_seq      (rd_age_seq),
-      .rd_rel_pending  (rd_rel_pending),
-      .rd_rel_frames   (rd_rel_frames),
-      .rd_busy         (rd_busy)
+    .clk             (clk),
+    .rst_n           (core_rst_n),
+    .txq_egr_valid   (txq_egr_valid),
+    .txq_egr_desc    (txq_egr_desc),
+    .egr_txq_pop     (egr_txq_pop),
+    .egr_rxq_fid     (egr_rxq_fid),
+    .rxq_egr_lookup  (rxq_egr_lookup),
+    .rel_rxq_fid     (rel_rxq_fid),
+    .rxq_rel_present (rxq_rel_present),
+    .rxq_rel_done    (rxq_rel_done),
+    .rel_rxq_release (rel_rxq_release),
+    .ing_egr_progress(ing_all_progress),
+    .core_egr_order  (core_pkt_order),
+    .egr_ldm_valid   (pkt_ldm_egr_valid),
+    .ldm_egr_ready   (ldm_pkt_egr_ready),
+    .egr_ldm_req     (pkt_ldm_egr_req),
+    .ldm_egr_rsp     (ldm_pkt_egr_rsp),
+    .rd_asm_valid    (rd_asm_valid),
+    .rd_asm_info     (rd_asm_info),
+    .rd_asm_data     (rd_asm_data),
+    .asm_rd_pop      (asm_rd_pop),
+    .rd_age_valid    (rd_age_valid),
+    .rd_age_seq      (rd_age_seq),
+    .rd_rel_pending  (rd_rel_pending),
+    .rd_rel_frames   (rd_rel_frames),
+    .rd_busy         (rd_busy)
   );
 
   bmt_pkt_egr_asm u_egr_asm (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .rd_asm_valid   (rd_asm_valid),
-      .rd_asm_info    (rd_asm_info),
-      .rd_asm_data    (rd_asm_data),
-      .asm_rd_pop     (asm_rd_pop),
-      .asm_track_valid(asm_track_valid),
-      .asm_track_beat (asm_track_beat),
-      .track_asm_ready(track_asm_ready),
-      .asm_busy       (asm_busy)
+    .clk            (clk),
+    .rst_n          (core_rst_n),
+    .rd_asm_valid   (rd_asm_valid),
+    .rd_asm_info    (rd_asm_info),
+    .rd_asm_data    (rd_asm_data),
+    .asm_rd_pop     (asm_rd_pop),
+    .asm_track_valid(asm_track_valid),
+    .asm_track_beat (asm_track_beat),
+    .track_asm_ready(track_asm_ready),
+    .asm_busy       (asm_busy)
   );
 
   // Unwritten ring bytes run from the write pointer to the start of the

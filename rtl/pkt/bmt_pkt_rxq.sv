@@ -4,32 +4,32 @@ module bmt_pkt_rxq
   import bmt_pkg::*;
   import bmt_pkt_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // Frame records from ingress
-    input  rx_alloc_t                    ing_rxq_alloc,
-    input  rx_finish_t                   ing_rxq_finish,
-    output logic                         rxq_ing_full,
-    output logic                         rxq_ing_held,
-    output logic       [DMEM_ADDR_W-1:0] rxq_ing_oldest,
+  // Frame records from ingress
+  input  rx_alloc_t                    ing_rxq_alloc,
+  input  rx_finish_t                   ing_rxq_finish,
+  output logic                         rxq_ing_full,
+  output logic                         rxq_ing_held,
+  output logic       [DMEM_ADDR_W-1:0] rxq_ing_oldest,
 
-    // Queue instructions
-    input  logic                                     port_rxq_valid,
-    input  pktq_op_e                                 port_rxq_op,
-    input  logic                                     port_rxq_high,
-    input  logic     [NUM_LANES-1:0]                 port_rxq_lane_en,
-    input  logic     [  NUM_LANES:0][PKT_RANK_W-1:0] port_rxq_lane_rank,
-    input  logic     [NUM_LANES-1:0][    LANE_W-1:0] port_rxq_word,
-    output logic     [NUM_LANES-1:0][    LANE_W-1:0] rxq_port_data,
+  // Queue instructions
+  input  logic                                     port_rxq_valid,
+  input  pktq_op_e                                 port_rxq_op,
+  input  logic                                     port_rxq_high,
+  input  logic     [NUM_LANES-1:0]                 port_rxq_lane_en,
+  input  logic     [  NUM_LANES:0][PKT_RANK_W-1:0] port_rxq_lane_rank,
+  input  logic     [NUM_LANES-1:0][    LANE_W-1:0] port_rxq_word,
+  output logic     [NUM_LANES-1:0][    LANE_W-1:0] rxq_port_data,
 
-    // Frame lookups of egress and release
-    input  logic       [PKT_FID_W-1:0] egr_rxq_fid,
-    output rx_lookup_t                 rxq_egr_lookup,
-    input  logic       [PKT_FID_W-1:0] rel_rxq_fid,
-    output logic                       rxq_rel_present,
-    output logic                       rxq_rel_done,
-    input  logic                       rel_rxq_release
+  // Frame lookups of egress and release
+  input  logic       [PKT_FID_W-1:0] egr_rxq_fid,
+  output rx_lookup_t                 rxq_egr_lookup,
+  input  logic       [PKT_FID_W-1:0] rel_rxq_fid,
+  output logic                       rxq_rel_present,
+  output logic                       rxq_rel_done,
+  input  logic                       rel_rxq_release
 );
 
   // Frame records

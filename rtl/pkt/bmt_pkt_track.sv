@@ -4,27 +4,27 @@ module bmt_pkt_track
   import bmt_pkg::*;
   import bmt_pkt_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic core_track_up,
+  input logic clk,
+  input logic rst_n,
+  input logic core_track_up,
 
-    // Ingress stream
-    input  logic rx_tvalid,
-    input  logic rx_tlast,
-    output logic rx_tready,
-    output logic track_ing_valid,
-    input  logic ing_track_ready,
+  // Ingress stream
+  input  logic rx_tvalid,
+  input  logic rx_tlast,
+  output logic rx_tready,
+  output logic track_ing_valid,
+  input  logic ing_track_ready,
 
-    // Egress stream
-    input  logic                             asm_track_valid,
-    input  stream_beat_t                     asm_track_beat,
-    output logic                             track_asm_ready,
-    output logic         [STREAM_DATA_W-1:0] tx_tdata,
-    output logic         [STREAM_KEEP_W-1:0] tx_tkeep,
-    output logic                             tx_tlast,
-    output logic         [STREAM_USER_W-1:0] tx_tuser,
-    output logic                             tx_tvalid,
-    input  logic                             tx_tready
+  // Egress stream
+  input  logic                             asm_track_valid,
+  input  stream_beat_t                     asm_track_beat,
+  output logic                             track_asm_ready,
+  output logic         [STREAM_DATA_W-1:0] tx_tdata,
+  output logic         [STREAM_KEEP_W-1:0] tx_tkeep,
+  output logic                             tx_tlast,
+  output logic         [STREAM_USER_W-1:0] tx_tuser,
+  output logic                             tx_tvalid,
+  input  logic                             tx_tready
 );
 
   // Ingress: remember an open upstream frame, and after a core reset drop

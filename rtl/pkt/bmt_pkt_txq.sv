@@ -4,23 +4,23 @@ module bmt_pkt_txq
   import bmt_pkg::*;
   import bmt_pkt_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // Queue instructions
-    input  logic                                       port_txq_valid,
-    input  pktq_op_e                                   port_txq_op,
-    input  logic     [      SEQ_W-1:0]                 port_txq_seq,
-    input  logic     [  NUM_LANES-1:0]                 port_txq_lane_en,
-    input  logic     [    NUM_LANES:0][PKT_RANK_W-1:0] port_txq_lane_rank,
-    input  logic     [  NUM_LANES-1:0][    LANE_W-1:0] port_txq_word_a,
-    input  logic     [  NUM_LANES-1:0][    LANE_W-1:0] port_txq_word_b,
-    output logic     [PKT_TXQ_IDX_W:0]                 txq_port_free,
+  // Queue instructions
+  input  logic                                       port_txq_valid,
+  input  pktq_op_e                                   port_txq_op,
+  input  logic     [      SEQ_W-1:0]                 port_txq_seq,
+  input  logic     [  NUM_LANES-1:0]                 port_txq_lane_en,
+  input  logic     [    NUM_LANES:0][PKT_RANK_W-1:0] port_txq_lane_rank,
+  input  logic     [  NUM_LANES-1:0][    LANE_W-1:0] port_txq_word_a,
+  input  logic     [  NUM_LANES-1:0][    LANE_W-1:0] port_txq_word_b,
+  output logic     [PKT_TXQ_IDX_W:0]                 txq_port_free,
 
-    // Head descriptor to egress
-    output logic     txq_egr_valid,
-    output tx_desc_t txq_egr_desc,
-    input  logic     egr_txq_pop
+  // Head descriptor to egress
+  output logic     txq_egr_valid,
+  output tx_desc_t txq_egr_desc,
+  input  logic     egr_txq_pop
 );
 
   // Per-lane staging of second segments and metadata

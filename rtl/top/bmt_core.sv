@@ -294,7 +294,7 @@ module bmt_core
   end
 
   bmt_age_guard #(
-    .NUM_AGES (NUM_AGES)
+    .NUM_AGES(NUM_AGES)
   ) u_age_guard (
     .clk                  (clk),
     .rst_n                (core_rst_n),
@@ -391,7 +391,7 @@ module bmt_core
   );
 
   bmt_lsu #(
-    .DMEM_BYTES (DMEM_BYTES)
+    .DMEM_BYTES(DMEM_BYTES)
   ) u_lsu (
     .clk                    (clk),
     .rst_n                  (core_rst_n),
@@ -425,7 +425,7 @@ module bmt_core
   );
 
   bmt_ccu #(
-    .DMEM_BYTES (DMEM_BYTES)
+    .DMEM_BYTES(DMEM_BYTES)
   ) u_ccu (
     .clk                   (clk),
     .rst_n                 (core_rst_n),
@@ -451,7 +451,7 @@ module bmt_core
   );
 
   bmt_ldm #(
-    .DMEM_BYTES (DMEM_BYTES)
+    .DMEM_BYTES(DMEM_BYTES)
   ) u_ldm (
     .clk                  (clk),
     .rst_n                (core_rst_n),
@@ -495,7 +495,7 @@ module bmt_core
 
   // Table DMA on the memory master
   bmt_dma #(
-    .DMEM_BYTES (DMEM_BYTES)
+    .DMEM_BYTES(DMEM_BYTES)
   ) u_dma (
     .clk                   (clk),
     .rst_n                 (rst_n),

@@ -258,7 +258,7 @@ module bmt_dsp_lookaside
   );
 
   bmt_job_dma #(
-    .DMEM_BYTES (DMEM_BYTES)
+    .DMEM_BYTES(DMEM_BYTES)
   ) u_job (
     .clk                   (clk),
     .rst_n                 (sync_rst_n),
