@@ -1,10 +1,11 @@
 # Proof of one fold step against the bitwise CRC
 
-CCU_FOLD_BUILD := $(BUILD_DIR)/formal
+CCU_FOLD_TASKS := deg4_lanes2 deg3_lanes4
 
-.PHONY: formal-ccu
+.PHONY: formal-ccu $(addprefix formal-ccu-,$(CCU_FOLD_TASKS))
 
-formal-ccu:
-	@mkdir -p $(CCU_FOLD_BUILD)
-	@echo "formal-ccu: fold step against the bitwise CRC, free polynomial, two sizes"
-	cd formal/ccu_fold && sby -f --prefix $(abspath $(CCU_FOLD_BUILD))/ccu_fold ccu_fold.sby
+formal-ccu: $(addprefix formal-ccu-,$(CCU_FOLD_TASKS))
+
+$(addprefix formal-ccu-,$(CCU_FOLD_TASKS)): formal-ccu-%:
+	@echo "formal-ccu: fold step against the bitwise CRC, free polynomial, task $*"
+	formal/run_proof.sh formal/ccu_fold/ccu_fold.sby $* $(BUILD_DIR)/formal/ccu_fold

@@ -1,14 +1,11 @@
 # Proofs of the divergence stack and of the masked vector register write path
 
-LANE_FORMAL_BUILD := $(BUILD_DIR)/formal
+LANE_FORMAL_TASKS := stack vrf valu
 
-.PHONY: formal-lane
+.PHONY: formal-lane $(addprefix formal-lane-,$(LANE_FORMAL_TASKS))
 
-formal-lane:
-	@mkdir -p $(LANE_FORMAL_BUILD)
-	@echo "formal-lane: stack restore masks, bounded to 20 cycles"
-	cd formal/lane && sby -f --prefix $(abspath $(LANE_FORMAL_BUILD))/lane lane.sby stack
-	@echo "formal-lane: vector register byte write enables, unbounded"
-	cd formal/lane && sby -f --prefix $(abspath $(LANE_FORMAL_BUILD))/lane lane.sby vrf
-	@echo "formal-lane: vector ALU write enables against EXEC and the mask, unbounded"
-	cd formal/lane && sby -f --prefix $(abspath $(LANE_FORMAL_BUILD))/lane lane.sby valu
+formal-lane: $(addprefix formal-lane-,$(LANE_FORMAL_TASKS))
+
+$(addprefix formal-lane-,$(LANE_FORMAL_TASKS)): formal-lane-%:
+	@echo "formal-lane: task $* (stack bounded to 20 cycles, vrf and valu unbounded)"
+	formal/run_proof.sh formal/lane/lane.sby $* $(BUILD_DIR)/formal/lane
