@@ -21,6 +21,11 @@ include dv/tests/parse/parse.mk
 include dv/tests/fwd/fwd.mk
 include formal/ccu_fold/ccu_fold.mk
 include formal/lane/lane.mk
+include formal/ldm/ldm.mk
+include formal/pkt/pkt.mk
+include formal/dma/dma.mk
+include formal/host/host.mk
+include formal/job/job.mk
 
 TEST_SUITES := test-model test-ldm test-ccu test-pkt test-dma test-top test-crc test-parse test-fwd
 TEST_SUITES += test-job test-top-lookaside
@@ -40,8 +45,13 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 test:
 	python3 dv/run_suites.py $(TEST_SUITES)
 
-# Formal proofs, outside CI for now
-formal: formal-ccu formal-lane
+# Formal proofs; every task runs, and any result but PASS fails the target. The window
+# proof (formal-ldm) is left out because its elaboration at the full window size did not
+# finish in 17 minutes.
+FORMAL_AREAS := formal-ccu formal-lane formal-pkt formal-dma formal-host formal-job
+
+formal:
+	$(MAKE) --no-print-directory -k $(FORMAL_AREAS)
 
 # Deliberate one-line faults, each run on a copy of the tree
 mutants:
