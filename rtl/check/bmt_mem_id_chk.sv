@@ -1,0 +1,80 @@
+// Memory master IDs and reads outstanding
+
+module bmt_mem_id_chk
+  import bmt_pkg::*;
+#(
+  parameter int unsigned READ_ID_FIRST  = 0,
+  parameter int unsigned READ_ID_END    = 2 ** MEM_ID_W,
+  parameter int unsigned WRITE_ID_FIRST = 0,
+  parameter int unsigned WRITE_ID_END   = 2 ** MEM_ID_W,
+  parameter int unsigned READS_MAX      = 32
+) (
+  input logic                clk,
+  input logic                rst_n,
+  input logic [MEM_ID_W-1:0] mem_awid,
+  input logic                mem_awvalid,
+  input logic                mem_awready,
+  input logic [MEM_ID_W-1:0] mem_bid,
+  input logic                mem_bvalid,
+  input logic                mem_bready,
+  input logic [MEM_ID_W-1:0] mem_arid,
+  input logic                mem_arvalid,
+  input logic                mem_arready,
+  input logic [MEM_ID_W-1:0] mem_rid,
+  input logic                mem_rlast,
+  input logic                mem_rvalid,
+  input logic                mem_rready
+);
+
+  localparam int unsigned IDS = 2 ** MEM_ID_W;
+
+  logic [IDS-1:0] reads_open_q;
+  logic [IDS-1:0] writes_open_q;
+  logic [6:0]     reads_q;
+  logic           ar_take;
+  logic           r_done;
+
+  assign ar_take = mem_arvalid && mem_arready;
+  assign r_done = mem_rvalid && mem_rready && mem_rlast;
+
+  // Follow open bursts from the address handshake to the last response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_open_q <= '0;
+      writes_open_q <= '0;
+      reads_q <= '0;
+    end else begin
+      if (r_done) begin
+        reads_open_q[mem_rid] <= 1'b0;
+      end
+      if (ar_take) begin
+        reads_open_q[mem_arid] <= 1'b1;
+      end
+      if (mem_bvalid && mem_bready) begin
+        writes_open_q[mem_bid] <= 1'b0;
+      end
+      if (mem_awvalid && mem_awready) begin
+        writes_open_q[mem_awid] <= 1'b1;
+      end
+      reads_q <= reads_q + 7'(ar_take) - 7'(r_done);
+    end
+  end
+
+  a_read_id_unique :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_arvalid |-> mem_arid >= MEM_ID_W'(READ_ID_FIRST) && 32'(mem_arid) < READ_ID_END
+                    && !reads_open_q[mem_arid])
+  else $error("read ID %0d raised outside its range or while outstanding", mem_arid);
+
+  a_write_id_unique :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_awvalid |-> mem_awid >= MEM_ID_W'(WRITE_ID_FIRST) && 32'(mem_awid) < WRITE_ID_END
+                    && !writes_open_q[mem_awid])
+  else $error("write ID %0d raised outside its range or while outstanding", mem_awid);
+
+  // The read waiting on AR counts, so that its handshake cannot pass the limit
+  a_reads_max :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_q + 7'(mem_arvalid) <= 7'(READS_MAX))
+  else $error("%0d reads outstanding with AR valid %0d", reads_q, mem_arvalid);
+
+endmodule
