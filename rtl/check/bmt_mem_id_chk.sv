@@ -60,15 +60,17 @@ module bmt_mem_id_chk
     end
   end
 
+  // Compare each ID with its range by one unsigned difference, so that a range
+  // starting at zero needs no constant compare
   a_read_id_unique :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mem_arvalid |-> mem_arid >= MEM_ID_W'(READ_ID_FIRST) && 32'(mem_arid) < READ_ID_END
+    mem_arvalid |-> (32'(mem_arid) - READ_ID_FIRST) < (READ_ID_END - READ_ID_FIRST)
                     && !reads_open_q[mem_arid])
   else $error("read ID %0d raised outside its range or while outstanding", mem_arid);
 
   a_write_id_unique :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mem_awvalid |-> mem_awid >= MEM_ID_W'(WRITE_ID_FIRST) && 32'(mem_awid) < WRITE_ID_END
+    mem_awvalid |-> (32'(mem_awid) - WRITE_ID_FIRST) < (WRITE_ID_END - WRITE_ID_FIRST)
                     && !writes_open_q[mem_awid])
   else $error("write ID %0d raised outside its range or while outstanding", mem_awid);
 

@@ -10,7 +10,7 @@ bind bmt_ldm_window bmt_window_order_chk u_order_chk (
   .slot_grant          (slot_grant),
   .block_pend_q        (block_pend_q),
   .block_grant         (block_grant),
-  .lane_pend_q         (lane_pend_q),
+  .lane_pend_q         (lane_pend_q[LANE_SLOTS-1:0]),
   .lane_grant          (lane_grant),
   .merge_pend_q        (merge_pend_q),
   .ingress_window_take (ingress_window_take)
