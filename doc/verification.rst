@@ -349,4 +349,129 @@ The random programs come from ``dv/tests/gen_random.py --divergent``. Per-lane l
 Coverage, formal proofs and mutants
 -----------------------------------
 
-Line and branch coverage and the formal proofs are not yet part of CI. The proof of one CRC fold step is in ``formal/ccu_fold`` and the proofs of the divergence stack and the masked-lane write enables are in ``formal/lane``; both run with ``make formal``. The mutant table in ``mutants/table.csv`` lists deliberate test bugs that are applied to copies of the tree, never to the product. CI runs the rows of every unit listed in ``mutants/ci_units.txt`` with ``make mutants``. A row of a unit with its own testbench runs that testbench, and a row of a unit tested at the top level runs the one or two top-level tests named in its test column on a build without optimisation.
+Line and branch coverage are not yet part of CI. The mutant table in ``mutants/table.csv`` lists deliberate test bugs that are applied to copies of the tree, never to the product. CI runs the rows of every unit listed in ``mutants/ci_units.txt`` with ``make mutants``. A row of a unit with its own testbench runs that testbench, and a row of a unit tested at the top level runs the one or two top-level tests named in its test column on a build without optimisation.
+
+Formal proofs
+-------------
+
+The proofs run in SymbiYosys, each as a task of a ``.sby`` file under ``formal/``, on a harness module that instantiates the unit, drives its inputs freely under the stated assumptions and checks immediate assertions. ``make formal`` runs every task of the areas below except the window, and fails unless each task ends in PASS. A failed, undecided or timed-out proof, an elaboration error or a missing ``sby`` fails the target, and every task leaves its log beside its folder in ``build/formal``. A bounded check says nothing about traces longer than its depth, so the bounded tasks of the host port and the packet port each have a cover task that must reach the checked case within the same depth.
+
+Each property is also written as concurrent SVA in a checker bound into the unit, so that it runs in every top-level simulation (``make test-top``, ``make test-top-lookaside`` and ``make test-top-poppy``), where the entries, IDs and traffic come from real programs rather than from the harness assumptions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Unit
+     - Property
+     - Method
+     - Sizes and assumptions
+   * - ``formal-ccu`` (two tasks)
+     - CRC fold step
+     - one fold step equals the bitwise CRC
+     - induction
+     - 4 and 3 bits per half, 2 and 4 lanes, free polynomial
+   * - ``formal-lane`` ``stack``
+     - divergence stack
+     - every level restores the mask it pushed, with parked lanes
+     - bounded, 20 cycles
+     - package sizes
+   * - ``formal-lane`` ``vrf``, ``valu``
+     - vector register write path
+     - byte write enables follow the lane mask and ``EXEC``
+     - induction
+     - package sizes
+   * - ``formal-dma`` ``axi``
+     - table DMA memory master port
+     - no read or write ID is raised while outstanding, and IDs stay in their ranges
+     - induction, depth 3
+     - package sizes (32 read and 8 write IDs); the read and write paths request with the ID that the pool offers; the memory answers open bursts only; core resets free
+   * - ``formal-dma`` ``arb``
+     - lookaside memory master arbiter
+     - no ID raised while outstanding on either channel, and at most 32 reads outstanding across both requesters, the one waiting on AR included
+     - induction, depth 3
+     - table DMA reads on IDs 0 to 31, writes on 32 to 39, job DMA on 40 to 63, each requester reusing none of its open IDs; the memory answers open bursts only
+   * - ``formal-job`` ``slots``
+     - job slot table
+     - an allocation takes a free slot, every freed slot is offered again, and the table reports exactly the slots that have an owner
+     - PDR, unbounded
+     - 64 slots; the fetcher allocates only while a slot is offered and the result writer frees only owned slots
+   * - ``formal-job`` ``fifo_d4``, ``fifo_d2``
+     - flop FIFO of the host port, job DMA and arbiter
+     - flags follow the count, and every push leaves at the pop its count predicts, with its data, also across a flush
+     - PDR, unbounded
+     - 4 bits by 4 entries and 3 bits by 2 entries
+   * - ``formal-host`` ``order``
+     - host write channel, posted-write and read buffers
+     - a register write acts only when every earlier aperture write is performed (DR-05 of the design review), and a read beat of a word returns the host's last write to it
+     - bounded, 8 cycles; cover task ``order_cover`` reaches both cases by cycle 5
+     - package sizes; a write is performed at its retirement, the latest point allowed; prefetches are answered in any order from the memory word at the request; a core reset drops every prefetch in flight; ``rst_n`` stays high after the first cycle; one word of memory is followed
+   * - ``formal-pkt`` ``release``
+     - egress reader
+     - a release frees the frame of the oldest queued releasing descriptor only, never while ``drain`` is set or an older access is unperformed (``pkt_order_t.perform``), and never before the frame's ``tlast``
+     - bounded, 12 cycles; cover task ``release_cover`` reaches a second release by cycle 6
+     - package sizes, all inputs free
+   * - ``formal-ldm`` ``window``
+     - data memory window
+     - oldest first among conflicting slots, each access granted once, none lost, no sub-bank left idle that a slot needs and ingress leaves free, and retirement within two cycles of the last grant
+     - induction, depth 2
+     - reads without field inserts, lane requests from the first requester with four accesses; not part of ``make formal``, because its elaboration at the full window size did not finish in 17 minutes
+
+The window has no size parameters, so its proof runs at the full 16 slots and 32 sub-banks. With every ingress-free cycle granting each needed sub-bank to its oldest claimant, an access waits at most for the older accesses of its own sub-bank: 12 block slots and three lane slots of up to 32 accesses in one sub-bank, so 109 ingress-free cycles, and its slot retires at most two cycles later. This bound rests on the grant properties above and is not itself proved. The simulation checker ``a_starvation`` of the window checks the looser bound that includes field inserts.
+
+Each harness was run once by hand on a copy of the tree with one planted fault, and no task passed on it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Planted fault
+     - Result
+   * - ``fifo_d2``
+     - ``in_ready`` compares the count with one more than the depth
+     - FAIL
+   * - ``slots``
+     - a read error also clears the slot's valid bit
+     - FAIL
+   * - ``order``
+     - a register beat no longer waits for the posted-write buffer to empty
+     - FAIL
+   * - ``release``
+     - the release ignores ``pkt_order_t.perform``
+     - FAIL
+   * - ``axi``
+     - a read ID is freed on every read beat instead of the last
+     - UNKNOWN (induction fails, no base-case trace within depth 3)
+   * - ``arb``
+     - the arbiter allows 33 reads
+     - UNKNOWN (induction fails, no base-case trace within depth 3)
+
+Several properties name signals inside the unit, and break when those signals are renamed. The ``axi`` task compares the ID pools (``out_q`` of both ``bmt_dma_idpool`` instances) with the open bursts, and the ``arb`` task compares the arbiter's ``reads_q`` with its own count, to make the induction close. In simulation, the window checker reads the slot, candidate, grant and pending vectors of the window, and the host checker takes the read buffer's ``head_q`` to know which prefetch a read beat returns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound into
+     - Builds
+   * - ``bmt_window_order_chk``
+     - ``bmt_ldm_window``
+     - both
+   * - ``bmt_pkt_release_chk``
+     - ``bmt_pkt_egr_rd``
+     - both (the lookaside build's own packet port)
+   * - ``bmt_dma_id_chk``
+     - every ``bmt_dma_idpool`` (read and write IDs, and the data memory tags of both paths)
+     - both
+   * - ``bmt_mem_id_chk``
+     - ``bmt_dma_axi`` and ``bmt_mem_arb``
+     - both, and the arbiter in the lookaside build only
+   * - ``bmt_host_order_chk``
+     - ``bmt_host``
+     - both
+   * - ``bmt_fifo_chk``
+     - every ``bmt_host_fifo``
+     - both
+   * - ``bmt_job_slots_chk``
+     - ``bmt_job_slots``
+     - lookaside
