@@ -415,7 +415,7 @@ Each property is also written as concurrent SVA in a checker bound into the unit
      - data memory window
      - oldest first among conflicting slots, each access granted once, none lost, no sub-bank left idle that a slot needs and ingress leaves free, and retirement within two cycles of the last grant
      - induction, depth 2
-     - reads without field inserts, lane requests from the first requester with four accesses; not part of ``make formal``, because its elaboration at the full window size did not finish in 17 minutes
+     - reads without field inserts, lane requests from the first requester with four accesses; not part of ``make formal``, because its elaboration at the full window size did not finish in 17 minutes, and the process step of the window alone did not finish in 15 minutes; the task has not run to a result
 
 The window has no size parameters, so its proof runs at the full 16 slots and 32 sub-banks. With every ingress-free cycle granting each needed sub-bank to its oldest claimant, an access waits at most for the older accesses of its own sub-bank: 12 block slots and three lane slots of up to 32 accesses in one sub-bank, so 109 ingress-free cycles, and its slot retires at most two cycles later. This bound rests on the grant properties above and is not itself proved. The simulation checker ``a_starvation`` of the window checks the looser bound that includes field inserts.
 
