@@ -417,7 +417,7 @@ Each property is also written as concurrent SVA in a checker bound into the unit
      - induction, depth 2
      - reads without field inserts, lane requests from the first requester with four accesses; not part of ``make formal``, because its elaboration at the full window size did not finish in 17 minutes, and the process step of the window alone did not finish in 15 minutes; the task has not run to a result
 
-All tasks of ``make -j2 formal`` passed in one run on a machine shared with other jobs, in 32 minutes of wall time and 12.9 minutes of processor time. The fold and lane tasks took 609 s of solver time (``deg4_lanes2`` 178, ``valu`` 169, ``deg3_lanes4`` 165, ``stack`` 87, ``vrf`` 10) and the others 153 s (``arb`` 94, ``release`` 28, ``slots`` 15, ``order`` 6, ``order_cover`` 4, ``axi`` 2, ``release_cover`` 2, ``fifo_d4`` 2, ``fifo_d2`` under 1), as sby reports them. On two free cores the target therefore needs at least about 6.5 minutes, above the 5 minutes that CI allows it.
+All tasks of ``make -j2 formal`` passed in one run on a machine shared with other jobs, in 32 minutes of wall time and 12.9 minutes of processor time. The fold and lane tasks took 609 s of solver time (``deg4_lanes2`` 178, ``valu`` 169, ``deg3_lanes4`` 165, ``stack`` 87, ``vrf`` 10) and the others 153 s (``arb`` 94, ``release`` 28, ``slots`` 15, ``order`` 6, ``order_cover`` 4, ``axi`` 2, ``release_cover`` 2, ``fifo_d4`` 2, ``fifo_d2`` under 1), as sby reports them. On two free cores the target therefore needs at least about 6.5 minutes, above its target of about 5 minutes on two cores.
 
 The window has no size parameters, so its proof runs at the full 16 slots and 32 sub-banks. With every ingress-free cycle granting each needed sub-bank to its oldest claimant, an access waits at most for the older accesses of its own sub-bank: 12 block slots and three lane slots of up to 32 accesses in one sub-bank, so 109 ingress-free cycles, and its slot retires at most two cycles later. This bound rests on the grant properties above and is not itself proved. The simulation checker ``a_starvation`` of the window checks the looser bound that includes field inserts.
 
