@@ -1,6 +1,8 @@
 // Checker bind of the memory master IDs in the lookaside build
 
-bind bmt_mem_arb bmt_mem_id_chk u_mem_id_chk (
+bind bmt_mem_arb bmt_mem_id_chk #(
+  .SHARED_ID_FIRST (32'(bmt_job_pkg::JOB_ID_FIRST))
+) u_mem_id_chk (
   .clk         (clk),
   .rst_n       (rst_n),
   .mem_awid    (mem_awid),

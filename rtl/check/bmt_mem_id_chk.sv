@@ -7,7 +7,9 @@ module bmt_mem_id_chk
   parameter int unsigned READ_ID_END    = 2 ** MEM_ID_W,
   parameter int unsigned WRITE_ID_FIRST = 0,
   parameter int unsigned WRITE_ID_END   = 2 ** MEM_ID_W,
-  parameter int unsigned READS_MAX      = 32
+  parameter int unsigned READS_MAX      = 32,
+  // IDs from here up may be shared by bursts in flight, whose responses keep their order
+  parameter int unsigned SHARED_ID_FIRST = 2 ** MEM_ID_W
 ) (
   input logic                clk,
   input logic                rst_n,
@@ -65,13 +67,13 @@ module bmt_mem_id_chk
   a_read_id_unique :
   assert property (@(posedge clk) disable iff (!rst_n)
     mem_arvalid |-> (32'(mem_arid) - READ_ID_FIRST) < (READ_ID_END - READ_ID_FIRST)
-                    && !reads_open_q[mem_arid])
+                    && (32'(mem_arid) >= SHARED_ID_FIRST || !reads_open_q[mem_arid]))
   else $error("read ID %0d raised outside its range or while outstanding", mem_arid);
 
   a_write_id_unique :
   assert property (@(posedge clk) disable iff (!rst_n)
     mem_awvalid |-> (32'(mem_awid) - WRITE_ID_FIRST) < (WRITE_ID_END - WRITE_ID_FIRST)
-                    && !writes_open_q[mem_awid])
+                    && (32'(mem_awid) >= SHARED_ID_FIRST || !writes_open_q[mem_awid]))
   else $error("write ID %0d raised outside its range or while outstanding", mem_awid);
 
   // The read waiting on AR counts, so that its handshake cannot pass the limit
