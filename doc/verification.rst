@@ -390,7 +390,7 @@ Each property is also written as concurrent SVA in a checker bound into the unit
      - lookaside memory master arbiter
      - no ID raised while outstanding on either channel, and at most 32 reads outstanding across both requesters, the one waiting on AR included
      - induction, depth 3
-     - table DMA reads on IDs 0 to 31, writes on 32 to 39, job DMA on 40 to 63, each requester reusing none of its open IDs; the memory answers open bursts only
+     - table DMA reads on IDs 0 to 31, writes on 32 to 39, job DMA on 40 to 63, each requester reusing none of its open IDs; the memory answers open bursts only. The job DMA's IDs are shared while in flight, so this assumption is stronger than the design's traffic, and the 32-read limit is proved only for traffic without shared IDs. In simulation the arbiter's checker requires unique IDs below 40 only
    * - ``formal-job`` ``slots``
      - job slot table
      - an allocation takes a free slot, every freed slot is offered again, and the table reports exactly the slots that have an owner
