@@ -22,6 +22,11 @@ include dv/tests/parse/parse.mk
 include dv/tests/fwd/fwd.mk
 include formal/ccu_fold/ccu_fold.mk
 include formal/lane/lane.mk
+include formal/ldm/ldm.mk
+include formal/pkt/pkt.mk
+include formal/dma/dma.mk
+include formal/host/host.mk
+include formal/job/job.mk
 
 TEST_SUITES := test-model test-ldm test-ccu test-pkt test-dma test-top test-crc test-parse test-fwd
 TEST_SUITES += test-job test-top-lookaside
@@ -69,8 +74,13 @@ coverage:
 	python3 dv/coverage/report.py --data $(COVERAGE_DIR) --exclude dv/coverage/exclude.txt \
 	  --points dv/coverage/cover_points.txt --suites $(COVERAGE_SUITES) --min $(COVERAGE_MIN)
 
-# Formal proofs
-formal: formal-ccu formal-lane
+# Formal proofs; every task runs, and any result but PASS fails the target. The window
+# proof (formal-ldm) is left out because its elaboration at the full window size did not
+# finish in 17 minutes.
+FORMAL_AREAS := formal-ccu formal-lane formal-pkt formal-dma formal-host formal-job
+
+formal:
+	$(MAKE) --no-print-directory -k $(FORMAL_AREAS)
 
 # Deliberate one-line faults, each run on a copy of the tree
 mutants:

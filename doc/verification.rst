@@ -479,7 +479,7 @@ The probes of ``dv/coverage`` are bound into the design and count ``cover proper
      - ``rst_n`` or ``core_rst_n`` falling while a memory channel, a stream (inline) or, for ``rst_n``, a host channel has a valid, and ``host_awvalid`` or ``host_arvalid`` in the first cycle after it rises
    * - full and empty of every queue and buffer
      - ``u_cover_fill`` (``u_cover_rob_fill``, ``u_cover_tag_fill``, ``u_cover_ring_fill``) in each queue
-     - ``cp_full``: cycles at full depth; ``cp_empty``: a cycle that is empty after one that was not. The queues are every ``bmt_host_fifo``, the host write and read buffers, the CRC command queue and reorder buffer, the load-store queue and queue-instruction queue, the DMA read and write ID pools and tags, the data memory window, the rx and tx queues, the ingress ring (a largest frame no longer fits) and the job slots
+     - ``cp_full``: cycles at full depth; ``cp_empty``: a cycle that is empty after one that was not. The queues are every ``bmt_fifo``, the host write and read buffers, the CRC command queue and reorder buffer, the load-store queue and queue-instruction queue, the DMA read and write ID pools and tags, the data memory window, the rx and tx queues, the ingress ring (a largest frame no longer fits) and the job slots
    * - the divergence stack at depth eight
      - ``u_cover_depth8`` in ``bmt_lane_ctrl``
      - cycles with ``depth_q`` equal to ``DIV_DEPTH``
@@ -492,3 +492,130 @@ Continuous integration
 ``make test`` builds the programs of every suite first, half as many builds at once as there are cores with two compile jobs each, so that the suites that share the inline testbench (``test-top``, ``test-crc``, ``test-parse``, ``test-fwd``) do not build it together. ``dv/run_suites.py`` then starts every suite at once and gives the suites with many simulations a share of the cores in their jobs variable (``TB_JOBS``, ``CRC_JOBS``, ``PARSE_JOBS``, ``FWD_JOBS``), so that the small suites fill the cores beside them. A suite that exits with an error or reports no test fails the run, as does a failed build. ``make mutants`` runs ``nproc`` / 2 mutants at once, each built with two compile jobs and without coverage counters.
 
 The coverage counters slow every simulation down, and the coverage build of a testbench compiles more code than the plain one, but one counted run of the lists still costs less than a plain run followed by a counted one.
+
+Formal proofs
+-------------
+
+The proofs run in SymbiYosys, each as a task of a ``.sby`` file under ``formal/``, on a harness module that instantiates the unit, drives its inputs freely under the stated assumptions and checks immediate assertions. ``make formal`` runs every task of the areas below except the window, and fails unless each task ends in PASS. A failed, undecided or timed-out proof, an elaboration error or a missing ``sby`` fails the target, and every task leaves its log beside its folder in ``build/formal``. A bounded check says nothing about traces longer than its depth, so the bounded tasks of the host port and the packet port each have a cover task that must reach the checked case within the same depth.
+
+Each property is also written as concurrent SVA in a checker bound into the unit, so that it runs in every top-level simulation (``make test-top``, ``make test-top-lookaside`` and ``make test-top-poppy``), where the entries, IDs and traffic come from real programs rather than from the harness assumptions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Unit
+     - Property
+     - Method
+     - Sizes and assumptions
+   * - ``formal-ccu`` (two tasks)
+     - CRC fold step
+     - one fold step equals the bitwise CRC
+     - induction
+     - 4 and 3 bits per half, 2 and 4 lanes, free polynomial
+   * - ``formal-lane`` ``stack``
+     - divergence stack
+     - every level restores the mask it pushed, with parked lanes
+     - bounded, 20 cycles
+     - package sizes
+   * - ``formal-lane`` ``vrf``, ``valu``
+     - vector register write path
+     - byte write enables follow the lane mask and ``EXEC``
+     - induction
+     - package sizes
+   * - ``formal-dma`` ``axi``
+     - table DMA memory master port
+     - no read or write ID is raised while outstanding, and IDs stay in their ranges
+     - induction, depth 3
+     - package sizes (32 read and 8 write IDs); the read and write paths request with the ID that the pool offers; the memory answers open bursts only; core resets free
+   * - ``formal-dma`` ``arb``
+     - lookaside memory master arbiter
+     - no ID raised while outstanding on either channel, and at most 32 reads outstanding across both requesters, the one waiting on AR included
+     - induction, depth 3
+     - table DMA reads on IDs 0 to 31, writes on 32 to 39, job DMA on 40 to 63, each requester reusing none of its open IDs; the memory answers open bursts only. The job DMA's IDs are shared while in flight, so this assumption is stronger than the design's traffic, and the 32-read limit is proved only for traffic without shared IDs. In simulation the arbiter's checker requires unique IDs below 40 only
+   * - ``formal-job`` ``slots``
+     - job slot table
+     - an allocation takes a free slot, every freed slot is offered again, and the table reports exactly the slots that have an owner
+     - PDR, unbounded
+     - 64 slots; the fetcher allocates only while a slot is offered and the result writer frees only owned slots
+   * - ``formal-job`` ``fifo_d4``, ``fifo_d2``
+     - flop FIFO of the host port, job DMA and arbiter
+     - flags follow the count, and every push leaves at the pop its count predicts, with its data, also across a flush
+     - PDR, unbounded
+     - 4 bits by 4 entries and 3 bits by 2 entries
+   * - ``formal-host`` ``order``
+     - host write channel, posted-write and read buffers
+     - a register write acts only when every earlier aperture write is performed (DR-05 of the design review), and a read beat of a word returns the host's last write to it
+     - bounded, 8 cycles; cover task ``order_cover`` reaches both cases by cycle 5
+     - package sizes; a write is performed at its retirement, the latest point allowed; prefetches are answered in any order from the memory word at the request; a core reset drops every prefetch in flight; ``rst_n`` stays high after the first cycle; one word of memory is followed
+   * - ``formal-pkt`` ``release``
+     - egress reader
+     - a release frees the frame of the oldest queued releasing descriptor only, never while ``drain`` is set or an older access is unperformed (``pkt_order_t.perform``), and never before the frame's ``tlast``
+     - bounded, 12 cycles; cover task ``release_cover`` reaches a second release by cycle 6
+     - package sizes, all inputs free
+   * - ``formal-ldm`` ``window``
+     - data memory window
+     - oldest first among conflicting slots, each access granted once, none lost, no sub-bank left idle that a slot needs and ingress leaves free, and retirement within two cycles of the last grant
+     - induction, depth 2
+     - reads without field inserts, lane requests from the first requester with four accesses; not part of ``make formal``, because its elaboration at the full window size did not finish in 17 minutes, and the process step of the window alone did not finish in 15 minutes; the task has not run to a result
+
+All tasks of ``make -j2 formal`` passed in one run on a machine shared with other jobs, in 32 minutes of wall time and 12.9 minutes of processor time. The fold and lane tasks took 609 s of solver time (``deg4_lanes2`` 178, ``valu`` 169, ``deg3_lanes4`` 165, ``stack`` 87, ``vrf`` 10) and the others 153 s (``arb`` 94, ``release`` 28, ``slots`` 15, ``order`` 6, ``order_cover`` 4, ``axi`` 2, ``release_cover`` 2, ``fifo_d4`` 2, ``fifo_d2`` under 1), as sby reports them. On two free cores the target therefore needs at least about 6.5 minutes, above its target of about 5 minutes on two cores.
+
+The window has no size parameters, so its proof runs at the full 16 slots and 32 sub-banks. With every ingress-free cycle granting each needed sub-bank to its oldest claimant, an access waits at most for the older accesses of its own sub-bank: 12 block slots and three lane slots of up to 32 accesses in one sub-bank, so 109 ingress-free cycles, and its slot retires at most two cycles later. This bound rests on the grant properties above and is not itself proved. The simulation checker ``a_starvation`` of the window checks the looser bound that includes field inserts.
+
+Each harness was run once by hand on a copy of the tree with one planted fault, and no task passed on it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Planted fault
+     - Result
+   * - ``fifo_d2``
+     - ``in_ready`` compares the count with one more than the depth
+     - FAIL
+   * - ``slots``
+     - a read error also clears the slot's valid bit
+     - FAIL
+   * - ``order``
+     - a register beat no longer waits for the posted-write buffer to empty
+     - FAIL
+   * - ``release``
+     - the release ignores ``pkt_order_t.perform``
+     - FAIL
+   * - ``axi``
+     - a read ID is freed on every read beat instead of the last
+     - UNKNOWN (induction fails, no base-case trace within depth 3)
+   * - ``arb``
+     - the arbiter allows 33 reads
+     - UNKNOWN (induction fails, no base-case trace within depth 3)
+
+Several properties name signals inside the unit, and break when those signals are renamed. The ``axi`` task compares the ID pools (``out_q`` of both ``bmt_dma_idpool`` instances) with the open bursts, and the ``arb`` task compares the arbiter's ``reads_q`` with its own count, to make the induction close. In simulation, the window checker reads the slot, candidate, grant and pending vectors of the window, and the host checker takes the read buffer's ``head_q`` to know which prefetch a read beat returns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound into
+     - Builds
+   * - ``bmt_window_order_chk``
+     - ``bmt_ldm_window``
+     - both
+   * - ``bmt_pkt_release_chk``
+     - ``bmt_pkt_egr_rd``
+     - both (the lookaside build's own packet port)
+   * - ``bmt_dma_id_chk``
+     - every ``bmt_dma_idpool`` (read and write IDs, and the data memory tags of both paths)
+     - both
+   * - ``bmt_mem_id_chk``
+     - ``bmt_dma_axi`` and ``bmt_mem_arb``
+     - both, and the arbiter in the lookaside build only
+   * - ``bmt_host_order_chk``
+     - ``bmt_host``
+     - both
+   * - ``bmt_fifo_chk``
+     - every ``bmt_fifo``
+     - both
+   * - ``bmt_job_slots_chk``
+     - ``bmt_job_slots``
+     - lookaside

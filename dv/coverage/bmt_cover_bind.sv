@@ -1,7 +1,7 @@
 // Cover point bindings of both builds
 
 // Fill of every queue and buffer
-bind bmt_host_fifo bmt_cover_queue u_cover_fill (
+bind bmt_fifo bmt_cover_queue u_cover_fill (
     .clk   (clk),
     .rst_n (rst_n),
     .full  (!in_ready),
