@@ -85,7 +85,7 @@ Configuration
 Results
 -------
 
-The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished, as ``check.py`` printed it. Minutes are those of synthesis and layout, on two or three cores of a machine that other jobs loaded to about four times its core count. A unit that is not in the table has not finished a run: ``core-ldm``, ``core-vrf``, ``core-lsu``, ``core-ccu``, ``inline-pkt`` and ``lookaside-job``.
+The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished, as ``check.py`` printed it. Minutes are those of synthesis and layout, on two or three cores of a machine that other jobs loaded to about four times its core count. A unit that is not in the table has not finished a run: ``core-ldm``, ``core-vrf``, ``core-lsu``, ``core-ccu``, ``inline-pkt`` and ``lookaside-job``. The runs of ``core-order``, ``core-pipe`` and ``core-dma`` were made on their RTL before the DMA age, the pipelined table-write span and the split of the issue stage, and are left out until they are run again. The run of ``core-pipe`` on that earlier RTL missed setup by 12.26 ps at the slow corner (scalar register file writes from the ports ``lsu_pipe_sreg_wr`` and ``host_pipe_dbg``) and hold by 3.12 ps at the fast corner (``u_loop_ctrl.commit_state_q`` to ``arch_q``), and two further runs stopped in the power grid step because the macro placer put an instruction memory macro 0.5 um from the core edge. The units in the table differ from the RTL of this release only in formatting and in the name of the common FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -126,30 +126,6 @@ The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished,
      - 5
      - proved
      - pass
-   * - ``core-order``
-     - 2,660
-     - 0
-     - 316
-     - 174.98 / 0.00
-     - 970.11 / 0.00
-     - 72.47 / 0.00
-     - 19.76 / 0.00
-     - 0
-     - 6
-     - proved
-     - pass
-   * - ``core-pipe``
-     - 51,460
-     - 128
-     - 28,545
-     - -12.26 / -42.35
-     - 508.24 / 0.00
-     - 4.14 / 0.00
-     - -3.12 / -9.05
-     - 0
-     - 35
-     - proved
-     - fail
    * - ``inline-host``
      - 19,154
      - 0
@@ -172,18 +148,6 @@ The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished,
      - 19.04 / 0.00
      - 0
      - 13
-     - proved
-     - pass
-   * - ``core-dma``
-     - 175,055
-     - 0
-     - 20,918
-     - 211.78 / 0.00
-     - 774.81 / 0.00
-     - 90.41 / 0.00
-     - 17.18 / 0.00
-     - 0
-     - 50
      - proved
      - pass
    * - ``core-valu``

@@ -215,14 +215,34 @@ module bmt_axi_drain
       end
     end
   end else begin : g_w_direct
+    logic                    held_q;
+    logic [  MEM_DATA_W-1:0] held_data_q;
+    logic [MEM_DATA_W/8-1:0] held_strb_q;
+
     // Pass the beat through in the cycle it is offered
     assign mem_wvalid = live_q && rst_n && wlen_valid && (drain || core_axi_w_valid);
     assign axi_core_w_ready = axi_all_open && wlen_valid && mem_wready;
     assign w_load = mem_wvalid && mem_wready;
     assign w_busy = 1'b0;
-    assign mem_wdata = drain ? '0 : core_axi_w_data;
-    assign mem_wstrb = drain ? '0 : core_axi_w_strb;
+    assign mem_wdata = held_q ? held_data_q : (drain ? '0 : core_axi_w_data);
+    assign mem_wstrb = held_q ? held_strb_q : (drain ? '0 : core_axi_w_strb);
     assign mem_wlast = wbeat_last;
+
+    // Keep a beat that waits for wready, because a core reset clears its source
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q <= 1'b0;
+      end else begin
+        held_q <= mem_wvalid && !mem_wready;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (mem_wvalid && !mem_wready && !held_q) begin
+        held_data_q <= mem_wdata;
+        held_strb_q <= mem_wstrb;
+      end
+    end
   end
 
   // Drive the addresses from flops
