@@ -9,5 +9,7 @@ bind bmt_job_slots bmt_job_slots_chk u_slots_chk (
   .result_slots_slot      (result_slots_slot),
   .slots_result_valid     (slots_result_valid),
   .result_slots_free      (result_slots_free),
+  .order_slots_slot       (order_slots_slot),
+  .order_slots_end        (order_slots_end),
   .slots_all_busy         (slots_all_busy)
 );

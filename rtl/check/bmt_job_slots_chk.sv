@@ -12,6 +12,8 @@ module bmt_job_slots_chk
   input logic [JOB_SLOT_W-1:0] result_slots_slot,
   input logic                  slots_result_valid,
   input logic                  result_slots_free,
+  input logic [JOB_SLOT_W-1:0] order_slots_slot,
+  input logic                  order_slots_end,
   input logic                  slots_all_busy
 );
 
@@ -24,6 +26,9 @@ module bmt_job_slots_chk
     end else begin
       if (result_slots_free) begin
         owned_q[result_slots_slot] <= 1'b0;
+      end
+      if (order_slots_end) begin
+        owned_q[order_slots_slot] <= 1'b0;
       end
       if (fetch_slots_alloc) begin
         owned_q[slots_fetch_free_slot] <= 1'b1;
@@ -41,10 +46,16 @@ module bmt_job_slots_chk
     result_slots_free |-> owned_q[result_slots_slot])
   else $error("job slot %0d freed without an owner", result_slots_slot);
 
+  a_slot_end_owned :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+    order_slots_end |-> owned_q[order_slots_slot]
+                        && !(result_slots_free && (result_slots_slot == order_slots_slot)))
+  else $error("job slot %0d ended without an owner or twice", order_slots_slot);
+
   a_slot_none_lost :
   assert property (@(posedge clk) disable iff (!core_rst_n)
     (slots_fetch_free_valid == !(&owned_q)) && (slots_all_busy == (|owned_q))
-    && (slots_result_valid == owned_q[result_slots_slot]))
+    && (!slots_result_valid || owned_q[result_slots_slot]))
   else $error("job slot table disagrees with its owners");
 
 endmodule
