@@ -20,6 +20,7 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "mutants" / "table.csv"
 ENABLED = ROOT / "mutants" / "ci_units.txt"
 WAIVED = ROOT / "mutants" / "waived.txt"
+PENDING = ROOT / "mutants" / "pending.txt"
 KNOWN = ROOT / "dv" / "known_issues.txt"
 TOP_LIST = ROOT / "dv" / "tests" / "test_list.txt"
 COPY = ["Makefile", "rtl", "dv", "tools", "lint", "include", "formal", "model", "syn", "mutants"]
@@ -247,6 +248,13 @@ def main():
         rows = [row for row in rows if row["id"] in ids]
     else:
         rows = [row for row in rows if args.all or row["unit"] in enabled]
+
+        # Leave out drawn rows whose test is not chosen yet, and say so
+        pending = listed(PENDING)
+        for row in rows:
+            if f"mutant{row['id']}" in pending:
+                print(f"SKIP mutant{row['id']}: not run, {pending[f'mutant{row['id']}']}", flush=True)
+        rows = [row for row in rows if f"mutant{row['id']}" not in pending]
     print(f"mutants: {len(rows)} rows to run on {args.jobs} at once "
           f"(these are deliberate test bugs, applied to copies)", flush=True)
 
