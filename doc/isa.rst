@@ -355,7 +355,7 @@ The host address ``H`` is the 64-bit value ``{r(ra+1), ra}``: ``ra`` holds bits 
 
 The status that ``dmwait`` returns is 0 when every response of the command was OKAY. Bit 0 is set when some response was SLVERR and bit 1 when some response was DECERR. An error response does not stop the command. The rest of its transfers are performed, its tag completes, and interrupt cause 4 (DMA error) is raised, but the core does not fault. A read beat that gets an error response writes nothing to data memory, so those destination bytes keep their old value. Writes that get an error response leave the host bytes of their burst undefined.
 
-A DMA command takes its age when it issues. It reads and writes data memory only after every older load-store access has entered the memory window, so a block write sends bytes that older stores wrote, and an older load of a destination returns the old value. Until its tag completes, a load or CRC read of a destination byte returns either the old or the new value, and a store to a destination byte may be overwritten by the command. A younger store that overlaps the part of a write command's source that the DMA has not read yet waits until it has been read. Two DMA commands are not ordered with each other in either memory, and a program that needs an order waits on the first command's tag.
+A DMA command takes its age when it issues. It reads and writes data memory only after every older load-store access has entered the memory window, so a block write sends bytes that older stores wrote, and an older load of a destination returns the old value. Until its tag completes, a load or CRC read of a destination byte returns either the old or the new value, and a store to a destination byte may be overwritten by the command. A younger store that overlaps the part of a write command's source that the DMA has not read yet waits until it has been read. Two DMA commands are not ordered with each other in either memory, and a program that needs an order waits on the first command's tag. A DMA read or write of ingress ring bytes that are not yet written waits until ingress has written them, as loads and CRC reads do, so a block write of a frame can be issued at its first beat (Interface, Packet port).
 
 Faults, in this order: ``COMMAND`` for ``ra`` = ``r31``, a block length above 65,535, or a host range that passes the top of the 64-bit address space (a block ``H + rc`` above 2\ :sup:`64`, or an active lane's ``H + va.lane[i] + 64`` above it); ``RANGE`` when a block's ``rb + rc`` or an active lane's ``vb.lane[i] + 64`` exceeds ``DMEM_BYTES``. Inactive lanes are not checked.
 
