@@ -8,6 +8,13 @@ bind bmt_fifo bmt_cover_queue u_cover_fill (
     .empty (!out_valid)
 );
 
+bind bmt_fifo_ram bmt_cover_queue u_cover_fill (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .full  (!in_ready),
+    .empty (!out_valid)
+);
+
 bind bmt_host_wbuf bmt_cover_queue u_cover_fill (
     .clk   (clk),
     .rst_n (rst_n),
