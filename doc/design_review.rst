@@ -56,7 +56,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The bank arbiter's grant loop is about 23 logic levels, more than 2.5 ns.
      - high
      - Fixed window slots ordered by an age matrix, candidate sets and same-word groups computed before the window.
-     - implemented in the data memory; ``make synth-inline`` gives the data memory, with its 16 window slots, a worst slack of +218.2 ps at the slow corner, and the whole inline build +24.3 ps
+     - implemented in the data memory; ``make synth-inline`` gives the worst path into the data memory, with its 16 window slots, a slack of +267.9 ps at the slow corner; the whole inline build misses the clock elsewhere (the load-store queue, listed in the README)
    * - DR-10
      - With a 4-byte skew, same-offset fields of consecutive frames share sub-banks and each extract takes two cycles.
      - medium
@@ -126,7 +126,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The source span of a table write, a compare tree over 16 lanes, was computed in EX1 and written to the command table in the same cycle, and that path set the lookaside build's worst slack (-26.6 ps in ``make synth-lookaside`` before the change).
      - medium
      - The span is reduced in groups of four lanes in EX1 and over the groups in the next cycle, and the table reports the whole of data memory for the command's first cycle.
-     - ``make test-dma`` (``dma_unread_range``: a wider range in the cycle of the push, the exact span after it); a synthesis of the DMA alone by hand (the DMA section of the pipeline description), in which the source bounds no longer appear among the ten worst endpoints; ``make synth-lookaside`` and ``make synth-inline`` have not been run since the change
+     - ``make test-dma`` (``dma_unread_range``: a wider range in the cycle of the push, the exact span after it); a synthesis of the DMA alone by hand (the DMA section of the pipeline description), in which the source bounds no longer appear among the ten worst endpoints; ``make synth-lookaside`` and ``make synth-inline`` after the change, in which no failing endpoint lies in the DMA
    * - CR-4
      - The ring hold was applied to the ring state inside the core from a separate port, so the ring state that the packet port drives showed held space as unwritten to any other reader.
      - low
@@ -161,7 +161,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Every one of the 16 window slots holds 32 lane accesses with merge data and three 32 x 32 lane matrices (6,036 bits, 96,576 in all), though only the three load-store slots take lane requests, and the slots of the CRC, egress and DMA ports hold write data that those ports never send. Synthesis finds most of these bits constant.
      - medium
      - Each slot holds what its requester can send. The load-store slots keep the lane fields with one triangle each of the prior and same-word matrices, and the other slots keep the tag, response mask, rotation, offset and first row of a block, with write data only for the host and DMA fill ports: 20,583 bits in all. The checker flags a write on a port without write data.
-     - ``make test-ldm`` (every test, with the gather rate of 1.31 cycles and the field rate of 1.00 cycles unchanged)
+     - ``make test-ldm`` (every test, with the gather rate of 1.31 cycles and the field rate of 1.00 cycles unchanged) and ``make test-parse`` (top-level gather 1.51 cycles); ``make synth-lookaside`` counts 20,583 register bits in the window slots against 96,576 before, and 9,716 constant register bits in the build against 81,788
    * - CR-11
      - ``bmt_issue`` holds the ID and EX1 stages in 755 lines, past the limit of about 600 lines of logic in one file.
      - low

@@ -47,8 +47,8 @@ Bometa-DSP is a four-slot VLIW packet DSP core for the packet engines of a 400 G
 | Field extract and insert: per-lane bit fields of 1 to 32 bits, two-word lanes, atomic inserts | built |
 | Lane control: divergence stack of eight, divergent branches with assembler-marked joins | built |
 | Packet port (inline): ingress ring with FCS check, rx and tx queues, queue instructions moving 16 descriptors per bundle, cut-through egress with FCS append, reset trackers | built |
-| Table DMA on the AXI4 master: block and 16-lane table reads and writes, eight tags with `dmwait`, 32 reads outstanding | built |
-| Job DMA (lookaside): job and completion rings in host memory, up to 64 jobs in flight, same queue instructions as the inline build | built |
+| Table DMA on the AXI4 master: block and 16-lane table transfers that wait for ring bytes not yet written, eight tags with `dmwait`, 32 reads outstanding | built |
+| Job DMA (lookaside): job and completion rings in host memory, up to 64 jobs in flight, every job ended by its result or by the release of its frame, same queue instructions as the inline build | built |
 | Interrupt causes: doorbell, fault, breakpoint, halt, DMA error, job completion, each with an enable and a write-one-to-clear status bit | built |
 
 The instruction set is in [doc/isa.rst](doc/isa.rst), the ports, registers and ordering rules in [doc/interface.rst](doc/interface.rst), and the assembler syntax in [doc/assembler.rst](doc/assembler.rst). The register header for software is [include/bmt_regs.h](include/bmt_regs.h).
@@ -57,14 +57,18 @@ The instruction set is in [doc/isa.rst](doc/isa.rst), the ports, registers and o
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both builds, with the waivers in `lint/verilator.vlt` |
+| `make lint` | the formatter check of every RTL and checker file against `lint/verible.flags`, then Verilator `-Wall` and slang on both builds, with the waivers in `lint/verilator.vlt` |
+| `make format` | formats every RTL and checker file in place |
 | `make elab` | synthesis elaboration of both builds, refusing latches, loops, undriven and multiply driven nets |
-| `make test` | unit and top-level tests with assertions on; this is the test command that CI runs |
+| `make test` | unit and top-level tests with assertions on, suites side by side, top-level testbenches counting coverage; this is the test command that CI runs |
+| `make coverage` | line, branch and cover point report of the last `make test`, failing below 90 % or on a cover point not hit (doc/verification.rst) |
+| `make formal` | the SymbiYosys proofs, failing on any result but a pass |
 | `make mutants` | the deliberate one-line faults of `mutants/table.csv`, each on a copy of the tree, for the units in `mutants/ci_units.txt` |
 | `make synth` | synthesis of both builds at the slow corner, with the worst paths per unit |
-| `make formal`, `make model` | the SymbiYosys proofs and the Murphi ring model, outside CI |
+| `make pnr`, `make gate-reset` | layout of each unit at the layout size with its sign-off check and equivalence proof, and the netlist reset check (doc/layout.rst), outside CI |
+| `make model` | the Murphi ring model, outside CI |
 
-The commands of the synthesis, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint`, `make elab`, `make test` and `make mutants`. On a clean clone with an empty HOME, `.ci/run` took 45.5 minutes on an 8-core machine that was also running synthesis: package installation, lint, elab and test about 20 minutes (780 passed, and the two listed known issues failed as listed), and `make mutants` 25.5 minutes (46 of 46 rows killed, proved or waived).
+The commands of the synthesis, layout, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, each step to its end, and fails if any step failed. CI_TIME_TEXT
 
 ## Measured results
 
@@ -93,41 +97,48 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | DMA reads outstanding, whole inline build | 32 | 32 | `make test-top` (`random_dma_3`, `random_dma_6`, `random_dma_9`) |
 | reads outstanding across the table DMA and the job DMA, lookaside build | at most 32 | 32 at most, 32 reached while both read | `make test-top-lookaside` (`job_dma_both`) |
 | job rate, job DMA alone, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 3.34 / 44.40 cycles per job (122.8 / 108.1 Gb/s) | `make test-job` (`job_rate_128`, `job_rate_1500`) |
-| worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | +24.3 ps, total 0 (egress assembler from `tx_tready`); 1,306,870 cells, 155,920 registers | `make synth-inline` |
-| worst setup slack, lookaside build | no negative slack | +79.0 ps, total 0 (load-store queue tags); 1,562,241 cells, 231,217 registers | `make synth-lookaside` |
+| job rate through the forwarding program, whole lookaside build, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 6.37 / 44.74 cycles per job (64.3 / 107.3 Gb/s) | `make test-top-lookaside` (`job_stream_rate`) |
+| jobs streamed while the program runs, with drops, errors on every transfer kind and completions taken on the interrupt and by polling, checked against the job model | 10,000 per program | 10,000 through the forwarding program (472 ended with `NO_RESULT`) and 10,000 through the CRC and checksum program, every completion as the model's | `make test-top-lookaside` (`job_stream_fwd`, `job_stream_crc`) |
+| worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | -145.8 ps, total -11,168 ps, every failing endpoint in the load-store queue (known issue); 1,294,588 cells, 150,831 registers; 9,358 register bits constant and 394 more constant in the states reached | `make synth-inline` |
+| worst setup slack, lookaside build | no negative slack | -165.3 ps, total -55,984 ps (known issue): 928 failing endpoints in the egress assembler from the full count of the job result data FIFO, the rest from the load-store queue's issue decision; 1,352,912 cells, 170,322 registers; 9,716 register bits constant and 1,042 more constant in the states reached | `make synth-lookaside` |
+| line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.9 % of 1,003 line points and 99.4 % of 1,211 branch points; lookaside 99.4 % of 1,091 and 99.1 % of 1,391 (a run of the lists without the CRC suite, which had not finished) | `make coverage` |
+| formal proofs | every task passes | 15 of 15 tasks passed (the window proof is outside the target) | `make formal` |
 
 A packet pays for its partly filled last 64-byte block, so a stream of single lengths just above a multiple of 64 runs below 60 bytes per cycle (513 bytes: 56.7 in `make test-ccu`; `crc.rate_sweep_512_576` in `make test-crc` reports the same sweep on the whole build). This follows from one block per cycle and is expected. The rate figures count from the first descriptor load to the last result store, including the fill and drain of the loop.
 
-Synthesis maps the design for a 2,200 ps period and every report times it against the 2,500 ps clock of `syn/bmt_dsp.sdc`, because the synthesis estimate of a path runs up to about 300 ps shorter than its own path report (see tools/). A clean build of the top-level testbench takes about 50 seconds of compile time with six jobs.
+Synthesis maps the design for a 2,200 ps period and every report times it against the 2,500 ps clock of `syn/bmt_dsp.sdc`, because the synthesis estimate of a path runs up to about 300 ps shorter than its own path report (see tools/).
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
 | DMA block read and write at the same time | move 0.890 read and 0.988 write beats per cycle in the whole build (`dma_rate_both`, listed in `dv/known_issues.txt`), because read beats of interleaved IDs and the write path's reads meet on sub-banks; each direction alone moves one beat per cycle |
-| Ring release and the DMA | a release waits while the DMA has any command in flight, because the DMA reports no age for its data memory accesses |
+| DMA and ring space not yet written | a DMA read or write whose data memory range lies in free ring space waits until a frame arrives there, with no time limit; a release does not wait for an older `dmrd` or `dmtrd` into the frames it frees, so a program waits with `dmwait` before it releases them; the DMA sees the ring state one cycle late and a DMA command in EX1 carries no age yet, both safe by reasoning and not proved |
 | Queue instruction rate | `rxpop`, `rxstat` and `rxmeta` run one every 3 cycles, and a bundle with a slot-1 syllable waits in ID while four queue instructions wait for the port |
 | Load-store tags | are freed in issue order, so an answer that arrives early keeps its tag until the older ones are answered |
 | `dmwait` | its result is not forwarded, so a reader right behind it waits one cycle |
 | Forwarding program | the lane-0 digest (a CRC over bytes not yet written) is off in the line-rate tests, where its operands delay the `txpush` and the rate drops to about 5.2 cycles per frame; the program assumes frames of at least 64 bytes, does not pad a frame that a tag pop shortens below 64 bytes, and trusts lane 0's IPv4 total length for the digest (doc/programs.rst) |
 | Frames before a core reset | the core reset drops every frame accepted before it (doc/interface.rst, Packet port, Resets), so an ingress write in the two cycles before the reset that is lost belongs to a dropped frame; no test shows a loss after the reset |
-| Job results | every job must end with exactly one result frame; a job that the program drops without a result keeps its slot until a core reset, and after 64 such jobs the job DMA takes no more |
-| Lookaside programs | job packets carry no FCS, so end kind 2 sends the whole packet and end kind 1 drops four bytes; a program that stages metadata with `txmeta` must copy the slot bits 13:8 |
-| Job DMA buffers | 64 packet beats, 32 result beats and 32 descriptors are flop FIFOs, not RAMs behind the wrapper; the 1,500-byte job rate is bounded by the 64-beat packet buffer |
-| Lookaside tests | lockstep job programs take exactly 16 jobs placed before the program starts, and no program runs across a core reset with jobs in flight (the unit testbench covers those resets); the lookaside list leaves out the tests that drive the stream ports |
+| Job results | the slot generation has two bits, so a result held back while its slot passes through four more jobs is taken as a later job's result (doc/interface.rst, Job DMA, Results); the first beat of a result waits while a release queued ahead of its descriptor is still pending in the port, a wait that is not measured at the top level; the 16-entry release queue of the job DMA rests on a bound that was reasoned and not proved (its checker would fire on an overflow) |
+| Synthesis timing | neither build meets the 2,500 ps clock. `make synth-inline` misses it by 145.8 ps (total -11,168 ps) and `make synth-lookaside` by 165.3 ps (total -55,984 ps). In both builds the ring check of the load-store queue head (`head_ptr_q` through the per-lane ring compare into `issue`) feeds the tag, pointer and sequence registers too late; this path had 79 ps to spare in an earlier lookaside run, and the issue decision must be split over two cycles. In the lookaside build the job result data FIFO computes its full flag from its pointers, and that flag reaches the egress assembler through the result stream's `tready`; a registered full flag would take the subtraction off the path. In the lookaside build the slot storage of the data memory window fell from 96,576 to 20,583 register bits (24,056 in the whole window) and the constant register bits from 81,788 to 9,716 |
+| Lookaside job stream with resets | `job_stream_resets_5` fails: a packet read (ID 43) rises on the memory master four cycles after a core reset is seen, one cycle later than the memory slave allows for a request held before the reset (listed in `dv/known_issues.txt`); whether it is a read held in the job DMA's drain register behind the arbiter, which the interface allows, is not yet settled |
+| Lookaside programs | job packets carry no FCS, so end kind 2 sends the whole packet and end kind 1 drops four bytes; a program that stages metadata with `txmeta` must copy the job tag in bits 15:8 |
+| Arrays over 4,096 bits | the job DMA's buffers are behind the RAM wrapper, but the tx descriptor queue (4,832 bits), the load-store queue (4,444) and queue-instruction queue (4,228), the reorder buffers of the CRC reader and the DMA write path (8,192 each), the data memory return buffers (16,384 and 8,640) and the window slots (20,583) are still flops (doc/memory.rst) |
+| Lookaside tests | the job stream tests do not check the table DMA region after resets, a completion write error while other jobs are in flight, a full completion ring or a result held back through four generations; the job model accepts any generation for the first job of a slot after a reset; the memory slave allows a table DMA request up to three cycles after a core reset is seen |
 | Lookaside table DMA | the memory master arbiter adds one cycle to every table DMA request |
-| Ring protocol model | `make model` is not in CI; its issue hold is tighter than the design's and livelock is not checked; it has no FCS, error frames, rx queue limit, reset, multi-frame release or DMA write into the ring (doc/protocol_model.rst). A DMA command and ring bytes not yet written are not ordered, so a program moves a frame by DMA only after its tlast; no test covers the unordered case |
+| Ring protocol model | `make model` is not in CI and did not complete in its 300 s limit with the DMA age rule (about 1.25 million states, no error found); its issue hold is tighter than the design's and livelock is not checked; it has no FCS, error frames, rx queue limit, reset, multi-frame release, DMA read command or DMA ring wait (doc/protocol_model.rst) |
 | Unperformed-access tracker | the CRC read ages that set the release age are a conservative snapshot, with no formal proof |
 | Untested corners | overlapping table-lane destinations; staged segment and metadata words across a core reset; a queue instruction in exactly the first cycle after a core reset (the closest test issues it 11 cycles after, because the core starts on a host `RUN`) |
-| `bmt_issue.sv` | about 755 lines, above the split guideline of about 600 |
 | Parse-and-rewrite program | does not check IPv4 fragments, an IHL below 5 or the IPv4 total length (stated in doc/programs.rst); its figure rests on a schedule for the measured latencies, with slot 2 in 51 of 58 bundles per batch and every mask register in use |
 | Path switch cost | a switch to a second path costs two bundles instead of one when the bundle just ahead of the join is a `dpop`, a reconvergence step or a divergent branch that can push |
 | Divergence stack proof | the restore-mask proof of `make formal` is bounded at 20 cycles |
 | Insert with a partly covered byte | holds the sub-banks of its merged words for three cycles, so 16 lanes inserting into one such word take 48 cycles |
 | Lane writes to one word | lanes of one scatter or insert that write the same word are served one after the other rather than merged |
-| Constant register bits | synthesis found about 17,000 constant register bits in the last counted run, nearly all in the data memory window: requester slots that carry load-store lane fields they never fill |
 | Mutants 16 and 28 | survive and are waived in `mutants/waived.txt`, with reasons that were reasoned from the code and not proved (eqy did not complete on the issue stage) |
-| Mutant rows of the new load-store and issue code | the queue-instruction, order-tracker and DMA issue lines joined no new draw; the load-store and pipeline rows in CI come from the earlier draw |
-| Timing margin | both builds meet the clock, but the worst endpoint moved by about 100 ps between unrelated RTL changes (a vector ALU change alone turned the lookaside +79.0 ps into -25.3 ps on a DMA command path), so either build is within about 100 ps of failing; the per-unit path list of the synthesis report does not yet cover the DMA, the packet port and the job DMA |
-| `make pnr`, `make coverage` | not written |
+| Drawn mutant rows not yet in CI | rows 56, 60, 61, 63, 64, 65, 66, 68, 69 and 70 of the latest draw are listed in `mutants/pending.txt`: their tests have not been run or chosen, and rows 65, 66 and 69 survived the short survey; the release order, the RAM FIFO and the shared drain module have no rows |
+| Formal proofs | the data memory window proof (`formal-ldm`) is not in `make formal`, because its elaboration at the full window size did not finish in 17 minutes, so the window's grant bound in doc/verification.rst is derived, not proved; the host order proof is bounded at 8 cycles and the ring release proof at 12; the arbiter's 32-read proof assumes that the job DMA never reuses an open ID, which the design does; the job DMA proofs cover the slot table and the FIFO alone |
+| Second simulator | `make test-top-poppy` is outside CI and was not run with the checkers added in this release |
+| Layout | `make pnr` lays out the builds unit by unit (doc/layout.rst); the data memory, vector register file, load-store unit, CRC unit, packet port and job DMA have no finished layout, the pipeline, order tracker and DMA runs predate this release's RTL, and the glue logic between units and the wires between them are not laid out |
+| Gate level | `make gate-reset` has not been run on a netlist, and no program has been run on a synthesized netlist |
+| Formatter version | the Verible build on the machine reports version `head` and is not pinned, so another build may format differently and fail `make lint` |
 | Cycle-by-cycle protocol model of the load-store queue and window | not written; the ring model covers the messages only |
