@@ -252,8 +252,9 @@ def main():
         # Leave out drawn rows whose test is not chosen yet, and say so
         pending = listed(PENDING)
         for row in rows:
-            if f"mutant{row['id']}" in pending:
-                print(f"SKIP mutant{row['id']}: not run, {pending[f'mutant{row['id']}']}", flush=True)
+            label = f"mutant{row['id']}"
+            if label in pending:
+                print(f"SKIP {label}: not run, {pending[label]}", flush=True)
         rows = [row for row in rows if f"mutant{row['id']}" not in pending]
     print(f"mutants: {len(rows)} rows to run on {args.jobs} at once "
           f"(these are deliberate test bugs, applied to copies)", flush=True)
