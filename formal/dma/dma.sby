@@ -10,7 +10,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-axi: read_slang -DFORMAL --top bmt_dma_axi_prop bmt_pkg.sv bmt_dma_pkg.sv bmt_dma_idpool.sv bmt_axi_drain.sv bmt_dma_axi.sv bmt_dma_axi_prop.sv
+axi: read_slang -DFORMAL --top bmt_dma_axi_prop bmt_pkg.sv bmt_dma_pkg.sv bmt_dma_idpool.sv bmt_fifo.sv bmt_axi_drain.sv bmt_dma_axi.sv bmt_dma_axi_prop.sv
 arb: read_slang -DFORMAL --top bmt_mem_arb_prop bmt_pkg.sv bmt_pkt_pkg.sv bmt_job_pkg.sv bmt_fifo.sv bmt_mem_arb_req.sv bmt_mem_arb.sv bmt_mem_arb_prop.sv
 axi: prep -top bmt_dma_axi_prop
 arb: prep -top bmt_mem_arb_prop
