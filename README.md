@@ -68,7 +68,7 @@ The instruction set is in [doc/isa.rst](doc/isa.rst), the ports, registers and o
 | `make pnr`, `make gate-reset` | layout of each unit at the layout size with its sign-off check and equivalence proof, and the netlist reset check (doc/layout.rst), outside CI |
 | `make model` | the Murphi ring model, outside CI |
 
-The commands of the synthesis, layout, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, each step to its end, and fails if any step failed. CI_TIME_TEXT
+The commands of the synthesis, layout, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, each step to its end, and fails if any step failed. The full CI time has not been measured for this release. In a run of `.ci/run` on a clean clone with an empty HOME, on an 8-core machine that was also running synthesis, lint and elab took 53 s, the build of every test program 10 minutes, and the suites then ran side by side, where the CRC suite alone took about 40 minutes on its share of four cores; that run's later steps ran on a tree that was mended after it. No run limited to two cores was made. The earlier release, without coverage and formal, took 45.5 minutes on 8 cores.
 
 ## Measured results
 
@@ -102,7 +102,7 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | -145.8 ps, total -11,168 ps, every failing endpoint in the load-store queue (known issue); 1,294,588 cells, 150,831 registers; 9,358 register bits constant and 394 more constant in the states reached | `make synth-inline` |
 | worst setup slack, lookaside build | no negative slack | -165.3 ps, total -55,984 ps (known issue): 928 failing endpoints in the egress assembler from the full count of the job result data FIFO, the rest from the load-store queue's issue decision; 1,352,912 cells, 170,322 registers; 9,716 register bits constant and 1,042 more constant in the states reached | `make synth-lookaside` |
 | line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.9 % of 1,003 line points and 99.4 % of 1,211 branch points; lookaside 99.4 % of 1,091 and 99.1 % of 1,391 (a run of the lists without the CRC suite, which had not finished) | `make coverage` |
-| formal proofs | every task passes | 15 of 15 tasks passed (the window proof is outside the target) | `make formal` |
+| formal proofs | every task passes | 15 of 15 tasks passed, 14 in one run of the target (about 10 minutes) and the DMA ID task alone after its file list was mended; the window proof is outside the target | `make formal` |
 
 A packet pays for its partly filled last 64-byte block, so a stream of single lengths just above a multiple of 64 runs below 60 bytes per cycle (513 bytes: 56.7 in `make test-ccu`; `crc.rate_sweep_512_576` in `make test-crc` reports the same sweep on the whole build). This follows from one block per cycle and is expected. The rate figures count from the first descriptor load to the last result store, including the fill and drain of the loop.
 
@@ -135,7 +135,7 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Insert with a partly covered byte | holds the sub-banks of its merged words for three cycles, so 16 lanes inserting into one such word take 48 cycles |
 | Lane writes to one word | lanes of one scatter or insert that write the same word are served one after the other rather than merged |
 | Mutants 16 and 28 | survive and are waived in `mutants/waived.txt`, with reasons that were reasoned from the code and not proved (eqy did not complete on the issue stage) |
-| Drawn mutant rows not yet in CI | rows 56, 60, 61, 63, 64, 65, 66, 68, 69 and 70 of the latest draw are listed in `mutants/pending.txt`: their tests have not been run or chosen, and rows 65, 66 and 69 survived the short survey; the release order, the RAM FIFO and the shared drain module have no rows |
+| Drawn mutant rows not yet in CI | rows 56, 65, 66, 68, 69 and 70 of the latest draw are listed in `mutants/pending.txt`: their tests have not been run or chosen, and rows 65, 66, 69 and 70 survived the short survey of 17 top-level tests; the release order, the RAM FIFO and the shared drain module have no rows |
 | Formal proofs | the data memory window proof (`formal-ldm`) is not in `make formal`, because its elaboration at the full window size did not finish in 17 minutes, so the window's grant bound in doc/verification.rst is derived, not proved; the host order proof is bounded at 8 cycles and the ring release proof at 12; the arbiter's 32-read proof assumes that the job DMA never reuses an open ID, which the design does; the job DMA proofs cover the slot table and the FIFO alone |
 | Second simulator | `make test-top-poppy` is outside CI and was not run with the checkers added in this release |
 | Layout | `make pnr` lays out the builds unit by unit (doc/layout.rst); the data memory, vector register file, load-store unit, CRC unit, packet port and job DMA have no finished layout, the pipeline, order tracker and DMA runs predate this release's RTL, and the glue logic between units and the wires between them are not laid out |
