@@ -29,7 +29,7 @@ SUITE_JOBS = {
 SUITE_SHARE = {
     "test-top": 1.0,
     "test-top-lookaside": 0.5,
-    "test-crc": 0.5,
+    "test-crc": 1.0,
     "test-fwd": 0.5,
     "test-parse": 0.25,
 }
