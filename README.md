@@ -68,7 +68,7 @@ The instruction set is in [doc/isa.rst](doc/isa.rst), the ports, registers and o
 | `make pnr`, `make gate-reset` | layout of each unit at the layout size with its sign-off check and equivalence proof, and the netlist reset check (doc/layout.rst), outside CI |
 | `make model` | the Murphi ring model, outside CI |
 
-The commands of the synthesis, layout, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, each step to its end, and fails if any step failed. The full CI time has not been measured for this release. In a run of `.ci/run` on a clean clone with an empty HOME, on an 8-core machine that was also running synthesis, lint and elab took 53 s, the build of every test program 10 minutes, and the suites then ran side by side, where the CRC suite alone took about 40 minutes on its share of four cores; that run's later steps ran on a tree that was mended after it. No run limited to two cores was made. The earlier release, without coverage and formal, took 45.5 minutes on 8 cores.
+The commands of the synthesis, layout, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, each step to its end, and fails if any step failed. The full CI time has not been measured for this release. In a run of `.ci/run` on a clean clone with an empty HOME, on an 8-core machine that was also running synthesis, lint and elab took 53 s, the build of every test program 10 minutes, and the suites then ran side by side for 50 minutes, of which the CRC suite alone took 40 minutes on its share of four cores (it now gets eight); 799 tests passed and the failures were the ones now listed. That run's coverage, formal and mutant steps ran on a tree that was mended after it. No run limited to two cores was made. The earlier release, without coverage and formal, took 45.5 minutes on 8 cores.
 
 ## Measured results
 
@@ -101,7 +101,7 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | jobs streamed while the program runs, with drops, errors on every transfer kind and completions taken on the interrupt and by polling, checked against the job model | 10,000 per program | 10,000 through the forwarding program (472 ended with `NO_RESULT`) and 10,000 through the CRC and checksum program, every completion as the model's | `make test-top-lookaside` (`job_stream_fwd`, `job_stream_crc`) |
 | worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | -145.8 ps, total -11,168 ps, every failing endpoint in the load-store queue (known issue); 1,294,588 cells, 150,831 registers; 9,358 register bits constant and 394 more constant in the states reached | `make synth-inline` |
 | worst setup slack, lookaside build | no negative slack | -165.3 ps, total -55,984 ps (known issue): 928 failing endpoints in the egress assembler from the full count of the job result data FIFO, the rest from the load-store queue's issue decision; 1,352,912 cells, 170,322 registers; 9,716 register bits constant and 1,042 more constant in the states reached | `make synth-lookaside` |
-| line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.9 % of 1,003 line points and 99.4 % of 1,211 branch points; lookaside 99.4 % of 1,091 and 99.1 % of 1,391 (a run of the lists without the CRC suite, which had not finished) | `make coverage` |
+| line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.9 % of 1,003 line points and 99.5 % of 1,211 branch points; lookaside 99.4 % of 1,091 and 99.1 % of 1,391; the cover points not hit are listed in `dv/known_issues.txt` | `make coverage` |
 | formal proofs | every task passes | 15 of 15 tasks passed, 14 in one run of the target (about 10 minutes) and the DMA ID task alone after its file list was mended; the window proof is outside the target | `make formal` |
 
 A packet pays for its partly filled last 64-byte block, so a stream of single lengths just above a multiple of 64 runs below 60 bytes per cycle (513 bytes: 56.7 in `make test-ccu`; `crc.rate_sweep_512_576` in `make test-crc` reports the same sweep on the whole build). This follows from one block per cycle and is expected. The rate figures count from the first descriptor load to the last result store, including the fill and drain of the loop.
