@@ -3,6 +3,7 @@
 #include "bmt_pkt_scenarios.h"
 
 #include "bmt_scenarios.h"
+#include "bmt_trace_events.h"
 
 #include <iostream>
 
@@ -348,6 +349,176 @@ void scenario_packet_block_reset(Testbench& tb, const Program& program) {
   plan.offer_through(tb, plan.frames.size());
   tb.finish(program);
   check(tb.streams.rx_idle(), "the program ended before ingress took every frame");
+  report(tb);
+}
+
+
+namespace {
+
+constexpr unsigned kOpVld = 0x09;
+constexpr unsigned kOpTxpush = 0x15;
+constexpr unsigned kOpDmwr = 0x19;
+constexpr unsigned kOpCcrc = 0x01;
+
+// One line of ";! release_variant gap=G older=yes|no offer=before|CYCLES"
+struct ReleaseVariant {
+  unsigned gap = 0;
+  bool older = false;
+  bool offer_before = true;
+  uint64_t offer_delay = 0;
+  std::string text;
+};
+
+ReleaseVariant pick_release_variant(const Program& program, uint64_t seed) {
+  std::vector<std::vector<std::string>> lines;
+  for (auto it = program.directives.equal_range("release_variant"); it.first != it.second; ++it.first) {
+    lines.push_back(it.first->second);
+  }
+  check(!lines.empty(), "testbench: the packet_release scenario needs ;! release_variant lines");
+  check(seed >= 1 && seed <= lines.size(), "testbench: seed " + std::to_string(seed) + " picks no ;! release_variant (1 to " +
+                                               std::to_string(lines.size()) + ")");
+  ReleaseVariant variant;
+  for (const auto& word : lines[seed - 1]) {
+    variant.text += (variant.text.empty() ? "" : " ") + word;
+    if (word.rfind("gap=", 0) == 0) {
+      variant.gap = static_cast<unsigned>(parse_number(word.substr(4)));
+      check(variant.gap <= 3, "testbench: ;! release_variant gap is 0 to 3");
+    } else if (word == "older=yes" || word == "older=no") {
+      variant.older = word == "older=yes";
+    } else if (word == "offer=before") {
+      variant.offer_before = true;
+    } else {
+      check(word.rfind("offer=", 0) == 0, "testbench: unknown ;! release_variant word " + word);
+      variant.offer_before = false;
+      variant.offer_delay = parse_number(word.substr(6));
+    }
+  }
+  return variant;
+}
+
+// A slot-1 vld or dmwr, or a slot-3 CRC command
+bool reads_for_release(const bmt::Bundle& bundle) {
+  const unsigned op = bundle[1] >> 26;
+  return op == kOpVld || op == kOpDmwr || (bundle[3] >> 26) == kOpCcrc;
+}
+
+}  // namespace
+
+// The variant goes to the program as the word at ";! release_select ADDR"
+// (bits 1:0 the gap in bundles, bit 2 an older access that waits for the
+// slow frame). Frames from ";! release_hold FRAME" on are offered with the
+// rest or a number of cycles after the first txpush commits. In the older
+// variant the beats of ";! slow_frame FRAME GAP" come GAP idle cycles apart.
+// ";! write_stall CYCLES" holds AWREADY and WREADY low from the run until
+// that many cycles after the txpush.
+void scenario_packet_release(Testbench& tb, const Program& program) {
+  const ReleaseVariant variant = pick_release_variant(program, tb.options.seed);
+  const auto select = program.directive("release_select");
+  check(!select.empty(), "testbench: the packet_release scenario needs ;! release_select");
+  const size_t hold = program.number("release_hold", 0);
+  check(hold > 0, "testbench: the packet_release scenario needs ;! release_hold");
+  const auto slow = program.directive("slow_frame");
+  check(slow.empty() || slow.size() == 2, "testbench: ;! slow_frame needs a frame index and a gap");
+  const auto stall = program.directive("write_stall");
+  std::cout << "  variant " << tb.options.seed << ": " << variant.text << std::endl;
+
+  tb.block_reset();
+  configure(tb, program);
+  auto frames = program_frames(tb, program);
+  check(hold < frames.size(), "testbench: ;! release_hold names no frame");
+  tb.setup(program);
+
+  // Variant word for the program, in the design and the model alike
+  const uint32_t word = variant.gap | (variant.older ? 4u : 0u);
+  std::vector<uint8_t> bytes(8, 0);
+  for (unsigned byte = 0; byte < 4; ++byte) bytes[byte] = static_cast<uint8_t>(word >> (8 * byte));
+  tb.load_dmem(static_cast<uint32_t>(parse_number(select[0])), bytes);
+
+  // Hold writes at the memory
+  const MemProfile profile = tb.mem.profile;
+  bool stalled = !stall.empty();
+  if (stalled) tb.mem.profile.awready_pct = tb.mem.profile.wready_pct = 0;
+  uint64_t stall_cycles = 0;
+
+  uint64_t command_cycle = 0;
+  uint64_t command_pc = 0;
+  uint64_t release_cycle = 0;
+  uint64_t release_pc = 0;
+  uint64_t offer_cycle = 0;
+  bool offered = false;
+  const unsigned base_beat_gap = tb.streams.rx_beat_gap;
+  tb.on_tick = [&] {
+    // Commits of the command and of the releasing txpush
+    for (const auto& event : trace_events()) {
+      if (event.kind != TraceEvent::Kind::kCommit || release_cycle != 0) continue;
+      check(event.a < program.bundles.size(), "commit of PC " + std::to_string(event.a) + " outside the program");
+      const bmt::Bundle& bundle = program.bundles[event.a];
+      if ((bundle[1] >> 26) == kOpTxpush) {
+        release_cycle = tb.cycle();
+        release_pc = event.a;
+      } else if (reads_for_release(bundle)) {
+        command_cycle = tb.cycle();
+        command_pc = event.a;
+      }
+    }
+
+    // Offer the held frames
+    if (!offered && release_cycle != 0 && tb.cycle() >= release_cycle + variant.offer_delay) {
+      for (size_t index = hold; index < frames.size(); ++index) tb.streams.offer(frames[index].first, frames[index].second);
+      offered = true;
+      offer_cycle = tb.cycle();
+    }
+
+    // Release the memory's writes
+    if (stalled) {
+      ++stall_cycles;
+      if (release_cycle != 0 && tb.cycle() >= release_cycle + parse_number(stall[0])) {
+        tb.mem.profile = profile;
+        stalled = false;
+      }
+    }
+
+    // Slow beats of one frame, in the older variant
+    if (variant.older && !slow.empty()) {
+      const size_t frame = parse_number(slow[0]);
+      const bool inside = tb.streams.rx_taken() > frame && tb.streams.rx_finished() <= frame;
+      tb.streams.rx_beat_gap = inside ? static_cast<unsigned>(parse_number(slow[1])) : base_beat_gap;
+    }
+  };
+
+  tb.run();
+  if (variant.offer_before) {
+    offer_all(tb, frames);
+    offered = true;
+  } else {
+    for (size_t index = 0; index < hold; ++index) tb.streams.offer(frames[index].first, frames[index].second);
+  }
+  tb.finish(program);
+  tb.on_tick = nullptr;
+
+  // Where the run put the release
+  check(release_cycle != 0, "no txpush committed");
+  check(command_cycle != 0, "no vld, dmwr or CRC command committed before the txpush");
+  std::cout << "  command at PC " << command_pc << ", txpush at PC " << release_pc << " "
+            << release_cycle - command_cycle << " cycles later" << std::endl;
+  check(release_cycle - command_cycle == variant.gap + 1,
+        "the txpush committed " + std::to_string(release_cycle - command_cycle) + " cycles after the command, the variant needs " +
+            std::to_string(variant.gap + 1));
+  const auto& firsts = tb.streams.rx_first_cycles();
+  check(firsts.size() > hold, "frame " + std::to_string(hold) + " never took its first beat");
+  if (!variant.offer_before) {
+    std::cout << "  frame " << hold << " offered " << offer_cycle - release_cycle << " cycles after the txpush" << std::endl;
+  }
+  std::cout << "  frame " << hold << " first beat " << firsts[hold] - release_cycle << " cycles after the txpush";
+  if (!stall.empty()) std::cout << ", writes held off for the first " << stall_cycles << " cycles of the run";
+  std::cout << std::endl;
+
+  // A frame offered with the rest must have waited for the space the txpush frees
+  if (variant.offer_before) {
+    check(tb.streams.rx_tready_low > 0, "frame " + std::to_string(hold) + " never waited for ring space");
+  }
+  check(tb.streams.rx_idle(), "the program ended before ingress took every frame");
+  expect_sregs(tb, program);
   report(tb);
 }
 

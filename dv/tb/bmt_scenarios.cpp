@@ -776,6 +776,7 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"debug_mask_range", scenario_debug_mask_range},
       {"job_dma_both", scenario_job_dma_both},
       {"packet_reset_run", scenario_packet_reset_run},
+      {"packet_release", scenario_packet_release},
       {"dma_resets", scenario_dma_resets},
       {"job_regs", scenario_job_regs},        {"job_host", scenario_job_host},
       {"irq_each", scenario_irq_each},        {"job_program", scenario_job_program},
