@@ -379,6 +379,47 @@ begin
   end;
 end;
 
+-- Renumber frames by an even offset so that the oldest is 0 or 1, which keeps
+-- each frame's parity and so its skew; states that differ only by the offset
+-- are one
+procedure renumber();
+var
+  base: fid_t;
+  old_frames: array [fid_t] of frame_t;
+begin
+  base := oldest - oldest % 2;
+  if base = 0 then
+    return;
+  end;
+  old_frames := frames;
+  for f: fid_t do
+    frames[f] := old_frames[fid_add(f, base)];
+  end;
+  for w: word_t do
+    if mem[w].busy then
+      mem[w].owner := fid_add(mem[w].owner, NUM_FID - base);
+    end;
+  end;
+  for i: 0..WINDOW-1 do
+    if i < window_count then
+      window[i].fid := fid_add(window[i].fid, NUM_FID - base);
+    end;
+  end;
+  for i: 0..LSU_DEPTH-1 do
+    if i < lsu_count then
+      lsu_q[i].fid := fid_add(lsu_q[i].fid, NUM_FID - base);
+    end;
+  end;
+  if dma_busy then
+    dma.fid := fid_add(dma.fid, NUM_FID - base);
+  end;
+  oldest := fid_add(oldest, NUM_FID - base);
+  prog_next := fid_add(prog_next, NUM_FID - base);
+  batch_base := fid_add(batch_base, NUM_FID - base);
+  crc_next := fid_add(crc_next, NUM_FID - base);
+  egress_next := fid_add(egress_next, NUM_FID - base);
+end;
+
 -- Complete the oldest CRC command once its last block is performed
 procedure crc_complete();
 var
@@ -665,7 +706,11 @@ ruleset slot: 0..WINDOW-1 do
     end;
     if !blocked then
       a := window[slot];
-      assert mem[a.addr].written & mem[a.addr].owner = a.fid "access reaches another frame's bytes";
+      if a.kind = DMA_READ then
+        assert mem[a.addr].written & mem[a.addr].owner = a.fid "a DMA read reaches another frame's bytes";
+      else
+        assert mem[a.addr].written & mem[a.addr].owner = a.fid "access reaches another frame's bytes";
+      end;
       if a.kind = STORE then
         mem[a.addr].stored := true;
       end;
@@ -710,6 +755,7 @@ begin
     oldest := fid_add(oldest, 1);
     in_flight := in_flight - 1;
     rebase();
+    renumber();
   end;
 end;
 
