@@ -81,6 +81,12 @@ The model's field instructions are checked in ``test-model`` against a separate 
    * - ``fault_field_width0``, ``fault_field_width33``, ``fault_field_range``, ``fault_field_range_ins``
      - ``test-top``
      - ``ILLEGAL`` for widths 0 and 33, ``RANGE`` one byte past the memory after an access that ends on its last byte, and an insert whose one faulting lane leaves every lane unwritten
+   * - ``mut_field_ring``
+     - ``test-top``
+     - extracts of every width 1 to 32 at every bit offset 0 to 7 across the 64-byte beats of a 2,200-byte frame whose beats arrive 300 cycles apart, each group led by a field that starts in the last byte of a word and ends in the next, unwritten one; an insert across each beat read back at once, then fields in the frame's last words and fields that cross words outside the ring while its free space is unwritten (written by ``dv/tests/field/gen_field_ring.py``)
+   * - ``field_below_ring``
+     - ``test-top``
+     - an extract and an insert that start in the last word below the ingress ring and end in its first word, which a held frame has written (a known issue: the extract waits until the watchdog fires)
    * - ``random_field_12`` to ``random_field_19``
      - ``test-top``
      - random programs with extracts and inserts at random positions, widths and masks, half of the insert bases reaching across a 128-byte row; seed 16 runs single-stepped, and seed 19 is halted and resumed
@@ -215,6 +221,9 @@ The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`
    * - ``pkt_dr03``
      - ``test-top``
      - the ring filled a second time up to a held frame, two CRCs of 9,000 bytes and a CRC of the held frame, then a drop of it (DR-03); the two frames waiting for its space arrive over it, and the CRC must fold the held frame's own bytes
+   * - ``mut_crc_release``
+     - ``test-top``
+     - frames 0 to 15 fill the ring, so frame 16 wraps onto frame 0 and waits for its release; a 64 KB CRC ahead of the CRC of frame 0 delays that CRC's reads by about a thousand cycles, and the dropping release queued behind it must wait for them, so the CRC of frame 0 must equal the model's
    * - ``pkt_ring_edge``
      - ``test-top``
      - a frame that starts exactly 9,216 bytes before the ring's end and fills it to its last byte, the wrap after it, and on the second lap a frame that would start 9,208 bytes before the end and wraps; the start of every frame is compared through ``rxpop``
@@ -388,6 +397,8 @@ The model takes the path switches and pops due at a reconvergence PC at the star
      - ``div_dr12``
    * - ``dbany`` and ``dball`` with 0, 1 and 16 lanes active, splitting and not splitting, and with ``EXEC`` zero inside a path
      - ``div_all_off``
+   * - ``dbany``, ``dball``, ``bany`` and ``ball`` on masks whose lane bytes are partly set, every one of the 16 byte patterns in every lane, under all lanes, a rotating ``EXEC`` and one lane alone; ``dball`` takes a lane only when all four of its bits are set, and the uniform branches read bit ``4i`` alone
+     - ``mut_lane_bytes``
    * - eight nested regions, stack compared at depth eight from a breakpoint
      - ``div_nest8``
    * - ninth push and ``dpop`` of an empty stack raise ``STACK``, then ``dpop`` unwinds eight entries
