@@ -84,6 +84,9 @@ The model's field instructions are checked in ``test-model`` against a separate 
    * - ``mut_field_ring``
      - ``test-top``
      - extracts of every width 1 to 32 at every bit offset 0 to 7 across the 64-byte beats of a 2,200-byte frame whose beats arrive 300 cycles apart, each group led by a field that starts in the last byte of a word and ends in the next, unwritten one; an insert across each beat read back at once, then fields in the frame's last words and fields that cross words outside the ring while its free space is unwritten (written by ``dv/tests/field/gen_field_ring.py``)
+   * - ``mut_field_end``
+     - ``test-top``
+     - an extract, an insert and an extract of the inserted field for every width 1 to 32 at every bit offset 0 to 7, with lane *i* ending *i* bytes below the top of data memory, so that lane 0's last bit falls on every bit of the last byte and no access may raise ``RANGE`` (written by ``dv/tests/field/gen_field_end.py``)
    * - ``field_below_ring``
      - ``test-top``
      - an extract and an insert that start in the last word below the ingress ring and end in its first word, which a held frame has written (a known issue: the extract waits until the watchdog fires)

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Field extract and insert generator for a frame that arrives slowly"""
 
-import argparse
 import sys
+
+from field_text import join, run
 
 FRAME_BYTES = 2200
 BEAT_BYTES = 64
@@ -129,30 +130,11 @@ def program():
         "vxtr v10, v5, 16, 32",
         "halt",
     ]
-    text = "\n".join(lines)
-    for line in body:
-        if line.startswith(";"):
-            text += "\n" + line
-        elif ":" in line.split()[0]:
-            label, _, rest = line.partition(": ")
-            text += f"\n{label + ':':8}{rest}"
-        else:
-            text += "\n        " + line
-    return text + "\n"
+    return join(lines, body)
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Writes the field program for a frame that arrives slowly.")
-    parser.add_argument("-o", "--output")
-    args = parser.parse_args()
-    text = program()
-    if args.output:
-        with open(args.output, "w", encoding="utf-8") as output:
-            output.write(text)
-        print(f"gen_field_ring: wrote {text.count(chr(10))} lines to {args.output}", file=sys.stderr)
-    else:
-        sys.stdout.write(text)
-    return 0
+    return run(program, "Writes the field program for a frame that arrives slowly.", "gen_field_ring")
 
 
 if __name__ == "__main__":
