@@ -17,16 +17,6 @@ constexpr unsigned kWriteIdFirst = 32;
 constexpr unsigned kWriteIds = 8;
 constexpr unsigned kSizeBeat = 6;
 constexpr unsigned kBurstIncr = 1;
-// The core reset is seen through the trace a cycle or two away from the
-// master's own reset, so a request or beat presented that close to it may
-// belong to either side. In the lookaside build a table DMA request granted
-// just before the reset waits one more cycle in the arbiter's register.
-#ifdef BMT_LOOKASIDE
-constexpr uint64_t kResetSlack = 3;
-#else
-constexpr uint64_t kResetSlack = 2;
-#endif
-
 uint64_t mix(uint64_t value) {
   value ^= value >> 33;
   value *= 0xFF51AFD7ED558CCDull;
@@ -230,9 +220,9 @@ std::string MemSlave::stats() const {
 }
 
 void MemSlave::drive(DutInputs& in) {
-  awready_ = rng_.percent(profile.awready_pct);
-  wready_ = rng_.percent(profile.wready_pct);
-  arready_ = rng_.percent(profile.arready_pct);
+  awready_ = !stall && rng_.percent(profile.awready_pct);
+  wready_ = !stall && rng_.percent(profile.wready_pct);
+  arready_ = !stall && rng_.percent(profile.arready_pct);
   in.mem_awready = awready_;
   in.mem_wready = wready_;
   in.mem_arready = arready_;
@@ -351,9 +341,8 @@ void MemSlave::write_burst_beat(WriteBurst& burst, const WriteBeat& beat, uint64
                               at(cycle));
   } else if (beat.strb != 0) {
     check(contiguous(beat.strb), what + " has wstrb " + hex(beat.strb, 16) + ", not one run of bytes" + at(cycle));
-  } else if (!in_core_reset_ && !draining_) {
-    // A core reset seen a cycle or two later explains it
-    zero_beats_unexplained_.push_back(cycle);
+  } else {
+    check(in_core_reset_ || draining_, what + " has wstrb zero outside a core reset" + at(cycle));
   }
   if (beat.strb == 0) ++zero_strobe_beats;
   uint64_t base = burst.addr + uint64_t{kBeatBytes} * burst.done;
@@ -391,11 +380,10 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
   }
   check_stable(out, cycle);
   bool after_reset = in_core_reset_ || draining_;
-  bool fresh_after_reset = after_reset && cycle > core_reset_cycle_ + kResetSlack;
 
-  // A request raised during the core reset, or before the requests from
-  // before it are answered, breaks the drain rule
-  if (fresh_after_reset) {
+  // A request raised from the first cycle of the core reset on, until the
+  // requests from before it are answered, breaks the drain rule
+  if (after_reset) {
     bool new_aw = out.mem_awvalid && !(last_.mem_awvalid && !last_awready_);
     bool new_ar = out.mem_arvalid && !(last_.mem_arvalid && !last_arready_);
     if (new_aw || new_ar) {
@@ -403,7 +391,7 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
            std::to_string(new_aw ? out.mem_awid : out.mem_arid) + " at " + hex(new_aw ? out.mem_awaddr : out.mem_araddr) +
            " raised " +
            (in_core_reset_ ? "during the core reset" : "before every request from before the core reset was answered") +
-           " (" + std::to_string(pre_reset_left()) + " left, the core reset seen at cycle " +
+           " (" + std::to_string(pre_reset_left()) + " left, the core reset started at cycle " +
            std::to_string(core_reset_cycle_) + ")" + at(cycle));
     }
   }
@@ -459,7 +447,7 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
   }
   if (out.mem_wvalid && wready_) {
     bool held = last_.mem_wvalid && !last_wready_;
-    bool drain = fresh_after_reset && !held;
+    bool drain = after_reset && !held;
     accept_write_beat(WriteBeat{out.mem_wdata, out.mem_wstrb, out.mem_wlast, drain}, cycle);
   }
 
@@ -488,10 +476,6 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
     rvalid_ = false;
   }
   if (draining_ && pre_reset_left() == 0) draining_ = false;
-  if (!zero_beats_unexplained_.empty() && zero_beats_unexplained_.front() + 2 * kResetSlack < cycle) {
-    fail("memory master: write beat with wstrb zero outside a core reset at cycle " +
-         std::to_string(zero_beats_unexplained_.front()));
-  }
 
   last_ = out;
   last_awready_ = awready_;
@@ -504,6 +488,8 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
 void MemSlave::core_reset(bool active, uint64_t cycle) {
   if (active && !in_core_reset_) {
     core_reset_cycle_ = cycle;
+    bool held = have_last_ && ((last_.mem_arvalid && !last_arready_) || (last_.mem_awvalid && !last_awready_));
+    if (held) ++core_reset_holds;
     for (auto& burst : reads_) burst.before_reset = true;
     for (auto& burst : aw_) burst.before_reset = true;
     for (auto& burst : responses_) burst.before_reset = true;
@@ -511,7 +497,6 @@ void MemSlave::core_reset(bool active, uint64_t cycle) {
     if (draining_) ++core_reset_drains;
     for (auto& plan : plan_) plan.clear();
     for (auto& seen : seen_) seen.clear();
-    zero_beats_unexplained_.clear();
   }
   in_core_reset_ = active;
 }
@@ -531,7 +516,6 @@ void MemSlave::reset() {
   last_ = DutOutputs{};
   draining_ = false;
   in_core_reset_ = false;
-  zero_beats_unexplained_.clear();
   for (auto& plan : plan_) plan.clear();
   for (auto& seen : seen_) seen.clear();
 }

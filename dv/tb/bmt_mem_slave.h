@@ -60,7 +60,9 @@ class MemSlave {
   // rst_n: channel state is dropped, memory contents are kept
   void reset();
 
-  // Core reset level of the design, sampled once per cycle
+  // Core reset level of the design in this cycle, given before update(). From
+  // the first cycle of the reset no new request may rise until every request
+  // from before it is answered.
   void core_reset(bool active, uint64_t cycle);
 
   // Byte store; unwritten bytes read as zero
@@ -99,6 +101,7 @@ class MemSlave {
   uint64_t shared_ids = 0;
 
   bool expect_idle = true;  // no request may come
+  bool stall = false;        // every request and write data ready held low
   MemProfile profile;
 
   // Counts
@@ -118,6 +121,7 @@ class MemSlave {
   uint64_t first_write_beat = 0, last_write_beat = 0;
   std::vector<uint64_t> read_request_cycles;  // acceptance cycle of every read burst
   uint64_t core_reset_drains = 0;              // core resets that found requests outstanding
+  uint64_t core_reset_holds = 0;               // core resets that found a request held valid at the port
 
  private:
   struct ReadBurst {
@@ -200,7 +204,6 @@ class MemSlave {
   bool in_core_reset_ = false;
   uint64_t core_reset_cycle_ = 0;
   bool draining_ = false;
-  std::deque<uint64_t> zero_beats_unexplained_;
   uint64_t cycle_ = 0;
 };
 

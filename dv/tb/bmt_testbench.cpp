@@ -208,12 +208,12 @@ void Testbench::tick(unsigned cycles) {
       in_.host_awvalid = in_.host_wvalid = in_.host_arvalid = false;
       in_.host_bready = in_.host_rready = false;
     }
-    mem.core_reset(lockstep.in_core_reset(), cycle_);
     mem.drive(in_);
     streams.drive(in_);
     sim_->drive(in_);
     sim_->settle();
     sim_->sample(out);
+    mem.core_reset(core_reset_level(), cycle_);
 
     // Before the first clock edges in reset the state is the random initial
     // one; only the power-up test holds the design to quiet outputs there.

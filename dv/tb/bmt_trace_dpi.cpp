@@ -12,6 +12,12 @@ std::vector<TraceEvent>& trace_events() {
   return events;
 }
 
+namespace {
+bool core_reset_active = false;
+}  // namespace
+
+bool core_reset_level() { return core_reset_active; }
+
 }  // namespace bmt_tb
 
 using bmt_tb::TraceEvent;
@@ -24,6 +30,8 @@ void bmt_tb_core_reset(svBit active) {
   event.a = active;
   trace_events().push_back(event);
 }
+
+void bmt_tb_core_reset_level(svBit active) { bmt_tb::core_reset_active = active; }
 
 void bmt_tb_commit(unsigned int pc, unsigned int next_pc, unsigned int seq, svBit halt) {
   TraceEvent event{TraceEvent::Kind::kCommit};

@@ -24,6 +24,9 @@ struct TraceEvent {
 // Events collected during one clock edge
 std::vector<TraceEvent>& trace_events();
 
+// Core reset level of the current cycle, valid once the inputs have settled
+bool core_reset_level();
+
 // Run-event bits as packed in the probe
 constexpr uint32_t kRunStepDone = 1u << 0;
 constexpr uint32_t kRunBpIdx = 1u << 1;

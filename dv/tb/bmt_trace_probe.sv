@@ -22,6 +22,7 @@ module bmt_trace_probe
 
   // Testbench entry points
   import "DPI-C" function void bmt_tb_core_reset(input bit active);
+  import "DPI-C" function void bmt_tb_core_reset_level(input bit active);
   import "DPI-C" function void bmt_tb_commit(
     input int unsigned pc,
     input int unsigned next_pc,
@@ -58,6 +59,13 @@ module bmt_trace_probe
   localparam int unsigned PortCcu1 = 4;
 
   logic core_rst_n_q;
+
+  // Pass on the reset level as soon as the net settles
+  // The edge report below reaches the testbench only after the clock edge,
+  // a cycle late for the rules of the memory master.
+  always_comb begin
+    bmt_tb_core_reset_level(!core_rst_n);
+  end
 
   // Report core reset edges
   always_ff @(posedge clk) begin

@@ -241,6 +241,55 @@ int main() {
     }
   }
 
+  // Core reset without allowance: a request or a data beat that rises in the
+  // reset's first cycle is new, one held from the cycle before is not
+  {
+    Bench bench(6, "fast");
+    bench.run(5);
+    bench.master.core_reset = true;
+    bench.master.reads = {Request{2, 0x400, 0}};
+    expect_failure("slave_rejects_request_in_first_reset_cycle", bench.run(5), "raised during the core reset");
+  }
+  {
+    Bench bench(6, "fast");
+    Master& master = bench.master;
+    MemSlave& slave = bench.slave;
+    slave.stall = true;
+    master.reads = {Request{1, 0x0, 3}};
+    bench.run(5);
+    master.core_reset = true;
+    bench.run(3);
+    slave.stall = false;
+    bench.run(10);
+    master.core_reset = false;
+    bench.run(100);
+    master.reads = {Request{2, 0x400, 0}};
+    bench.run(100);
+    expect("slave_takes_request_held_across_reset",
+           bench.seen.empty() && slave.quiet() && slave.core_reset_holds == 1 && master.read_beats == 5,
+           bench.seen + " " + slave.stats());
+  }
+  for (bool held : {false, true}) {
+    Bench bench(6, "fast");
+    Master& master = bench.master;
+    master.writes = {Request{34, 0x0, 1}};
+    bench.slave.stall = held;
+    if (held) master.beats = {beat(7, false), beat(0, true, 0)};
+    bench.run(5);
+    master.core_reset = true;
+    if (!held) master.beats = {beat(7, false), beat(0, true, 0)};
+    bench.run(3);
+    bench.slave.stall = false;
+    bench.run(100);
+    if (held) {
+      expect("slave_takes_beat_held_across_reset",
+             bench.seen.empty() && bench.slave.read_byte(0x3F) == 7 && master.write_responses == 1,
+             bench.seen + " " + bench.slave.stats());
+    } else {
+      expect_failure("slave_rejects_data_in_first_reset_cycle", bench.seen, "zero expected");
+    }
+  }
+
   // Shared IDs: several bursts outstanding, answered in order within the ID
   {
     Bench bench(9);
@@ -308,5 +357,5 @@ int main() {
   }
 
   std::printf("memory slave: %u failed\n", failures);
-  return 0;
+  return failures ? 1 : 0;
 }
