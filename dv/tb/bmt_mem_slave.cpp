@@ -337,8 +337,10 @@ void MemSlave::write_burst_beat(WriteBurst& burst, const WriteBeat& beat, uint64
                      " of " + std::to_string(burst.beats);
   check(beat.last == (burst.done + 1 == burst.beats), what + " has mem_wlast " + std::to_string(beat.last) + at(cycle));
   if (burst.before_reset && beat.drain) {
-    check(beat.strb == 0, what + " after the core reset has wstrb " + hex(beat.strb, 16) + ", zero expected" +
-                              at(cycle));
+    check(beat.strb == 0, what + " first presented " + std::to_string(beat.first - core_reset_cycle_) +
+                              " cycles into the core reset, which started at cycle " +
+                              std::to_string(core_reset_cycle_) + ", has wstrb " + hex(beat.strb, 16) +
+                              ", zero expected" + at(cycle));
   } else if (beat.strb != 0) {
     check(contiguous(beat.strb), what + " has wstrb " + hex(beat.strb, 16) + ", not one run of bytes" + at(cycle));
   } else {
@@ -445,10 +447,10 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
     read_request_cycles.push_back(cycle);
     reads_.push_back(burst);
   }
+  if (out.mem_wvalid && !(last_.mem_wvalid && !last_wready_)) w_first_ = cycle;
   if (out.mem_wvalid && wready_) {
-    bool held = last_.mem_wvalid && !last_wready_;
-    bool drain = after_reset && !held;
-    accept_write_beat(WriteBeat{out.mem_wdata, out.mem_wstrb, out.mem_wlast, drain}, cycle);
+    bool drain = after_reset && w_first_ >= core_reset_cycle_;
+    accept_write_beat(WriteBeat{out.mem_wdata, out.mem_wstrb, out.mem_wlast, drain, w_first_}, cycle);
   }
 
   // Responses

@@ -145,7 +145,8 @@ class MemSlave {
     Wide512 data;
     uint64_t strb;
     bool last;
-    bool drain;  // first presented after the core reset started
+    bool drain;      // first presented in or after the first cycle of the core reset
+    uint64_t first;  // cycle first presented
   };
   struct Beat {
     size_t index = 0;
@@ -203,6 +204,7 @@ class MemSlave {
   // Core reset tracking
   bool in_core_reset_ = false;
   uint64_t core_reset_cycle_ = 0;
+  uint64_t w_first_ = 0;  // cycle the write beat on the port was first presented
   bool draining_ = false;
   uint64_t cycle_ = 0;
 };

@@ -290,6 +290,19 @@ int main() {
     }
   }
 
+  {
+    Bench bench(6, "fast");
+    Master& master = bench.master;
+    master.writes = {Request{34, 0x0, 1}};
+    bench.run(5);
+    master.core_reset = true;
+    bench.slave.stall = true;
+    master.beats = {beat(7, false), beat(0, true, 0)};
+    bench.run(3);
+    bench.slave.stall = false;
+    expect_failure("slave_rejects_data_rising_in_reset_then_held", bench.run(100), "zero expected");
+  }
+
   // Shared IDs: several bursts outstanding, answered in order within the ID
   {
     Bench bench(9);
