@@ -364,7 +364,6 @@ void MemSlave::accept_write_beat(const WriteBeat& beat, uint64_t cycle) {
   if (first_write_beat == 0) first_write_beat = cycle;
   last_write_beat = cycle;
   if (aw_.empty()) {
-    check(early_w_.size() < 64, "memory master: more than 64 write beats ahead of their address" + at(cycle));
     early_w_.push_back(beat);
     return;
   }
@@ -451,6 +450,9 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
   if (out.mem_wvalid && wready_) {
     bool drain = after_reset && w_first_ >= core_reset_cycle_;
     accept_write_beat(WriteBeat{out.mem_wdata, out.mem_wstrb, out.mem_wlast, drain, w_first_}, cycle);
+    check(early_w_.size() <= 64, "memory master: more than 64 write beats ahead of their address (mem_awvalid " +
+                                     std::to_string(out.mem_awvalid) + ", " + std::to_string(pre_reset_left()) +
+                                     " requests from before the last core reset open)" + at(cycle));
   }
 
   // Responses
