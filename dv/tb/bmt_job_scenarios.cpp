@@ -11,6 +11,7 @@
 #include "bmt_job_host.h"
 #include "bmt_model_job.h"
 #include "bmt_model_pktq.h"
+#include "bmt_reset_scenarios.h"
 #include "bmt_scenarios.h"
 
 namespace bmt_tb {
@@ -72,6 +73,12 @@ class JobHost {
     model_.producer(next_);
   }
 
+  // The producer index write presented in this cycle, not waited for
+  void submit_now() {
+    model_.producer(next_);
+    write_now(tb_, kJqProd, next_);
+  }
+
   // Polls CQ_TAIL until count entries have arrived, and checks each against the model
   void expect_completions(uint16_t count, uint64_t limit = 20000) {
     const uint64_t stop = tb_.cycle() + limit;
@@ -113,6 +120,35 @@ class JobHost {
     return "";
   }
   size_t frames_seen() const { return model_.frames_taken(); }
+
+  // The probe's beats of the cycle into the models, keeping the first error
+  void take_beats() {
+    while (!job_beats().empty()) {
+      std::string error = beat(job_beats().front(), tb_.cycle() - 1);
+      job_beats().pop_front();
+      if (feed_error.empty() && !error.empty()) feed_error = error + " at cycle " + std::to_string(tb_.cycle());
+    }
+  }
+
+  // Frames counted so far, taken before a producer write
+  struct FrameMark {
+    size_t seen;
+    size_t arrived;
+  };
+  FrameMark frame_mark() const { return {frames_seen(), tb_.model.packet_queue().frames_arrived()}; }
+
+  // Every frame of count more jobs in the ring
+  void wait_frames(unsigned count, const FrameMark& from) {
+    const uint64_t stop = tb_.cycle() + 40000;
+    while (frames_seen() < from.seen + count || tb_.model.packet_queue().frames_arrived() < from.arrived + count) {
+      check(tb_.cycle() < stop, std::to_string(frames_seen() - from.seen) + " of " + std::to_string(count) +
+                                    " job frames arrived");
+      check(feed_error.empty(), feed_error);
+      tb_.tick();
+    }
+  }
+
+  std::string feed_error;
 
   // Completions of jobs that ran, against the results the model expects, and the result buffers
   void expect_results(uint16_t count, uint64_t limit = 40000) {
@@ -292,15 +328,8 @@ void run_job_program(Testbench& tb, const Program& program, bool errors, bool fo
   tb.model.packet_queue().frames_carry_fcs = false;
   tb.streams.model = nullptr;
   JobHost jobs(tb);
-  std::string feed_error;
   job_beats().clear();
-  tb.on_tick = [&] {
-    while (!job_beats().empty()) {
-      std::string error = jobs.beat(job_beats().front(), tb.cycle() - 1);
-      job_beats().pop_front();
-      if (feed_error.empty() && !error.empty()) feed_error = error + " at cycle " + std::to_string(tb.cycle());
-    }
-  };
+  tb.on_tick = [&] { jobs.take_beats(); };
   // Odd seeds take the random memory profile, even seeds the slow one; with
   // errors, every fifth job fails a packet beat and a job that does not run follows every sixth
   tb.mem.profile = MemProfile::named(tb.options.seed % 2 ? "random" : "slow");
@@ -319,15 +348,11 @@ void run_job_program(Testbench& tb, const Program& program, bool errors, bool fo
       ++extra;
     }
   }
+  const auto mark = jobs.frame_mark();
   jobs.submit();
 
   // Every frame in the ring before the program pops them
-  const uint64_t stop = tb.cycle() + 40000;
-  while (jobs.frames_seen() < count || tb.model.packet_queue().frames_arrived() < count) {
-    check(tb.cycle() < stop, std::to_string(jobs.frames_seen()) + " of " + std::to_string(count) + " job frames arrived");
-    check(feed_error.empty(), feed_error);
-    tb.tick();
-  }
+  jobs.wait_frames(count, mark);
   tb.tick(200);
   tb.run();
   // The forwarding program runs until the host halts it, once every result is in
@@ -341,7 +366,7 @@ void run_job_program(Testbench& tb, const Program& program, bool errors, bool fo
     check(pending.empty(), "register writes expected but never seen:" + pending);
     tb.compare_debug_state();
   }
-  check(feed_error.empty(), feed_error);
+  check(jobs.feed_error.empty(), jobs.feed_error);
 
   // Job errors raise the DMA error cause, which the table DMA model does not know, so clear it here
   const uint64_t sticky = tb.reg_read(kJobStatus) & kStickyMask;
@@ -487,6 +512,145 @@ void scenario_job_dma_both(Testbench& tb, const Program& program) {
             << mem.stats() << std::endl;
   check(mem.max_reads_outstanding <= 32, std::to_string(mem.max_reads_outstanding) + " reads outstanding, at most 32 allowed");
   check(mem.max_reads_outstanding_mixed > 0, "the table DMA and the job DMA never had reads outstanding at once");
+}
+
+namespace {
+
+// Requesters of the job DMA at the memory master, by their fixed IDs
+struct JobRequester {
+  const char* name;
+  uint8_t id;
+  bool write;
+  bool first;  // no transfer of the job DMA comes before it, so the memory can be slowed from the trigger
+};
+
+const JobRequester kJobRequesters[] = {
+    {"descriptor", kIdDescriptor, false, true},
+    {"packet", kIdPacket, false, false},
+    {"result", kIdResult, true, false},
+    {"completion", kIdCompletion, true, false},
+};
+
+// Core resets swept over the start of one requester's transfers. Descriptor and
+// packet reads start from the JQ_PROD write, result and completion writes from
+// RUN once every frame is in the ring. The memory answers at a fixed pace until
+// the transfer starts, so that every point starts it in the same cycle, and
+// from then on, or from the trigger for descriptor reads, holds ready low or slow.
+void run_job_reset_sweep(Testbench& tb, const Program& program, const JobRequester& requester) {
+  check(kLookasideBuild, "the job reset sweep needs the lookaside build");
+  tb.block_reset();
+  tb.setup(program);
+  tb.model.packet_queue().frames_carry_fcs = false;
+  tb.streams.model = nullptr;
+  tb.host.backpressure = Backpressure{0, 0, 100};
+  JobHost jobs(tb);
+  job_beats().clear();
+  tb.on_tick = [&] { jobs.take_beats(); };
+
+  const unsigned count = static_cast<unsigned>(program.number("jobs", 16));
+  const uint32_t length = static_cast<uint32_t>(program.number("job_length", 300));
+  const auto window = program.directive("sweep");
+  const int first = window.size() == 2 ? static_cast<int>(parse_number(window[0])) : -4;
+  const int last = window.size() == 2 ? static_cast<int>(parse_number(window[1])) : 24;
+  MemProfile steady = MemProfile::named("fast");
+  steady.latency_min = steady.latency_max = 40;
+  steady.interleave = false;
+
+  // Jobs into the rings, which a core reset has emptied when fresh is set
+  bool fresh = true;
+  auto queue_jobs = [&] {
+    if (fresh) {
+      jobs.restart();
+      jobs.setup(5, 5);
+      fresh = false;
+    }
+    for (unsigned k = 0; k < count; ++k) jobs.add(0, length + 24 * k);
+  };
+
+  ResetSweep held(tb, std::string(requester.name) + " transfers, ready held low", first, last);
+  ResetSweep slow(tb, std::string(requester.name) + " transfers, slow ready", first, last);
+  for (bool stall : {true, false}) {
+    ResetSweep& sweep = stall ? held : slow;
+    sweep.begin = [&] {
+      tb.mem.stall = false;
+      tb.mem.profile = steady;
+      queue_jobs();
+      if (requester.first) {
+        tb.mem.stall = stall;
+        if (!stall) tb.mem.profile = slow_ready();
+      }
+      if (!requester.write) {
+        const uint64_t trigger = tb.cycle();
+        jobs.submit_now();
+        return trigger;
+      }
+      const auto mark = jobs.frame_mark();
+      jobs.submit();
+      jobs.wait_frames(count, mark);
+      tb.tick(50);
+      const uint64_t trigger = tb.cycle();
+      run_now(tb);
+      return trigger;
+    };
+    // From the first request of the requester on, the memory holds its ready low or slow
+    sweep.anchored = [&] {
+      const DutOutputs& out = tb.out;
+      const bool seen = requester.write ? out.mem_awvalid && out.mem_awid == requester.id
+                                        : out.mem_arvalid && out.mem_arid == requester.id;
+      if (seen && stall) tb.mem.stall = true;
+      if (seen && !stall) tb.mem.profile = slow_ready();
+      return seen;
+    };
+    sweep.release = [&] {
+      tb.mem.stall = false;
+      tb.mem.profile = MemProfile::named("random");
+    };
+    sweep.after = [&] {
+      // JQ_PROD in the first cycle after the reset
+      auto prod = write_now(tb, kJqProd, 0);
+      tb.wait(prod, "JQ_PROD write in the first cycle after the core reset");
+      check(prod->all_okay(), "JQ_PROD write in the first cycle after the core reset got SLVERR");
+      for (uint16_t addr : {kJqCons, kCqTail, kJobCtrl}) {
+        check(tb.reg_read(addr) == 0, "job register " + hex(addr, 4) + " not zero after a core reset");
+      }
+
+      // The jobs again through the program, results and completions against the model
+      tb.mem.profile = MemProfile::named("random");
+      fresh = true;
+      queue_jobs();
+      const auto mark = jobs.frame_mark();
+      jobs.submit();
+      jobs.wait_frames(count, mark);
+      tb.tick(50);
+      tb.run();
+      tb.wait_halted();
+      jobs.expect_results(static_cast<uint16_t>(count));
+      check(jobs.feed_error.empty(), jobs.feed_error);
+      tb.reg_write(kJobStatus, kStickyMask);
+      tb.reg_write(reg::kIrqStatus, 0x3E);
+      tb.reg_write(reg::kPc, 0);
+      tb.model.set_pc(0);
+    };
+    sweep.run();
+  }
+  check_sweeps(held, slow);
+  tb.on_tick = nullptr;
+  std::cout << "  memory slave: " << tb.mem.stats() << std::endl;
+}
+
+}  // namespace
+
+void scenario_job_reset_sweep_descriptor(Testbench& tb, const Program& program) {
+  run_job_reset_sweep(tb, program, kJobRequesters[0]);
+}
+void scenario_job_reset_sweep_packet(Testbench& tb, const Program& program) {
+  run_job_reset_sweep(tb, program, kJobRequesters[1]);
+}
+void scenario_job_reset_sweep_result(Testbench& tb, const Program& program) {
+  run_job_reset_sweep(tb, program, kJobRequesters[2]);
+}
+void scenario_job_reset_sweep_completion(Testbench& tb, const Program& program) {
+  run_job_reset_sweep(tb, program, kJobRequesters[3]);
 }
 
 }  // namespace bmt_tb

@@ -24,5 +24,10 @@ void scenario_job_forward(Testbench& tb, const Program& program);
 void scenario_irq_each(Testbench& tb, const Program& program);
 // Table DMA reads and job DMA reads at once, with the reads outstanding of both counted
 void scenario_job_dma_both(Testbench& tb, const Program& program);
+// Core resets swept over the start of the descriptor, packet, result or completion transfers
+void scenario_job_reset_sweep_descriptor(Testbench& tb, const Program& program);
+void scenario_job_reset_sweep_packet(Testbench& tb, const Program& program);
+void scenario_job_reset_sweep_result(Testbench& tb, const Program& program);
+void scenario_job_reset_sweep_completion(Testbench& tb, const Program& program);
 
 }  // namespace bmt_tb

@@ -7,6 +7,7 @@
 #include "bmt_job_scenarios.h"
 #include "bmt_job_traffic.h"
 #include "bmt_pkt_scenarios.h"
+#include "bmt_reset_scenarios.h"
 
 #include <algorithm>
 #include <functional>
@@ -777,6 +778,11 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"job_dma_both", scenario_job_dma_both},
       {"packet_reset_run", scenario_packet_reset_run},
       {"dma_resets", scenario_dma_resets},
+      {"dma_reset_sweep", scenario_dma_reset_sweep},
+      {"job_reset_sweep_descriptor", scenario_job_reset_sweep_descriptor},
+      {"job_reset_sweep_packet", scenario_job_reset_sweep_packet},
+      {"job_reset_sweep_result", scenario_job_reset_sweep_result},
+      {"job_reset_sweep_completion", scenario_job_reset_sweep_completion},
       {"job_regs", scenario_job_regs},        {"job_host", scenario_job_host},
       {"irq_each", scenario_irq_each},        {"job_program", scenario_job_program},
       {"job_program_errors", scenario_job_program_errors}, {"job_forward", scenario_job_forward},

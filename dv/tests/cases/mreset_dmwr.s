@@ -1,0 +1,13 @@
+; Block write of 4,064 bytes to a host address inside a beat, four bursts,
+; cut by core resets in the cycles after the command commits
+;! sweep 0 24
+;! data 0x20000 0x1000 random
+;! check 0x20000 0x1000
+;! host 0x700000000 0x1000 zero
+        li r4, 0x10
+        li r5, 0x7
+        li r6, 0x20000
+        li r7, 0xfe0
+        dmwr t0, r4, r6, r7
+        dmwait r20, t0
+        halt
