@@ -125,7 +125,7 @@ The testbench answers the memory master with an AXI4 slave model (``dv/tb/bmt_me
 
 Error responses are a function of the address, so the model predicts them. A read beat takes the response of its 64-byte beat, and a write burst takes the response of its 1 KB block, because a burst never crosses one. ``;! mem_error ADDR LEN slverr|decerr [read|write]`` marks a range, and ``;! mem_error_rate PPM`` marks beats and blocks at random from the test seed. The slave writes nothing for a write burst with an error response.
 
-The slave checks the rules of the memory master in the interface specification, section Memory master. It fails a test on a request that is not an INCR burst of 64-byte beats at a 64-byte aligned address, on more than 16 beats or a burst across a 1 KB boundary, on a read ID outside 0 to 31 or a write ID outside 32 to 39, on an ID reused while outstanding, on a valid dropped or a payload changed before its handshake, on a misplaced ``wlast``, and on write strobes that are not one run of bytes. At a core reset it notes every request still open. From two cycles after the reset is seen, a beat of an open write burst must have zero strobes, and no new request may be raised until every open request has been answered. A zero-strobe beat outside a core reset fails. The model hands the testbench the host range of every command, and of every active lane of a table command, as it issues, and the slave requires the read requests to cut the read ranges into bursts from each range's start upwards with the ranges in issue order, and the write requests likewise. A core reset drops the ranges of the commands it drops, and requests from before it are not matched. The testbench's own reset check covers outputs during ``rst_n``, and ``rst_n`` resets the slave's channels but keeps its memory. The slave counts the largest number of reads outstanding and the beats of each direction.
+The slave checks the rules of the memory master in the interface specification, section Memory master. It fails a test on a request that is not an INCR burst of 64-byte beats at a 64-byte aligned address, on more than 16 beats or a burst across a 1 KB boundary, on a read ID outside 0 to 31 or a write ID outside 32 to 39, on an ID reused while outstanding, on a valid dropped or a payload changed before its handshake, on a misplaced ``wlast``, and on write strobes that are not one run of bytes. The trace probe hands the slave the level of the core reset net in the cycle it changes, so the slave knows the first cycle of every core reset. In that cycle it notes every request still open. From that cycle on, a request or write beat that was not already valid and waiting in the cycle before is new. A new beat of an open write burst must have zero strobes, and no new request may be raised until every open request has been answered, even after the core reset has ended. A request held valid from the cycle before must stay until it is taken, and it counts as issued before the reset. A zero-strobe beat outside a core reset and its drain fails at once. The model hands the testbench the host range of every command, and of every active lane of a table command, as it issues, and the slave requires the read requests to cut the read ranges into bursts from each range's start upwards with the ranges in issue order, and the write requests likewise. A core reset drops the ranges of the commands it drops, and requests from before it are not matched. The testbench's own reset check covers outputs during ``rst_n``, and ``rst_n`` resets the slave's channels but keeps its memory. The slave counts the largest number of reads outstanding and the beats of each direction.
 
 The model performs a DMA command whole when it issues, on its own copy of host memory. The instruction set specification lets a destination byte read as old or new until the tag completes, lets a command overwrite a younger store to its destination, makes a younger store to an unread source wait, and leaves two commands in flight on the same bytes unordered. The tests therefore never access a destination before its ``dmwait`` and never let two commands in flight share a destination byte, and under these rules the design must end with exactly the model's bytes. Stores to the source of a write are allowed at any time. The model checks the faults at issue, returns a tag's status at ``dmwait`` from the predicted responses, leaves the data memory bytes of a failed read beat unchanged, and marks the host bytes of a failed write burst as undefined. When two active lanes of one table read share a destination byte, the model keeps the higher lane, which the specification does not require, so no test does that.
 
@@ -164,6 +164,9 @@ Data memory is compared in the regions that ``;! check`` names. At the end of ev
    * - ``dma_resets``
      - ``test-top``
      - a core reset with reads and writes open, ``RUN`` in the first cycle after it and a read request in the program's second bundle during the drain, then ``rst_n`` with bursts open and a host write in the first cycle after it, and the program run again in lockstep
+   * - ``mreset_dmrd``, ``mreset_dmwr``, ``mreset_dmtrd``, ``mreset_dmtwr``
+     - ``test-top``, ``test-top-lookaside``
+     - one block read or write of 4,064 bytes from inside a beat, or one table read or write of 16 lanes with two beats each, cut by a core reset at each cycle from 0 to 24 after the command commits; the memory holds every ready low from ``RUN`` to three cycles into the reset in the first sweep and raises ready in a fifth of the cycles in the second; after each reset ``RUN`` comes in the first cycle and the program runs again, with data memory and host memory compared with the model
    * - ``random_dma_1`` to ``random_dma_10``, ``random_dma_step_4``, ``random_dma_halt_7``
      - ``test-top``
      - random block and table commands with random tags, lengths, alignments, lane masks and host pages, with stores, loads and waits between them, in lockstep (``dv/tests/dma/gen_dma.py``); seeds 3, 6 and 9 keep the reads deep and must reach 32 outstanding, odd seeds inject errors at 2 %; seed 4 runs single-stepped and seed 7 is halted and resumed at random
@@ -176,6 +179,8 @@ Data memory is compared in the regions that ``;! check`` names. At the end of ev
    * - ``dma_table_span``
      - ``test-top``
      - one 16-lane table read with the ``fast`` profile; prints the cycles from the first lane request to the last, and to the last beat, and requires 16 cycles at most
+
+The reset sweeps (``dv/tb/bmt_reset_scenarios.cpp``) place every core reset by cycle. The first reset of a sweep is written when the transfer is seen to start, which measures the cycles from the trigger (``RUN``, or the ``JQ_PROD`` write of the job sweeps) to that start and from the ``CTRL.CORE_RESET`` write to the first cycle of the reset. Each later reset is written that much ahead of its offset, and the sweep fails unless a reset started at every offset of its window. An offset that would need the reset written before the trigger is left out, and the test prints it. The sweep with ready held low must find a request held valid at the port at one reset at least, and the sweep with slow ready must find requests outstanding. On the RTL of this release every sweep fails, because a request rises on the port from the first cycle to the sixth cycle of a core reset, so the sweeps are listed as known issues.
 
 Every program with a DMA opcode prints the slave's counts, among them the largest number of reads outstanding. With ``make test-top`` the block transfers move 1.000 read and 1.000 write beats per cycle each alone (``dma_rate``) and 0.890 read and 0.988 write beats per cycle at the same time (``dma_rate_both``, a known issue: the read path's writes of interleaved beats and the write path's reads meet on sub-banks), the 16 lane requests of a table read take 16 cycles and its last beat arrives 55 cycles after its first request with a 24-cycle memory (``dma_table_span``), and ``random_dma_3``, ``random_dma_6`` and ``random_dma_9`` reach 32 reads outstanding. The model's DMA instructions, faults, statuses and reset are checked in ``test-model`` (``dma_block_commands``, ``dma_error_responses``, ``dma_table_lanes``, ``dma_faults``).
 
@@ -294,6 +299,22 @@ Expected values come from the interface specification, not from the design: fram
 The top-level testbench is built a second time for ``bmt_dsp_lookaside`` (``make test-top-lookaside``) in its own object folder, with every checker list of the lookaside build. It runs the tests of the top-level list except those of kind ``pkt``, which drive the stream ports, and the tests of ``dv/tests/lookaside_list.txt``. ``job_regs`` checks the job registers in both builds (``SLVERR`` in the inline build), and ``irq_each_halt`` and ``irq_each_fault`` raise the doorbell, halt and fault causes and then check ``irq`` with each enable alone and with every other enable. The ``breakpoint`` test does the same at its first breakpoint.
 
 ``job_host`` (lookaside list) runs no program. It submits malformed jobs and jobs whose descriptor read gets SLVERR through the harness's memory slave, and compares each completion entry with the job model (``dv/model/bmt_model_job.cpp``), which reads the descriptors from host memory and the responses from the slave's error ranges. It checks the DMA error and job completion causes with each enable alone, clears each one, then leaves jobs in flight that no program takes, and checks a core reset with a producer index write in the first cycle after it, and ``rst_n`` with the memory slave reset alongside, each followed by new jobs.
+
+The job reset sweeps of the lookaside list cut the transfers of one requester of the job DMA with a core reset at each cycle from four before to 24 after its first request rises on the memory master. Each point queues 16 jobs of 300 to 660 bytes for ``job_echo.s``. Until the transfer starts, the memory takes every request at once and answers after 40 cycles, so every point starts it in the same cycle. After each reset ``JQ_PROD`` is written in the first cycle, the job registers must read zero, and 16 new jobs run through the program with their results and completions compared with the job model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+   * - ``mreset_job_descriptor``
+     - descriptor reads (ID 42) from the ``JQ_PROD`` write, with ready held low or slow from that write
+   * - ``mreset_job_packet``
+     - packet reads (ID 43) from the ``JQ_PROD`` write, with ready held low or slow from the first packet read
+   * - ``mreset_job_result``
+     - result writes (ID 40) from ``RUN`` with every frame in the ring, with ready held low or slow from the first result write
+   * - ``mreset_job_completion``
+     - completion writes (ID 41) from ``RUN`` with every frame in the ring, with ready held low or slow from the first completion write
 
 Programs run on jobs in lockstep with the model in the ``job_program`` scenario. A probe bound into the packet port of the lookaside build (``dv/tb/bmt_job_probe.sv``) reports each beat that the job DMA hands to the port. At a frame's first beat the testbench checks the metadata against the job's descriptor, and gives the packet queue model the job's packet from host memory as the frame, with the tag in bits 15:8 that the design chose, because the interface specification leaves the choice of a free slot to the design. The job model (``dv/model/bmt_model_job.cpp``) requires each slot's generation to move on by one from one job to the next. The first job of a slot after a reset may carry any generation, because the specification does not say whether a reset clears them. The model takes frames without an FCS check in this build.
 
