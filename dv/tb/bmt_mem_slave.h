@@ -60,7 +60,9 @@ class MemSlave {
   // rst_n: channel state is dropped, memory contents are kept
   void reset();
 
-  // Core reset level of the design, sampled once per cycle
+  // Core reset level of the design in this cycle, given before update(). From
+  // the first cycle of the reset no new request may rise until every request
+  // from before it is answered.
   void core_reset(bool active, uint64_t cycle);
 
   // Byte store; unwritten bytes read as zero
@@ -99,6 +101,7 @@ class MemSlave {
   uint64_t shared_ids = 0;
 
   bool expect_idle = true;  // no request may come
+  bool stall = false;        // every request and write data ready held low
   MemProfile profile;
 
   // Counts
@@ -118,6 +121,7 @@ class MemSlave {
   uint64_t first_write_beat = 0, last_write_beat = 0;
   std::vector<uint64_t> read_request_cycles;  // acceptance cycle of every read burst
   uint64_t core_reset_drains = 0;              // core resets that found requests outstanding
+  uint64_t core_reset_holds = 0;               // core resets that found a request held valid at the port
 
  private:
   struct ReadBurst {
@@ -141,7 +145,8 @@ class MemSlave {
     Wide512 data;
     uint64_t strb;
     bool last;
-    bool drain;  // first presented after the core reset started
+    bool drain;      // first presented in or after the first cycle of the core reset
+    uint64_t first;  // cycle first presented
   };
   struct Beat {
     size_t index = 0;
@@ -199,8 +204,8 @@ class MemSlave {
   // Core reset tracking
   bool in_core_reset_ = false;
   uint64_t core_reset_cycle_ = 0;
+  uint64_t w_first_ = 0;  // cycle the write beat on the port was first presented
   bool draining_ = false;
-  std::deque<uint64_t> zero_beats_unexplained_;
   uint64_t cycle_ = 0;
 };
 
