@@ -124,21 +124,83 @@ class JobHost {
     }
     // The model makes a job's egress frame when the program's push commits, before the result is written
     feed_job_model(tb_.model.packet_queue(), model_);
-    for (uint16_t k = 0; k < count; ++k, ++seen_) {
-      const bmt::JobCompletion seen = model_.read_completion(seen_);
-      bmt::JobEnd end;
-      check(model_.take_end(seen.index, &end), "completion " + std::to_string(seen_) + " names job " +
-                                                   std::to_string(seen.index) + ", which has no end in the model");
-      bmt::JobCompletion expected = end.completion;
-      expected.phase = model_.phase_of(seen_);
-      std::string difference = bmt::JobModel::compare(seen, expected);
-      check(difference.empty(), difference);
-      const auto written = tb_.mem.read(end.address, end.written.size());
-      check(written == end.written, "result buffer of job " + std::to_string(seen.index) +
-                                        " differs from the model's egress frame");
-    }
+    for (uint16_t k = 0; k < count; ++k) take_result_entry();
     check(model_.strays() == 0, "the model dropped a stray result: " + model_.last_stray());
     tb_.reg_write(kCqHead, seen_);
+  }
+
+  // The next completion entry and its result buffer against the model's end of its job
+  void take_result_entry() {
+    const bmt::JobCompletion seen = model_.read_completion(seen_);
+    bmt::JobEnd end;
+    check(model_.take_end(seen.index, &end), "completion " + std::to_string(seen_) + " names job " +
+                                                 std::to_string(seen.index) + ", which has no end in the model");
+    bmt::JobCompletion expected = end.completion;
+    expected.phase = model_.phase_of(seen_);
+    std::string difference = bmt::JobModel::compare(seen, expected);
+    check(difference.empty(), difference);
+    const auto written = tb_.mem.read(end.address, end.written.size());
+    check(written == end.written, "result buffer of job " + std::to_string(seen.index) +
+                                      " differs from the model's egress frame");
+    ++seen_;
+  }
+
+  // The completion ring was left full while every job ended: the entries that fit arrive,
+  // the others are dropped with CQ_FULL set and CQ_TAIL held, every result is still written,
+  // and once CQ_HEAD moves the ring takes entries again with the next phase
+  void expect_results_past_full(uint64_t limit = 40000) {
+    const uint16_t room = static_cast<uint16_t>(1u << model_.cq_log2());
+    const uint16_t total = next_;
+    check(total > room, "testbench: the completion ring holds every job, so it cannot fill");
+    const uint64_t stop = tb_.cycle() + limit;
+    while ((tb_.reg_read(kJobStatus) & kBusy) || static_cast<uint16_t>(tb_.reg_read(kCqTail) - seen_) < room) {
+      check(tb_.cycle() < stop, "jobs still in flight or completion ring not full after " + std::to_string(limit) +
+                                    " cycles: CQ_TAIL " + std::to_string(tb_.reg_read(kCqTail)));
+      tb_.tick(8);
+    }
+    tb_.tick(200);
+    const uint16_t tail = static_cast<uint16_t>(tb_.reg_read(kCqTail));
+    check(tail == static_cast<uint16_t>(seen_ + room), "CQ_TAIL reads " + std::to_string(tail) + " with " +
+                                                           std::to_string(room) + " entries unread from " +
+                                                           std::to_string(seen_));
+    const uint64_t sticky = tb_.reg_read(kJobStatus) & kStickyMask;
+    check(sticky & kCqFull, "JOB_STATUS " + hex(sticky, 2) + " lacks CQ_FULL after dropped completions");
+    check(tb_.reg_read(reg::kIrqStatus) & kCauseDmaError, "a dropped completion did not raise the DMA error cause");
+
+    // Entries in the ring, then the ends the ring had no room for
+    feed_job_model(tb_.model.packet_queue(), model_);
+    const uint16_t first = seen_;
+    for (uint16_t k = 0; k < room; ++k) take_result_entry();
+    unsigned dropped = 0;
+    for (uint16_t index = 0; index < total; ++index) {
+      bmt::JobEnd end;
+      if (!model_.take_end(index, &end)) continue;
+      ++dropped;
+      check(tb_.mem.read(end.address, end.written.size()) == end.written,
+            "result buffer of job " + std::to_string(index) + ", whose completion was dropped, differs from the model");
+    }
+    check(dropped == static_cast<unsigned>(total - room), std::to_string(dropped) + " completions dropped, expected " +
+                                                              std::to_string(total - room));
+    check(model_.ends_due() == 0, "jobs ended twice or outside the ring");
+    check(model_.strays() == 0, "the model dropped a stray result: " + model_.last_stray());
+
+    // The ring's first entry again holds the first pass's phase
+    check(model_.read_completion(first).phase == model_.phase_of(first), "an entry was written past the full ring");
+    std::cout << "  completion ring of " << room << " entries: " << room << " taken, " << dropped << " dropped"
+              << std::endl;
+
+    // The ring takes entries again once CQ_HEAD moves
+    tb_.reg_write(kCqHead, seen_);
+    tb_.reg_write(kJobStatus, kStickyMask);
+    tb_.reg_write(reg::kIrqStatus, kCauseDmaError | kCauseJobDone);
+    add(1, 64);
+    add(1, 128);
+    submit();
+    expect_completions(2);
+    const uint64_t after = tb_.reg_read(kJobStatus) & kStickyMask;
+    check(after == kMalformed, "JOB_STATUS " + hex(after, 2) + " after two malformed jobs into a ring with room");
+    tb_.reg_write(kJobStatus, kStickyMask);
+    tb_.reg_write(reg::kIrqStatus, kCauseDmaError);
   }
 
   // Jobs dropped by a reset: the indices start again from zero
@@ -285,6 +347,30 @@ void scenario_job_host(Testbench& tb, const Program&) {
 
 namespace {
 
+// ";! mem_ready_pct AW W AR", ";! mem_resp_pct R B" and ";! mem_latency MIN MAX"
+// change the memory's channel behaviour from the profile of the seed
+void apply_memory_directives(Testbench& tb, const Program& program) {
+  const auto ready = program.directive("mem_ready_pct");
+  if (!ready.empty()) {
+    check(ready.size() == 3, "testbench: ;! mem_ready_pct needs AW, W and AR");
+    tb.mem.profile.awready_pct = static_cast<unsigned>(parse_number(ready[0]));
+    tb.mem.profile.wready_pct = static_cast<unsigned>(parse_number(ready[1]));
+    tb.mem.profile.arready_pct = static_cast<unsigned>(parse_number(ready[2]));
+  }
+  const auto resp = program.directive("mem_resp_pct");
+  if (!resp.empty()) {
+    check(resp.size() == 2, "testbench: ;! mem_resp_pct needs R and B");
+    tb.mem.profile.rvalid_pct = static_cast<unsigned>(parse_number(resp[0]));
+    tb.mem.profile.bvalid_pct = static_cast<unsigned>(parse_number(resp[1]));
+  }
+  const auto latency = program.directive("mem_latency");
+  if (!latency.empty()) {
+    check(latency.size() == 2, "testbench: ;! mem_latency needs MIN and MAX");
+    tb.mem.profile.latency_min = static_cast<unsigned>(parse_number(latency[0]));
+    tb.mem.profile.latency_max = static_cast<unsigned>(parse_number(latency[1]));
+  }
+}
+
 void run_job_program(Testbench& tb, const Program& program, bool errors, bool forward = false) {
   check(kLookasideBuild, "the job program scenario needs the lookaside build");
   tb.block_reset();
@@ -304,16 +390,22 @@ void run_job_program(Testbench& tb, const Program& program, bool errors, bool fo
   // Odd seeds take the random memory profile, even seeds the slow one; with
   // errors, every fifth job fails a packet beat and a job that does not run follows every sixth
   tb.mem.profile = MemProfile::named(tb.options.seed % 2 ? "random" : "slow");
+  apply_memory_directives(tb, program);
   const unsigned count = static_cast<unsigned>(program.number("jobs", 16));
+  const auto lengths = program.directive("job_length");
+  check(lengths.empty() || lengths.size() == 2, "testbench: ;! job_length needs the shortest and longest length");
+  const uint32_t shortest = lengths.empty() ? 1 : static_cast<uint32_t>(parse_number(lengths[0]));
+  const uint32_t longest = lengths.empty() ? 1500 : static_cast<uint32_t>(parse_number(lengths[1]));
+  const unsigned cq_log2 = static_cast<unsigned>(program.number("cq_log2", 5));
   unsigned extra = 0;
-  jobs.setup(5, 5);
+  jobs.setup(count > 32 ? 7 : 5, cq_log2);
   for (unsigned k = 0; k < count; ++k) {
     if (forward) {
       const std::vector<uint8_t> frame = ipv4_frame(tb.rng, 64 + static_cast<uint32_t>(tb.rng.below(1437)), 64);
       jobs.add(0, static_cast<uint32_t>(frame.size()), &frame);
       continue;
     }
-    jobs.add(errors && k % 5 == 4 ? 3 : 0, 1 + static_cast<uint32_t>(tb.rng.below(1500)));
+    jobs.add(errors && k % 5 == 4 ? 3 : 0, shortest + static_cast<uint32_t>(tb.rng.below(longest - shortest + 1)));
     if (errors && k % 6 == 5) {
       jobs.add(1 + extra % 2, 100);
       ++extra;
@@ -332,7 +424,11 @@ void run_job_program(Testbench& tb, const Program& program, bool errors, bool fo
   tb.run();
   // The forwarding program runs until the host halts it, once every result is in
   if (!forward) tb.wait_halted();
-  jobs.expect_results(static_cast<uint16_t>(count + extra));
+  if (count + extra > (1u << cq_log2)) {
+    jobs.expect_results_past_full();
+  } else {
+    jobs.expect_results(static_cast<uint16_t>(count + extra));
+  }
   if (forward) {
     tb.halt();
     tb.wait_halted(20000);
