@@ -484,6 +484,8 @@ The probes of ``dv/coverage`` are bound into the design and count ``cover proper
      - ``u_cover_depth8`` in ``bmt_lane_ctrl``
      - cycles with ``depth_q`` equal to ``DIV_DEPTH``
 
+Three programs reach points that the other tests miss. ``cov_udp_zero`` (top-level list, both builds) takes checksums whose folded sum is 0xFFFF, with and without the zero option, and branches to a faulting load unless each result is the one the instruction set specification gives. ``cov_crc_rob`` (top-level list, both builds) holds sub-bank 0 with six gathers of 16 words and then issues a CRC block on that sub-bank followed by fifteen one-block CRCs on the other half of the banks, so the younger blocks are answered first and the reorder buffer fills. ``cov_job_results`` (lookaside list, ``job_program`` scenario) returns 32 short results and drops 32 jobs while the memory takes 3 % of write addresses, which fills the result address queue, the completion queue, the tx queue and the queue-instruction queue. The host takes no completion until the program halts, so 32 of the 64 entries find the 32-entry completion ring full. The test then requires ``CQ_FULL``, the DMA error cause, ``CQ_TAIL`` held at 32, the 32 entries in the ring matching the job model, every result buffer matching the model including those of the dropped entries, and two more jobs completing at the ring's next pass once ``CQ_HEAD`` moves. The ``job_program`` scenario takes its memory channels from ``;! mem_ready_pct AW W AR``, ``;! mem_resp_pct R B`` and ``;! mem_latency MIN MAX``, its job lengths from ``;! job_length MIN MAX`` and its completion ring size from ``;! cq_log2 N``.
+
 Continuous integration
 ----------------------
 
