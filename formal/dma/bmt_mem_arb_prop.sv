@@ -1,4 +1,4 @@
-// Memory master arbiter keeps IDs unique and 32 reads at most
+// Memory master arbiter keeps IDs unique, 32 reads at most and the port quiet after a core reset
 
 module bmt_mem_arb_prop
   import bmt_pkg::*;
@@ -6,6 +6,7 @@ module bmt_mem_arb_prop
 (
   input logic                  clk,
   input logic                  rst_n,
+  input logic                  core_rst_n,
   input logic [MEM_ID_W-1:0]   dma_arb_awid,
   input logic [7:0]            dma_arb_awlen,
   input logic                  dma_arb_awvalid,
@@ -78,6 +79,9 @@ module bmt_mem_arb_prop
   logic [IDS-1:0]          open_reads_q;
   logic [IDS-1:0]          open_writes_q;
   logic [6:0]              reads_q;
+  logic                    quiet_q;
+  logic                    ar_held_q;
+  logic                    aw_held_q;
   logic                    ar_take;
   logic                    aw_take;
   logic                    r_done;
@@ -89,6 +93,7 @@ module bmt_mem_arb_prop
   bmt_mem_arb u_arb (
     .clk             (clk),
     .rst_n           (rst_n),
+    .core_rst_n      (core_rst_n),
     .dma_arb_awid    (dma_arb_awid),
     .dma_arb_awaddr  ('0),
     .dma_arb_awlen   (dma_arb_awlen),
@@ -247,6 +252,31 @@ module bmt_mem_arb_prop
     end
   end
 
+  // Follow the core reset until the port has answered every request seen before it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= 1'b0;
+      ar_held_q <= 1'b0;
+      aw_held_q <= 1'b0;
+    end else begin
+      if (!core_rst_n) begin
+        quiet_q <= 1'b1;
+      end else if ((open_reads_q == '0) && (open_writes_q == '0) && !mem_arvalid && !mem_awvalid) begin
+        quiet_q <= 1'b0;
+      end
+      ar_held_q <= mem_arvalid && !mem_arready;
+      aw_held_q <= mem_awvalid && !mem_awready;
+    end
+  end
+
+  // Raise no request on the port after the first cycle of a core reset until then
+  always_ff @(posedge clk) begin
+    if (initialized_q && rst_n && quiet_q) begin
+      assert (!mem_arvalid || ar_held_q);
+      assert (!mem_awvalid || aw_held_q);
+    end
+  end
+
   // Raise no open ID, and hold 32 reads at most, the one waiting on AR included
   always_ff @(posedge clk) begin
     if (initialized_q && rst_n) begin
@@ -268,6 +298,8 @@ module bmt_mem_arb_prop
       assert (asked_writes_q == (open_writes_q | (mem_awvalid ? (IDS'(1) << mem_awid) : '0)));
       assert (reads_q == 7'($countones(open_reads_q)));
       assert (u_arb.reads_q == reads_q + 7'(mem_arvalid));
+      assert (u_arb.writes_q == 8'($countones(open_writes_q)) + 8'(mem_awvalid));
+      assert (u_arb.drain_q == quiet_q);
     end
   end
 

@@ -3,6 +3,7 @@
 bind bmt_mem_arb bmt_arb_chk u_arb_chk (
   .clk           (clk),
   .rst_n         (rst_n),
+  .core_rst_n    (core_rst_n),
   .ar_grant_job  (ar_grant_job),
   .ar_grant_dma  (ar_grant_dma),
   .aw_grant_job  (aw_grant_job),

@@ -6,6 +6,7 @@ module bmt_arb_chk
 (
   input logic                    clk,
   input logic                    rst_n,
+  input logic                    core_rst_n,
 
   // Grants
   input logic                    ar_grant_job,
@@ -95,6 +96,11 @@ module bmt_arb_chk
   a_job_wlast :
   assert property (@(posedge clk) disable iff (!rst_n)
     mem_wvalid && route_valid && route_job |-> mem_wlast == job_arb_wlast);
+
+  // No grant in a core reset, so the register of the port loads nothing new
+  a_core_reset_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !core_rst_n |-> !ar_grant_job && !ar_grant_dma && !aw_grant_job && !aw_grant_dma);
 
   // Nothing is taken or offered in reset
   a_reset_quiet :

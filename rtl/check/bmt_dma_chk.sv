@@ -3,7 +3,9 @@
 module bmt_dma_chk
   import bmt_pkg::*;
   import bmt_dma_pkg::*;
-(
+#(
+  parameter bit DROP_HELD = 1'b0
+) (
   input logic clk,
   input logic rst_n,
   input logic core_rst_n,
@@ -161,10 +163,10 @@ module bmt_dma_chk
     end
   end
 
-  // Stable payload while valid and not ready
+  // Stable payload while valid and not ready; behind the arbiter a core reset drops the request
   ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mem_arvalid && !mem_arready |=> mem_arvalid
+    mem_arvalid && !mem_arready |=> (DROP_HELD && !core_live) || mem_arvalid
         && $stable(
       {mem_arid, mem_araddr, mem_arlen, mem_arsize, mem_arburst}
   ))
@@ -172,7 +174,7 @@ module bmt_dma_chk
 
   aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mem_awvalid && !mem_awready |=> mem_awvalid
+    mem_awvalid && !mem_awready |=> (DROP_HELD && !core_live) || mem_awvalid
         && $stable(
       {mem_awid, mem_awaddr, mem_awlen, mem_awsize, mem_awburst}
   ))
@@ -249,6 +251,12 @@ module bmt_dma_chk
         w_expect_len
     );
 
+  // Behind the arbiter, no request is offered in a core reset
+  held_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    DROP_HELD && !core_live |-> !mem_arvalid && !mem_awvalid)
+  else $error("bmt_dma_chk: a request was offered to the arbiter in a core reset");
+
   // Nothing new while draining, and zero strobes for beats owed across a core reset
   no_issue_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n) (ar_load || aw_load) |-> !flush && core_live)
@@ -308,7 +316,9 @@ module bmt_dma_chk
 
 endmodule
 
-bind bmt_dma bmt_dma_chk u_dma_chk (
+bind bmt_dma bmt_dma_chk #(
+  .DROP_HELD(LOOKASIDE)
+) u_dma_chk (
   .clk              (clk),
   .rst_n            (rst_n),
   .core_rst_n       (core_rst_n),

@@ -10,6 +10,8 @@ bind bmt_dma_idpool bmt_dma_id_chk #(
   .alloc_id     (alloc_id),
   .free_valid   (free_valid),
   .free_id      (free_id),
+  .drop_valid   (drop_valid),
+  .drop_id      (drop_id),
   .pool_avail   (pool_avail),
   .pool_free_id (pool_free_id),
   .pool_empty   (pool_empty)
@@ -24,6 +26,7 @@ bind bmt_dma_axi bmt_mem_id_chk #(
 ) u_mem_id_chk (
   .clk         (clk),
   .rst_n       (rst_n),
+  .core_live   (core_axi_live),
   .mem_awid    (mem_awid),
   .mem_awvalid (mem_awvalid),
   .mem_awready (mem_awready),

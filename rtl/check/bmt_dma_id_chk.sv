@@ -10,6 +10,8 @@ module bmt_dma_id_chk #(
   input logic [ID_W-1:0] alloc_id,
   input logic            free_valid,
   input logic [ID_W-1:0] free_id,
+  input logic            drop_valid,
+  input logic [ID_W-1:0] drop_id,
   input logic            pool_avail,
   input logic [ID_W-1:0] pool_free_id,
   input logic            pool_empty
@@ -25,6 +27,9 @@ module bmt_dma_id_chk #(
       if (free_valid) begin
         open_q[free_id] <= 1'b0;
       end
+      if (drop_valid) begin
+        open_q[drop_id] <= 1'b0;
+      end
       if (alloc_valid) begin
         open_q[alloc_id] <= 1'b1;
       end
@@ -39,6 +44,11 @@ module bmt_dma_id_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     free_valid |-> open_q[free_id] || (alloc_valid && alloc_id == free_id))
   else $error("ID %0d released while not outstanding", free_id);
+
+  a_id_dropped_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drop_valid |-> open_q[drop_id] && !alloc_valid && !(free_valid && free_id == drop_id))
+  else $error("ID %0d dropped while not outstanding", drop_id);
 
   a_id_offer :
   assert property (@(posedge clk) disable iff (!rst_n)

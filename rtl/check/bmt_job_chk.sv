@@ -168,11 +168,11 @@ module bmt_job_chk
   // From a core reset until every earlier request is answered, nothing new is issued
   a_drain :
   assert property (@(posedge clk) disable iff (!rst_n) drain |-> !unit_ar_take && !unit_aw_take);
-  a_reset_hold :
+
+  // The arbiter has not taken what is held here, so a core reset drops it
+  a_reset_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_mem_arvalid && !mem_job_arready |=> job_mem_arvalid && $stable(
-      job_mem_araddr
-  ));
+    !core_rst_n |-> !job_mem_arvalid && !job_mem_awvalid);
 
   // Ingress beats are held, full before tlast, and carry no error flag mid-frame
   a_rx_hold :

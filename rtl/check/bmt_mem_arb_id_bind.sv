@@ -5,6 +5,7 @@ bind bmt_mem_arb bmt_mem_id_chk #(
 ) u_mem_id_chk (
   .clk         (clk),
   .rst_n       (rst_n),
+  .core_live   (core_rst_n),
   .mem_awid    (mem_awid),
   .mem_awvalid (mem_awvalid),
   .mem_awready (mem_awready),

@@ -13,6 +13,7 @@ module bmt_mem_id_chk
 ) (
   input logic                clk,
   input logic                rst_n,
+  input logic                core_live,
   input logic [MEM_ID_W-1:0] mem_awid,
   input logic                mem_awvalid,
   input logic                mem_awready,
@@ -33,11 +34,19 @@ module bmt_mem_id_chk
   logic [IDS-1:0] reads_open_q;
   logic [IDS-1:0] writes_open_q;
   logic [6:0]     reads_q;
+  logic [7:0]     writes_q;
   logic           ar_take;
+  logic           aw_take;
   logic           r_done;
+  logic           b_take;
+  logic           quiet_q;
+  logic           ar_held_q;
+  logic           aw_held_q;
 
   assign ar_take = mem_arvalid && mem_arready;
+  assign aw_take = mem_awvalid && mem_awready;
   assign r_done = mem_rvalid && mem_rready && mem_rlast;
+  assign b_take = mem_bvalid && mem_bready;
 
   // Follow open bursts from the address handshake to the last response
   always_ff @(posedge clk or negedge rst_n) begin
@@ -61,6 +70,38 @@ module bmt_mem_id_chk
       reads_q <= reads_q + 7'(ar_take) - 7'(r_done);
     end
   end
+
+  // From the first cycle of a core reset until every request seen before it is answered,
+  // only a request that is still waiting from the cycle before may be valid
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_q <= '0;
+      quiet_q <= 1'b0;
+      ar_held_q <= 1'b0;
+      aw_held_q <= 1'b0;
+    end else begin
+      writes_q <= writes_q + 8'(aw_take) - 8'(b_take);
+      if (!core_live) begin
+        quiet_q <= 1'b1;
+      end else if ((reads_q == '0) && (writes_q == '0) && !mem_arvalid && !mem_awvalid) begin
+        quiet_q <= 1'b0;
+      end
+      ar_held_q <= mem_arvalid && !mem_arready;
+      aw_held_q <= mem_awvalid && !mem_awready;
+    end
+  end
+
+  a_reset_no_new_read :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_q && mem_arvalid |-> ar_held_q)
+  else
+    $error("read ID %0d raised after a core reset started, with %0d reads open", mem_arid, reads_q);
+
+  a_reset_no_new_write :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_q && mem_awvalid |-> aw_held_q)
+  else
+    $error(
+        "write ID %0d raised after a core reset started, with %0d writes open", mem_awid, writes_q
+    );
 
   // Compare each ID with its range by one unsigned difference, so that a range
   // starting at zero needs no constant compare

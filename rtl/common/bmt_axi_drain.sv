@@ -5,7 +5,9 @@ module bmt_axi_drain
 #(
   parameter int unsigned WLEN_DEPTH = 32,
   parameter int unsigned OUT_W      = 7,
-  parameter bit          W_FLOP     = 1'b1
+  parameter bit          W_FLOP     = 1'b1,
+  // An arbiter register, not these, drives the memory, so a core reset drops what they hold
+  parameter bit          DROP_HELD  = 1'b0
 ) (
   input  logic                    clk,
   input  logic                    rst_n,
@@ -55,7 +57,9 @@ module bmt_axi_drain
   output logic                    axi_all_open,
   output logic                    axi_all_ar_load,
   output logic                    axi_all_aw_load,
-  output logic                    axi_all_w_load
+  output logic                    axi_all_w_load,
+  output logic                    axi_all_ar_drop,
+  output logic                    axi_all_aw_drop
 );
 
   logic             live_q;
@@ -70,6 +74,8 @@ module bmt_axi_drain
   logic             awvalid_q;
   logic             ar_load;
   logic             aw_load;
+  logic             ar_drop;
+  logic             aw_drop;
 
   // Write data
   logic             wlen_ready;
@@ -79,6 +85,9 @@ module bmt_axi_drain
   logic [7:0]       wbeat_q;
   logic             w_busy;
   logic             w_load;
+  logic             wlen_pop;
+  logic             whead_wait;
+  logic             whead_dead;
 
   // Take no transfer in the cycle after reset, and gate with the raw reset before any edge
   always_ff @(posedge clk or negedge rst_n) begin
@@ -112,8 +121,8 @@ module bmt_axi_drain
       reads_q <= '0;
       writes_q <= '0;
     end else begin
-      reads_q <= reads_q + OUT_W'(ar_load) - OUT_W'(mem_axi_r_done);
-      writes_q <= writes_q + OUT_W'(aw_load) - OUT_W'(mem_axi_b_done);
+      reads_q <= reads_q + OUT_W'(ar_load) - OUT_W'(mem_axi_r_done) - OUT_W'(ar_drop);
+      writes_q <= writes_q + OUT_W'(aw_load) - OUT_W'(mem_axi_b_done) - OUT_W'(aw_drop);
     end
   end
 
@@ -128,7 +137,7 @@ module bmt_axi_drain
       mem_araddr <= '0;
       mem_arlen <= '0;
     end else begin
-      if (ar_load || mem_arready) begin
+      if (ar_load || mem_arready || ar_drop) begin
         arvalid_q <= ar_load;
       end
       if (ar_load) begin
@@ -150,7 +159,7 @@ module bmt_axi_drain
       mem_awaddr <= '0;
       mem_awlen <= '0;
     end else begin
-      if (aw_load || mem_awready) begin
+      if (aw_load || mem_awready || aw_drop) begin
         awvalid_q <= aw_load;
       end
       if (aw_load) begin
@@ -172,12 +181,58 @@ module bmt_axi_drain
     .in_ready  (wlen_ready),
     .in_data   (core_axi_aw_len),
     .out_valid (wlen_valid),
-    .out_ready (w_load && wbeat_last),
+    .out_ready (wlen_pop),
     .out_data  (wlen_head)
   );
 
+  // Drop held requests from the first cycle of a core reset, as nothing downstream has taken them
+  if (DROP_HELD) begin : g_drop
+    localparam int unsigned WLEN_COUNT_W = $clog2(WLEN_DEPTH + 1);
+
+    logic [WLEN_COUNT_W-1:0] wlen_count_q;
+    logic                    wdead_q;
+    logic                    whead_only;
+
+    assign ar_drop = !core_live && arvalid_q;
+    assign aw_drop = !core_live && awvalid_q;
+
+    // Count the burst lengths queued for write data
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wlen_count_q <= '0;
+      end else begin
+        wlen_count_q <= wlen_count_q + WLEN_COUNT_W'(aw_load) - WLEN_COUNT_W'(wlen_pop);
+      end
+    end
+
+    // Mark the youngest length dead when its address is dropped
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wdead_q <= 1'b0;
+      end else if (aw_drop || whead_dead) begin
+        wdead_q <= aw_drop;
+      end
+    end
+
+    // Hold back the data of a burst whose address is still held here, so that a drop
+    // leaves no beat of it in the data path. The data flop may load in the cycle the
+    // address is taken, which keeps the first beat on time; a beat passed straight on
+    // waits one cycle, as the arbiter takes none before the address is in its register.
+    assign whead_only = wlen_count_q == WLEN_COUNT_W'(1);
+    assign whead_wait = awvalid_q && whead_only && !(W_FLOP && mem_awvalid && mem_awready);
+
+    // Remove a dead length with no beat
+    assign whead_dead = wdead_q && whead_only;
+  end else begin : g_keep
+    assign ar_drop = 1'b0;
+    assign aw_drop = 1'b0;
+    assign whead_wait = 1'b0;
+    assign whead_dead = 1'b0;
+  end
+
   // Send the core's beats, or beats with no strobe for every beat owed while draining
   assign wbeat_last = wbeat_q == wlen_head;
+  assign wlen_pop = (w_load && wbeat_last) || whead_dead;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,8 +247,9 @@ module bmt_axi_drain
     logic w_free;
 
     assign w_free = !wvalid_q || mem_wready;
-    assign axi_core_w_ready = axi_all_open && wlen_valid && w_free;
-    assign w_load = live_q && rst_n && wlen_valid && w_free && (drain || core_axi_w_valid);
+    assign axi_core_w_ready = axi_all_open && wlen_valid && !whead_wait && w_free;
+    assign w_load = live_q && rst_n && wlen_valid && !whead_wait && !whead_dead && w_free
+                    && (drain || core_axi_w_valid);
     assign w_busy = wvalid_q;
     assign mem_wvalid = wvalid_q && rst_n;
 
@@ -220,8 +276,9 @@ module bmt_axi_drain
     logic [MEM_DATA_W/8-1:0] held_strb_q;
 
     // Pass the beat through in the cycle it is offered
-    assign mem_wvalid = live_q && rst_n && wlen_valid && (drain || core_axi_w_valid);
-    assign axi_core_w_ready = axi_all_open && wlen_valid && mem_wready;
+    assign mem_wvalid = live_q && rst_n && wlen_valid && !whead_wait && !whead_dead
+                        && (drain || core_axi_w_valid);
+    assign axi_core_w_ready = axi_all_open && wlen_valid && !whead_wait && mem_wready;
     assign w_load = mem_wvalid && mem_wready;
     assign w_busy = 1'b0;
     assign mem_wdata = held_q ? held_data_q : (drain ? '0 : core_axi_w_data);
@@ -245,11 +302,13 @@ module bmt_axi_drain
     end
   end
 
-  // Drive the addresses from flops
-  assign mem_arvalid = arvalid_q && rst_n;
-  assign mem_awvalid = awvalid_q && rst_n;
+  // Drive the addresses from flops, and offer none in a core reset when they are dropped
+  assign mem_arvalid = arvalid_q && rst_n && (core_live || !DROP_HELD);
+  assign mem_awvalid = awvalid_q && rst_n && (core_live || !DROP_HELD);
   assign axi_all_ar_load = ar_load;
   assign axi_all_aw_load = aw_load;
   assign axi_all_w_load = w_load;
+  assign axi_all_ar_drop = ar_drop;
+  assign axi_all_aw_drop = aw_drop;
 
 endmodule

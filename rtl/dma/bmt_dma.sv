@@ -4,7 +4,8 @@ module bmt_dma
   import bmt_pkg::*;
   import bmt_dma_pkg::*;
 #(
-  parameter int unsigned DMEM_BYTES = 262144
+  parameter int unsigned DMEM_BYTES = 262144,
+  parameter bit          LOOKASIDE  = 1'b0
 ) (
   input logic clk,
   input logic rst_n,
@@ -609,7 +610,9 @@ module bmt_dma
     end
   end
 
-  bmt_dma_axi u_axi (
+  bmt_dma_axi #(
+    .DROP_HELD(LOOKASIDE)
+  ) u_axi (
     .clk            (clk),
     .rst_n          (rst_n),
     .core_axi_live  (core_live_q),

@@ -3,7 +3,10 @@
 module bmt_dma_axi
   import bmt_pkg::*;
   import bmt_dma_pkg::*;
-(
+#(
+  // The memory master arbiter of the lookaside build sits behind this port
+  parameter bit DROP_HELD = 1'b0
+) (
   input logic clk,
   input logic rst_n,
   input logic core_axi_live,
@@ -82,6 +85,8 @@ module bmt_dma_axi
   logic                   ar_load;
   logic                   aw_load;
   logic                   w_load;
+  logic                   ar_drop;
+  logic                   aw_drop;
   logic                   r_take;
   logic                   r_done;
   logic                   b_take;
@@ -91,7 +96,8 @@ module bmt_dma_axi
   // Hold, drain and answer requests through a core reset as every master of the memory does
   bmt_axi_drain #(
     .WLEN_DEPTH(DMA_WR_IDS),
-    .OUT_W     (DMA_RD_ID_W + 2)
+    .OUT_W     (DMA_RD_ID_W + 2),
+    .DROP_HELD (DROP_HELD)
   ) u_drain (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -133,7 +139,9 @@ module bmt_dma_axi
     .axi_all_open     (open),
     .axi_all_ar_load  (ar_load),
     .axi_all_aw_load  (aw_load),
-    .axi_all_w_load   (w_load)
+    .axi_all_w_load   (w_load),
+    .axi_all_ar_drop  (ar_drop),
+    .axi_all_aw_drop  (aw_drop)
   );
 
   // Count as busy only while a transfer issued before the core reset is still open
@@ -151,6 +159,8 @@ module bmt_dma_axi
     .alloc_id    (rd_axi_ar_id),
     .free_valid  (r_done && (mem_rid < MEM_ID_W'(DMA_RD_IDS))),
     .free_id     (mem_rid[DMA_RD_ID_W-1:0]),
+    .drop_valid  (ar_drop),
+    .drop_id     (mem_arid[DMA_RD_ID_W-1:0]),
     .pool_avail  (axi_rd_id_avail),
     .pool_free_id(axi_rd_id_free),
     .pool_empty  (rd_idle)
@@ -177,6 +187,8 @@ module bmt_dma_axi
     .alloc_id    (wr_axi_aw_id),
     .free_valid  (b_take),
     .free_id     (b_idx),
+    .drop_valid  (aw_drop),
+    .drop_id     (DMA_WR_ID_W'(mem_awid - MEM_ID_W'(DMA_WR_ID_BASE))),
     .pool_avail  (axi_wr_id_avail),
     .pool_free_id(axi_wr_id_free),
     .pool_empty  (wr_idle)

@@ -10,6 +10,8 @@ module bmt_dma_idpool #(
   input  logic [ID_W-1:0] alloc_id,
   input  logic            free_valid,
   input  logic [ID_W-1:0] free_id,
+  input  logic            drop_valid,
+  input  logic [ID_W-1:0] drop_id,
   output logic            pool_avail,
   output logic [ID_W-1:0] pool_free_id,
   output logic            pool_empty
@@ -35,7 +37,7 @@ module bmt_dma_idpool #(
     logic clear_here;
 
     assign set_here   = alloc_valid && (alloc_id == ID_W'(id));
-    assign clear_here = free_valid && (free_id == ID_W'(id));
+    assign clear_here = (free_valid && (free_id == ID_W'(id))) || (drop_valid && (drop_id == ID_W'(id)));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -172,6 +172,8 @@ module bmt_dma_rd
     .alloc_id    (slot_free),
     .free_valid  (ldm_rd_rsp_valid),
     .free_id     (ldm_rd_rsp_idx),
+    .drop_valid  (1'b0),
+    .drop_id     ('0),
     .pool_avail  (slot_avail),
     .pool_free_id(slot_free),
     .pool_empty  (slot_idle)

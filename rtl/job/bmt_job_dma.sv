@@ -170,6 +170,8 @@ module bmt_job_dma
   logic                       drain_ar_load;
   logic                       drain_aw_load;
   logic                       drain_w_load;
+  logic                       drain_ar_drop;
+  logic                       drain_aw_drop;
 
   bmt_job_regs u_regs (
     .clk                   (clk),
@@ -391,12 +393,14 @@ module bmt_job_dma
     .result_all_busy         (result_all_busy)
   );
 
-  // Hold, drain and answer requests through a core reset as every master of the memory does.
-  // Write data passes straight through, as the result writer sends it from its buffers.
+  // Drain and answer requests through a core reset as every master of the memory does, and
+  // drop the requests held here, which the arbiter has not taken. Write data passes straight
+  // through, as the result writer sends it from its buffers.
   bmt_axi_drain #(
     .WLEN_DEPTH (32),
     .OUT_W      (7),
-    .W_FLOP     (1'b0)
+    .W_FLOP     (1'b0),
+    .DROP_HELD  (1'b1)
   ) u_drain (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -438,7 +442,9 @@ module bmt_job_dma
     .axi_all_open      (drain_open),
     .axi_all_ar_load   (drain_ar_load),
     .axi_all_aw_load   (drain_aw_load),
-    .axi_all_w_load    (drain_w_load)
+    .axi_all_w_load    (drain_w_load),
+    .axi_all_ar_drop   (drain_ar_drop),
+    .axi_all_aw_drop   (drain_aw_drop)
   );
 
   // Take every response, and drop those that answer requests from before a core reset.
@@ -449,6 +455,6 @@ module bmt_job_dma
   assign guard_unit_bvalid = mem_job_bvalid && drain_open;
 
   assign job_unused = ^{unit_guard_wlast, drain_live, drain_flush, drain_active, drain_ar_load,
-                        drain_aw_load, drain_w_load};
+                        drain_aw_load, drain_w_load, drain_ar_drop, drain_aw_drop};
 
 endmodule

@@ -6,6 +6,7 @@ module bmt_mem_arb
 (
   input  logic                    clk,
   input  logic                    rst_n,
+  input  logic                    core_rst_n,
 
   // Table DMA
   input  logic [MEM_ID_W-1:0]     dma_arb_awid,
@@ -91,6 +92,7 @@ module bmt_mem_arb
 
   localparam int unsigned READS_MAX = 32;
   localparam int unsigned OUT_W = 7;
+  localparam int unsigned WRITES_W = 8;
   localparam int unsigned WROUTE_DEPTH = 16;
 
   typedef struct packed {
@@ -103,6 +105,10 @@ module bmt_mem_arb
   logic                  ar_valid;
   logic                  aw_valid;
   logic                  ar_room;
+  logic                  aw_room;
+  logic                  drain_q;
+  logic                  drain;
+  logic                  drained;
   logic                  ar_grant_job;
   logic                  ar_grant_dma;
   logic                  aw_grant_job;
@@ -123,6 +129,8 @@ module bmt_mem_arb
   logic                  b_job;
   logic                  r_done;
   logic [OUT_W-1:0]      reads_q;
+  logic [WRITES_W-1:0]   writes_q;
+  logic                  b_done;
   logic                  arb_unused;
   logic                  up_q;
   logic                  ready_enable;
@@ -140,8 +148,21 @@ module bmt_mem_arb
 
   assign arb_unused = dma_arb_wlast ^ job_arb_wlast;
 
+  // Grant nothing from the first cycle of a core reset until every request on the port is answered
+  assign drained = (reads_q == '0) && (writes_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q <= 1'b0;
+    end else if (!core_rst_n || drained) begin
+      drain_q <= !core_rst_n;
+    end
+  end
+
+  assign drain = drain_q || !core_rst_n;
+
   // Grant reads while fewer than 32 are outstanding
-  assign ar_room = reads_q < OUT_W'(READS_MAX);
+  assign ar_room = (reads_q < OUT_W'(READS_MAX)) && !drain;
 
   bmt_mem_arb_req u_ar (
     .clk           (clk),
@@ -173,10 +194,12 @@ module bmt_mem_arb
   assign ar_grant_dma = arb_dma_arready;
 
   // Grant write addresses while the data order has room
+  assign aw_room = wroute_ready && !drain;
+
   bmt_mem_arb_req u_aw (
     .clk           (clk),
     .rst_n         (rst_n),
-    .room          (wroute_ready),
+    .room          (aw_room),
     .dma_arb_valid (dma_arb_awvalid),
     .arb_dma_ready (arb_dma_awready),
     .dma_arb_id    (dma_arb_awid),
@@ -265,14 +288,17 @@ module bmt_mem_arb
   assign arb_job_bvalid = mem_bvalid && b_job;
   assign mem_bready = ready_enable && (b_job ? job_arb_bready : dma_arb_bready);
 
-  // Count outstanding reads
+  // Count requests from their grant until their answers
   assign r_done = mem_rvalid && mem_rready && mem_rlast;
+  assign b_done = mem_bvalid && mem_bready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reads_q <= '0;
+      writes_q <= '0;
     end else begin
       reads_q <= reads_q + OUT_W'(ar_grant_job || ar_grant_dma) - OUT_W'(r_done);
+      writes_q <= writes_q + WRITES_W'(aw_grant_job || aw_grant_dma) - WRITES_W'(b_done);
     end
   end
 

@@ -495,7 +495,8 @@ module bmt_core
 
   // Table DMA on the memory master
   bmt_dma #(
-    .DMEM_BYTES(DMEM_BYTES)
+    .DMEM_BYTES(DMEM_BYTES),
+    .LOOKASIDE (LOOKASIDE)
   ) u_dma (
     .clk                   (clk),
     .rst_n                 (rst_n),

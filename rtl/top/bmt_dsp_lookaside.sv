@@ -318,6 +318,7 @@ module bmt_dsp_lookaside
   bmt_mem_arb u_arb (
     .clk               (clk),
     .rst_n             (sync_rst_n),
+    .core_rst_n        (core_rst_n),
     .dma_arb_awid      (dma_arb_awid),
     .dma_arb_awaddr    (dma_arb_awaddr),
     .dma_arb_awlen     (dma_arb_awlen),
