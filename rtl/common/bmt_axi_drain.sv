@@ -214,12 +214,13 @@ module bmt_axi_drain
       end
     end
 
-    // Hold back the data of a burst whose address is still held here, so that a drop
-    // leaves no beat of it in the data path. The data flop may load in the cycle the
-    // address is taken, which keeps the first beat on time; a beat passed straight on
-    // waits one cycle, as the arbiter takes none before the address is in its register.
+    // Keep the data flop from loading a beat of a burst whose address is still held here,
+    // so that a drop leaves no beat of it in the flop. The flop may load in the cycle the
+    // address is taken, which keeps the first beat on time. A beat passed straight on is
+    // offered as before, because the arbiter takes none of a burst it has not granted,
+    // and a beat of a dropped burst that waits for wready is given up with its length.
     assign whead_only = wlen_count_q == WLEN_COUNT_W'(1);
-    assign whead_wait = awvalid_q && whead_only && !(W_FLOP && mem_awvalid && mem_awready);
+    assign whead_wait = W_FLOP && awvalid_q && whead_only && !(mem_awvalid && mem_awready);
 
     // Remove a dead length with no beat
     assign whead_dead = wdead_q && whead_only;
