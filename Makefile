@@ -35,7 +35,7 @@ TEST_SUITES += test-job test-top-lookaside
 TEST_BUILDS := $(MODEL_BUILD)/test_model $(MODEL_BUILD)/bmt_run $(TB_BIN) $(TB_LA_BIN) $(TB_SLAVE_TEST) \
                $(LDM_BUILD)/flops/Vbmt_ldm $(LDM_BUILD)/full/Vbmt_ldm $(LDM_BUILD)/macros/Vbmt_ldm $(LDM_RAM_BINS) \
                $(CCU_SIM) $(PKT_BUILD)/small/Vbmt_pkt_port $(PKT_BUILD)/full/Vbmt_pkt_port $(PKT_FRAMES) \
-               $(DMA_SIMS) $(JOB_BUILD)/Vbmt_job_dma $(FWD_MODEL)
+               $(DMA_SIMS) $(JOB_BUILD)/Vbmt_job_unit $(FWD_MODEL)
 
 # Suites whose runs give the coverage of each build
 COVERAGE_SUITES := test-top test-crc test-parse test-fwd test-top-lookaside

@@ -154,6 +154,9 @@ struct SlaveConfig {
   int lat_max = 4;
   int slverr = 0;      // per mille, per read beat and per write burst
   int decerr = 0;
+  bool hold_ar = false;  // ready held low
+  bool hold_aw = false;
+  bool hold_w = false;
 };
 
 struct LdmConfig {
@@ -431,6 +434,12 @@ class Bench {
     return run_until([this] { return in_flight() == 0 && ar_.empty() && aw_.empty() && b_.empty(); });
   }
 
+  // Core reset with the slave's ready held low for its first cycles
+  void core_reset_held(int cycles, int hold_cycles) {
+    hold_release_ = hold_cycles;
+    core_reset(cycles);
+  }
+
   // Core reset for the given number of cycles; commands in flight are dropped
   void core_reset(int cycles) {
     top_->core_rst_n = 0;
@@ -460,8 +469,12 @@ class Bench {
       resp.dropped = true;
     }
     for (int i = 0; i < cycles; i++) {
+      if (i == hold_release_) {
+        slave.hold_ar = slave.hold_aw = slave.hold_w = false;
+      }
       tick();
     }
+    hold_release_ = 0;
     top_->core_rst_n = 1;
   }
 
@@ -510,6 +523,35 @@ class Bench {
     return static_cast<uint32_t>(get_bits(top_->dma_lsu_unread, kRangeBits * tag, 19));
   }
   int pre_reset_outstanding() const { return pre_reset_reads_ + pre_reset_writes_; }
+  bool port_quiet() const { return !quiet_; }
+  bool port_ar_valid() const { return top_->mem_arvalid != 0; }
+  bool port_aw_valid() const { return top_->mem_awvalid != 0; }
+  uint64_t held_port_cycles = 0;  // cycles a request from before the reset waited on the port in it
+
+  // From the first cycle of a core reset until every request from before it is answered, only a
+  // request valid and not taken in the cycle before may be valid on the port
+  void observe_reset_rule() {
+    if (!top_->rst_n) {
+      quiet_ = false;
+      return;
+    }
+    if (quiet_ && top_->mem_arvalid && !ar_prev_held_) {
+      error("new read request ID " + std::to_string(top_->mem_arid) + " raised after the core reset started");
+    }
+    if (quiet_ && top_->mem_awvalid && !aw_prev_held_) {
+      error("new write request ID " + std::to_string(top_->mem_awid) + " raised after the core reset started");
+    }
+    if (!top_->core_rst_n && prev_core_rst_n_) {
+      quiet_ = true;
+    } else if (quiet_ && pre_reset_outstanding() == 0 && !top_->mem_arvalid && !top_->mem_awvalid) {
+      quiet_ = false;
+    }
+    if (quiet_ && ((top_->mem_arvalid && !arready_) || (top_->mem_awvalid && !awready_))) {
+      held_port_cycles++;
+    }
+    ar_prev_held_ = top_->mem_arvalid && !arready_;
+    aw_prev_held_ = top_->mem_awvalid && !awready_;
+  }
   int open_reads() const { return reads_out_; }
   int open_writes() const { return writes_out_; }
   int open_write_data() const { return static_cast<int>(aw_.size()); }
@@ -579,6 +621,10 @@ class Bench {
   bool held_ar_ = false;
   bool held_aw_ = false;
   bool held_w_ = false;
+  bool quiet_ = false;
+  int hold_release_ = 0;
+  bool ar_prev_held_ = false;
+  bool aw_prev_held_ = false;
 
   void idle_inputs() {
     top_->pipe_all_commit = 0;
@@ -679,9 +725,9 @@ class Bench {
   // Inputs for this cycle, from state registered at the last edge
   void drive() {
     const bool in_reset = !top_->rst_n;
-    arready_ = !in_reset && chance(slave.ar_ready);
-    awready_ = !in_reset && chance(slave.aw_ready);
-    wready_ = !in_reset && !aw_.empty() && chance(slave.w_ready);
+    arready_ = !in_reset && !slave.hold_ar && chance(slave.ar_ready);
+    awready_ = !in_reset && !slave.hold_aw && chance(slave.aw_ready);
+    wready_ = !in_reset && !slave.hold_w && !aw_.empty() && chance(slave.w_ready);
     top_->mem_arready = arready_;
     top_->mem_awready = awready_;
     top_->mem_wready = wready_;
@@ -748,6 +794,7 @@ class Bench {
 
   // Handshakes of this cycle
   void observe() {
+    observe_reset_rule();
     prev_core_rst_n_ = top_->core_rst_n;
     if (!top_->rst_n) {
       if (top_->mem_arvalid || top_->mem_awvalid || top_->mem_wvalid || top_->mem_rready || top_->mem_bready) {
@@ -1651,6 +1698,55 @@ bool test_core_reset() {
   return t.finish();
 }
 
+// A table command backs up behind the port's ready, held low, so that one burst waits on the
+// port and the next ones wait behind it when a core reset starts. The burst on the port is
+// taken and answered, with its write beats, nothing new rises until it is, and a command
+// after the reset completes.
+bool test_reset_held(bool write) {
+  Test t(write ? "dma_reset_held_table_write" : "dma_reset_held_table_read", write ? 25 : 26);
+  Bench& b = t.bench();
+  b.slave.lat_min = b.slave.lat_max = 8;
+  Command c;
+  c.op = write ? kTableWrite : kTableRead;
+  c.host = 0x0000007800000000ull;
+  // Each lane crosses a beat boundary, so a write burst still owes a beat at the reset
+  for (int i = 0; i < kLanes; i++) {
+    c.lane_off[i] = 4096 * i + 96;
+    c.lane_dmem[i] = 0x2000 + 0x40 * i;
+  }
+  b.slave.hold_ar = b.slave.hold_aw = b.slave.hold_w = true;
+  c.tag = b.free_tag();
+  b.issue(c);
+  for (int i = 0; i < 40; i++) {
+    b.tick();
+  }
+  if (!(write ? b.port_aw_valid() : b.port_ar_valid())) {
+    t.fail("no burst waits on the port with its ready low");
+    return t.finish();
+  }
+  const uint64_t zero_before = b.zero_strobe_beats;
+  b.core_reset_held(16, 3);
+  b.run_until([&] { return b.port_quiet(); });
+  if (b.held_port_cycles < 3) {
+    t.fail("the burst from before the reset did not wait on the port in the reset");
+  }
+  if (write && b.zero_strobe_beats == zero_before) {
+    t.fail("the write burst on the port got no beat with zero strobes");
+  }
+
+  // Run a command after the reset, which waits for ever if a dropped request is still counted
+  Command after;
+  after.op = write ? kTableRead : kTableWrite;
+  after.host = 0x0000007900000000ull;
+  for (int i = 0; i < kLanes; i++) {
+    after.lane_off[i] = 64 * i;
+    after.lane_dmem[i] = 0x3000 + 0x40 * i;
+  }
+  run_one(b, after);
+  b.drain_all();
+  return t.finish();
+}
+
 bool test_block_reset() {
   Test t("dma_rst_n_traffic", 24);
   Bench& b = t.bench();
@@ -1712,6 +1808,8 @@ int main(int argc, char** argv) {
       {"dma_rate_table", test_rate_table},
       {"dma_core_reset_traffic", test_core_reset},
       {"dma_rst_n_traffic", test_block_reset},
+      {"dma_reset_held_table_read", [] { return test_reset_held(false); }},
+      {"dma_reset_held_table_write", [] { return test_reset_held(true); }},
   };
   std::set<std::string> wanted;
   for (int i = 1; i < argc; i++) {

@@ -19,7 +19,7 @@
 #include <vector>
 
 #include "../bmt_wide_bits.h"
-#include "Vbmt_job_dma.h"
+#include "Vbmt_job_unit.h"
 #include "bmt_regs.h"
 #include "verilated.h"
 
@@ -164,7 +164,22 @@ struct SlaveConfig {
   int lat_min = 4;
   int lat_max = 4;
   bool reorder = false;  // across IDs; one ID keeps its order
+  bool hold_ar = false;  // ready held low
+  bool hold_aw = false;
+  bool hold_w = false;
 };
+
+// Which address channel and which register a core reset test aims at
+enum class Stage { kPort, kInner };
+
+// A request seen on the port or in a register ahead of the arbiter
+struct Request {
+  bool valid = false;
+  int id = -1;
+  uint64_t addr = 0;
+};
+
+constexpr uint64_t kTableBase = 0x0000000400000000ull;
 
 // One job as the test submits it, with what the job DMA must do with it
 struct Job {
@@ -245,7 +260,7 @@ class Bench {
     ctx_->randReset(2);
     ctx_->randSeed(static_cast<int>(seed));
     ctx_->fatalOnError(false);
-    dut_ = std::make_unique<Vbmt_job_dma>(ctx_.get());
+    dut_ = std::make_unique<Vbmt_job_unit>(ctx_.get());
     dmem_.assign(kMemBytes, 0);
     frame_at_.assign(kMemBytes, -1);
     for (uint32_t a = 0; a < kMemBytes; a++) {
@@ -324,21 +339,31 @@ class Bench {
     r_valid_ = false;
     b_valid_ = false;
     reads_out = 0;
+    quiet_ = false;
+    ar_held_prev_ = false;
+    aw_held_prev_ = false;
     forget_core_state();
     dut_->rst_n = 1;
     dut_->core_rst_n = 1;
     up_cycle_ = cycle_;
   }
 
-  // Core reset alone for 16 cycles, with the memory slave running on
-  void core_reset() {
+  // Core reset alone for 16 cycles, with the memory slave running on; a slave that holds
+  // its ready low lets go after the given number of cycles of the reset
+  void core_reset(int hold_cycles = 0) {
     if (trace_) {
       std::printf("    %llu: core reset\n", static_cast<unsigned long long>(cycle_));
     }
     dut_->core_rst_n = 0;
     in_core_reset_ = true;
+    reset_start_ = true;
     forget_core_state();
     for (int i = 0; i < 16; i++) {
+      if (i == hold_cycles) {
+        slave.hold_ar = false;
+        slave.hold_aw = false;
+        slave.hold_w = false;
+      }
       step();
     }
     dut_->core_rst_n = 1;
@@ -550,14 +575,63 @@ class Bench {
     return true;
   }
 
-  bool slave_idle() const { return ar_.empty() && aw_.empty() && w_.empty() && b_.empty() && !r_valid_; }
+  bool slave_idle() const {
+    auto empty = [](const auto& kv) { return kv.second.empty(); };
+    return std::all_of(ar_.begin(), ar_.end(), empty) && aw_.empty() && w_.empty() &&
+           std::all_of(b_.begin(), b_.end(), empty) && !r_valid_ && !b_valid_;
+  }
 
   int jobs_in_reset_drop = 0;
 
+  // Table DMA requests from its core side, 64-byte beats in the table region
+  bool table_traffic = false;
+  void table_read(uint64_t addr, int beats) { tdma_reads_.push_back({addr, beats}); }
+  void table_write(uint64_t addr, int beats) { tdma_writes_.push_back({addr, beats}); }
+  int table_reads_done = 0;
+  int table_writes_done = 0;
+
+  // Requests on the port and in the registers ahead of the arbiter
+  Request port_ar() const { return {dut_->job_mem_arvalid != 0, dut_->job_mem_arid, dut_->job_mem_araddr}; }
+  Request port_aw() const { return {dut_->job_mem_awvalid != 0, dut_->job_mem_awid, dut_->job_mem_awaddr}; }
+  Request inner_ar(bool table) const {
+    if (table) {
+      return {dut_->probe_tdma_ar_valid != 0, -1, dut_->probe_tdma_ar_addr};
+    }
+    return {dut_->probe_job_ar_valid != 0, dut_->probe_job_ar_id, dut_->probe_job_ar_addr};
+  }
+  Request inner_aw(bool table) const {
+    if (table) {
+      return {dut_->probe_tdma_aw_valid != 0, -1, dut_->probe_tdma_aw_addr};
+    }
+    return {dut_->probe_job_aw_valid != 0, dut_->probe_job_aw_id, dut_->probe_job_aw_addr};
+  }
+
+  // Requests taken by the slave since the last core reset started, and beats with strobes
+  std::vector<Request> ar_since_reset;
+  std::vector<Request> aw_since_reset;
+  int strobed_beats_since_reset = 0;
+  bool w_valid_at_reset = false;
+  bool port_quiet() const { return !quiet_; }
+  int new_requests_in_reset = 0;
+  std::map<int, int> ar_taken;  // by ID
+  std::map<int, int> aw_taken;
+
  private:
+  struct TableBurst {
+    uint64_t addr;
+    int beats;
+  };
+  std::deque<TableBurst> tdma_reads_;
+  std::deque<TableBurst> tdma_writes_;
+  int tdma_w_left_ = 0;  // beats the core side still sends, over every write address taken
+  bool reset_start_ = false;
+  bool quiet_ = false;
+  bool ar_held_prev_ = false;
+  bool aw_held_prev_ = false;
+
   std::mt19937 rng_;
   std::unique_ptr<VerilatedContext> ctx_;
-  std::unique_ptr<Vbmt_job_dma> dut_;
+  std::unique_ptr<Vbmt_job_unit> dut_;
   uint64_t cycle_ = 0;
   uint64_t cycle_limit_ = 0;
   bool stopped_ = false;
@@ -627,6 +701,19 @@ class Bench {
     dut_->mem_job_bvalid = 0;
     dut_->mem_job_bid = 0;
     dut_->mem_job_bresp = 0;
+    dut_->tdma_ar_valid = 0;
+    dut_->tdma_ar_id = 0;
+    dut_->tdma_ar_addr = 0;
+    dut_->tdma_ar_len = 0;
+    dut_->tdma_aw_valid = 0;
+    dut_->tdma_aw_id = 0;
+    dut_->tdma_aw_addr = 0;
+    dut_->tdma_aw_len = 0;
+    dut_->tdma_w_valid = 0;
+    for (int w = 0; w < 16; w++) {
+      dut_->tdma_w_data[w] = 0;
+    }
+    dut_->tdma_w_strb = 0;
   }
 
   // A reset of the core drops every job in flight and restarts the rings at zero
@@ -649,6 +736,9 @@ class Bench {
     reads_.clear();
     cmds_.clear();
     rsp_wait_ = false;
+    tdma_reads_.clear();
+    tdma_writes_.clear();
+    tdma_w_left_ = 0;
   }
 
   uint32_t place_after(uint32_t end, int fid) const {
@@ -695,9 +785,10 @@ class Bench {
   void drive() {
     // First cycle after a reset: the slave is ready, so a request there is taken at once
     const bool fresh = cycle_ <= up_cycle_ + 1;
-    arready_ = fresh || percent() < slave.ar_ready;
-    awready_ = fresh || percent() < slave.aw_ready;
-    wready_ = fresh || percent() < slave.w_ready;
+    arready_ = !slave.hold_ar && (fresh || percent() < slave.ar_ready);
+    awready_ = !slave.hold_aw && (fresh || percent() < slave.aw_ready);
+    wready_ = !slave.hold_w && (fresh || percent() < slave.w_ready);
+    drive_table();
     dut_->mem_job_arready = arready_;
     dut_->mem_job_awready = awready_;
     dut_->mem_job_wready = wready_;
@@ -770,7 +861,75 @@ class Bench {
     }
   }
 
+  // The table DMA's core side: requests with the lowest free ID, and write data in order
+  void drive_table() {
+    const bool live = !in_core_reset_;
+    dut_->tdma_ar_valid = live && !tdma_reads_.empty() && dut_->tdma_rd_id_avail;
+    if (!tdma_reads_.empty()) {
+      dut_->tdma_ar_id = dut_->tdma_rd_id_free;
+      dut_->tdma_ar_addr = tdma_reads_.front().addr;
+      dut_->tdma_ar_len = tdma_reads_.front().beats - 1;
+    }
+    dut_->tdma_aw_valid = live && !tdma_writes_.empty() && dut_->tdma_wr_id_avail;
+    if (!tdma_writes_.empty()) {
+      dut_->tdma_aw_id = dut_->tdma_wr_id_free;
+      dut_->tdma_aw_addr = tdma_writes_.front().addr;
+      dut_->tdma_aw_len = tdma_writes_.front().beats - 1;
+    }
+    dut_->tdma_w_valid = live && tdma_w_left_ > 0;
+    for (int w = 0; w < 16; w++) {
+      dut_->tdma_w_data[w] = 0x7AB10000u + static_cast<uint32_t>(w);
+    }
+    dut_->tdma_w_strb = ~0ull;
+  }
+
+  // Core side handshakes of the table DMA, sampled before the edge
+  void observe_table() {
+    if (dut_->tdma_ar_valid && dut_->tdma_ar_ready) {
+      tdma_reads_.pop_front();
+    }
+    if (dut_->tdma_aw_valid && dut_->tdma_aw_ready) {
+      tdma_w_left_ += tdma_writes_.front().beats;
+      tdma_writes_.pop_front();
+    }
+    if (dut_->tdma_w_valid && dut_->tdma_w_ready) {
+      tdma_w_left_--;
+    }
+  }
+
+  // From the first cycle of a core reset until every request taken before it is answered, the
+  // port raises no request; only one valid in the cycle before and not taken may be valid
+  void observe_reset_rule() {
+    const bool arvalid = dut_->job_mem_arvalid;
+    const bool awvalid = dut_->job_mem_awvalid;
+    if (quiet_ && arvalid && !ar_held_prev_) {
+      error("new read request ID %d at 0x%llx raised after the core reset started", dut_->job_mem_arid,
+            static_cast<unsigned long long>(dut_->job_mem_araddr));
+      new_requests_in_reset++;
+    }
+    if (quiet_ && awvalid && !aw_held_prev_) {
+      error("new write request ID %d at 0x%llx raised after the core reset started", dut_->job_mem_awid,
+            static_cast<unsigned long long>(dut_->job_mem_awaddr));
+      new_requests_in_reset++;
+    }
+    if (reset_start_) {
+      reset_start_ = false;
+      quiet_ = true;
+      ar_since_reset.clear();
+      aw_since_reset.clear();
+      strobed_beats_since_reset = 0;
+      w_valid_at_reset = dut_->job_mem_wvalid;
+    } else if (quiet_ && reads_out == 0 && aw_.empty() && w_.empty() && !r_valid_ && !b_valid_ && !arvalid &&
+               !awvalid && std::all_of(b_.begin(), b_.end(), [](const auto& kv) { return kv.second.empty(); })) {
+      quiet_ = false;
+    }
+    ar_held_prev_ = arvalid && !arready_;
+    aw_held_prev_ = awvalid && !awready_;
+  }
+
   void observe() {
+    observe_reset_rule();
+    observe_table();
     if (dut_->job_host_done) {
       done_events++;
     }
@@ -827,7 +986,14 @@ class Bench {
     burst.addr = dut_->job_mem_araddr;
     burst.beats = dut_->job_mem_arlen + 1;
     burst.due = cycle_ + static_cast<uint64_t>(range(slave.lat_min, slave.lat_max));
-    check_burst("read burst", burst.addr, burst.beats, burst.id, BMT_JOB_ID_DESCRIPTOR, BMT_JOB_ID_PACKET);
+    check_burst("read burst", burst.addr, burst.beats, burst.id, table_traffic ? 0 : BMT_JOB_ID_DESCRIPTOR,
+                BMT_JOB_ID_PACKET);
+    if (burst.id < static_cast<int>(BMT_JOB_ID_RESULT) && (burst.id >= 32 || burst.addr < kTableBase)) {
+      error("table read ID %d at 0x%llx outside the table IDs or region", burst.id,
+            static_cast<unsigned long long>(burst.addr));
+    }
+    ar_since_reset.push_back({true, burst.id, burst.addr});
+    ar_taken[burst.id]++;
     if (trace_) {
       std::printf("    %llu: AR id %d addr 0x%llx beats %d\n", static_cast<unsigned long long>(cycle_), burst.id,
                   static_cast<unsigned long long>(burst.addr), burst.beats);
@@ -855,6 +1021,9 @@ class Bench {
     r_valid_ = false;
     progress_++;
     if (burst.done == burst.beats) {
+      if (r_id_ < 32) {
+        table_reads_done++;
+      }
       ar_[r_id_].pop_front();
       reads_out--;
     }
@@ -873,7 +1042,10 @@ class Bench {
     burst.id = dut_->job_mem_awid;
     burst.addr = dut_->job_mem_awaddr;
     burst.beats = dut_->job_mem_awlen + 1;
-    check_burst("write burst", burst.addr, burst.beats, burst.id, BMT_JOB_ID_RESULT, BMT_JOB_ID_COMPLETION);
+    check_burst("write burst", burst.addr, burst.beats, burst.id, table_traffic ? 32 : BMT_JOB_ID_RESULT,
+                BMT_JOB_ID_COMPLETION);
+    aw_since_reset.push_back({true, burst.id, burst.addr});
+    aw_taken[burst.id]++;
     burst.resp = error_resp(write_errors, burst.addr, burst.addr + 64ull * burst.beats);
     if (trace_) {
       std::printf("    %llu: AW id %d addr 0x%llx beats %d\n", static_cast<unsigned long long>(cycle_), burst.id,
@@ -894,6 +1066,9 @@ class Bench {
     }
     beat.strb = dut_->job_mem_wstrb;
     beat.last = dut_->job_mem_wlast;
+    if (beat.strb != 0) {
+      strobed_beats_since_reset++;
+    }
     w_.push_back(beat);
     progress_++;
     apply_writes();
@@ -931,6 +1106,12 @@ class Bench {
 
   // A write lands in a result buffer within its size, or in a completion ring entry
   void check_write_byte(uint64_t addr, int id) {
+    if (id < static_cast<int>(BMT_JOB_ID_RESULT)) {
+      if (addr < kTableBase || addr >= kTableBase + (1ull << 32)) {
+        error("table write at 0x%llx outside the table region", static_cast<unsigned long long>(addr));
+      }
+      return;
+    }
     if (id == static_cast<int>(BMT_JOB_ID_COMPLETION)) {
       const uint64_t cq_bytes = 16ull << cq_log2;
       if (addr < kCqBase || addr >= kCqBase + cq_bytes) {
@@ -966,6 +1147,9 @@ class Bench {
     if (trace_) {
       std::printf("    %llu: B id %d addr 0x%llx\n", static_cast<unsigned long long>(cycle_), b_id_,
                   static_cast<unsigned long long>(b_[b_id_].front().addr));
+    }
+    if (b_id_ < static_cast<int>(BMT_JOB_ID_RESULT)) {
+      table_writes_done++;
     }
     b_[b_id_].pop_front();
     b_valid_ = false;
@@ -2082,6 +2266,176 @@ void test_unanswered(Bench& b, Program& p) {
   expect_slots_free(b);
 }
 
+// Requests of one requester back up with the port's ready low, so that one of them is held in
+// the named register when a core reset starts. The request on the port is taken and answered,
+// the one in the register ahead of the arbiter is dropped, nothing new rises on the port until
+// every request taken before the reset is answered, and the unit runs on afterwards.
+struct ResetAim {
+  const char* what;
+  bool write;
+  bool table;
+  int id;  // job ID, or -1 for the table DMA
+  Stage stage;
+};
+
+bool is_target(const Request& r, const ResetAim& aim, bool inner) {
+  if (!r.valid) {
+    return false;
+  }
+  if (aim.table) {
+    return inner || (aim.write ? (r.id >= 32 && r.id < 40) : r.id < 32);
+  }
+  return r.id == aim.id;
+}
+
+void reset_with_held(Bench& b, Program& p, const ResetAim& aim) {
+  p.vary_results = false;
+  b.table_traffic = aim.table;
+  b.slave = {50, 50, 100, 100, 100, 8, 8, false};
+  b.setup_rings(6, 6);
+  if (aim.table) {
+    for (int k = 0; k < 24; k++) {
+      if (aim.write) {
+        b.table_write(kTableBase + 1024ull * k, 4);
+      } else {
+        b.table_read(kTableBase + 1024ull * k, 4);
+      }
+    }
+  } else {
+    const bool small = aim.id == static_cast<int>(BMT_JOB_ID_COMPLETION) ||
+                       aim.id == static_cast<int>(BMT_JOB_ID_DESCRIPTOR);
+    for (int k = 0; k < 40; k++) {
+      b.add_job(small ? random_len(b.rng(), 60, 120) : random_len(b.rng(), 1100, 1500), 2048);
+    }
+    b.submit(40);
+  }
+
+  // Hold the channel's ready low once the aimed register holds a request of the requester,
+  // with another request on the port when the aim is the register ahead of the arbiter
+  auto aimed = [&] {
+    const Request port = aim.write ? b.port_aw() : b.port_ar();
+    const Request inner = aim.write ? b.inner_aw(aim.table) : b.inner_ar(aim.table);
+    if (aim.stage == Stage::kPort) {
+      return is_target(port, aim, false);
+    }
+    return port.valid && is_target(inner, aim, true);
+  };
+  b.run_until(
+      [&] {
+        if (!aimed()) {
+          return false;
+        }
+        if (aim.write) {
+          b.slave.hold_aw = true;
+          b.slave.hold_w = true;
+        } else {
+          b.slave.hold_ar = true;
+        }
+        return true;
+      },
+      200000, aim.what);
+  b.idle(4);
+  if (!aimed()) {
+    b.error("%s: the aimed register does not hold the request with the port's ready low", aim.what);
+    return;
+  }
+  const Request port = aim.write ? b.port_aw() : b.port_ar();
+  const Request inner = aim.write ? b.inner_aw(aim.table) : b.inner_ar(aim.table);
+  std::printf("  port holds ID %d at 0x%llx, register ahead of the arbiter %s 0x%llx\n", port.id,
+              static_cast<unsigned long long>(port.addr), inner.valid ? "holds" : "is empty at",
+              static_cast<unsigned long long>(inner.addr));
+
+  // Keep the port's ready low for the first three cycles of the reset
+  b.core_reset(3);
+  p.reset();
+  b.run_until([&] { return b.port_quiet(); }, 20000, "every request from before the core reset answered");
+
+  // Check that the request on the port was taken once, and nothing else on either channel
+  const auto& taken = aim.write ? b.aw_since_reset : b.ar_since_reset;
+  const auto& other = aim.write ? b.ar_since_reset : b.aw_since_reset;
+  int held_taken = 0;
+  for (const auto& r : taken) {
+    if (r.id == port.id && r.addr == port.addr) {
+      held_taken++;
+    } else {
+      b.error("%s: request ID %d at 0x%llx taken after the core reset started", aim.what, r.id,
+              static_cast<unsigned long long>(r.addr));
+    }
+    if (inner.valid && r.addr == inner.addr && (aim.table || r.id == inner.id)) {
+      b.error("%s: the request held ahead of the arbiter reached the port", aim.what);
+    }
+  }
+  if (held_taken != 1) {
+    b.error("%s: the request held on the port was taken %d times after the core reset", aim.what, held_taken);
+  }
+  if (other.size() > 1) {
+    b.error("%s: %zu requests taken on the other address channel after the core reset", aim.what, other.size());
+  }
+
+  // Expect no strobe on the beats owed across the reset, but for one already valid on the port
+  if (b.strobed_beats_since_reset > (b.w_valid_at_reset ? 1 : 0)) {
+    b.error("%s: %d write beats with strobes after the core reset started", aim.what, b.strobed_beats_since_reset);
+  }
+  if (!b.slave_idle()) {
+    b.error("%s: the slave holds requests or beats after the drain", aim.what);
+  }
+
+  // Run new traffic, which waits for ever if a dropped request is still counted
+  if (aim.table) {
+    const int reads = b.table_reads_done;
+    const int writes = b.table_writes_done;
+    b.table_read(kTableBase + 0x100000, 2);
+    b.table_write(kTableBase + 0x100400, 2);
+    b.run_until([&] { return b.table_reads_done > reads && b.table_writes_done > writes; }, 20000,
+                "table transfers after the core reset");
+  } else {
+    b.restart_completion_count(0);
+    b.reg_write(BMT_REG_JOB_CTRL, BMT_JOB_CTRL_ENABLE);
+    for (int k = 0; k < 4; k++) {
+      b.add_job(random_len(b.rng(), 64, 1500), 2048);
+    }
+    b.submit(4);
+    run_jobs(b, 100000, "jobs after the core reset");
+  }
+}
+
+void test_reset_desc_port(Bench& b, Program& p) {
+  reset_with_held(b, p, {"descriptor read on the port", false, false, BMT_JOB_ID_DESCRIPTOR, Stage::kPort});
+}
+void test_reset_desc_inner(Bench& b, Program& p) {
+  reset_with_held(b, p, {"descriptor read ahead of the arbiter", false, false, BMT_JOB_ID_DESCRIPTOR, Stage::kInner});
+}
+void test_reset_pkt_port(Bench& b, Program& p) {
+  reset_with_held(b, p, {"packet read on the port", false, false, BMT_JOB_ID_PACKET, Stage::kPort});
+}
+void test_reset_pkt_inner(Bench& b, Program& p) {
+  reset_with_held(b, p, {"packet read ahead of the arbiter", false, false, BMT_JOB_ID_PACKET, Stage::kInner});
+}
+void test_reset_result_port(Bench& b, Program& p) {
+  reset_with_held(b, p, {"result write on the port", true, false, BMT_JOB_ID_RESULT, Stage::kPort});
+}
+void test_reset_result_inner(Bench& b, Program& p) {
+  reset_with_held(b, p, {"result write ahead of the arbiter", true, false, BMT_JOB_ID_RESULT, Stage::kInner});
+}
+void test_reset_cpl_port(Bench& b, Program& p) {
+  reset_with_held(b, p, {"completion write on the port", true, false, BMT_JOB_ID_COMPLETION, Stage::kPort});
+}
+void test_reset_cpl_inner(Bench& b, Program& p) {
+  reset_with_held(b, p, {"completion write ahead of the arbiter", true, false, BMT_JOB_ID_COMPLETION, Stage::kInner});
+}
+void test_reset_table_rd_port(Bench& b, Program& p) {
+  reset_with_held(b, p, {"table read on the port", false, true, -1, Stage::kPort});
+}
+void test_reset_table_rd_inner(Bench& b, Program& p) {
+  reset_with_held(b, p, {"table read ahead of the arbiter", false, true, -1, Stage::kInner});
+}
+void test_reset_table_wr_port(Bench& b, Program& p) {
+  reset_with_held(b, p, {"table write on the port", true, true, -1, Stage::kPort});
+}
+void test_reset_table_wr_inner(Bench& b, Program& p) {
+  reset_with_held(b, p, {"table write ahead of the arbiter", true, true, -1, Stage::kInner});
+}
+
 struct TestCase {
   const char* name;
   TestBody body;
@@ -2109,6 +2463,18 @@ const TestCase kTests[] = {
     {"job_drop_stress", test_drop_stress, 3000000},
     {"job_drop_all", test_drop_all, 600000},
     {"job_unanswered", test_unanswered, 300000},
+    {"job_reset_desc_port", test_reset_desc_port, 400000},
+    {"job_reset_desc_inner", test_reset_desc_inner, 400000},
+    {"job_reset_pkt_port", test_reset_pkt_port, 400000},
+    {"job_reset_pkt_inner", test_reset_pkt_inner, 400000},
+    {"job_reset_result_port", test_reset_result_port, 400000},
+    {"job_reset_result_inner", test_reset_result_inner, 400000},
+    {"job_reset_cpl_port", test_reset_cpl_port, 400000},
+    {"job_reset_cpl_inner", test_reset_cpl_inner, 400000},
+    {"job_reset_table_rd_port", test_reset_table_rd_port, 200000},
+    {"job_reset_table_rd_inner", test_reset_table_rd_inner, 200000},
+    {"job_reset_table_wr_port", test_reset_table_wr_port, 200000},
+    {"job_reset_table_wr_inner", test_reset_table_wr_inner, 200000},
 };
 
 }  // namespace
@@ -2118,6 +2484,8 @@ int main(int argc, char** argv) {
   for (int i = 1; i < argc; i++) {
     if (std::string(argv[i]) == "+macros") {
       name_suffix = "_macros";
+    } else if (std::string(argv[i]) == "+alone") {
+      name_suffix = "_alone";
     } else if (argv[i][0] != '+' && std::string(argv[i]) != "all") {
       only.insert(argv[i]);
     }
