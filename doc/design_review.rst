@@ -167,3 +167,8 @@ The architecture was reviewed before design work by reviewers who had no part in
      - low
      - The EX1 stage (its record register, the merge of unit faults, commit and every EX1 output) is the module ``bmt_issue_commit`` in its own file.
      - ``make test-top`` and ``make test-top-lookaside``
+   * - CR-12
+     - In the lookaside build a packet read (ID 43) held in the job DMA's address register when a core reset starts is granted by the arbiter later and rises on the memory master four cycles after the reset (``job_stream_resets_5``). A table DMA request held ahead of the arbiter can rise in the same way, so the port issues requests that were never on it before the reset.
+     - high
+     - The address registers of the DMA's port and of the job DMA, which sit ahead of the arbiter in the lookaside build, drop what they hold in the first cycle of a core reset, free its ID and take it out of their counts. The arbiter grants nothing from that cycle until every request on the port is answered. The arbiter takes no write beat of a burst it has not granted and the DMA's write data register loads none, so a dropped burst sends no beat. The interface specification names the stages and the bound (a request can rise no later than the first cycle of the reset).
+     - ``make test-job`` (``job_reset_*``: descriptor, packet, result, completion, table read and table write, each held on the port and ahead of the arbiter at the reset, all of which fail on the earlier RTL); ``make test-dma`` (``dma_reset_held_table_read``, ``dma_reset_held_table_write`` on the inline port, which kept the rule before and passes them on the earlier RTL too); ``make test-top-lookaside`` (``job_stream_resets_5``); the port rule in ``bmt_mem_id_chk`` and ``make formal-dma`` (task ``arb``)

@@ -366,12 +366,40 @@ The DMA drives the memory master. Every request is an INCR burst of 64-byte beat
 
 Responses other than OKAY (SLVERR, DECERR) are taken as described for the DMA commands in the instruction set specification. EXOKAY is not expected and counts as OKAY.
 
-The core reset drops every DMA command without completing it, and clears every tag and its status, so a ``dmwait`` after the reset returns 0 at once. Bytes in data memory that a dropped read command was writing may be partly written. The memory master itself is reset only by ``rst_n``, and behaves as follows through a core reset:
+The core reset drops every DMA command without completing it, and clears every tag and its status, so a ``dmwait`` after the reset returns 0 at once. Bytes in data memory that a dropped read command was writing may be partly written.
 
-* A request whose valid is already asserted stays asserted, with its payload, until it is accepted.
-* Every write burst whose address has been issued gets all its remaining beats, with ``wstrb`` zero, and ``wlast`` on its last beat.
+The memory master itself is reset only by ``rst_n``. The first cycle of a core reset is the first cycle in which the core reset is asserted at the units, and a request is issued when its ``arvalid`` or ``awvalid`` is asserted on the port. A request passes the register stages below on its way to the port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Build
+     - At a core reset
+   * - Command, walker and result writer stages of the DMA and the job DMA
+     - both
+     - reset with the core; the request is lost
+   * - Address registers of the DMA's port
+     - inline
+     - drive the port; a request held there is issued
+   * - Address registers of the DMA's port and of the job DMA
+     - lookaside
+     - dropped in the first cycle of the reset
+   * - Write data register of the DMA's port
+     - both
+     - kept; it holds only beats of bursts whose address has been issued
+   * - Address registers of the arbiter
+     - lookaside
+     - drive the port; a request held there is issued
+
+Through a core reset the master behaves as follows:
+
+* A request valid on the port in the first cycle of the core reset stays asserted, with its payload, until it is accepted. The register that drives the port took it in the cycle before the reset, when the reset was not yet visible, so a request can rise no later than that first cycle.
+* A request that has not reached the port in the first cycle of the core reset is dropped. It is never issued, its ID is free again and it does not count toward the 32 reads.
+* No ``arvalid`` or ``awvalid`` rises after the first cycle of the core reset until every request issued before the reset has been answered, even when the core reset has ended. A request is answered when its last read beat or its write response has been accepted, and a new request is valid no earlier than the third cycle after the cycle in which the last answer is accepted.
+* Every write burst whose address has been issued gets all its remaining beats, with ``wstrb`` zero, and ``wlast`` on its last beat. A beat that is already valid on the port, or already in the write data register, keeps its data and strobes.
+* A burst whose address is dropped sends no beat, because the arbiter takes no beat of a burst it has not granted, and the write data register loads no beat of a burst whose address is still held ahead of the arbiter.
 * Read data and write responses of requests issued before the reset are accepted and dropped.
-* No new request is issued until every request issued before the reset has been answered, even when the core reset has ended.
 
 ``rst_n`` resets the master with no regard to open bursts, so the memory and its interconnect must be reset with the block, as for the other AXI ports.
 
@@ -793,12 +821,12 @@ The job DMA follows the burst rules of the memory master section and uses the ID
    * - 43
      - packet reads
 
-The table DMA and the job DMA share the master through an arbiter. Each address channel grants the two in turn when both request, and a granted request is held in a register until the memory takes it. A read is granted only while fewer than 32 read bursts of both are outstanding. Write data follows the order of the write addresses, and read data and write responses go to the owner of their ID.
+The table DMA and the job DMA share the master through an arbiter. Each address channel grants the two in turn when both request, and a granted request is held in a register, which drives the port, until the memory takes it. A read is granted only while fewer than 32 read bursts of both are outstanding. Write data follows the order of the write addresses, and read data and write responses go to the owner of their ID. From the first cycle of a core reset the arbiter grants nothing until every request issued on the port before the reset has been answered, so a master whose own requests are answered first waits for those of the other.
 
 Resets
 ~~~~~~
 
-The core reset drops every job in flight without a completion entry, clears ``JOB_CTRL.ENABLE`` and sets ``JQ_PROD``, ``JQ_CONS``, ``CQ_HEAD`` and ``CQ_TAIL`` to zero. The bases, the sizes and the sticky bits of ``JOB_STATUS`` are kept. Result bytes and completion entries of dropped jobs may be partly written. The memory side of the job DMA runs on ``rst_n`` and keeps the rules of the memory master section through the core reset: a request already held is issued, a write burst already issued gets its remaining beats with ``wstrb`` zero, the responses of earlier requests are taken and dropped, and no new request is issued until every earlier one has been answered. A host write to a job register waits until the core reset has ended. ``rst_n`` resets the job DMA and the arbiter with no regard to open bursts.
+The core reset drops every job in flight without a completion entry, clears ``JOB_CTRL.ENABLE`` and sets ``JQ_PROD``, ``JQ_CONS``, ``CQ_HEAD`` and ``CQ_TAIL`` to zero. The bases, the sizes and the sticky bits of ``JOB_STATUS`` are kept. Result bytes and completion entries of dropped jobs may be partly written. The memory side of the job DMA runs on ``rst_n`` and keeps the rules of the memory master section through the core reset. A descriptor, packet, result or completion request held in the job DMA's address registers, which the arbiter has not taken, is dropped in the first cycle of the reset and never issued, and a request in the arbiter's register is issued. A write burst already issued gets its remaining beats with ``wstrb`` zero, the responses of earlier requests are taken and dropped, and no new request is issued until every earlier one has been answered. A host write to a job register waits until the core reset has ended. ``rst_n`` resets the job DMA and the arbiter with no regard to open bursts.
 
 .. list-table::
    :header-rows: 1
@@ -815,4 +843,4 @@ The core reset drops every job in flight without a completion entry, clears ``JO
 Checker
 ~~~~~~~
 
-``bmt_job_chk`` is bound into ``bmt_job_dma`` and ``bmt_arb_chk`` into the arbiter ``bmt_mem_arb``. Both are listed in ``rtl/check/job_chk.f``, which belongs to the lookaside build only. They check that memory requests, write data and stream beats are held until taken, that every burst of the job DMA keeps the burst rules and its own IDs, that the job DMA never holds ``rready`` or ``bready`` low, that no buffer overflows, that slots are taken only when free, that the ring indices move forward by one at a time and stay within their rings, that at most 32 reads are outstanding, that the job DMA takes no new request while responses from before a core reset are due, and that the master is quiet in reset. For the ends of jobs, ``bmt_job_chk`` checks that a job ended by a release holds its slot and has no result, that a release and a result never end the same slot in one cycle, that every job without a result still has its frame in the frame-order queue, that the queues of jobs and releases stay within their depths, that a taken release names a queued frame, and that ``STRAY`` is set exactly for a first beat that names no job.
+``bmt_job_chk`` is bound into ``bmt_job_dma`` and ``bmt_arb_chk`` into the arbiter ``bmt_mem_arb``. Both are listed in ``rtl/check/job_chk.f``, which belongs to the lookaside build only. They check that memory requests, write data and stream beats are held until taken, that every burst of the job DMA keeps the burst rules and its own IDs, that the job DMA never holds ``rready`` or ``bready`` low, that no buffer overflows, that slots are taken only when free, that the ring indices move forward by one at a time and stay within their rings, that at most 32 reads are outstanding, that the job DMA takes no new request while responses from before a core reset are due, that the job DMA offers the arbiter no request and the arbiter grants none in a core reset, and that the master is quiet in reset. ``bmt_mem_id_chk``, bound into the arbiter and into the DMA's port, checks that no request rises on the port after the first cycle of a core reset until every request issued before it is answered. For the ends of jobs, ``bmt_job_chk`` checks that a job ended by a release holds its slot and has no result, that a release and a result never end the same slot in one cycle, that every job without a result still has its frame in the frame-order queue, that the queues of jobs and releases stay within their depths, that a taken release names a queued frame, and that ``STRAY`` is set exactly for a first beat that names no job.

@@ -34,7 +34,7 @@ Suites
      - CRC-32 against zlib and CRC-32C and two 64-bit CRCs against the model for every length 0 to 2,048 at every start offset, checksums against scapy, the throughput loop
    * - job DMA
      - ``test-job``
-     - the job DMA's own testbench: jobs against a host memory slave with random latency, reordering, backpressure and error responses, every error case, a full completion ring, producer index writes in flight, both resets, and the job rate
+     - the job DMA's own testbench, with the DMA's memory port and the arbiter: jobs against a host memory slave with random latency, reordering, backpressure and error responses, every error case, a full completion ring, producer index writes in flight, both resets, a core reset with a request of each requester on the port or ahead of the arbiter, and the job rate
    * - lookaside build
      - ``test-top-lookaside``
      - the top-level tests that use no stream port, run on ``bmt_dsp_lookaside``, and the job tests of the lookaside build
@@ -245,9 +245,9 @@ Each counterexample of the ring protocol model has a test: ``START_FULL`` in ``p
 Job DMA and the lookaside build
 -------------------------------
 
-The job DMA has a testbench of its own (``dv/unit/job``, ``make test-job``). It drives ``bmt_job_dma`` alone at the layout size, with the bound checkers of the job DMA and the packet port on. An AXI4 slave stands for host memory. It holds sparse 4 KB pages whose unwritten bytes are a fixed function of the address, takes each request after a random latency, keeps the order of responses within an ID and, when asked, returns beats and write responses of different IDs in random order with beats interleaved. Ready and valid drop at random on every channel, and address ranges answer SLVERR or DECERR. The testbench stands in for the core on the other side: it answers the egress reads of data memory after a fixed latency, takes the ring writes into its own copy of data memory, and runs a program of queue instructions that takes frames with ``rxpop``, waits for their last byte with ``rxstat``, reads their metadata with ``rxmeta`` and sends one result per job with ``txpush``. The program rewrites a few bytes in place, chooses end kinds, start offsets, lengths, the FCS and staged metadata at random, and sends a batch in order with the release on its newest frame, or in reverse order with a release-only descriptor after it. The drop tests leave jobs without a result, send second results and results after the release from scratch memory with staged metadata, and release a batch on its newest frame's result or with a descriptor of its own. The testbench enters the outcome of every descriptor in the order it queues them, as the Results section of the interface specification gives it: a result counts for a job that has none and whose frame no earlier descriptor released, and a release ends every older job that has no result with ``NO_RESULT``. Every other result is a stray, and ``JOB_STATUS.STRAY`` is expected exactly when one was sent. The generation in each frame's metadata must be the count of the jobs that have taken its slot since the reset, modulo 4. ``make test-job`` then runs six of the tests again on a build with ``BMT_ASAP7`` and the register file models, with the suffix ``_macros``.
+The job DMA has a testbench of its own (``dv/unit/job``, ``make test-job``). Its top (``bmt_job_unit``) joins ``bmt_job_dma`` at the layout size and the DMA's memory port ``bmt_dma_axi`` in the arbiter ``bmt_mem_arb``, as in the lookaside build, and the testbench drives the DMA port from its core side. The bound checkers of the job DMA, the DMA port, the arbiter and the packet port are on. An AXI4 slave stands for host memory. It holds sparse 4 KB pages whose unwritten bytes are a fixed function of the address, takes each request after a random latency, keeps the order of responses within an ID and, when asked, returns beats and write responses of different IDs in random order with beats interleaved. Ready and valid drop at random on every channel, and address ranges answer SLVERR or DECERR. The testbench stands in for the core on the other side: it answers the egress reads of data memory after a fixed latency, takes the ring writes into its own copy of data memory, and runs a program of queue instructions that takes frames with ``rxpop``, waits for their last byte with ``rxstat``, reads their metadata with ``rxmeta`` and sends one result per job with ``txpush``. The program rewrites a few bytes in place, chooses end kinds, start offsets, lengths, the FCS and staged metadata at random, and sends a batch in order with the release on its newest frame, or in reverse order with a release-only descriptor after it. The drop tests leave jobs without a result, send second results and results after the release from scratch memory with staged metadata, and release a batch on its newest frame's result or with a descriptor of its own. The testbench enters the outcome of every descriptor in the order it queues them, as the Results section of the interface specification gives it: a result counts for a job that has none and whose frame no earlier descriptor released, and a release ends every older job that has no result with ``NO_RESULT``. Every other result is a stray, and ``JOB_STATUS.STRAY`` is expected exactly when one was sent. The generation in each frame's metadata must be the count of the jobs that have taken its slot since the reset, modulo 4. ``make test-job`` then runs six of the tests again on a build with ``BMT_ASAP7`` and the register file models, with the suffix ``_macros``, and three on a build in which the job DMA drives the memory alone, without the arbiter, with the suffix ``_alone``.
 
-Expected values come from the interface specification, not from the design: frame placement, frame number, length, status and metadata from the job's descriptor, the frame bytes from the packet, the result bytes from data memory at the push and zlib's CRC-32 (inverted for a bad frame), the completion fields, status bits and phase from the job and the memory's responses. Every completion must name a job that has not completed, every job must complete, and no write may land outside a result buffer's size or the completion ring. A watchdog fails a test that moves no memory transfer and posts no completion for 20,000 cycles. With ``make test-job`` and a fixed 100-cycle memory latency, jobs complete every 3.34 cycles at 128 bytes and every 44.4 cycles at 1,500 bytes in steady state, with the testbench answering for the core at once, so the figures measure the job DMA alone.
+Expected values come from the interface specification, not from the design: frame placement, frame number, length, status and metadata from the job's descriptor, the frame bytes from the packet, the result bytes from data memory at the push and zlib's CRC-32 (inverted for a bad frame), the completion fields, status bits and phase from the job and the memory's responses. Every completion must name a job that has not completed, every job must complete, and no write may land outside a result buffer's size or the completion ring. A watchdog fails a test that moves no memory transfer and posts no completion for 20,000 cycles. With ``make test-job`` and a fixed 100-cycle memory latency, jobs complete every 3.34 cycles at 128 bytes and every 44.40 cycles at 1,500 bytes in steady state on the build without the arbiter (``job_rate_128_alone``, ``job_rate_1500_alone``), with the testbench answering for the core at once, so the figures measure the job DMA alone. Through the arbiter (``job_rate_128``, ``job_rate_1500``) they are 5.93 and 44.82 cycles, because the arbiter's limit of 32 reads outstanding bounds the 128-byte rate.
 
 .. list-table::
    :header-rows: 1
@@ -290,6 +290,8 @@ Expected values come from the interface specification, not from the design: fram
      - 300 jobs, every one dropped, far more than the 64 slots
    * - ``job_unanswered``
      - one job neither answered nor released while the 39 behind it complete; it ends with ``NO_RESULT`` at the release of a younger frame, and 40 more jobs follow
+   * - ``job_reset_desc_port``, ``job_reset_desc_inner``, ``job_reset_pkt_port``, ``job_reset_pkt_inner``, ``job_reset_result_port``, ``job_reset_result_inner``, ``job_reset_cpl_port``, ``job_reset_cpl_inner``, ``job_reset_table_rd_port``, ``job_reset_table_rd_inner``, ``job_reset_table_wr_port``, ``job_reset_table_wr_inner``
+     - for each requester (descriptor, packet, result and completion transfers, table DMA reads and writes) the port's ready is held low until a request of that requester waits in the arbiter's register on the port (``_port``), or in the address register ahead of the arbiter with another request on the port (``_inner``), and then a core reset starts with ready low for three more cycles. The request on the port must be taken once and answered, the one ahead of the arbiter never, no request may rise on the port after the first cycle of the reset until every earlier one is answered, and every beat after the reset but one already valid on the port has zero strobes. New jobs or table transfers must then complete, which they cannot if a dropped request is still counted
 
 The top-level testbench is built a second time for ``bmt_dsp_lookaside`` (``make test-top-lookaside``) in its own object folder, with every checker list of the lookaside build. It runs the tests of the top-level list except those of kind ``pkt``, which drive the stream ports, and the tests of ``dv/tests/lookaside_list.txt``. ``job_regs`` checks the job registers in both builds (``SLVERR`` in the inline build), and ``irq_each_halt`` and ``irq_each_fault`` raise the doorbell, halt and fault causes and then check ``irq`` with each enable alone and with every other enable. The ``breakpoint`` test does the same at its first breakpoint.
 
@@ -530,7 +532,7 @@ Each property is also written as concurrent SVA in a checker bound into the unit
      - package sizes (32 read and 8 write IDs); the read and write paths request with the ID that the pool offers; the memory answers open bursts only; core resets free
    * - ``formal-dma`` ``arb``
      - lookaside memory master arbiter
-     - no ID raised while outstanding on either channel, and at most 32 reads outstanding across both requesters, the one waiting on AR included
+     - no ID raised while outstanding on either channel, at most 32 reads outstanding across both requesters, the one waiting on AR included, and no request raised after the first cycle of a core reset until every request issued before it is answered
      - induction, depth 3
      - table DMA reads on IDs 0 to 31, writes on 32 to 39, job DMA on 40 to 63, each requester reusing none of its open IDs; the memory answers open bursts only. The job DMA's IDs are shared while in flight, so this assumption is stronger than the design's traffic, and the 32-read limit is proved only for traffic without shared IDs. In simulation the arbiter's checker requires unique IDs below 40 only
    * - ``formal-job`` ``slots``
@@ -590,7 +592,7 @@ Each harness was run once by hand on a copy of the tree with one planted fault, 
      - the arbiter allows 33 reads
      - UNKNOWN (induction fails, no base-case trace within depth 3)
 
-Several properties name signals inside the unit, and break when those signals are renamed. The ``axi`` task compares the ID pools (``out_q`` of both ``bmt_dma_idpool`` instances) with the open bursts, and the ``arb`` task compares the arbiter's ``reads_q`` with its own count, to make the induction close. In simulation, the window checker reads the slot, candidate, grant and pending vectors of the window, and the host checker takes the read buffer's ``head_q`` to know which prefetch a read beat returns.
+Several properties name signals inside the unit, and break when those signals are renamed. The ``axi`` task compares the ID pools (``out_q`` of both ``bmt_dma_idpool`` instances) with the open bursts, and the ``arb`` task compares the arbiter's ``reads_q``, ``writes_q`` and ``drain_q`` with its own counts and core reset state, to make the induction close. In simulation, the window checker reads the slot, candidate, grant and pending vectors of the window, and the host checker takes the read buffer's ``head_q`` to know which prefetch a read beat returns.
 
 .. list-table::
    :header-rows: 1
