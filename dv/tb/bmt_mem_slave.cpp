@@ -382,9 +382,12 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
   check_stable(out, cycle);
   bool after_reset = in_core_reset_ || draining_;
 
-  // A request raised from the first cycle of the core reset on, until the
-  // requests from before it are answered, breaks the drain rule
-  if (after_reset) {
+  // A request raised after the first cycle of the core reset, until the
+  // requests from before it are answered, breaks the drain rule. The register
+  // that drives the port may take one in the cycle before the reset, so it can
+  // rise in the first cycle and counts as a request from before the reset.
+  bool first_reset_cycle = in_core_reset_ && cycle == core_reset_cycle_;
+  if (after_reset && !first_reset_cycle) {
     bool new_aw = out.mem_awvalid && !(last_.mem_awvalid && !last_awready_);
     bool new_ar = out.mem_arvalid && !(last_.mem_arvalid && !last_arready_);
     if (new_aw || new_ar) {
@@ -448,7 +451,7 @@ void MemSlave::update(const DutOutputs& out, uint64_t cycle) {
   }
   if (out.mem_wvalid && !(last_.mem_wvalid && !last_wready_)) w_first_ = cycle;
   if (out.mem_wvalid && wready_) {
-    bool drain = after_reset && w_first_ >= core_reset_cycle_;
+    bool drain = after_reset && w_first_ > core_reset_cycle_;
     accept_write_beat(WriteBeat{out.mem_wdata, out.mem_wstrb, out.mem_wlast, drain, w_first_}, cycle);
     check(early_w_.size() <= 64, "memory master: more than 64 write beats ahead of their address (mem_awvalid " +
                                      std::to_string(out.mem_awvalid) + ", " + std::to_string(pre_reset_left()) +

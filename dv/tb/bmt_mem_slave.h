@@ -60,7 +60,7 @@ class MemSlave {
   // rst_n: channel state is dropped, memory contents are kept
   void reset();
 
-  // Core reset level of the design in this cycle, given before update(). From
+  // Core reset level of the design in this cycle, given before update(). After
   // the first cycle of the reset no new request may rise until every request
   // from before it is answered.
   void core_reset(bool active, uint64_t cycle);
@@ -145,7 +145,7 @@ class MemSlave {
     Wide512 data;
     uint64_t strb;
     bool last;
-    bool drain;      // first presented in or after the first cycle of the core reset
+    bool drain;      // first presented after the first cycle of the core reset
     uint64_t first;  // cycle first presented
   };
   struct Beat {

@@ -241,14 +241,25 @@ int main() {
     }
   }
 
-  // Core reset without allowance: a request or a data beat that rises in the
-  // reset's first cycle is new, one held from the cycle before is not
-  {
+  // Core reset without allowance: a request or a data beat may rise in the
+  // reset's first cycle, from the register that took it the cycle before, and
+  // one that rises later is new
+  for (bool late : {false, true}) {
     Bench bench(6, "fast");
     bench.run(5);
     bench.master.core_reset = true;
+    if (late) bench.run(1);
     bench.master.reads = {Request{2, 0x400, 0}};
-    expect_failure("slave_rejects_request_in_first_reset_cycle", bench.run(5), "raised during the core reset");
+    if (late) {
+      expect_failure("slave_rejects_request_in_second_reset_cycle", bench.run(5), "raised during the core reset");
+    } else {
+      bench.run(40);
+      bench.master.core_reset = false;
+      bench.run(40);
+      expect("slave_takes_request_in_first_reset_cycle",
+             bench.seen.empty() && bench.slave.quiet() && bench.master.read_beats == 1,
+             bench.seen + " " + bench.slave.stats());
+    }
   }
   {
     Bench bench(6, "fast");
@@ -269,24 +280,26 @@ int main() {
            bench.seen.empty() && slave.quiet() && slave.core_reset_holds == 1 && master.read_beats == 5,
            bench.seen + " " + slave.stats());
   }
-  for (bool held : {false, true}) {
+  for (int when : {0, 1, 2}) {
+    // 0: held from before the reset, 1: rises in its first cycle, 2: rises in its second
     Bench bench(6, "fast");
     Master& master = bench.master;
     master.writes = {Request{34, 0x0, 1}};
-    bench.slave.stall = held;
-    if (held) master.beats = {beat(7, false), beat(0, true, 0)};
+    bench.slave.stall = when == 0;
+    if (when == 0) master.beats = {beat(7, false), beat(0, true, 0)};
     bench.run(5);
     master.core_reset = true;
-    if (!held) master.beats = {beat(7, false), beat(0, true, 0)};
+    if (when == 2) bench.run(1);
+    if (when != 0) master.beats = {beat(7, false), beat(0, true, 0)};
     bench.run(3);
     bench.slave.stall = false;
     bench.run(100);
-    if (held) {
-      expect("slave_takes_beat_held_across_reset",
+    if (when == 2) {
+      expect_failure("slave_rejects_data_in_second_reset_cycle", bench.seen, "zero expected");
+    } else {
+      expect(when == 0 ? "slave_takes_beat_held_across_reset" : "slave_takes_beat_in_first_reset_cycle",
              bench.seen.empty() && bench.slave.read_byte(0x3F) == 7 && master.write_responses == 1,
              bench.seen + " " + bench.slave.stats());
-    } else {
-      expect_failure("slave_rejects_data_in_first_reset_cycle", bench.seen, "zero expected");
     }
   }
 
@@ -297,6 +310,7 @@ int main() {
     bench.run(5);
     master.core_reset = true;
     bench.slave.stall = true;
+    bench.run(1);
     master.beats = {beat(7, false), beat(0, true, 0)};
     bench.run(3);
     bench.slave.stall = false;
