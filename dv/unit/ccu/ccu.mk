@@ -17,8 +17,8 @@ $(CCU_SIM): $(CCU_SOURCES) dv/unit/ccu/tb_ccu.cpp
 	  { tail -30 $(CCU_BUILD)/build.log; exit 1; }
 
 test-ccu: $(CCU_SIM)
-	@echo "test-ccu: constants library"
-	python3 dv/asm/bmt_crcctx.py || true
+	@echo "test-ccu: CRC context library against the bitwise CRC and catalogue check values"
+	python3 dv/asm/bmt_crcctx.py
 	@echo "test-ccu: generating stimulus"
 	python3 dv/unit/ccu/ccu_gen.py $(CCU_BUILD)/tests
 	@echo "test-ccu: running"
