@@ -5,14 +5,19 @@ CCU_SOURCES := $(call flat_list,rtl/common/common.f) $(call flat_list,rtl/ccu/cc
                $(call flat_list,rtl/check/ccu_chk.f)
 CCU_SIM := $(CCU_BUILD)/obj/Vbmt_ccu
 CCU_TESTS ?=
+CCU_JOBS ?= $(JOBS)
+# CCU_SWEEP=0 leaves out the every-length sweep, which takes most of the suite's time
+CCU_SWEEP ?= 1
 
 .PHONY: test-ccu
 
-$(CCU_SIM): $(CCU_SOURCES) dv/unit/ccu/tb_ccu.cpp
+# The sweeps spend most of their time in the unit's model, which runs about a fifth faster at -O2
+$(CCU_SIM): $(CCU_SOURCES) dv/unit/ccu/tb_ccu.cpp dv/unit/ccu/ccu.mk
 	@echo "test-ccu: building the unit simulation"
 	@mkdir -p $(CCU_BUILD)
 	verilator --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module bmt_ccu -Mdir $(CCU_BUILD)/obj -CFLAGS "-O2 -std=c++17" \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
 	  $(CCU_SOURCES) dv/unit/ccu/tb_ccu.cpp > $(CCU_BUILD)/build.log 2>&1 || \
 	  { tail -30 $(CCU_BUILD)/build.log; exit 1; }
 
@@ -20,6 +25,7 @@ test-ccu: $(CCU_SIM)
 	@echo "test-ccu: CRC context library against the bitwise CRC and catalogue check values"
 	python3 dv/asm/bmt_crcctx.py
 	@echo "test-ccu: generating stimulus"
-	python3 dv/unit/ccu/ccu_gen.py $(CCU_BUILD)/tests
+	rm -rf $(CCU_BUILD)/tests
+	python3 dv/unit/ccu/ccu_gen.py --jobs $(CCU_JOBS) $(if $(filter 0,$(CCU_SWEEP)),--no-sweep) $(CCU_BUILD)/tests
 	@echo "test-ccu: running"
-	$(CCU_SIM) $(CCU_BUILD)/tests $(if $(CCU_TESTS),$(CCU_TESTS),$$(cat $(CCU_BUILD)/tests/tests.lst))
+	python3 dv/unit/ccu/run_ccu.py --sim $(CCU_SIM) --tests $(CCU_BUILD)/tests --jobs $(CCU_JOBS) $(CCU_TESTS)

@@ -2,6 +2,7 @@
 """Stimulus and expected results for the CRC unit testbench"""
 
 import argparse
+import concurrent.futures
 import os
 import random
 import sys
@@ -68,6 +69,18 @@ class TableCrc:
             register = reverse_bits(register, self.width)
         return register ^ self.xorout
 
+    def prefixes(self, data):
+        """CRC of every prefix data[:n], n from 0 to len(data), for widths of 8 and more"""
+        register = self.init
+        values = []
+        for index in range(len(data) + 1):
+            final = reverse_bits(register, self.width) if self.reflect else register
+            values.append(final ^ self.xorout)
+            if index < len(data):
+                byte = self.reversed_byte[data[index]] if self.reflect else data[index]
+                register = ((register << 8) & self.mask) ^ self.table[(register >> self.top_shift) ^ byte]
+        return values
+
 
 def internet_checksum(data, seed, zero_ffff):
     padded = data + (b"\x00" if len(data) % 2 else b"")
@@ -89,13 +102,16 @@ def incremental_update(old_sum, old_field, new_field):
 
 
 class Test:
-    def __init__(self, name, seed, **knobs):
+    def __init__(self, name, seed, fast_fill=False, **knobs):
         self.name = name
         self.rng = random.Random(seed)
         self.knobs = dict(stall=0, lat_min=3, lat_max=3, lsu=0, ring=0, gap=0, rate=0, serial=0,
                           watchdog=2000000)
         self.knobs.update(knobs)
-        self.memory = bytearray(self.rng.getrandbits(8) for _ in range(DMEM_BYTES))
+        if fast_fill:
+            self.memory = bytearray(self.rng.randbytes(DMEM_BYTES))
+        else:
+            self.memory = bytearray(self.rng.getrandbits(8) for _ in range(DMEM_BYTES))
         self.lines = []
         self.contexts = [None] * 4
         self.crc_models = {}
@@ -120,7 +136,7 @@ class Test:
                 raise SystemExit(f"testbench CRC-32 disagrees with zlib: {value:#x} {reference:#x}")
         return value
 
-    def command(self, mode, dst, start, length, seed=0, ctx=0, zero=False, commit=True, data=None):
+    def command(self, mode, dst, start, length, seed=0, ctx=0, zero=False, commit=True, data=None, crc=None):
         fault = FAULT_NONE
         if length > 65535:
             fault = FAULT_COMMAND
@@ -128,8 +144,12 @@ class Test:
             fault = FAULT_RANGE
         events = (0, 0, 0, 0)
         if fault == FAULT_NONE and commit:
-            region = bytes(data if data is not None else self.memory[start:start + length])
-            crc = self.crc(self.contexts[ctx], region) if mode & MODE_CRC else 0
+            # Take a CRC given by the caller, computed from a reference of its own
+            region = b""
+            if crc is None or mode & MODE_CSUM:
+                region = bytes(data if data is not None else self.memory[start:start + length])
+            if crc is None:
+                crc = self.crc(self.contexts[ctx], region) if mode & MODE_CRC else 0
             csum = internet_checksum(region, seed, zero) if mode & MODE_CSUM else 0
             width = self.contexts[ctx][0] if mode & MODE_CRC else 0
             if mode == MODE_CSUM:
@@ -164,6 +184,80 @@ class Test:
             if self.ring:
                 handle.write("ring " + " ".join(str(v) for v in self.ring) + "\n")
             handle.write("\n".join(self.lines) + "\n")
+
+
+# Swept CRCs with their catalogue check values over "123456789"
+SWEEP_CRCS = (
+    ("crc32", CRC32, 0xCBF43926),
+    ("crc32c", CRC32C, 0xE3069283),
+    ("crc64_nvme", CRC64_NVME, 0xAE8B14860A799888),
+    ("crc64_ecma", CRC64_ECMA, 0x6C40DF5F0B497347),
+)
+SWEEP_LENGTHS = 2052
+SWEEP_OFFSETS = 64
+SWEEP_OFFSETS_PER_RUN = 8
+SWEEP_PAGE = 4096
+
+# Memory behaviours of the sweep runs, taken in turn by the offset groups
+SWEEP_MEMORY = (
+    dict(stall=100, lat_min=5, lat_max=9),
+    dict(stall=300, lat_min=1, lat_max=40),
+    dict(stall=50, lat_min=5, lat_max=20, gap=100),
+)
+
+
+def sweep_values(name, params, data):
+    """Expected CRC of every prefix of data, CRC-32 from zlib and the others from the table CRC"""
+    if name == "crc32":
+        values = [zlib.crc32(b"")]
+        running = values[0]
+        for index in range(len(data)):
+            running = zlib.crc32(data[index:index + 1], running)
+            values.append(running)
+        return values
+    model = TableCrc(params)
+    values = model.prefixes(data)
+    for length in (0, 1, 63, 64, 65, len(data)):
+        if values[length] != model.compute(data[:length]):
+            raise SystemExit(f"sweep: prefix CRC of {length} bytes differs from the whole-buffer CRC")
+    return values
+
+
+def sweep_runs():
+    """(context index, offset group) of every sweep run"""
+    return [(ctx, group) for ctx in range(len(SWEEP_CRCS)) for group in range(SWEEP_OFFSETS // SWEEP_OFFSETS_PER_RUN)]
+
+
+def build_sweep_test(ctx, group):
+    name, params, check = SWEEP_CRCS[ctx]
+    if TableCrc(params).compute(b"123456789") != check:
+        raise SystemExit(f"sweep: the table CRC of {name} misses its check value {check:#x}")
+    blocks = SWEEP_OFFSETS_PER_RUN * sum((length + BLOCK - 1) // BLOCK for length in range(SWEEP_LENGTHS))
+    commands = SWEEP_OFFSETS_PER_RUN * SWEEP_LENGTHS
+    first = group * SWEEP_OFFSETS_PER_RUN
+    memory = SWEEP_MEMORY[(group + ctx) % len(SWEEP_MEMORY)]
+    test = Test(f"ccu_sweep_{name}_o{first:02d}", 300 + 10 * ctx + group, fast_fill=True,
+                watchdog=4 * blocks + 16 * commands, **memory)
+    test.load_context(ctx, params)
+    pair = params[0] > 32
+
+    # One page per offset, lengths in random order
+    for offset in range(first, first + SWEEP_OFFSETS_PER_RUN):
+        start = SWEEP_PAGE * offset + offset
+        values = sweep_values(name, params, bytes(test.memory[start:start + SWEEP_LENGTHS - 1]))
+        lengths = list(range(SWEEP_LENGTHS))
+        test.rng.shuffle(lengths)
+        for length in lengths:
+            test.command(MODE_CRC, random_dst(test.rng, pair), start, length, ctx=ctx, crc=values[length])
+    return test
+
+
+def write_sweep_test(job):
+    """Builds and writes one sweep run in a worker; returns its name and line count"""
+    ctx, group, directory = job
+    test = build_sweep_test(ctx, group)
+    test.write(directory)
+    return test.name, len(test.lines)
 
 
 def random_params(rng):
@@ -389,9 +483,18 @@ def build_rate_tests():
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out_dir")
+    parser.add_argument("--jobs", type=int, default=1, help="sweep runs written at once")
+    parser.add_argument("--no-sweep", action="store_true", help="leave out the every-length sweep")
     args = parser.parse_args()
     os.makedirs(args.out_dir, exist_ok=True)
     names = []
+
+    # Write the sweep runs side by side, then the other tests
+    jobs = [] if args.no_sweep else [(ctx, group, args.out_dir) for ctx, group in sweep_runs()]
+    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for name, count in pool.map(write_sweep_test, jobs):
+            names.append(name)
+            print(f"gen: {name}: {count} lines", flush=True)
     for entry in build_tests() + build_rate_tests():
         if isinstance(entry, tuple):
             test, shadow = entry

@@ -602,6 +602,10 @@ int Bench::run() {
       std::printf("  latency: length %llu, %llu to %llu cycles from issue to result write\n",
                   (unsigned long long)length, (unsigned long long)range.first, (unsigned long long)range.second);
   }
+  uint64_t read_blocks = 0;
+  for (auto& c : commands_) read_blocks += c.blocks;
+  std::printf("  %zu commands, %llu blocks in %llu cycles\n", commands_.size(), (unsigned long long)read_blocks,
+              (unsigned long long)cycle_);
   if (errors_ == 0) {
     std::printf("PASS %s\n", name_.c_str());
   } else {
@@ -623,11 +627,12 @@ int main(int argc, char** argv) {
   context->fatalOnError(false);
   context->errorLimit(1000000);
   context->commandArgs(1, argv);
+  int failed = 0;
   for (int i = 2; i < argc; i++) {
     std::printf("run: %s\n", argv[i]);
     std::fflush(stdout);
     Bench bench(context.get(), argv[1], argv[i]);
-    bench.run();
+    failed |= bench.run();
   }
-  return 0;
+  return failed;
 }
