@@ -16,9 +16,9 @@ DATA_BASE = 0x1000
 DMEM_BYTES = 262144
 FAIL_SYLLABLE = 0xFC000000
 TIMED_ORG = 160
-SWEEP_LENGTHS = 2052
-SWEEP_GROUPS = SWEEP_LENGTHS // 4
+SWEEP_LONGEST = 2051
 SWEEP_BUFFER = 2176
+SWEEP_LENGTH_TABLE = 0x1900
 SWEEP_TABLE = 0x2000
 
 CONTEXTS = {
@@ -65,46 +65,70 @@ def fail_block():
     return ["        halt", f"fail:   .raw {FAIL_SYLLABLE:#x}, 0, 0, 0"]
 
 
-# CRC of every length at a few start offsets
-def gen_sweep(name, crc_name, offsets, seed, out):
+def sweep_lengths(text):
+    """Lengths of a sweep: a range LOW-HIGH, or block_edges for 0 to 65, every multiple of 64 up to 2,048 with
+    the lengths one either side of it, and 2,051"""
+    if text == "block_edges":
+        lengths = set(range(66)) | {SWEEP_LONGEST}
+        for multiple in range(128, 2049, 64):
+            lengths |= {multiple - 1, multiple, multiple + 1}
+        return sorted(lengths)
+    low, _, high = text.partition("-")
+    return list(range(int(low), int(high or low) + 1))
+
+
+# CRC of a set of lengths at a few start offsets
+def gen_sweep(name, crc_name, offsets, lengths, seed, out):
     crc = crc_ref.CATALOGUE[crc_name]
     wide = crc.width > 32
     stride = 32 if wide else 16
-    entry = 8 if wide else 4
     rng = random.Random(seed)
     buffer = bytes(rng.randrange(256) for _ in range(SWEEP_BUFFER))
+    if len(lengths) % 4 or max(lengths) > SWEEP_LONGEST:
+        raise SystemExit(f"generator: a sweep needs a multiple of 4 lengths up to {SWEEP_LONGEST}")
 
     # Expected values, CRC-32 from zlib and the others from the table CRC
     table = bytearray()
     for offset in offsets:
-        data = buffer[offset:offset + SWEEP_LENGTHS - 1]
+        data = buffer[offset:offset + SWEEP_LONGEST]
         if crc_name == "crc32":
-            values = [zlib.crc32(data[:length]) for length in range(SWEEP_LENGTHS)]
+            values = [zlib.crc32(data[:length]) for length in lengths]
         else:
-            values = crc.prefixes(data)
+            prefixes = crc.prefixes(data)
+            values = [prefixes[length] for length in lengths]
         for value in values:
             table += struct.pack("<Q" if wide else "<I", value)
-    dummy = stride * 2 if wide else stride
+
+    # Length table, padded for the reads of the group after the last
+    length_table = struct.pack(f"<{len(lengths) + 4}I", *lengths, 0, 0, 0, 0)
+    if SWEEP_LENGTH_TABLE + len(length_table) > SWEEP_TABLE - stride:
+        raise SystemExit("generator: the sweep's length table runs into its result table")
     image = Image(SWEEP_TABLE - DATA_BASE + len(table))
     image.put(DATA_BASE, buffer)
+    image.put(SWEEP_LENGTH_TABLE, length_table)
     image.put(SWEEP_TABLE, table)
     data_file = out / f"{name}.bin"
     image_size = image.write(data_file)
 
-    lines = header(f"{crc_name} of lengths 0 to {SWEEP_LENGTHS - 1} at offsets {offsets[0]} to {offsets[-1]}", [
-        f"data {DATA_BASE:#x} {image_size} file:{data_file.name}",
-        f"check {SWEEP_TABLE:#x} {len(table)}",
-    ])
+    lines = header(f"{crc_name} of {len(lengths)} lengths from {lengths[0]} to {lengths[-1]} "
+                   f"at offsets {offsets[0]} to {offsets[-1]}", [
+                       f"data {DATA_BASE:#x} {image_size} file:{data_file.name}",
+                       f"check {SWEEP_TABLE:#x} {len(table)}",
+                   ])
     lines += [
         crcctx_line(crc_name),
         f"        li r1, {DATA_BASE + offsets[0]:#x}",
         f"        li r3, {SWEEP_TABLE:#x}",
+        f"        li r9, {SWEEP_LENGTH_TABLE:#x}",
         f"        loopi {len(offsets)}, outer_end",
-        "        addi r2, r0, 0",
-        f"        loopi {SWEEP_GROUPS}, inner_end",
+        "        addi r8, r9, 0 | lw r4, 0(r9)",
+        "        lw r5, 4(r9)",
+        "        lw r6, 8(r9)",
+        "        lw r7, 12(r9)",
+        f"        loopi {len(lengths) // 4}, inner_end",
     ]
 
-    # Rotate four results so that four commands are in flight
+    # Rotate four results so that four commands are in flight; each command loads the length of its slot's next
     def compare(slot, back):
         if not wide:
             return [f"        bne r{10 + slot}, r{20 + slot}, fail | sw r{10 + slot}, {4 * slot - back}(r3)"]
@@ -115,12 +139,15 @@ def gen_sweep(name, crc_name, offsets, seed, out):
 
     for slot in range(4):
         lines += compare(slot, stride)
+        step = "addi r8, r8, 16 | " if slot == 3 else ""
+        reload = f"lw r{4 + slot}, {16 + 4 * slot}(r8)"
         if wide:
             lines.append(f"        lw r{20 + 2 * slot}, {8 * slot}(r3)")
-            lines.append(f"        addi r2, r2, 1 | lw r{21 + 2 * slot}, {8 * slot + 4}(r3)"
-                         f" | ccrc r{10 + 2 * slot}, r1, r2, ctx0")
+            lines.append(f"        lw r{21 + 2 * slot}, {8 * slot + 4}(r3)")
+            lines.append(f"        {step}{reload} | ccrc r{10 + 2 * slot}, r1, r{4 + slot}, ctx0")
         else:
-            lines.append(f"        addi r2, r2, 1 | lw r{20 + slot}, {4 * slot}(r3) | ccrc r{10 + slot}, r1, r2, ctx0")
+            lines.append(f"        lw r{20 + slot}, {4 * slot}(r3)")
+            lines.append(f"        {step}{reload} | ccrc r{10 + slot}, r1, r{4 + slot}, ctx0")
     lines += [
         f"inner_end: addi r3, r3, {stride}",
         "outer_end: addi r1, r1, 1",
@@ -128,7 +155,7 @@ def gen_sweep(name, crc_name, offsets, seed, out):
     for slot in range(4):
         lines += compare(slot, stride)
     lines += fail_block()
-    cases = len(offsets) * SWEEP_LENGTHS
+    cases = len(offsets) * len(lengths)
     reference = "zlib" if crc_name == "crc32" else "the table CRC"
     return lines, {"cases": cases, "reference": reference}
 
@@ -830,7 +857,7 @@ def generate(test, out):
         for first in range(0, len(offsets), per_run):
             chunk = offsets[first:first + per_run]
             run_name = f"{name}_o{chunk[0]:02d}"
-            emit(run_name, *gen_sweep(run_name, params["crc"], chunk, seed, out))
+            emit(run_name, *gen_sweep(run_name, params["crc"], chunk, sweep_lengths(params["lengths"]), seed, out))
     elif kind == "csum":
         emit(name, *gen_csum(name, params["set"], seed, out))
     elif kind == "chain":

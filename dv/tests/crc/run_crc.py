@@ -127,11 +127,12 @@ def main():
         print("test-crc: the generator failed")
         return 2
     tests = json.loads((cases / "manifest.json").read_text())
-    runs = [dict(run, test=test["name"]) for test in tests for run in test["runs"]]
+    runs = [dict(run, test=test["name"], kind=test["kind"]) for test in tests for run in test["runs"]]
     print(f"test-crc: {len(tests)} tests in {len(runs)} runs on {args.jobs} jobs, logs in {logs}", flush=True)
 
-    # Longest runs first
-    order = sorted(runs, key=lambda run: 0 if "_sweep" in run["test"] else 1)
+    # Longest runs first: the rate sweep, then the CRC sweeps
+    first = {"rate_sweep": 0, "sweep": 1}
+    order = sorted(runs, key=lambda run: first.get(run["kind"], 2))
     done = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_one, run, binary, model, logs) for run in order]
