@@ -141,7 +141,7 @@ The testbench answers the memory master with an AXI4 slave model (``dv/tb/bmt_me
 
 Error responses are a function of the address, so the model predicts them. A read beat takes the response of its 64-byte beat, and a write burst takes the response of its 1 KB block, because a burst never crosses one. ``;! mem_error ADDR LEN slverr|decerr [read|write]`` marks a range, and ``;! mem_error_rate PPM`` marks beats and blocks at random from the test seed. The slave writes nothing for a write burst with an error response.
 
-The slave checks the rules of the memory master in the interface specification, section Memory master. It fails a test on a request that is not an INCR burst of 64-byte beats at a 64-byte aligned address, on more than 16 beats or a burst across a 1 KB boundary, on a read ID outside 0 to 31 or a write ID outside 32 to 39, on an ID reused while outstanding, on a valid dropped or a payload changed before its handshake, on a misplaced ``wlast``, and on write strobes that are not one run of bytes. The trace probe hands the slave the level of the core reset net in the cycle it changes, so the slave knows the first cycle of every core reset. In that cycle it notes every request still open. From that cycle on, a request or write beat that was not already valid and waiting in the cycle before is new. A new beat of an open write burst must have zero strobes, and no new request may be raised until every open request has been answered, even after the core reset has ended. A request held valid from the cycle before must stay until it is taken, and it counts as issued before the reset. A zero-strobe beat outside a core reset and its drain fails at once. The model hands the testbench the host range of every command, and of every active lane of a table command, as it issues, and the slave requires the read requests to cut the read ranges into bursts from each range's start upwards with the ranges in issue order, and the write requests likewise. A core reset drops the ranges of the commands it drops, and requests from before it are not matched. The testbench's own reset check covers outputs during ``rst_n``, and ``rst_n`` resets the slave's channels but keeps its memory. The slave counts the largest number of reads outstanding and the beats of each direction.
+The slave checks the rules of the memory master in the interface specification, section Memory master. It fails a test on a request that is not an INCR burst of 64-byte beats at a 64-byte aligned address, on more than 16 beats or a burst across a 1 KB boundary, on a read ID outside 0 to 31 or a write ID outside 32 to 39, on an ID reused while outstanding, on a valid dropped or a payload changed before its handshake, on a misplaced ``wlast``, and on write strobes that are not one run of bytes. The trace probe hands the slave the level of the core reset net in the cycle it changes, so the slave knows the first cycle of every core reset. In that cycle it notes every request still open. The register that drives the port may take a request or a write beat in the cycle before the reset (interface specification, Memory master), so one that rises in the first cycle counts as issued before the reset and keeps its strobes. After the first cycle, a request or write beat that was not already valid and waiting in the cycle before is new. A new beat of an open write burst must have zero strobes, and no new request may be raised until every open request has been answered, even after the core reset has ended. A request held valid from the cycle before must stay until it is taken, and it counts as issued before the reset. A zero-strobe beat outside a core reset and its drain fails at once. The model hands the testbench the host range of every command, and of every active lane of a table command, as it issues, and the slave requires the read requests to cut the read ranges into bursts from each range's start upwards with the ranges in issue order, and the write requests likewise. A core reset drops the ranges of the commands it drops, and requests from before it are not matched. The testbench's own reset check covers outputs during ``rst_n``, and ``rst_n`` resets the slave's channels but keeps its memory. The slave counts the largest number of reads outstanding and the beats of each direction.
 
 The model performs a DMA command whole when it issues, on its own copy of host memory. The instruction set specification lets a destination byte read as old or new until the tag completes, lets a command overwrite a younger store to its destination, makes a younger store to an unread source wait, and leaves two commands in flight on the same bytes unordered. The tests therefore never access a destination before its ``dmwait`` and never let two commands in flight share a destination byte, and under these rules the design must end with exactly the model's bytes. Stores to the source of a write are allowed at any time. The model checks the faults at issue, returns a tag's status at ``dmwait`` from the predicted responses, leaves the data memory bytes of a failed read beat unchanged, and marks the host bytes of a failed write burst as undefined. When two active lanes of one table read share a destination byte, the model keeps the higher lane, which the specification does not require, so no test does that.
 
@@ -196,7 +196,7 @@ Data memory is compared in the regions that ``;! check`` names. At the end of ev
      - ``test-top``
      - one 16-lane table read with the ``fast`` profile; prints the cycles from the first lane request to the last, and to the last beat, and requires 16 cycles at most
 
-The reset sweeps (``dv/tb/bmt_reset_scenarios.cpp``) place every core reset by cycle. The first reset of a sweep is written when the transfer is seen to start, which measures the cycles from the trigger (``RUN``, or the ``JQ_PROD`` write of the job sweeps) to that start and from the ``CTRL.CORE_RESET`` write to the first cycle of the reset. Each later reset is written that much ahead of its offset, and the sweep fails unless a reset started at every offset of its window. An offset that would need the reset written before the trigger is left out, and the test prints it. The sweep with ready held low must find a request held valid at the port at one reset at least, and the sweep with slow ready must find requests outstanding. On the RTL of this release every sweep fails, because a request rises on the port from the first cycle to the sixth cycle of a core reset, so the sweeps are listed as known issues.
+The reset sweeps (``dv/tb/bmt_reset_scenarios.cpp``) place every core reset by cycle. The first reset of a sweep is written when the transfer is seen to start, which measures the cycles from the trigger (``RUN``, or the ``JQ_PROD`` write of the job sweeps) to that start and from the ``CTRL.CORE_RESET`` write to the first cycle of the reset. Each later reset is written that much ahead of its offset, and the sweep fails unless a reset started at every offset of its window. An offset that would need the reset written before the trigger is left out, and the test prints it. The sweep with ready held low must find a request held valid at the port at one reset at least, and the sweep with slow ready must find requests outstanding. Before the address registers ahead of the arbiter dropped their requests at a core reset, every sweep failed, because a request rose on the port up to the sixth cycle of a core reset.
 
 Every program with a DMA opcode prints the slave's counts, among them the largest number of reads outstanding. With ``make test-top`` the block transfers move 1.000 read and 1.000 write beats per cycle each alone (``dma_rate``) and 0.890 read and 0.988 write beats per cycle at the same time (``dma_rate_both``, a known issue: the read path's writes of interleaved beats and the write path's reads meet on sub-banks), the 16 lane requests of a table read take 16 cycles and its last beat arrives 55 cycles after its first request with a 24-cycle memory (``dma_table_span``), and ``random_dma_3``, ``random_dma_6`` and ``random_dma_9`` reach 32 reads outstanding. The model's DMA instructions, faults, statuses and reset are checked in ``test-model`` (``dma_block_commands``, ``dma_error_responses``, ``dma_table_lanes``, ``dma_faults``).
 
