@@ -33,6 +33,8 @@ bind bmt_lsu bmt_lsu_chk #(
   .periph_lsu_ring       (periph_lsu_ring),
   .queue_issue           (u_queue.issue),
   .queue_head            (u_queue.head),
+  .queue_ring_hit        (u_queue.head_ring_hit_q),
+  .queue_in_ring         (u_queue.head_in_ring_q),
   .pktq_push_ex1         (pktq_push_ex1),
   .pktq_entry_ex1        (pktq_entry_ex1),
   .pktq_count            (pktq_count),

@@ -38,6 +38,8 @@ module bmt_lsu_chk
   input ring_state_t                       periph_lsu_ring,
   input logic                              queue_issue,
   input lsu_entry_t                        queue_head,
+  input logic                              queue_ring_hit,
+  input logic                              queue_in_ring,
   input logic                              pktq_push_ex1,
   input lsu_pktq_t                         pktq_entry_ex1,
   input logic        [ LSU_PKTQ_CNT_W-1:0] pktq_count,
@@ -65,6 +67,9 @@ module bmt_lsu_chk
   logic [      SEQ_W-2:0]            commit_age_q;
 
   logic                              issue_unwritten;
+  ring_state_t                       ring_prev_q;
+  logic                              head_ring_hit;
+  logic                              head_in_ring;
 
   logic                              pktq_rx_commit;
   logic                              pkt_cmd_take;
@@ -104,6 +109,25 @@ module bmt_lsu_chk
       end
     end
   end
+
+  // Check the head against the ring state of the cycle before, as the queue's
+  // registered ring flags must have done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_prev_q <= '0;
+    end else begin
+      ring_prev_q <= periph_lsu_ring;
+    end
+  end
+
+  bmt_lsu_ring #(
+    .DMEM_BYTES(DMEM_BYTES)
+  ) u_head_ring (
+    .entry     (queue_head),
+    .ring      (ring_prev_q),
+    .ring_hit  (head_ring_hit),
+    .ring_touch(head_in_ring)
+  );
 
   assign commit_ex1 = uop_ex1.valid && pipe_all_commit;
   assign load_commit = commit_ex1 && access_ex1 && entry_ex1.load;
@@ -256,6 +280,10 @@ module bmt_lsu_chk
   a_ring_written :
   assert property (@(posedge clk) disable iff (!rst_n) queue_issue |-> !issue_unwritten)
   else $error("load-store request issued to ring bytes not yet written");
+  a_ring_flags_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (queue_count != '0) |-> (queue_ring_hit == head_ring_hit) && (queue_in_ring == head_in_ring))
+  else $error("ring flags of the queue head differ from its check against the last ring state");
 
   // Packet queue handshake: a command is held until taken, and every answer
   // belongs to the oldest command taken and not yet answered

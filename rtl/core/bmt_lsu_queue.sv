@@ -43,9 +43,6 @@ module bmt_lsu_queue
   output logic                       busy
 );
 
-  localparam int unsigned ADDR_BITS = $clog2(DMEM_BYTES);
-  localparam int unsigned RING_BITS = ADDR_BITS - 1;
-
   lsu_entry_t  [LSU_QUEUE_DEPTH-1:0]                entry_q;
   logic        [LSU_QUEUE_PTR_W-1:0]                head_ptr_q;
   logic        [LSU_QUEUE_PTR_W-1:0]                tail_ptr_q;
@@ -53,22 +50,17 @@ module bmt_lsu_queue
   lsu_entry_t                                       head;
   logic                                             head_valid;
 
-  ring_state_t                                      ring_q;
+  logic                                             ring_active_q;
+  logic        [    DMEM_ADDR_W-1:0]                ring_free_end_q;
   logic                                             ring_moved;
-  logic                                             head_in_ring;
-  logic        [      RING_BITS-1:0]                ring_write_off;
-  logic        [      RING_BITS-1:0]                ring_free_off;
-  logic                                             ring_none;
-  logic        [      RING_BITS-1:0]                ring_length;
-  logic        [      RING_BITS-1:0]                ring_rel_write;
-  logic        [      RING_BITS-1:0]                ring_rel_free;
-  logic        [         VBYTES-1:0]                ring_from_write;
-  logic        [         VBYTES-1:0]                ring_below_free;
-  logic        [         VBYTES-1:0]                ring_region;
-  logic                                             ring_start_inside;
-  logic                                             ring_block_hit;
-  logic        [      NUM_LANES-1:0]                ring_lane_hit;
-  logic                                             ring_hit;
+  lsu_entry_t                                       stay_entry;
+  lsu_entry_t                                       advance_entry;
+  logic                                             stay_hit;
+  logic                                             stay_touch;
+  logic                                             advance_hit;
+  logic                                             advance_touch;
+  logic                                             head_ring_hit_q;
+  logic                                             head_in_ring_q;
 
   logic                                             unread_hit;
   logic                                             dma_unread_hit;
@@ -127,75 +119,50 @@ module bmt_lsu_queue
   assign head = entry_q[head_ptr_q];
   assign head_valid = count_q != '0;
 
-  // Register the ring state to take the pointer compare off the input path.
-  // A late write pointer only makes the unwritten region look larger, but a
-  // late free end or enable would make it look smaller, so a request to ring
-  // bytes waits in any cycle in which either of those moves.
+  // Check the next head against the ring a cycle ahead and register the
+  // result, to keep the pointer compares off the issue decision. The next head
+  // is the entry behind the head when the head leaves and the head otherwise,
+  // and the entry written in EX1 when that one is the queue's only entry.
+  assign stay_entry = head_valid ? head : entry_ex1;
+  assign advance_entry = (count_q > LSU_QUEUE_CNT_W'(1)) ? entry_q[head_ptr_q+LSU_QUEUE_PTR_W'(1)] : entry_ex1;
+
+  bmt_lsu_ring #(
+    .DMEM_BYTES(DMEM_BYTES)
+  ) u_stay_ring (
+    .entry     (stay_entry),
+    .ring      (ring),
+    .ring_hit  (stay_hit),
+    .ring_touch(stay_touch)
+  );
+
+  bmt_lsu_ring #(
+    .DMEM_BYTES(DMEM_BYTES)
+  ) u_advance_ring (
+    .entry     (advance_entry),
+    .ring      (ring),
+    .ring_hit  (advance_hit),
+    .ring_touch(advance_touch)
+  );
+
+  // The ring flags of the head therefore hold the ring state of the cycle
+  // before. A late write pointer only makes the unwritten region look larger,
+  // but a late free end or enable would make it look smaller, so a request to
+  // ring bytes waits in any cycle in which either of those moves.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ring_q <= '0;
+      head_ring_hit_q <= 1'b0;
+      head_in_ring_q <= 1'b0;
+      ring_active_q <= 1'b0;
+      ring_free_end_q <= '0;
     end else begin
-      ring_q <= ring;
+      head_ring_hit_q <= pop ? advance_hit : stay_hit;
+      head_in_ring_q <= pop ? advance_touch : stay_touch;
+      ring_active_q <= ring.active;
+      ring_free_end_q <= ring.free_end;
     end
   end
 
-  assign ring_moved = (ring.active != ring_q.active) || (ring.free_end != ring_q.free_end);
-
-  // Unwritten ring bytes, measured in ring offsets from the write pointer
-  assign ring_write_off = ring_q.wr_ptr[RING_BITS-1:0];
-  assign ring_free_off = ring_q.free_end[RING_BITS-1:0];
-  assign ring_none = !ring_q.active || (ring_write_off == ring_free_off);
-  assign ring_length = ring_free_off - ring_write_off;
-
-  // Compare the access start with the pointers directly rather than after the
-  // subtractions below, to keep the selection off the adder path.
-  assign ring_start_inside = (ring_write_off < ring_free_off)
-                           ? ((head.addr[RING_BITS-1:0] > ring_write_off)
-                              && (head.addr[RING_BITS-1:0] <= ring_free_off))
-                           : ((head.addr[RING_BITS-1:0] > ring_write_off)
-                              || (head.addr[RING_BITS-1:0] <= ring_free_off));
-
-  // Place the region relative to a block access. The region starts at
-  // ring_rel_write and ends before ring_rel_free, and wraps through byte 0
-  // when the access starts inside it.
-  assign ring_rel_write = ring_write_off - head.addr[RING_BITS-1:0];
-  assign ring_rel_free = ring_free_off - head.addr[RING_BITS-1:0];
-  assign ring_from_write = (ring_rel_write < RING_BITS'(VBYTES))
-                         ? {VBYTES{1'b1}} << ring_rel_write[LSU_BYTE_IDX_W-1:0] : '0;
-  assign ring_below_free = (ring_rel_free < RING_BITS'(VBYTES))
-                         ? ~({VBYTES{1'b1}} << ring_rel_free[LSU_BYTE_IDX_W-1:0]) : '1;
-  assign ring_region = ring_start_inside ? (ring_from_write | ring_below_free)
-                                       : (ring_from_write & ring_below_free);
-  assign ring_block_hit = |(head.ring_strb & ring_region);
-
-  // A lane is hit when the region covers its first byte or starts in its
-  // word, or in its next word when a field reaches there. A field whose first
-  // word is the last one below the ring is checked as if it started in the ring.
-  for (genvar i = 0; i < NUM_LANES; i++) begin : g_ring_lane
-    logic [RING_BITS-1:0] word_rel;
-    logic                 lane_ring;
-    logic                 start_inside;
-
-    assign word_rel = {head.lane_word[i][RING_BITS-3:0], 2'b00} - ring_write_off;
-    assign lane_ring = head.lane_word[i][RING_BITS-2]
-                     || (head.field.lane_next[i] && (&head.lane_word[i][RING_BITS-3:0]));
-    assign start_inside = head.field.lane_next[i]
-                        ? ((&word_rel[RING_BITS-1:3]) && (word_rel[2:0] != 3'b000))
-                        : ((&word_rel[RING_BITS-1:2]) && (word_rel[1:0] != 2'b00));
-    assign ring_lane_hit[i] = head.lane_en[i] && lane_ring && ((word_rel < ring_length) || start_inside);
-  end
-
-  assign ring_hit = !ring_none && ((head.kind == LDM_LANES) ? (ring_lane_hit != '0) : ring_block_hit);
-
-  // Requests that touch the ring at all wait while the region moves
-  always_comb begin
-    head_in_ring = |head.ring_strb;
-    for (int i = 0; i < NUM_LANES; i++) begin
-      head_in_ring |= (head.kind == LDM_LANES) && head.lane_en[i]
-                    && (head.lane_word[i][RING_BITS-2]
-                        || (head.field.lane_next[i] && (&head.lane_word[i][RING_BITS-3:0])));
-    end
-  end
+  assign ring_moved = (ring.active != ring_active_q) || (ring.free_end != ring_free_end_q);
 
   // Unread ranges of older CRC commands, against stores only
   bmt_lsu_unread #(
@@ -215,7 +182,7 @@ module bmt_lsu_queue
     .unread_hit(dma_unread_hit)
   );
 
-  assign head_wait = ring_hit | (ring_moved & head_in_ring) | unread_hit | dma_unread_hit;
+  assign head_wait = head_ring_hit_q | (ring_moved & head_in_ring_q) | unread_hit | dma_unread_hit;
 
   // Hand out tags in issue order and retire them in the same order, so that
   // the oldest access not yet performed is the one at the retire pointer.
