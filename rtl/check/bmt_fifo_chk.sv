@@ -1,4 +1,4 @@
-// Flop FIFO against a reference queue
+// FIFO against a reference queue
 
 module bmt_fifo_chk #(
   parameter int unsigned WIDTH = 8,

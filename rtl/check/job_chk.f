@@ -5,3 +5,4 @@ rtl/check/bmt_arb_bind.sv
 rtl/check/bmt_mem_arb_id_bind.sv
 rtl/check/bmt_job_slots_chk.sv
 rtl/check/bmt_job_slots_bind.sv
+rtl/check/bmt_fifo_ram_bind.sv

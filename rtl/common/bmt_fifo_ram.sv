@@ -20,6 +20,10 @@ module bmt_fifo_ram #(
   logic [IDX_W:0]   wr_ptr_q;
   logic [IDX_W:0]   rd_ptr_q;
   logic [IDX_W:0]   count;
+  logic             ram_empty_q;
+  logic             ram_full_q;
+  logic             ram_empty_next;
+  logic             ram_full_next;
   logic             out_valid_q;
   logic             bypass_q;
   logic [WIDTH-1:0] bypass_data_q;
@@ -32,29 +36,40 @@ module bmt_fifo_ram #(
 
   // The head is read ahead out of the RAM, so the FIFO holds one more entry than the RAM.
   // An entry for an empty FIFO goes straight to the head, which keeps the latency of a flop FIFO.
-  assign count = wr_ptr_q - rd_ptr_q;
-  assign in_ready = count != (IDX_W + 1)'(DEPTH);
+  assign in_ready = !ram_full_q;
   assign push = in_valid && in_ready;
   assign head_free = !out_valid_q || out_ready;
-  assign bypass = push && (count == '0) && head_free;
+  assign bypass = push && ram_empty_q && head_free;
   assign write = push && !bypass;
-  assign read = (count != '0) && head_free;
+  assign read = !ram_empty_q && head_free;
   assign out_valid = out_valid_q;
   assign out_data = bypass_q ? bypass_data_q : ram_rd_data;
+
+  // Register the empty and full flags of the next count, so that the pointer
+  // subtraction stays off the paths of in_ready and of the late handshakes.
+  assign count = wr_ptr_q - rd_ptr_q;
+  assign ram_empty_next = (ram_empty_q && !write) || ((count == (IDX_W + 1)'(1)) && read && !write);
+  assign ram_full_next = (ram_full_q && !read) || ((count == (IDX_W + 1)'(DEPTH - 1)) && write && !read);
 
   // Advance pointers and the head
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
+      ram_empty_q <= 1'b1;
+      ram_full_q <= 1'b0;
       out_valid_q <= 1'b0;
       bypass_q <= 1'b0;
     end else if (flush) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
+      ram_empty_q <= 1'b1;
+      ram_full_q <= 1'b0;
       out_valid_q <= 1'b0;
       bypass_q <= 1'b0;
     end else begin
+      ram_empty_q <= ram_empty_next;
+      ram_full_q <= ram_full_next;
       if (write) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
