@@ -1,8 +1,9 @@
-// Flop FIFO keeps every entry once and in order
+// FIFO keeps every entry once and in order
 
 module bmt_fifo_prop #(
   parameter int unsigned WIDTH = 4,
-  parameter int unsigned DEPTH = 4
+  parameter int unsigned DEPTH = 4,
+  parameter bit          RAM   = 1'b0
 ) (
   input logic             clk,
   input logic             rst_n,
@@ -13,7 +14,9 @@ module bmt_fifo_prop #(
   input logic             pick
 );
 
-  localparam int unsigned COUNT_W = $clog2(DEPTH) + 1;
+  // The RAM FIFO's head register holds one entry beyond the RAM's depth
+  localparam int unsigned CAPACITY = RAM ? DEPTH + 1 : DEPTH;
+  localparam int unsigned COUNT_W = $clog2(CAPACITY) + 1;
 
   logic               in_ready;
   logic               out_valid;
@@ -28,20 +31,37 @@ module bmt_fifo_prop #(
 
   initial initialized_q = 1'b0;
 
-  bmt_fifo #(
-    .WIDTH (WIDTH),
-    .DEPTH (DEPTH)
-  ) u_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .flush     (flush),
-    .in_valid  (in_valid),
-    .in_ready  (in_ready),
-    .in_data   (in_data),
-    .out_valid (out_valid),
-    .out_ready (out_ready),
-    .out_data  (out_data)
-  );
+  if (RAM) begin : g_ram
+    bmt_fifo_ram #(
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH)
+    ) u_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .in_valid  (in_valid),
+      .in_ready  (in_ready),
+      .in_data   (in_data),
+      .out_valid (out_valid),
+      .out_ready (out_ready),
+      .out_data  (out_data)
+    );
+  end else begin : g_flops
+    bmt_fifo #(
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH)
+    ) u_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .in_valid  (in_valid),
+      .in_ready  (in_ready),
+      .in_data   (in_data),
+      .out_valid (out_valid),
+      .out_ready (out_ready),
+      .out_data  (out_data)
+    );
+  end
 
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
@@ -91,9 +111,9 @@ module bmt_fifo_prop #(
   // Check flags against the count and the tracked entry at its pop
   always_ff @(posedge clk) begin
     if (initialized_q && rst_n) begin
-      assert (count_q <= COUNT_W'(DEPTH));
+      assert (count_q <= COUNT_W'(CAPACITY));
       assert (out_valid == (count_q != '0));
-      assert (in_ready == (count_q != COUNT_W'(DEPTH)));
+      assert (in_ready == (count_q != COUNT_W'(CAPACITY)));
       if (tracking_q) begin
         assert (ahead_q < count_q);
       end

@@ -1,6 +1,6 @@
-# Proofs of the job slots and FIFOs
+# Proofs of the job slots, the flop FIFO and the RAM FIFO
 
-JOB_FORMAL_TASKS := slots fifo_d4 fifo_d2
+JOB_FORMAL_TASKS := slots fifo_d4 fifo_d2 fifo_ram_d4 fifo_ram_d2
 
 .PHONY: formal-job $(addprefix formal-job-,$(JOB_FORMAL_TASKS))
 
