@@ -1,9 +1,11 @@
 # Synthesis of one build at the slow corner
-# Words: top, flat file list, output folder, data memory size in bytes
+# Words: top, flat file list, output folder, data memory size in bytes, and
+# optionally the thread count (8 when left out)
 # The output folder receives the netlist and the list of register bits that
 # synthesis kept, joined or found constant.
 
-lassign $argv top file_list out_dir dmem_bytes
+lassign $argv top file_list out_dir dmem_bytes threads
+if {$threads eq ""} { set threads 8 }
 
 source tools/read_libs.tcl
 
@@ -16,7 +18,7 @@ close $fh
 
 set_design_rules -same_polarity
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-set_thread_count 8
+set_thread_count $threads
 read_rtl -top $top -define BMT_ASAP7=1 -parameter DMEM_BYTES=$dmem_bytes {*}$sources
 read_sdc syn/bmt_dsp.sdc
 file mkdir $out_dir

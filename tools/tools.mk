@@ -3,6 +3,7 @@
 GATESYN ?= gatesyn
 POPPY ?= poppy
 SYNTH_DMEM_BYTES ?= 262144
+SYNTH_THREADS ?= 8
 
 .PHONY: elab $(addprefix elab-,$(BUILDS))
 
@@ -25,7 +26,7 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	@printf '%s\n' $(call flat_list,rtl/bmt_$*.f) > $(BUILD_DIR)/synth/$*.f
 	@echo "synth: bmt_dsp_$* at the slow corner"
 	set -o pipefail; $(GATESYN) tools/synth.tcl bmt_dsp_$* $(BUILD_DIR)/synth/$*.f $(BUILD_DIR)/synth/$* \
-	  $(SYNTH_DMEM_BYTES) 2>&1 | tee $(BUILD_DIR)/synth/$*.log
+	  $(SYNTH_DMEM_BYTES) $(SYNTH_THREADS) 2>&1 | tee $(BUILD_DIR)/synth/$*.log
 
 .PHONY: test-top-poppy
 
