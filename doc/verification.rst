@@ -543,6 +543,11 @@ Each property is also written as concurrent SVA in a checker bound into the unit
      - flags follow the count, and every push leaves at the pop its count predicts, with its data, also across a flush
      - PDR, unbounded
      - 4 bits by 4 entries and 3 bits by 2 entries
+   * - ``formal-job`` ``fifo_ram_d4``, ``fifo_ram_d2``
+     - RAM FIFO of the job DMA, with its registered full and empty flags
+     - the same as for the flop FIFO, with the head register counted as one more entry
+     - PDR, unbounded
+     - 4 bits by a RAM of 4 words and 3 bits by a RAM of 2 words, the RAM as flops
    * - ``formal-host`` ``order``
      - host write channel, posted-write and read buffers
      - a register write acts only when every earlier aperture write is performed (DR-05 of the design review), and a read beat of a word returns the host's last write to it
@@ -559,7 +564,7 @@ Each property is also written as concurrent SVA in a checker bound into the unit
      - induction, depth 2
      - reads without field inserts, lane requests from the first requester with four accesses; not part of ``make formal``, because its elaboration at the full window size did not finish in 17 minutes, and the process step of the window alone did not finish in 15 minutes; the task has not run to a result
 
-All tasks of ``make -j2 formal`` passed in one run on a machine shared with other jobs, in 32 minutes of wall time and 12.9 minutes of processor time. The fold and lane tasks took 609 s of solver time (``deg4_lanes2`` 178, ``valu`` 169, ``deg3_lanes4`` 165, ``stack`` 87, ``vrf`` 10) and the others 153 s (``arb`` 94, ``release`` 28, ``slots`` 15, ``order`` 6, ``order_cover`` 4, ``axi`` 2, ``release_cover`` 2, ``fifo_d4`` 2, ``fifo_d2`` under 1), as sby reports them. On two free cores the target therefore needs at least about 6.5 minutes, above its target of about 5 minutes on two cores.
+All tasks of ``make -j2 formal`` passed in one run on a machine shared with other jobs, in 32 minutes of wall time and 12.9 minutes of processor time. The fold and lane tasks took 609 s of solver time (``deg4_lanes2`` 178, ``valu`` 169, ``deg3_lanes4`` 165, ``stack`` 87, ``vrf`` 10) and the others 153 s (``arb`` 94, ``release`` 28, ``slots`` 15, ``order`` 6, ``order_cover`` 4, ``axi`` 2, ``release_cover`` 2, ``fifo_d4`` 2, ``fifo_d2`` under 1), as sby reports them. On two free cores the target therefore needs at least about 6.5 minutes, above its target of about 5 minutes on two cores. The RAM FIFO tasks ``fifo_ram_d4`` and ``fifo_ram_d2`` are not part of that run. They passed when run alone with ``make formal-job-fifo_ram_d4`` and ``make formal-job-fifo_ram_d2``, in 3 s and 2 s of wall time, and the flop FIFO tasks passed again beside them.
 
 The window has no size parameters, so its proof runs at the full 16 slots and 32 sub-banks. With every ingress-free cycle granting each needed sub-bank to its oldest claimant, an access waits at most for the older accesses of its own sub-bank: 12 block slots and three lane slots of up to 32 accesses in one sub-bank, so 109 ingress-free cycles, and its slot retires at most two cycles later. This bound rests on the grant properties above and is not itself proved. The simulation checker ``a_starvation`` of the window checks the looser bound that includes field inserts.
 
@@ -574,6 +579,9 @@ Each harness was run once by hand on a copy of the tree with one planted fault, 
    * - ``fifo_d2``
      - ``in_ready`` compares the count with one more than the depth
      - FAIL
+   * - ``fifo_ram_d2``
+     - the full flag stays set through a read; in a second run, the empty flag is set by a read of the last word that meets a write
+     - FAIL, FAIL
    * - ``slots``
      - a read error also clears the slot's valid bit
      - FAIL
@@ -614,8 +622,8 @@ Several properties name signals inside the unit, and break when those signals ar
      - ``bmt_host``
      - both
    * - ``bmt_fifo_chk``
-     - every ``bmt_fifo``
-     - both
+     - every ``bmt_fifo``, and every ``bmt_fifo_ram`` with its head register counted as one more entry
+     - both, and the RAM FIFOs in the lookaside build and ``make test-job``
    * - ``bmt_job_slots_chk``
      - ``bmt_job_slots``
      - lookaside
