@@ -59,8 +59,13 @@ module bmt_lsu_queue
   logic                                             stay_touch;
   logic                                             advance_hit;
   logic                                             advance_touch;
-  logic                                             head_ring_hit_q;
-  logic                                             head_in_ring_q;
+  logic                                             stay_hit_q;
+  logic                                             stay_touch_q;
+  logic                                             advance_hit_q;
+  logic                                             advance_touch_q;
+  logic                                             popped_q;
+  logic                                             head_ring_hit;
+  logic                                             head_in_ring;
 
   logic                                             unread_hit;
   logic                                             dma_unread_hit;
@@ -144,24 +149,35 @@ module bmt_lsu_queue
     .ring_touch(advance_touch)
   );
 
-  // The ring flags of the head therefore hold the ring state of the cycle
-  // before. A late write pointer only makes the unwritten region look larger,
-  // but a late free end or enable would make it look smaller, so a request to
-  // ring bytes waits in any cycle in which either of those moves.
+  // Keep both results and choose by the last pop only in the next cycle.
+  // Choosing before the flops let synthesis share one compare between the
+  // two entries, which put the pop ahead of the compare.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_ring_hit_q <= 1'b0;
-      head_in_ring_q <= 1'b0;
+      stay_hit_q <= 1'b0;
+      stay_touch_q <= 1'b0;
+      advance_hit_q <= 1'b0;
+      advance_touch_q <= 1'b0;
+      popped_q <= 1'b0;
       ring_active_q <= 1'b0;
       ring_free_end_q <= '0;
     end else begin
-      head_ring_hit_q <= pop ? advance_hit : stay_hit;
-      head_in_ring_q <= pop ? advance_touch : stay_touch;
+      stay_hit_q <= stay_hit;
+      stay_touch_q <= stay_touch;
+      advance_hit_q <= advance_hit;
+      advance_touch_q <= advance_touch;
+      popped_q <= pop;
       ring_active_q <= ring.active;
       ring_free_end_q <= ring.free_end;
     end
   end
 
+  // The ring flags of the head therefore hold the ring state of the cycle
+  // before. A late write pointer only makes the unwritten region look larger,
+  // but a late free end or enable would make it look smaller, so a request to
+  // ring bytes waits in any cycle in which either of those moves.
+  assign head_ring_hit = popped_q ? advance_hit_q : stay_hit_q;
+  assign head_in_ring = popped_q ? advance_touch_q : stay_touch_q;
   assign ring_moved = (ring.active != ring_active_q) || (ring.free_end != ring_free_end_q);
 
   // Unread ranges of older CRC commands, against stores only
@@ -182,7 +198,7 @@ module bmt_lsu_queue
     .unread_hit(dma_unread_hit)
   );
 
-  assign head_wait = head_ring_hit_q | (ring_moved & head_in_ring_q) | unread_hit | dma_unread_hit;
+  assign head_wait = head_ring_hit | (ring_moved & head_in_ring) | unread_hit | dma_unread_hit;
 
   // Hand out tags in issue order and retire them in the same order, so that
   // the oldest access not yet performed is the one at the retire pointer.
