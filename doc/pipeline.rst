@@ -417,7 +417,7 @@ Two paths set the cycle time of the pipeline. The IF path runs from the instruct
 
 The load-store queue decides in one cycle whether its head issues, and that decision loads the tag, pointer and sequence registers. Its ring check is therefore made a cycle ahead and registered. In every cycle ``bmt_lsu_ring`` checks the two entries that can be the head in the next cycle against the ring state of that cycle: the head itself, and the entry behind it in case the head leaves. When the queue is empty, or holds only the leaving head, the entry written in EX1 is checked in its place. Both results are registered, and in the next cycle the registered pop of the head selects one of them, so the issue decision reads flops. The selection is made after the flops because a selection ahead of them let synthesis share one compare between the two entries and put the pop in front of it. The selected result equals a check of the head against the ring state of the cycle before, and the queue issues in the same cycles as a check made in the issue cycle on a registered ring state, with no cycle added to an access.
 
-A result that is one cycle old can only hold an access too long. Ingress moves ``wr_ptr`` forward over bytes it has written, so a late ``wr_ptr`` shows bytes as unwritten that are already written. A move of ``free_end`` or of ``active`` could show written bytes that are no longer written, so an access that touches the ring at all waits in every cycle in which either differs from the cycle before. The flag that an entry touches the ring is registered with the check. When ingress leaves its hold, ``wr_ptr`` moves from ``free_end`` back to the next frame's start, which makes released space unwritten that no program may access. ``bmt_lsu_chk`` asserts that the registered flags equal the check of the head against the ring state of the cycle before, and that no request issues to a ring byte that the current ring state shows as unwritten.
+A result that is one cycle old can only hold an access too long. Ingress moves ``wr_ptr`` forward over bytes it has written, so a late ``wr_ptr`` shows bytes as unwritten that are already written. A move of ``free_end`` or of ``active`` could show written bytes that are no longer written, so an access that touches the ring at all waits in every cycle in which either differs from the cycle before. The flag that an entry touches the ring is registered with the check. When ingress leaves its hold, ``wr_ptr`` moves from ``free_end`` back to the next frame's start, which makes released space unwritten that no program may access. ``bmt_lsu_chk`` asserts that the registered flags equal the check of the head against the ring state of the cycle before, and that no request issues to a ring byte that the current ring state shows as unwritten. On a copy of the tree whose queue kept the head's own result after a pop, ``pkt_cut_through`` failed on both assertions in the same cycle.
 
 With this check, ``make synth-inline`` meets the 2,500 ps clock with 1.8 ps to spare and ``make synth-lookaside`` with 22.5 ps, with no failing endpoint in either build. The worst path of the inline build still runs through the issue decision: from ``head_ptr_q`` through the head's entry multiplexer and a chain of compares into ``tag_seq_q``. With the ring check registered, the only compares left on that path are those of the unread ranges (``bmt_lsu_unread``), which the cells of the path agree with. In the lookaside build the issue decision reaches ``tag_busy_q`` with 67.4 ps to spare. A change that lengthens the head's compares must therefore be timed again.
 
