@@ -72,8 +72,9 @@ package bmt_ldm_pkg;
   endfunction
 
   // Position of a lane access in lane order: lane k's first word, then its second
-  function automatic int unsigned lane_order(input int unsigned access);
-    return (access < NUM_LANES) ? 2 * access : 2 * (access - NUM_LANES) + 1;
+  function automatic int unsigned lane_order(input int unsigned access,
+                                             input int unsigned lanes = NUM_LANES);
+    return (access < lanes) ? 2 * access : 2 * (access - lanes) + 1;
   endfunction
 
   // Bit of an access pair in a triangle indexed by the later access in lane
@@ -81,11 +82,16 @@ package bmt_ldm_pkg;
   // because the first is zero at and above the diagonal and the second is symmetric.
   localparam int unsigned LANE_PAIRS = LANE_ACCESSES * (LANE_ACCESSES - 1) / 2;
 
-  function automatic int unsigned pair_bit(input int unsigned access, input int unsigned other);
+  function automatic int unsigned pair_bit(input int unsigned access, input int unsigned other,
+                                           input int unsigned lanes = NUM_LANES);
+    int unsigned first;
+    int unsigned second;
     int unsigned later;
     int unsigned earlier;
-    later = (lane_order(access) > lane_order(other)) ? lane_order(access) : lane_order(other);
-    earlier = (lane_order(access) > lane_order(other)) ? lane_order(other) : lane_order(access);
+    first = lane_order(access, lanes);
+    second = lane_order(other, lanes);
+    later = (first > second) ? first : second;
+    earlier = (first > second) ? second : first;
     return ((later * (later - 1)) >> 1) + earlier;
   endfunction
 

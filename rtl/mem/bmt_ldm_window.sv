@@ -3,87 +3,138 @@
 module bmt_ldm_window
   import bmt_pkg::*;
   import bmt_ldm_pkg::*;
-(
+#(
+  // Window size; the formal proof builds a small window
+  parameter int unsigned NUM_REQ          = LDM_NUM_REQ,
+  parameter int unsigned NUM_WINDOW_SLOTS = WINDOW_SLOTS,
+  parameter int unsigned NUM_LANE_SLOTS   = LANE_SLOTS,
+  parameter int unsigned NUM_SUBBANKS     = DMEM_SUBBANKS,
+  parameter int unsigned NUM_ACCESSES     = LANE_ACCESSES,
+
+  // Requester layout, in requester order
+  parameter int unsigned FIRST_SLOT[NUM_REQ] = REQ_FIRST_SLOT,
+  parameter int unsigned SLOT_COUNT[NUM_REQ] = REQ_NUM_SLOTS,
+  parameter bit          WRITE_DATA[NUM_REQ] = REQ_WRITES
+) (
   input logic clk,
   input logic rst_n,
 
   // Requests, decoded in the acceptance cycle
-  input  logic       [LDM_NUM_REQ-1:0] all_window_valid,
-  output logic       [LDM_NUM_REQ-1:0] window_all_ready,
-  input  ldm_entry_t [LDM_NUM_REQ-1:0] decode_window_entry,
+  input  logic       [NUM_REQ-1:0] all_window_valid,
+  output logic       [NUM_REQ-1:0] window_all_ready,
+  input  ldm_entry_t [NUM_REQ-1:0] decode_window_entry,
 
   // Ingress write of this cycle, in sub-bank order
-  input logic      [DMEM_SUBBANKS-1:0] ingress_window_take,
-  input ldm_word_t [DMEM_SUBBANKS-1:0] ingress_window_words,
+  input logic      [NUM_SUBBANKS-1:0] ingress_window_take,
+  input ldm_word_t [NUM_SUBBANKS-1:0] ingress_window_words,
 
   // Sub-bank read data, for the merge of a field insert
-  input logic [DMEM_SUBBANKS-1:0][LANE_W-1:0] ram_window_rdata,
+  input logic [NUM_SUBBANKS-1:0][LANE_W-1:0] ram_window_rdata,
 
   // Sub-bank accesses, registered
-  output logic        [DMEM_SUBBANKS-1:0] window_ram_en_q,
-  output ldm_sb_req_t [DMEM_SUBBANKS-1:0] window_ram_word_q,
+  output logic        [NUM_SUBBANKS-1:0] window_ram_en_q,
+  output ldm_sb_req_t [NUM_SUBBANKS-1:0] window_ram_word_q,
 
   // Grants and completions of this cycle, for the return network
-  output logic      [WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0]           window_return_block_cap,
-  output logic      [  LANE_SLOTS-1:0][LANE_ACCESSES-1:0]           window_return_lane_cap,
-  output logic      [  LANE_SLOTS-1:0][LANE_ACCESSES-1:0][SB_W-1:0] window_return_lane_sb,
-  output logic      [WINDOW_SLOTS-1:0]                              window_return_done,
-  output ldm_meta_t [WINDOW_SLOTS-1:0]                              window_return_meta,
+  output logic      [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]           window_return_block_cap,
+  output logic      [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]           window_return_lane_cap,
+  output logic      [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0][SB_W-1:0] window_return_lane_sb,
+  output logic      [NUM_WINDOW_SLOTS-1:0]                             window_return_done,
+  output ldm_meta_t [NUM_WINDOW_SLOTS-1:0]                             window_return_meta,
 
-  output logic [WINDOW_SLOTS-1:0] window_slot_valid_q
+  output logic [NUM_WINDOW_SLOTS-1:0] window_slot_valid_q
 );
 
-  ldm_lane_slot_t  [   LANE_SLOTS-1:0]                    lane_slot_q;
-  ldm_word_t       [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] slot_words;
-  ldm_meta_t       [ WINDOW_SLOTS-1:0]                    slot_meta;
-  logic            [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0][DMEM_SUBBANKS-1:0] lane_hot;
-  logic            [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0][LANE_ACCESSES-1:0] lane_prior;
-  logic            [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0][LANE_ACCESSES-1:0] lane_same;
-  logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] block_pend_q;
-  logic        [ WINDOW_SLOTS-1:0][LANE_ACCESSES-1:0] lane_pend_q;
-  logic        [ WINDOW_SLOTS-1:0][LANE_ACCESSES-1:0] merge_pend_q;
-  logic        [DMEM_SUBBANKS-1:0]                    merge_read_q;
-  logic        [DMEM_SUBBANKS-1:0]                    merge_held_q;
-  logic        [ WINDOW_SLOTS-1:0]                    slot_valid_q;
-  logic                                               accept_en_q;
-  logic        [ WINDOW_SLOTS-1:0][ WINDOW_SLOTS-1:0] older_q;
+  // Lane pairs and words of a load-store slot
+  localparam int unsigned SLOT_LANES = NUM_ACCESSES / 2;
+  localparam int unsigned NUM_PAIRS = NUM_ACCESSES * (NUM_ACCESSES - 1) / 2;
+  localparam int unsigned SLOT_WORDS = (NUM_ACCESSES > NUM_SUBBANKS) ? NUM_ACCESSES : NUM_SUBBANKS;
 
-  logic        [ WINDOW_SLOTS-1:0]                    slot_alloc;
-  logic        [ WINDOW_SLOTS-1:0][  LDM_NUM_REQ-1:0] slot_alloc_from;
-  logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] lane_cand;
-  logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] slot_cand;
-  logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] slot_grant;
-  logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] block_grant;
-  logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_owed;
-  logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_first;
-  logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_grant;
-  logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_held;
-  logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] merge_read;
-  logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] merge_write;
-  logic        [DMEM_SUBBANKS-1:0]                    merge_read_sb;
-  ldm_sb_req_t [   LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0] lane_word_sb;
-  logic        [   LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0] lane_ready_sb;
-  logic        [   LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0] lane_merge_sb;
-  logic        [   LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0][LANE_W-1:0] lane_bits_sb;
-  logic        [DMEM_SUBBANKS-1:0]                    merge_write_sb;
-  logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] block_pend_next;
-  logic        [ WINDOW_SLOTS-1:0][LANE_ACCESSES-1:0] lane_pend_next;
-  logic        [ WINDOW_SLOTS-1:0][LANE_ACCESSES-1:0] merge_pend_next;
-  logic        [ WINDOW_SLOTS-1:0]                    slot_finish;
-  logic        [ WINDOW_SLOTS-1:0]                    slot_done;
-  ldm_sb_req_t [DMEM_SUBBANKS-1:0]                    ram_req;
+  // Load-store slot, which holds a block or a lane request
+  typedef struct packed {
+    ldm_meta_t                                 meta;
+    ldm_word_t [SLOT_WORDS-1:0]                words;
+    logic [NUM_ACCESSES-1:0]                   lane_merge;
+    logic [NUM_ACCESSES-1:0][LANE_W-1:0]       merge_bits;
+    logic [NUM_ACCESSES-1:0][SB_W-1:0]         lane_sb;
+    logic [NUM_ACCESSES-1:0][NUM_SUBBANKS-1:0] lane_hot;
+    logic [NUM_PAIRS-1:0]                      prior_pairs;
+    logic [NUM_ACCESSES-1:0]                   lane_en;
+    logic [NUM_PAIRS-1:0]                      same_pairs;
+  } lane_slot_t;
+
+  // Requester that owns a window slot
+  function automatic int unsigned owner_of(input int unsigned slot);
+    int unsigned owner;
+    owner = 0;
+    for (int unsigned req = 0; req < NUM_REQ; req++) begin
+      if (slot >= FIRST_SLOT[req]) begin
+        owner = req;
+      end
+    end
+    return owner;
+  endfunction
+
+  // Refuse a window larger than the decoded request
+  if (SLOT_WORDS > DMEM_SUBBANKS || NUM_ACCESSES > LANE_ACCESSES) begin : g_size_error
+    $error(
+        "window of %0d sub-banks and %0d accesses exceeds the decoded request",
+        NUM_SUBBANKS,
+        NUM_ACCESSES
+    );
+  end
+
+  lane_slot_t  [  NUM_LANE_SLOTS-1:0]                                      lane_slot_q;
+  ldm_word_t   [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                    slot_words;
+  ldm_meta_t   [NUM_WINDOW_SLOTS-1:0]                                      slot_meta;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0][NUM_SUBBANKS-1:0] lane_hot;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0][NUM_ACCESSES-1:0] lane_prior;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0][NUM_ACCESSES-1:0] lane_same;
+  logic        [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                    block_pend_q;
+  logic        [NUM_WINDOW_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_pend_q;
+  logic        [NUM_WINDOW_SLOTS-1:0][NUM_ACCESSES-1:0]                    merge_pend_q;
+  logic        [    NUM_SUBBANKS-1:0]                                      merge_read_q;
+  logic        [    NUM_SUBBANKS-1:0]                                      merge_held_q;
+  logic        [NUM_WINDOW_SLOTS-1:0]                                      slot_valid_q;
+  logic                                                                    accept_en_q;
+  logic        [NUM_WINDOW_SLOTS-1:0][NUM_WINDOW_SLOTS-1:0]                older_q;
+
+  logic        [NUM_WINDOW_SLOTS-1:0]                                      slot_alloc;
+  logic        [NUM_WINDOW_SLOTS-1:0][NUM_REQ-1:0]                         slot_alloc_from;
+  logic        [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_cand;
+  logic        [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                    slot_cand;
+  logic        [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                    slot_grant;
+  logic        [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                    block_grant;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_owed;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_first;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_grant;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_held;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    merge_read;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    merge_write;
+  logic        [    NUM_SUBBANKS-1:0]                                      merge_read_sb;
+  ldm_sb_req_t [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_word_sb;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_ready_sb;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_merge_sb;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0][LANE_W-1:0]       lane_bits_sb;
+  logic        [    NUM_SUBBANKS-1:0]                                      merge_write_sb;
+  logic        [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                    block_pend_next;
+  logic        [NUM_WINDOW_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_pend_next;
+  logic        [NUM_WINDOW_SLOTS-1:0][NUM_ACCESSES-1:0]                    merge_pend_next;
+  logic        [NUM_WINDOW_SLOTS-1:0]                                      slot_finish;
+  logic        [NUM_WINDOW_SLOTS-1:0]                                      slot_done;
+  ldm_sb_req_t [    NUM_SUBBANKS-1:0]                                      ram_req;
 
   // Take the lowest free slot of each requester
   always_comb begin
     slot_alloc = '0;
     slot_alloc_from = '0;
     window_all_ready = '0;
-    for (int unsigned req = 0; req < LDM_NUM_REQ; req++) begin
-      for (int unsigned index = 0; index < REQ_NUM_SLOTS[req]; index++) begin
-        if (accept_en_q && !window_all_ready[req] && !slot_valid_q[REQ_FIRST_SLOT[req]+index]) begin
+    for (int unsigned req = 0; req < NUM_REQ; req++) begin
+      for (int unsigned index = 0; index < SLOT_COUNT[req]; index++) begin
+        if (accept_en_q && !window_all_ready[req] && !slot_valid_q[FIRST_SLOT[req]+index]) begin
           window_all_ready[req] = 1'b1;
-          slot_alloc[REQ_FIRST_SLOT[req]+index] = all_window_valid[req];
-          slot_alloc_from[REQ_FIRST_SLOT[req]+index][req] = all_window_valid[req];
+          slot_alloc[FIRST_SLOT[req]+index] = all_window_valid[req];
+          slot_alloc_from[FIRST_SLOT[req]+index][req] = all_window_valid[req];
         end
       end
     end
@@ -94,25 +145,25 @@ module bmt_ldm_window
   // access to its sub-bank passes between its read and its write.
   always_comb begin
     lane_cand = '0;
-    for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
+    for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
       lane_owed[slot] = lane_pend_q[slot] | merge_pend_q[slot];
-      for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
-        for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
+      for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
+        for (int unsigned access = 0; access < NUM_ACCESSES; access ++) begin
           lane_cand[slot][sb] |= lane_owed[slot][access] & lane_hot[slot][access][sb];
         end
       end
     end
-    for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+    for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
       slot_cand[slot] = block_pend_q[slot] | lane_cand[slot];
     end
   end
 
   // Grant every sub-bank to its oldest candidate unless ingress has it
   always_comb begin
-    for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
-      for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+    for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
+      for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
         slot_grant[slot][sb] = slot_cand[slot][sb] && !ingress_window_take[sb];
-        for (int unsigned other = 0; other < WINDOW_SLOTS; other++) begin
+        for (int unsigned other = 0; other < NUM_WINDOW_SLOTS; other++) begin
           if (slot_cand[other][sb] && older_q[other][slot]) begin
             slot_grant[slot][sb] = 1'b0;
           end
@@ -124,8 +175,8 @@ module bmt_ldm_window
 
   // Serve the first owed access of a slot, in lane order, in each granted sub-bank
   always_comb begin
-    for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
-      for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
+    for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
+      for (int unsigned access = 0; access < NUM_ACCESSES; access ++) begin
         lane_first[slot][access] = lane_owed[slot][access]
             && !(|(lane_owed[slot] & lane_prior[slot][access]));
         lane_grant[slot][access] = lane_first[slot][access]
@@ -141,10 +192,10 @@ module bmt_ldm_window
   always_comb begin
     merge_read_sb  = '0;
     merge_write_sb = '0;
-    for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
+    for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
       merge_read[slot] = lane_grant[slot] & lane_pend_q[slot] & lane_slot_q[slot].lane_merge;
       merge_write[slot] = lane_grant[slot] & merge_pend_q[slot] & lane_held[slot];
-      for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
+      for (int unsigned access = 0; access < NUM_ACCESSES; access ++) begin
         merge_read_sb |= merge_read[slot][access] ? lane_hot[slot][access] : '0;
         merge_write_sb |= merge_write[slot][access] ? lane_hot[slot][access] : '0;
       end
@@ -153,11 +204,11 @@ module bmt_ldm_window
 
   // Clear granted accesses and retire finished slots
   always_comb begin
-    for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+    for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
       block_pend_next[slot] = block_pend_q[slot] & ~block_grant[slot];
       lane_pend_next[slot]  = lane_pend_q[slot];
       merge_pend_next[slot] = merge_pend_q[slot];
-      if (slot < LANE_SLOTS) begin
+      if (slot < NUM_LANE_SLOTS) begin
         lane_pend_next[slot]  = lane_pend_q[slot] & ~lane_grant[slot];
         merge_pend_next[slot] = (merge_pend_q[slot] & ~merge_write[slot]) | merge_read[slot];
       end
@@ -168,13 +219,13 @@ module bmt_ldm_window
 
   // Retire one slot per requester per cycle, the oldest first, so that responses never collide
   always_comb begin
-    for (int unsigned req = 0; req < LDM_NUM_REQ; req++) begin
-      for (int unsigned index = 0; index < REQ_NUM_SLOTS[req]; index++) begin
-        slot_done[REQ_FIRST_SLOT[req]+index] = slot_finish[REQ_FIRST_SLOT[req]+index];
-        for (int unsigned other = 0; other < REQ_NUM_SLOTS[req]; other++) begin
-          if (slot_finish[REQ_FIRST_SLOT[req]+other]
-              && older_q[REQ_FIRST_SLOT[req]+other][REQ_FIRST_SLOT[req]+index]) begin
-            slot_done[REQ_FIRST_SLOT[req]+index] = 1'b0;
+    for (int unsigned req = 0; req < NUM_REQ; req++) begin
+      for (int unsigned index = 0; index < SLOT_COUNT[req]; index++) begin
+        slot_done[FIRST_SLOT[req]+index] = slot_finish[FIRST_SLOT[req]+index];
+        for (int unsigned other = 0; other < SLOT_COUNT[req]; other++) begin
+          if (slot_finish[FIRST_SLOT[req]+other]
+              && older_q[FIRST_SLOT[req]+other][FIRST_SLOT[req]+index]) begin
+            slot_done[FIRST_SLOT[req]+index] = 1'b0;
           end
         end
       end
@@ -184,13 +235,13 @@ module bmt_ldm_window
   // Pick, from flops only, the access each lane slot would make in each
   // sub-bank, so that the grant only has to select a slot
   always_comb begin
-    for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
-      for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+    for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
+      for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
         lane_word_sb[slot][sb] = '0;
         lane_ready_sb[slot][sb] = 1'b0;
         lane_merge_sb[slot][sb] = 1'b0;
         lane_bits_sb[slot][sb] = '0;
-        for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
+        for (int unsigned access = 0; access < NUM_ACCESSES; access ++) begin
           if (lane_first[slot][access] && lane_hot[slot][access][sb]) begin
             lane_ready_sb[slot][sb] |= lane_pend_q[slot][access] || merge_held_q[sb];
             lane_merge_sb[slot][sb] |= merge_pend_q[slot][access];
@@ -208,7 +259,7 @@ module bmt_ldm_window
 
   // Select the access of each sub-bank
   always_comb begin
-    for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+    for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
       ram_req[sb] = '0;
       if (ingress_window_take[sb]) begin
         ram_req[sb].en = 1'b1;
@@ -217,7 +268,7 @@ module bmt_ldm_window
         ram_req[sb].be = ingress_window_words[sb].be;
         ram_req[sb].wdata = ingress_window_words[sb].wdata;
       end else begin
-        for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+        for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
           if (block_grant[slot][sb]) begin
             ram_req[sb].en |= 1'b1;
             ram_req[sb].we |= slot_meta[slot].write;
@@ -226,7 +277,7 @@ module bmt_ldm_window
             ram_req[sb].wdata |= slot_words[slot][sb].wdata;
           end
         end
-        for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
+        for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
           if (slot_grant[slot][sb] && lane_ready_sb[slot][sb]) begin
             ram_req[sb].en |= 1'b1;
             ram_req[sb].we |= lane_word_sb[slot][sb].we;
@@ -248,14 +299,14 @@ module bmt_ldm_window
     if (!rst_n) begin
       window_ram_en_q <= '0;
     end else begin
-      for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+      for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
         window_ram_en_q[sb] <= ram_req[sb].en;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+    for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
       if (ram_req[sb].en) begin
         window_ram_word_q[sb] <= ram_req[sb];
       end
@@ -291,17 +342,17 @@ module bmt_ldm_window
       lane_pend_q  <= '0;
       merge_pend_q <= '0;
     end else begin
-      for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+      for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
         if (slot_alloc[slot]) begin
           slot_valid_q[slot] <= 1'b1;
           block_pend_q[slot] <= '0;
           lane_pend_q[slot]  <= '0;
           merge_pend_q[slot] <= '0;
-          for (int unsigned req = 0; req < LDM_NUM_REQ; req++) begin
+          for (int unsigned req = 0; req < NUM_REQ; req++) begin
             if (slot_alloc_from[slot][req]) begin
-              block_pend_q[slot] <= decode_window_entry[req].block_pend;
-              if (slot < LANE_SLOTS) begin
-                lane_pend_q[slot] <= decode_window_entry[req].lane_pend;
+              block_pend_q[slot] <= decode_window_entry[req].block_pend[NUM_SUBBANKS-1:0];
+              if (slot < NUM_LANE_SLOTS) begin
+                lane_pend_q[slot] <= decode_window_entry[req].lane_pend[NUM_ACCESSES-1:0];
               end
             end
           end
@@ -318,21 +369,22 @@ module bmt_ldm_window
   // Capture a load-store request with its lane fields; keep only the
   // non-zero half of the prior matrix and one half of the same-word matrix
   always_ff @(posedge clk) begin
-    for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
+    for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
       if (slot_alloc[slot]) begin
         lane_slot_q[slot].meta <= decode_window_entry[LDM_REQ_LSU].meta;
-        lane_slot_q[slot].words <= decode_window_entry[LDM_REQ_LSU].words;
-        lane_slot_q[slot].lane_merge <= decode_window_entry[LDM_REQ_LSU].lane_merge;
-        lane_slot_q[slot].merge_bits <= decode_window_entry[LDM_REQ_LSU].merge_bits;
-        lane_slot_q[slot].lane_sb <= decode_window_entry[LDM_REQ_LSU].lane_sb;
-        lane_slot_q[slot].lane_hot <= decode_window_entry[LDM_REQ_LSU].lane_hot;
-        for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
+        lane_slot_q[slot].words <= decode_window_entry[LDM_REQ_LSU].words[SLOT_WORDS-1:0];
+        lane_slot_q[slot].lane_merge <= decode_window_entry[LDM_REQ_LSU].lane_merge[NUM_ACCESSES-1:0];
+        lane_slot_q[slot].merge_bits <= decode_window_entry[LDM_REQ_LSU].merge_bits[NUM_ACCESSES-1:0];
+        lane_slot_q[slot].lane_sb <= decode_window_entry[LDM_REQ_LSU].lane_sb[NUM_ACCESSES-1:0];
+        for (int unsigned access = 0; access < NUM_ACCESSES; access ++) begin
+          lane_slot_q[slot].lane_hot[access]
+              <= decode_window_entry[LDM_REQ_LSU].lane_hot[access][NUM_SUBBANKS-1:0];
           lane_slot_q[slot].lane_en[access] <= decode_window_entry[LDM_REQ_LSU].lane_same[access][access];
-          for (int unsigned other = 0; other < LANE_ACCESSES; other++) begin
-            if (lane_order(other) < lane_order(access)) begin
-              lane_slot_q[slot].prior_pairs[pair_bit(access, other)]
+          for (int unsigned other = 0; other < NUM_ACCESSES; other++) begin
+            if (lane_order(other, SLOT_LANES) < lane_order(access, SLOT_LANES)) begin
+              lane_slot_q[slot].prior_pairs[pair_bit(access, other, SLOT_LANES)]
                   <= decode_window_entry[LDM_REQ_LSU].lane_prior[access][other];
-              lane_slot_q[slot].same_pairs[pair_bit(access, other)]
+              lane_slot_q[slot].same_pairs[pair_bit(access, other, SLOT_LANES)]
                   <= decode_window_entry[LDM_REQ_LSU].lane_same[access][other];
             end
           end
@@ -343,16 +395,20 @@ module bmt_ldm_window
 
   // Expand the triangles of every lane slot
   always_comb begin
-    for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
+    for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
       lane_hot[slot] = lane_slot_q[slot].lane_hot;
-      for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
-        for (int unsigned other = 0; other < LANE_ACCESSES; other++) begin
-          lane_prior[slot][access][other] = (lane_order(other) < lane_order(access)) &&
-              lane_slot_q[slot].prior_pairs[pair_bit(access, other)];
+      for (int unsigned access = 0; access < NUM_ACCESSES; access ++) begin
+        for (int unsigned other = 0; other < NUM_ACCESSES; other++) begin
+          lane_prior[slot][access][other] = 1'b0;
+          if (lane_order(other, SLOT_LANES) < lane_order(access, SLOT_LANES)) begin
+            lane_prior[slot][access][other] =
+                lane_slot_q[slot].prior_pairs[pair_bit(access, other, SLOT_LANES)];
+          end
           if (other == access) begin
             lane_same[slot][access][other] = lane_slot_q[slot].lane_en[access];
           end else begin
-            lane_same[slot][access][other] = lane_slot_q[slot].same_pairs[pair_bit(access, other)];
+            lane_same[slot][access][other] =
+                lane_slot_q[slot].same_pairs[pair_bit(access, other, SLOT_LANES)];
           end
         end
       end
@@ -360,40 +416,40 @@ module bmt_ldm_window
   end
 
   // Words and metadata of the load-store slots
-  for (genvar slot = 0; slot < LANE_SLOTS; slot++) begin : g_lane_slot
-    assign slot_words[slot] = lane_slot_q[slot].words;
+  for (genvar slot = 0; slot < NUM_LANE_SLOTS; slot++) begin : g_lane_slot
+    assign slot_words[slot] = lane_slot_q[slot].words[NUM_SUBBANKS-1:0];
     assign slot_meta[slot]  = lane_slot_q[slot].meta;
   end
 
   // Block slots of the other requesters
-  for (genvar slot = LANE_SLOTS; slot < WINDOW_SLOTS; slot++) begin : g_block_slot
-    localparam int unsigned OWNER = slot_owner(slot);
+  for (genvar slot = NUM_LANE_SLOTS; slot < NUM_WINDOW_SLOTS; slot++) begin : g_block_slot
+    localparam int unsigned OWNER = owner_of(slot);
 
     ldm_block_slot_t                     block_slot_q;
-    ldm_block_data_t [DMEM_SUBBANKS-1:0] block_data;
-    ldm_word_t       [DMEM_SUBBANKS-1:0] words;
+    ldm_block_data_t [NUM_SUBBANKS-1:0] block_data;
+    ldm_word_t       [NUM_SUBBANKS-1:0] words;
     ldm_meta_t                           meta;
 
-    // Capture a block request. Sub-bank 31 always holds the first row of the
-    // block, because no rotation carries it into the next row.
+    // Capture a block request. The last sub-bank always holds the first row of
+    // the block, because no rotation carries it into the next row.
     always_ff @(posedge clk) begin
       if (slot_alloc[slot]) begin
-        block_slot_q.write <= REQ_WRITES[OWNER] && decode_window_entry[OWNER].meta.write;
+        block_slot_q.write <= WRITE_DATA[OWNER] && decode_window_entry[OWNER].meta.write;
         block_slot_q.tag <= decode_window_entry[OWNER].meta.tag;
         block_slot_q.rotate <= decode_window_entry[OWNER].meta.rotate;
         block_slot_q.offset <= decode_window_entry[OWNER].meta.offset;
         block_slot_q.rsp_mask <= decode_window_entry[OWNER].meta.rsp_mask;
-        block_slot_q.row <= decode_window_entry[OWNER].words[DMEM_SUBBANKS-1].row;
+        block_slot_q.row <= decode_window_entry[OWNER].words[NUM_SUBBANKS-1].row;
       end
     end
 
     // Keep write data only for a requester that writes
-    if (REQ_WRITES[OWNER]) begin : g_write_data
-      ldm_block_data_t [DMEM_SUBBANKS-1:0] block_data_q;
+    if (WRITE_DATA[OWNER]) begin : g_write_data
+      ldm_block_data_t [NUM_SUBBANKS-1:0] block_data_q;
 
       always_ff @(posedge clk) begin
         if (slot_alloc[slot]) begin
-          for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+          for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
             block_data_q[sb].be <= decode_window_entry[OWNER].words[sb].be;
             block_data_q[sb].wdata <= decode_window_entry[OWNER].words[sb].wdata;
           end
@@ -407,7 +463,7 @@ module bmt_ldm_window
 
     // Place the row in every sub-bank, one row further below the rotation
     always_comb begin
-      for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+      for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
         words[sb].row = (SB_W'(sb) < block_slot_q.rotate) ? block_slot_q.row + ROW_MAX_W'(1) : block_slot_q.row;
         words[sb].be = block_data[sb].be;
         words[sb].wdata = block_data[sb].wdata;
@@ -434,9 +490,9 @@ module bmt_ldm_window
     if (!rst_n) begin
       older_q <= '0;
     end else begin
-      for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+      for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
         if (slot_alloc[slot]) begin
-          for (int unsigned other = 0; other < WINDOW_SLOTS; other++) begin
+          for (int unsigned other = 0; other < NUM_WINDOW_SLOTS; other++) begin
             older_q[other][slot] <= (slot_valid_q[other] && !slot_done[other])
                 || (slot_alloc[other] && other < slot);
             older_q[slot][other] <= slot_alloc[other] && slot < other;
@@ -448,15 +504,15 @@ module bmt_ldm_window
 
   // Hand grants and completions to the return network
   always_comb begin
-    for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+    for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
       window_return_block_cap[slot] = slot_meta[slot].write ? '0 : block_grant[slot];
       window_return_meta[slot] = slot_meta[slot];
     end
     window_return_lane_cap = '0;
-    for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
+    for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
       window_return_lane_sb[slot] = lane_slot_q[slot].lane_sb;
-      for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
-        for (int unsigned leader = 0; leader < LANE_ACCESSES; leader++) begin
+      for (int unsigned access = 0; access < NUM_ACCESSES; access ++) begin
+        for (int unsigned leader = 0; leader < NUM_ACCESSES; leader++) begin
           if (lane_grant[slot][leader] && lane_same[slot][leader][access]
               && !lane_slot_q[slot].meta.write) begin
             window_return_lane_cap[slot][access] = 1'b1;
