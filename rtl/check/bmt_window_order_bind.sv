@@ -13,5 +13,6 @@ bind bmt_ldm_window bmt_window_order_chk u_order_chk (
   .lane_pend_q         (lane_pend_q[LANE_SLOTS-1:0]),
   .lane_grant          (lane_grant),
   .merge_pend_q        (merge_pend_q),
+  .lane_hot            (lane_hot),
   .ingress_window_take (ingress_window_take)
 );
