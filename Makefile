@@ -74,10 +74,8 @@ coverage:
 	python3 dv/coverage/report.py --data $(COVERAGE_DIR) --exclude dv/coverage/exclude.txt \
 	  --points dv/coverage/cover_points.txt --suites $(COVERAGE_SUITES) --min $(COVERAGE_MIN)
 
-# Formal proofs; every task runs, and any result but PASS fails the target. The window
-# proof (formal-ldm) is left out because its elaboration at the full window size did not
-# finish in 17 minutes.
-FORMAL_AREAS := formal-ccu formal-lane formal-pkt formal-dma formal-host formal-job
+# Formal proofs; every task runs, and any result but PASS fails the target
+FORMAL_AREAS := formal-ccu formal-lane formal-ldm formal-pkt formal-dma formal-host formal-job
 
 formal:
 	$(MAKE) --no-print-directory -k $(FORMAL_AREAS)

@@ -1,46 +1,76 @@
-// Data memory window grants oldest first, once each, and keeps making progress
+// Data memory window grants oldest first, once each, within a bound
 
 module bmt_ldm_window_prop
   import bmt_pkg::*;
   import bmt_ldm_pkg::*;
 #(
-  parameter int unsigned LANES_USED = 4
+  parameter int unsigned NUM_SUBBANKS = 4,
+  parameter int unsigned NUM_ACCESSES = 4
 ) (
-  input logic                                 clk,
-  input logic                                 rst_n,
-  input logic       [LDM_NUM_REQ-1:0]         all_window_valid,
-  input ldm_entry_t [LDM_NUM_REQ-1:0]         decode_window_entry,
-  input logic       [DMEM_SUBBANKS-1:0]       ingress_window_take
+  input logic                          clk,
+  input logic                          rst_n,
+  input logic       [           1:0]   all_window_valid,
+  input ldm_entry_t [           1:0]   decode_window_entry,
+  input logic       [NUM_SUBBANKS-1:0] ingress_window_take
 );
 
+  // Two requesters of two slots each; the first one's slots take lane requests
+  localparam int unsigned NUM_REQ = 2;
+  localparam int unsigned NUM_WINDOW_SLOTS = 4;
+  localparam int unsigned NUM_LANE_SLOTS = 2;
+  localparam int unsigned FIRST_SLOT[NUM_REQ] = '{0, 2};
+  localparam int unsigned SLOT_COUNT[NUM_REQ] = '{2, 2};
+  localparam bit WRITE_DATA[NUM_REQ] = '{1'b1, 1'b0};
+  localparam int unsigned SLOT_LANES = NUM_ACCESSES / 2;
+
+  // Worst case ahead of an access in its sub-bank: every access of the lane
+  // slots and one of every block slot
+  localparam int unsigned GRANT_BOUND = NUM_LANE_SLOTS * NUM_ACCESSES + NUM_WINDOW_SLOTS
+      - NUM_LANE_SLOTS;
+  localparam int unsigned WAIT_W = $clog2(2 * GRANT_BOUND + 1);
   localparam int unsigned RETIRE_WAIT = 2;
+  localparam int unsigned LAST_SB = NUM_SUBBANKS - 1;
+  localparam int unsigned USER_W = 1 + NUM_WINDOW_SLOTS + NUM_LANE_SLOTS * NUM_ACCESSES;
 
-  logic        [LDM_NUM_REQ-1:0]                              window_ready;
-  logic        [DMEM_SUBBANKS-1:0]                            ram_en;
-  ldm_sb_req_t [DMEM_SUBBANKS-1:0]                            ram_word;
-  logic        [WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0]          block_cap;
-  logic        [LANE_SLOTS-1:0][LANE_ACCESSES-1:0]            lane_cap;
-  logic        [LANE_SLOTS-1:0][LANE_ACCESSES-1:0][SB_W-1:0]  lane_sb;
-  logic        [WINDOW_SLOTS-1:0]                             done;
-  ldm_meta_t   [WINDOW_SLOTS-1:0]                             meta;
-  logic        [WINDOW_SLOTS-1:0]                             slot_valid;
+  logic        [NUM_REQ-1:0]                                    window_ready;
+  logic        [NUM_SUBBANKS-1:0]                               ram_en;
+  ldm_sb_req_t [NUM_SUBBANKS-1:0]                               ram_word;
+  logic        [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]         block_cap;
+  logic        [NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]           lane_cap;
+  logic        [NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0][SB_W-1:0] lane_sb;
+  logic        [NUM_WINDOW_SLOTS-1:0]                           done;
+  ldm_meta_t   [NUM_WINDOW_SLOTS-1:0]                           meta;
+  logic        [NUM_WINDOW_SLOTS-1:0]                           slot_valid;
 
-  logic [WINDOW_SLOTS-1:0]                      alloc;
-  logic [WINDOW_SLOTS-1:0][LDM_NUM_REQ-1:0]     alloc_from;
-  logic [WINDOW_SLOTS-1:0]                      valid_q;
-  logic [WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0]   block_q;
-  logic [LANE_SLOTS-1:0][LANE_ACCESSES-1:0]     lane_q;
-  logic [WINDOW_SLOTS-1:0][WINDOW_SLOTS-1:0]    older_q;
-  logic [WINDOW_SLOTS-1:0][1:0]                 idle_q;
-  logic [WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0]   need;
-  logic [LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0]     lane_sb_grant;
-  logic [WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0]   grant;
-  logic [DMEM_SUBBANKS-1:0][WINDOW_SLOTS+LANE_SLOTS*LANE_ACCESSES:0] sb_users;
-  logic                                         initialized_q;
+  logic [NUM_WINDOW_SLOTS-1:0]                                    alloc;
+  logic [NUM_WINDOW_SLOTS-1:0][NUM_REQ-1:0]                       alloc_from;
+  logic [NUM_WINDOW_SLOTS-1:0]                                    valid_q;
+  logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                  block_q;
+  logic [NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_q;
+  logic [NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0][SB_W-1:0]          lane_sb_q;
+  logic [NUM_WINDOW_SLOTS-1:0][NUM_WINDOW_SLOTS-1:0]              older_q;
+  logic [NUM_WINDOW_SLOTS-1:0][1:0]                               idle_q;
+  logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0][WAIT_W-1:0]      wait_q;
+  logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                  need;
+  logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0][WAIT_W-1:0]      owed;
+  logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0][WAIT_W-1:0]      ahead;
+  logic [NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_sb_grant;
+  logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                  grant;
+  logic [NUM_SUBBANKS-1:0][USER_W-1:0]                            sb_users;
+  logic                                                           initialized_q;
 
   initial initialized_q = 1'b0;
 
-  bmt_ldm_window u_window (
+  bmt_ldm_window #(
+    .NUM_REQ         (NUM_REQ),
+    .NUM_WINDOW_SLOTS(NUM_WINDOW_SLOTS),
+    .NUM_LANE_SLOTS  (NUM_LANE_SLOTS),
+    .NUM_SUBBANKS    (NUM_SUBBANKS),
+    .NUM_ACCESSES    (NUM_ACCESSES),
+    .FIRST_SLOT      (FIRST_SLOT),
+    .SLOT_COUNT      (SLOT_COUNT),
+    .WRITE_DATA      (WRITE_DATA)
+  ) u_window (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .all_window_valid        (all_window_valid),
@@ -59,6 +89,11 @@ module bmt_ldm_window_prop
     .window_slot_valid_q     (slot_valid)
   );
 
+  // Position of a lane access in lane order, as the decoder orders them
+  function automatic int unsigned lane_rank(input int unsigned access);
+    return (access < SLOT_LANES) ? 2 * access : 2 * (access - SLOT_LANES) + 1;
+  endfunction
+
   // Start from reset
   always_ff @(posedge clk) begin
     initialized_q <= 1'b1;
@@ -70,29 +105,26 @@ module bmt_ldm_window_prop
     end
   end
 
-  // Offer reads without field inserts, so that every grant shows on the return ports.
-  // Lane requests come from the first requester only, with their accesses in lane order.
+  // Offer reads without field inserts, so that every grant shows on the return
+  // ports. A request is a block or lanes, and lanes come from the first requester.
   always_comb begin
-    for (int unsigned req = 0; req < LDM_NUM_REQ; req++) begin
+    for (int unsigned req = 0; req < NUM_REQ; req++) begin
       assume (!decode_window_entry[req].meta.write);
-      assume (decode_window_entry[req].lane_merge == '0);
-      if (req != 0 || decode_window_entry[req].lane_pend != '0) begin
-        assume (decode_window_entry[req].lane_pend == '0 || decode_window_entry[req].block_pend == '0);
+      assume (decode_window_entry[req].lane_merge[NUM_ACCESSES-1:0] == '0);
+      assume (decode_window_entry[req].lane_pend[NUM_ACCESSES-1:0] == '0
+              || decode_window_entry[req].block_pend[NUM_SUBBANKS-1:0] == '0);
+      if (req != LDM_REQ_LSU) begin
+        assume (decode_window_entry[req].lane_pend[NUM_ACCESSES-1:0] == '0);
       end
-      if (req != 0) begin
-        assume (decode_window_entry[req].lane_pend == '0);
-      end
-      for (int unsigned access = LANES_USED; access < LANE_ACCESSES; access++) begin
-        assume (!decode_window_entry[req].lane_pend[access]);
-      end
-      for (int unsigned access = 0; access < LANES_USED; access++) begin
-        assume (decode_window_entry[req].lane_hot[access]
-                == (DMEM_SUBBANKS'(1) << decode_window_entry[req].lane_sb[access]));
-        assume (decode_window_entry[req].lane_same[access]
-                == (decode_window_entry[req].lane_pend[access] ? (LANE_ACCESSES'(1) << access) : '0));
-        for (int unsigned other = 0; other < LANES_USED; other++) begin
+      for (int unsigned access = 0; access < NUM_ACCESSES; access++) begin
+        assume (decode_window_entry[req].lane_sb[access] < SB_W'(NUM_SUBBANKS));
+        assume (decode_window_entry[req].lane_hot[access][NUM_SUBBANKS-1:0]
+                == (NUM_SUBBANKS'(1) << decode_window_entry[req].lane_sb[access]));
+        for (int unsigned other = 0; other < NUM_ACCESSES; other++) begin
+          assume (decode_window_entry[req].lane_same[access][other]
+                  == (other == access && decode_window_entry[req].lane_pend[access]));
           assume (decode_window_entry[req].lane_prior[access][other]
-                  == (other < access
+                  == (lane_rank(other) < lane_rank(access)
                       && decode_window_entry[req].lane_sb[access] == decode_window_entry[req].lane_sb[other]));
         end
       end
@@ -103,14 +135,14 @@ module bmt_ldm_window_prop
   always_comb begin
     alloc = '0;
     alloc_from = '0;
-    for (int unsigned req = 0; req < LDM_NUM_REQ; req++) begin
+    for (int unsigned req = 0; req < NUM_REQ; req++) begin
       logic found;
       found = 1'b0;
-      for (int unsigned index = 0; index < REQ_NUM_SLOTS[req]; index++) begin
-        if (!found && !valid_q[REQ_FIRST_SLOT[req]+index]) begin
+      for (int unsigned index = 0; index < SLOT_COUNT[req]; index++) begin
+        if (!found && !valid_q[FIRST_SLOT[req]+index]) begin
           found = 1'b1;
-          alloc[REQ_FIRST_SLOT[req]+index] = all_window_valid[req] && window_ready[req];
-          alloc_from[REQ_FIRST_SLOT[req]+index][req] = 1'b1;
+          alloc[FIRST_SLOT[req]+index] = all_window_valid[req] && window_ready[req];
+          alloc_from[FIRST_SLOT[req]+index][req] = 1'b1;
         end
       end
     end
@@ -119,35 +151,53 @@ module bmt_ldm_window_prop
   // Sub-banks each slot still needs, and the grants seen on the return ports
   always_comb begin
     lane_sb_grant = '0;
-    for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+    for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
       need[slot] = block_q[slot];
+      for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
+        owed[slot][sb] = WAIT_W'(block_q[slot][sb]);
+      end
     end
-    for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
-      for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
+    for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
+      for (int unsigned access = 0; access < NUM_ACCESSES; access++) begin
         if (lane_q[slot][access]) begin
-          need[slot][lane_sb[slot][access]] = 1'b1;
+          need[slot][lane_sb_q[slot][access]] = 1'b1;
+          owed[slot][lane_sb_q[slot][access]] += WAIT_W'(1);
         end
         if (lane_cap[slot][access]) begin
           lane_sb_grant[slot][lane_sb[slot][access]] = 1'b1;
         end
       end
     end
-    for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
-      grant[slot] = block_cap[slot] | ((slot < LANE_SLOTS) ? lane_sb_grant[slot] : '0);
+    for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
+      grant[slot] = block_cap[slot] | ((slot < NUM_LANE_SLOTS) ? lane_sb_grant[slot] : '0);
+    end
+  end
+
+  // Add up the accesses owed in each sub-bank by a slot and the slots older than it
+  always_comb begin
+    for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
+      for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
+        ahead[slot][sb] = owed[slot][sb];
+        for (int unsigned other = 0; other < NUM_WINDOW_SLOTS; other++) begin
+          if (valid_q[other] && older_q[other][slot]) begin
+            ahead[slot][sb] += owed[other][sb];
+          end
+        end
+      end
     end
   end
 
   // Count the users of every sub-bank in this cycle
   always_comb begin
     sb_users = '0;
-    for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+    for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
       sb_users[sb][0] = ingress_window_take[sb];
-      for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+      for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
         sb_users[sb][1+slot] = block_cap[slot][sb];
       end
-      for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
-        for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
-          sb_users[sb][1+WINDOW_SLOTS+slot*LANE_ACCESSES+access] = lane_cap[slot][access]
+      for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
+        for (int unsigned access = 0; access < NUM_ACCESSES; access++) begin
+          sb_users[sb][1+NUM_WINDOW_SLOTS+slot*NUM_ACCESSES+access] = lane_cap[slot][access]
               && lane_sb[slot][access] == SB_W'(sb);
         end
       end
@@ -162,35 +212,52 @@ module bmt_ldm_window_prop
       lane_q <= '0;
       older_q <= '0;
       idle_q <= '0;
+      wait_q <= '0;
     end else begin
-      for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+      for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
         if (alloc[slot]) begin
           valid_q[slot] <= 1'b1;
           idle_q[slot] <= '0;
-          for (int unsigned req = 0; req < LDM_NUM_REQ; req++) begin
+          wait_q[slot] <= '0;
+          for (int unsigned req = 0; req < NUM_REQ; req++) begin
             if (alloc_from[slot][req]) begin
-              block_q[slot] <= decode_window_entry[req].block_pend;
-              if (slot < LANE_SLOTS) begin
-                lane_q[slot] <= decode_window_entry[req].lane_pend;
+              block_q[slot] <= decode_window_entry[req].block_pend[NUM_SUBBANKS-1:0];
+              if (slot < NUM_LANE_SLOTS) begin
+                lane_q[slot] <= decode_window_entry[req].lane_pend[NUM_ACCESSES-1:0];
               end
             end
           end
-          for (int unsigned other = 0; other < WINDOW_SLOTS; other++) begin
-            older_q[other][slot] <= valid_q[other] && !done[other];
-            older_q[slot][other] <= 1'b0;
+          for (int unsigned other = 0; other < NUM_WINDOW_SLOTS; other++) begin
+            older_q[other][slot] <= (valid_q[other] && !done[other]) || (alloc[other] && other < slot);
+            older_q[slot][other] <= alloc[other] && slot < other;
           end
         end else begin
           if (done[slot]) begin
             valid_q[slot] <= 1'b0;
           end
           block_q[slot] <= block_q[slot] & ~block_cap[slot];
-          if (slot < LANE_SLOTS) begin
+          if (slot < NUM_LANE_SLOTS) begin
             lane_q[slot] <= lane_q[slot] & ~lane_cap[slot];
           end
           if (valid_q[slot] && need[slot] == '0 && !done[slot] && idle_q[slot] != 2'd3) begin
             idle_q[slot] <= idle_q[slot] + 2'd1;
           end
+          for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
+            if (valid_q[slot] && need[slot][sb] && !ingress_window_take[sb]
+                && wait_q[slot][sb] != '1) begin
+              wait_q[slot][sb] <= wait_q[slot][sb] + 1'b1;
+            end
+          end
         end
+      end
+    end
+  end
+
+  // Keep the sub-bank of every lane access, captured with the request
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
+      if (alloc[slot]) begin
+        lane_sb_q[slot] <= decode_window_entry[LDM_REQ_LSU].lane_sb[NUM_ACCESSES-1:0];
       end
     end
   end
@@ -199,45 +266,63 @@ module bmt_ldm_window_prop
   always_ff @(posedge clk) begin
     if (initialized_q && rst_n) begin
       assert (slot_valid == valid_q);
-      for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
-        // Grant only what is owed, and only once
+      for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
+        // Grant only what is owed, so never twice
         assert ((block_cap[slot] & ~block_q[slot]) == '0);
-        if (slot < LANE_SLOTS) begin
+        if (slot < NUM_LANE_SLOTS) begin
           assert ((lane_cap[slot] & ~lane_q[slot]) == '0);
         end
+
         // Retire only a slot whose accesses are all granted, this cycle's included
         if (done[slot]) begin
           assert (valid_q[slot]);
           assert ((block_q[slot] & ~block_cap[slot]) == '0);
-          if (slot < LANE_SLOTS) begin
+          if (slot < NUM_LANE_SLOTS) begin
             assert ((lane_q[slot] & ~lane_cap[slot]) == '0);
           end
         end
+
         // Retire a finished slot within two cycles, behind older ones of its requester
         assert (idle_q[slot] <= 2'(RETIRE_WAIT));
+
+        for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
+          if (valid_q[slot] && need[slot][sb]) begin
+            // Grant every access by the last of GRANT_BOUND cycles that ingress leaves its sub-bank free
+            assert (wait_q[slot][sb] < WAIT_W'(GRANT_BOUND));
+
+            // Spend every such cycle on this slot or an older one
+            assert (wait_q[slot][sb] + ahead[slot][sb] <= WAIT_W'(GRANT_BOUND));
+          end
+        end
+
         // Grant no sub-bank that an older slot still needs
-        for (int unsigned other = 0; other < WINDOW_SLOTS; other++) begin
+        for (int unsigned other = 0; other < NUM_WINDOW_SLOTS; other++) begin
           if (valid_q[other] && older_q[other][slot]) begin
             assert ((grant[slot] & need[other]) == '0);
           end
         end
       end
+
       // Serve the lanes of one slot in a sub-bank in lane order
-      for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
-        for (int unsigned access = 0; access < LANE_ACCESSES; access++) begin
-          for (int unsigned other = 0; other < access; other++) begin
-            if (lane_cap[slot][access] && lane_sb[slot][other] == lane_sb[slot][access]) begin
+      for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
+        assert (lane_sb[slot] == lane_sb_q[slot] || !valid_q[slot]);
+        for (int unsigned access = 0; access < NUM_ACCESSES; access++) begin
+          for (int unsigned other = 0; other < NUM_ACCESSES; other++) begin
+            if (lane_rank(other) < lane_rank(access) && lane_cap[slot][access]
+                && lane_sb_q[slot][other] == lane_sb_q[slot][access]) begin
               assert (!lane_q[slot][other]);
             end
           end
         end
       end
-      for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+
+      for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
         // One user per sub-bank, ingress first
         assert ((sb_users[sb] & (sb_users[sb] - 1'b1)) == '0);
+
         // Leave no sub-bank idle that a slot needs and ingress leaves free
         if (!ingress_window_take[sb]) begin
-          for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
+          for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
             if (valid_q[slot] && need[slot][sb]) begin
               assert (sb_users[sb] != '0);
             end
@@ -247,12 +332,69 @@ module bmt_ldm_window_prop
     end
   end
 
-  // Show that the depth reaches a conflict resolved by age and a retired lane request
+  // Tie the window's own state to the state followed from the ports, so that
+  // induction starts only from states that the window can reach
   always_ff @(posedge clk) begin
     if (initialized_q && rst_n) begin
-      cover (valid_q[3] && valid_q[6] && older_q[6][3] && block_q[3][0] && block_q[6][0]
-             && block_cap[6][0]);
-      cover (done[0] && lane_q[0][1] && lane_q[0][0] == 1'b0 && lane_sb[0][1] == lane_sb[0][0]);
+      assert (u_window.merge_read_q == '0);
+      assert (u_window.merge_held_q == '0);
+      assert (u_window.merge_pend_q == '0);
+      for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
+        assert (u_window.block_pend_q[slot] == block_q[slot]);
+        assert (valid_q[slot] || block_q[slot] == '0);
+        assert (!u_window.older_q[slot][slot] && !older_q[slot][slot]);
+        if (slot < NUM_LANE_SLOTS) begin
+          assert (u_window.lane_pend_q[slot] == lane_q[slot]);
+          assert (valid_q[slot] || lane_q[slot] == '0);
+          assert (lane_q[slot] == '0 || block_q[slot] == '0);
+        end else begin
+          assert (u_window.lane_pend_q[slot] == '0);
+        end
+        if (valid_q[slot]) begin
+          assert (!u_window.slot_meta[slot].write);
+        end
+        for (int unsigned other = 0; other < NUM_WINDOW_SLOTS; other++) begin
+          if (valid_q[slot] && valid_q[other] && other != slot) begin
+            assert (u_window.older_q[other][slot] == older_q[other][slot]);
+            assert (older_q[other][slot] != older_q[slot][other]);
+            for (int unsigned third = 0; third < NUM_WINDOW_SLOTS; third++) begin
+              if (valid_q[third] && older_q[other][slot] && older_q[slot][third]) begin
+                assert (older_q[other][third]);
+              end
+            end
+          end
+        end
+      end
+      for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
+        if (valid_q[slot]) begin
+          assert (u_window.lane_slot_q[slot].lane_merge == '0);
+          for (int unsigned access = 0; access < NUM_ACCESSES; access++) begin
+            assert (lane_sb_q[slot][access] < SB_W'(NUM_SUBBANKS));
+            assert (u_window.lane_hot[slot][access] == (NUM_SUBBANKS'(1) << lane_sb_q[slot][access]));
+            assert (!lane_q[slot][access] || u_window.lane_same[slot][access][access]);
+            for (int unsigned other = 0; other < NUM_ACCESSES; other++) begin
+              assert (u_window.lane_prior[slot][access][other]
+                      == (lane_rank(other) < lane_rank(access)
+                          && lane_sb_q[slot][access] == lane_sb_q[slot][other]));
+              if (other != access) begin
+                assert (!u_window.lane_same[slot][access][other]);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Show a sub-bank conflict resolved by age, lanes served in order, and the bound reached
+  always_ff @(posedge clk) begin
+    if (initialized_q && rst_n) begin
+      cover (valid_q[0] && valid_q[2] && older_q[2][0] && need[0][1] && need[2][1] && grant[2][1]);
+      cover (valid_q[3] && valid_q[1] && older_q[1][3] && need[1][0] && need[3][0] && grant[1][0]
+             && ingress_window_take == '0);
+      cover (done[0] && lane_cap[0][1] && lane_sb[0][1] == lane_sb[0][0] && lane_q[0][0] == 1'b0);
+      cover (valid_q[3] && need[3][LAST_SB] && wait_q[3][LAST_SB] == WAIT_W'(GRANT_BOUND - 1)
+             && grant[3][LAST_SB]);
     end
   end
 

@@ -1,18 +1,24 @@
 [tasks]
 window
+window_a6
 window_cover
 
 [options]
 window: mode prove
-window: depth 2
+window: depth 4
+window_a6: mode prove
+window_a6: depth 4
 window_cover: mode cover
-window_cover: depth 8
+window_cover: depth 16
+timeout 600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL --unroll-limit=1000000 --top bmt_ldm_window_prop bmt_pkg.sv bmt_ldm_pkg.sv bmt_ldm_window.sv bmt_ldm_window_prop.sv
+window: read_slang -DFORMAL --top bmt_ldm_window_prop bmt_pkg.sv bmt_ldm_pkg.sv bmt_ldm_window.sv bmt_ldm_window_prop.sv
+window_cover: read_slang -DFORMAL --top bmt_ldm_window_prop bmt_pkg.sv bmt_ldm_pkg.sv bmt_ldm_window.sv bmt_ldm_window_prop.sv
+window_a6: read_slang -DFORMAL -G NUM_SUBBANKS=2 -G NUM_ACCESSES=6 --top bmt_ldm_window_prop bmt_pkg.sv bmt_ldm_pkg.sv bmt_ldm_window.sv bmt_ldm_window_prop.sv
 prep -top bmt_ldm_window_prop
 
 [files]
