@@ -496,7 +496,7 @@ The coverage counters slow every simulation down, and the coverage build of a te
 Formal proofs
 -------------
 
-The proofs run in SymbiYosys, each as a task of a ``.sby`` file under ``formal/``, on a harness module that instantiates the unit, drives its inputs freely under the stated assumptions and checks immediate assertions. ``make formal`` runs every task of the areas below except the window, and fails unless each task ends in PASS. A failed, undecided or timed-out proof, an elaboration error or a missing ``sby`` fails the target, and every task leaves its log beside its folder in ``build/formal``. A bounded check says nothing about traces longer than its depth, so the bounded tasks of the host port and the packet port each have a cover task that must reach the checked case within the same depth.
+The proofs run in SymbiYosys, each as a task of a ``.sby`` file under ``formal/``, on a harness module that instantiates the unit, drives its inputs freely under the stated assumptions and checks immediate assertions. ``make formal`` runs every task of the areas below, and fails unless each task ends in PASS. A failed, undecided or timed-out proof, an elaboration error or a missing ``sby`` fails the target, and every task leaves its log beside its folder in ``build/formal``. A bounded check says nothing about traces longer than its depth, so the bounded tasks of the host port and the packet port each have a cover task that must reach the checked case within the same depth.
 
 Each property is also written as concurrent SVA in a checker bound into the unit, so that it runs in every top-level simulation (``make test-top``, ``make test-top-lookaside`` and ``make test-top-poppy``), where the entries, IDs and traffic come from real programs rather than from the harness assumptions.
 
@@ -553,15 +553,17 @@ Each property is also written as concurrent SVA in a checker bound into the unit
      - a release frees the frame of the oldest queued releasing descriptor only, never while ``drain`` is set or an older access is unperformed (``pkt_order_t.perform``), and never before the frame's ``tlast``
      - bounded, 12 cycles; cover task ``release_cover`` reaches a second release by cycle 6
      - package sizes, all inputs free
-   * - ``formal-ldm`` ``window``
+   * - ``formal-ldm`` ``window``, ``window_a6``
      - data memory window
-     - oldest first among conflicting slots, each access granted once, none lost, no sub-bank left idle that a slot needs and ingress leaves free, and retirement within two cycles of the last grant
-     - induction, depth 2
-     - reads without field inserts, lane requests from the first requester with four accesses; not part of ``make formal``, because its elaboration at the full window size did not finish in 17 minutes, and the process step of the window alone did not finish in 15 minutes; the task has not run to a result
+     - oldest first among slots that need one sub-bank, the lanes of a slot in lane order within a sub-bank, each access granted once, none lost, one user per sub-bank with ingress first, no sub-bank left idle that a slot needs and ingress leaves free, every access granted within the bound N below, and retirement within two cycles of the last grant
+     - induction, depth 4; cover task ``window_cover`` reaches a sub-bank conflict resolved by age by cycle 5 and a wait of N - 1 cycles ended by the grant at cycle 14
+     - four slots of two requesters (two load-store slots, two block slots); ``window`` with 4 sub-banks and 4 lane accesses (N = 10), ``window_a6`` with 2 sub-banks and 6 lane accesses (N = 14); reads without field inserts; lane requests from the first requester only, one access per word, in the decoder's lane order; ``rst_n`` free after the first cycle
 
 All tasks of ``make -j2 formal`` passed in one run on a machine shared with other jobs, in 32 minutes of wall time and 12.9 minutes of processor time. The fold and lane tasks took 609 s of solver time (``deg4_lanes2`` 178, ``valu`` 169, ``deg3_lanes4`` 165, ``stack`` 87, ``vrf`` 10) and the others 153 s (``arb`` 94, ``release`` 28, ``slots`` 15, ``order`` 6, ``order_cover`` 4, ``axi`` 2, ``release_cover`` 2, ``fifo_d4`` 2, ``fifo_d2`` under 1), as sby reports them. On two free cores the target therefore needs at least about 6.5 minutes, above its target of about 5 minutes on two cores.
 
-The window has no size parameters, so its proof runs at the full 16 slots and 32 sub-banks. With every ingress-free cycle granting each needed sub-bank to its oldest claimant, an access waits at most for the older accesses of its own sub-bank: 12 block slots and three lane slots of up to 32 accesses in one sub-bank, so 109 ingress-free cycles, and its slot retires at most two cycles later. This bound rests on the grant properties above and is not itself proved. The simulation checker ``a_starvation`` of the window checks the looser bound that includes field inserts.
+The window takes its size from parameters whose defaults are the package sizes (16 slots, of which three are load-store slots, 32 sub-banks, 32 lane accesses), so the built design keeps these sizes, and the proof builds a window of four slots. In every cycle that ingress leaves a sub-bank free, the window grants it to the oldest slot that needs it, and a load-store slot makes one access there. An access therefore waits only for the accesses that older slots and its own slot owe in its sub-bank, because every slot that enters later is younger. With L load-store slots of A lane accesses and S slots in all, an access is granted by the last of N = L x A + S - L cycles that ingress leaves its sub-bank free, counted from the cycle after its slot is allocated and including the cycle of the grant. N is 109 at the package sizes. The proof shows the bound for the two sizes of the table, and the cover task reaches it at the first one, so the bound is exact there. At the package sizes the bound follows from the same argument and is checked only in simulation. A field insert holds its sub-bank for its read, the cycle that the read data takes and its write, so an access in a sub-bank where an insert was pending during its wait may take up to 3 x L x A + S - L cycles (301). The checker assertion ``a_window_grant_bound`` of ``bmt_window_order_chk`` checks both bounds in every simulation, and ``a_starvation`` of ``bmt_ldm_window_chk`` checks a looser bound per slot that counts only cycles without any ingress write.
+
+``make formal-ldm`` ran its three tasks one after another in 73 s of wall time and 39 s of processor time on a machine shared with other jobs, and sby reports 13 s of processor time for ``window``, 14 s for ``window_a6`` and 11 s for ``window_cover``. The run of ``make -j2 formal`` above was made before the window tasks joined the target.
 
 Each harness was run once by hand on a copy of the tree with one planted fault, and no task passed on it:
 
@@ -589,8 +591,17 @@ Each harness was run once by hand on a copy of the tree with one planted fault, 
    * - ``arb``
      - the arbiter allows 33 reads
      - UNKNOWN (induction fails, no base-case trace within depth 3)
+   * - ``window``
+     - a sub-bank goes to the youngest slot that needs it
+     - UNKNOWN (induction fails, no base-case trace within depth 4); a bounded run of the same harness over 16 cycles fails the oldest-first assertion at step 4
+   * - ``window``
+     - a lane access waits while any other access of its slot is owed
+     - UNKNOWN (as above); the bounded run fails the assertion that no needed sub-bank is left idle at step 4
+   * - ``window``
+     - a slot retires with lane accesses still owed
+     - UNKNOWN (as above); the bounded run fails the assertion that a slot retires only when every access is granted at step 4
 
-Several properties name signals inside the unit, and break when those signals are renamed. The ``axi`` task compares the ID pools (``out_q`` of both ``bmt_dma_idpool`` instances) with the open bursts, and the ``arb`` task compares the arbiter's ``reads_q`` with its own count, to make the induction close. In simulation, the window checker reads the slot, candidate, grant and pending vectors of the window, and the host checker takes the read buffer's ``head_q`` to know which prefetch a read beat returns.
+Several properties name signals inside the unit, and break when those signals are renamed. The ``axi`` task compares the ID pools (``out_q`` of both ``bmt_dma_idpool`` instances) with the open bursts, and the ``arb`` task compares the arbiter's ``reads_q`` with its own count, to make the induction close. For the same reason the ``window`` tasks compare the window's pending, age and insert vectors (``block_pend_q``, ``lane_pend_q``, ``merge_pend_q``, ``older_q``), its expanded lane matrices (``lane_hot``, ``lane_prior``, ``lane_same``) and ``slot_meta`` with their own. In simulation, the window checker reads the slot, candidate, grant and pending vectors of the window and its one-hot lane sub-banks (``lane_hot``), and the host checker takes the read buffer's ``head_q`` to know which prefetch a read beat returns.
 
 .. list-table::
    :header-rows: 1
