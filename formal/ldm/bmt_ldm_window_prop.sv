@@ -4,8 +4,9 @@ module bmt_ldm_window_prop
   import bmt_pkg::*;
   import bmt_ldm_pkg::*;
 #(
-  parameter int unsigned NUM_SUBBANKS = 4,
-  parameter int unsigned NUM_ACCESSES = 4
+  parameter int unsigned NUM_SUBBANKS  = 4,
+  parameter int unsigned NUM_ACCESSES  = 4,
+  parameter bit          FIELD_INSERTS = 1'b0
 ) (
   input logic                          clk,
   input logic                          rst_n,
@@ -24,13 +25,14 @@ module bmt_ldm_window_prop
   localparam int unsigned SLOT_LANES = NUM_ACCESSES / 2;
 
   // Worst case ahead of an access in its sub-bank: every access of the lane
-  // slots and one of every block slot
-  localparam int unsigned GRANT_BOUND = NUM_LANE_SLOTS * NUM_ACCESSES + NUM_WINDOW_SLOTS
+  // slots and one of every block slot. An insert takes three grant cycles of
+  // its sub-bank: read, read data, write.
+  localparam int unsigned LANE_COST = FIELD_INSERTS ? 3 : 1;
+  localparam int unsigned GRANT_BOUND = LANE_COST * NUM_LANE_SLOTS * NUM_ACCESSES + NUM_WINDOW_SLOTS
       - NUM_LANE_SLOTS;
   localparam int unsigned WAIT_W = $clog2(2 * GRANT_BOUND + 1);
   localparam int unsigned RETIRE_WAIT = 2;
   localparam int unsigned LAST_SB = NUM_SUBBANKS - 1;
-  localparam int unsigned USER_W = 1 + NUM_WINDOW_SLOTS + NUM_LANE_SLOTS * NUM_ACCESSES;
 
   logic        [NUM_REQ-1:0]                                    window_ready;
   logic        [NUM_SUBBANKS-1:0]                               ram_en;
@@ -42,22 +44,28 @@ module bmt_ldm_window_prop
   ldm_meta_t   [NUM_WINDOW_SLOTS-1:0]                           meta;
   logic        [NUM_WINDOW_SLOTS-1:0]                           slot_valid;
 
-  logic [NUM_WINDOW_SLOTS-1:0]                                    alloc;
-  logic [NUM_WINDOW_SLOTS-1:0][NUM_REQ-1:0]                       alloc_from;
-  logic [NUM_WINDOW_SLOTS-1:0]                                    valid_q;
-  logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                  block_q;
-  logic [NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_q;
-  logic [NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0][SB_W-1:0]          lane_sb_q;
-  logic [NUM_WINDOW_SLOTS-1:0][NUM_WINDOW_SLOTS-1:0]              older_q;
-  logic [NUM_WINDOW_SLOTS-1:0][1:0]                               idle_q;
-  logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0][WAIT_W-1:0]      wait_q;
-  logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                  need;
-  logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0][WAIT_W-1:0]      owed;
-  logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0][WAIT_W-1:0]      ahead;
-  logic [NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_sb_grant;
-  logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                  grant;
-  logic [NUM_SUBBANKS-1:0][USER_W-1:0]                            sb_users;
-  logic                                                           initialized_q;
+  logic [NUM_WINDOW_SLOTS-1:0]                               alloc;
+  logic [NUM_WINDOW_SLOTS-1:0][NUM_REQ-1:0]                  alloc_from;
+  logic [NUM_WINDOW_SLOTS-1:0]                               valid_q;
+  logic [NUM_WINDOW_SLOTS-1:0]                               write_q;
+  logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]             block_q;
+  logic [NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]               lane_q;
+  logic [NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]               merge_q;
+  logic [NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]               insert_q;
+  logic [NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]               fresh_q;
+  logic [NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0][SB_W-1:0]     lane_sb_q;
+  logic [NUM_WINDOW_SLOTS-1:0][NUM_WINDOW_SLOTS-1:0]         older_q;
+  logic [NUM_WINDOW_SLOTS-1:0][1:0]                          idle_q;
+  logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0][WAIT_W-1:0] wait_q;
+  logic [NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]               insert_read;
+  logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]             need;
+  logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0][WAIT_W-1:0] owed;
+  logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0][WAIT_W-1:0] ahead;
+  logic [NUM_SUBBANKS-1:0][NUM_LANE_SLOTS*NUM_ACCESSES-1:0]  sb_inserts;
+  logic [NUM_SUBBANKS-1:0]                                   sb_fresh;
+  logic [NUM_SUBBANKS-1:0]                                   sb_held;
+  logic [NUM_SUBBANKS-1:0][NUM_WINDOW_SLOTS:0]               sb_users;
+  logic                                                      initialized_q;
 
   initial initialized_q = 1'b0;
 
@@ -105,14 +113,21 @@ module bmt_ldm_window_prop
     end
   end
 
-  // Offer reads without field inserts, so that every grant shows on the return
-  // ports. A request is a block or lanes, and lanes come from the first requester.
+  // Offer reads and writes, and field inserts where the task asks for them. A
+  // request is a block or lanes, lanes come from the first requester, and an
+  // insert merges into a pending lane write. Reads of one word are not shared.
   always_comb begin
     for (int unsigned req = 0; req < NUM_REQ; req++) begin
-      assume (!decode_window_entry[req].meta.write);
-      assume (decode_window_entry[req].lane_merge[NUM_ACCESSES-1:0] == '0);
+      if (!FIELD_INSERTS) begin
+        assume (decode_window_entry[req].lane_merge[NUM_ACCESSES-1:0] == '0);
+      end
       assume (decode_window_entry[req].lane_pend[NUM_ACCESSES-1:0] == '0
               || decode_window_entry[req].block_pend[NUM_SUBBANKS-1:0] == '0);
+      assume ((decode_window_entry[req].lane_merge[NUM_ACCESSES-1:0]
+               & ~decode_window_entry[req].lane_pend[NUM_ACCESSES-1:0]) == '0);
+      if (decode_window_entry[req].lane_merge[NUM_ACCESSES-1:0] != '0) begin
+        assume (decode_window_entry[req].meta.write);
+      end
       if (req != LDM_REQ_LSU) begin
         assume (decode_window_entry[req].lane_pend[NUM_ACCESSES-1:0] == '0);
       end
@@ -148,9 +163,13 @@ module bmt_ldm_window_prop
     end
   end
 
-  // Sub-banks each slot still needs, and the grants seen on the return ports
+  // Weigh what each slot still owes in each sub-bank: an insert three grant
+  // cycles before its read, two after it, and one once its read data is held
   always_comb begin
-    lane_sb_grant = '0;
+    insert_read = '0;
+    sb_inserts = '0;
+    sb_fresh = '0;
+    sb_held = '0;
     for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
       need[slot] = block_q[slot];
       for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
@@ -158,22 +177,25 @@ module bmt_ldm_window_prop
       end
     end
     for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
+      insert_read[slot] = u_window.lane_grant[slot] & lane_q[slot] & merge_q[slot];
       for (int unsigned access = 0; access < NUM_ACCESSES; access++) begin
-        if (lane_q[slot][access]) begin
+        if (lane_q[slot][access] || insert_q[slot][access]) begin
           need[slot][lane_sb_q[slot][access]] = 1'b1;
-          owed[slot][lane_sb_q[slot][access]] += WAIT_W'(1);
         end
-        if (lane_cap[slot][access]) begin
-          lane_sb_grant[slot][lane_sb[slot][access]] = 1'b1;
+        if (lane_q[slot][access]) begin
+          owed[slot][lane_sb_q[slot][access]] += merge_q[slot][access] ? WAIT_W'(3) : WAIT_W'(1);
+        end
+        if (insert_q[slot][access]) begin
+          owed[slot][lane_sb_q[slot][access]] += fresh_q[slot][access] ? WAIT_W'(2) : WAIT_W'(1);
+          sb_inserts[lane_sb_q[slot][access]][slot*NUM_ACCESSES+access] = 1'b1;
+          sb_fresh[lane_sb_q[slot][access]] |= fresh_q[slot][access];
+          sb_held[lane_sb_q[slot][access]] |= !fresh_q[slot][access];
         end
       end
     end
-    for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
-      grant[slot] = block_cap[slot] | ((slot < NUM_LANE_SLOTS) ? lane_sb_grant[slot] : '0);
-    end
   end
 
-  // Add up the accesses owed in each sub-bank by a slot and the slots older than it
+  // Add up the grant cycles owed in each sub-bank by a slot and the slots older than it
   always_comb begin
     for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
       for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
@@ -187,43 +209,42 @@ module bmt_ldm_window_prop
     end
   end
 
-  // Count the users of every sub-bank in this cycle
+  // Collect the grants of every sub-bank, ingress first
   always_comb begin
-    sb_users = '0;
     for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
       sb_users[sb][0] = ingress_window_take[sb];
       for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
-        sb_users[sb][1+slot] = block_cap[slot][sb];
-      end
-      for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
-        for (int unsigned access = 0; access < NUM_ACCESSES; access++) begin
-          sb_users[sb][1+NUM_WINDOW_SLOTS+slot*NUM_ACCESSES+access] = lane_cap[slot][access]
-              && lane_sb[slot][access] == SB_W'(sb);
-        end
+        sb_users[sb][1+slot] = u_window.slot_grant[slot][sb];
       end
     end
   end
 
-  // Follow slots, pending accesses and age from the ports
+  // Follow slots, pending accesses, inserts and age from the window's grants
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= '0;
-      block_q <= '0;
-      lane_q <= '0;
-      older_q <= '0;
-      idle_q <= '0;
-      wait_q <= '0;
+      valid_q  <= '0;
+      write_q  <= '0;
+      block_q  <= '0;
+      lane_q   <= '0;
+      insert_q <= '0;
+      fresh_q  <= '0;
+      older_q  <= '0;
+      idle_q   <= '0;
+      wait_q   <= '0;
     end else begin
       for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
         if (alloc[slot]) begin
           valid_q[slot] <= 1'b1;
-          idle_q[slot] <= '0;
-          wait_q[slot] <= '0;
+          idle_q[slot]  <= '0;
+          wait_q[slot]  <= '0;
           for (int unsigned req = 0; req < NUM_REQ; req++) begin
             if (alloc_from[slot][req]) begin
+              write_q[slot] <= WRITE_DATA[req] && decode_window_entry[req].meta.write;
               block_q[slot] <= decode_window_entry[req].block_pend[NUM_SUBBANKS-1:0];
               if (slot < NUM_LANE_SLOTS) begin
                 lane_q[slot] <= decode_window_entry[req].lane_pend[NUM_ACCESSES-1:0];
+                insert_q[slot] <= '0;
+                fresh_q[slot] <= '0;
               end
             end
           end
@@ -235,9 +256,11 @@ module bmt_ldm_window_prop
           if (done[slot]) begin
             valid_q[slot] <= 1'b0;
           end
-          block_q[slot] <= block_q[slot] & ~block_cap[slot];
+          block_q[slot] <= block_q[slot] & ~u_window.block_grant[slot];
           if (slot < NUM_LANE_SLOTS) begin
-            lane_q[slot] <= lane_q[slot] & ~lane_cap[slot];
+            lane_q[slot] <= lane_q[slot] & ~u_window.lane_grant[slot];
+            insert_q[slot] <= (insert_q[slot] & ~u_window.merge_write[slot]) | insert_read[slot];
+            fresh_q[slot] <= insert_read[slot];
           end
           if (valid_q[slot] && need[slot] == '0 && !done[slot] && idle_q[slot] != 2'd3) begin
             idle_q[slot] <= idle_q[slot] + 2'd1;
@@ -253,11 +276,12 @@ module bmt_ldm_window_prop
     end
   end
 
-  // Keep the sub-bank of every lane access, captured with the request
+  // Keep the sub-bank and insert flag of every lane access, captured with the request
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
       if (alloc[slot]) begin
         lane_sb_q[slot] <= decode_window_entry[LDM_REQ_LSU].lane_sb[NUM_ACCESSES-1:0];
+        merge_q[slot]   <= decode_window_entry[LDM_REQ_LSU].lane_merge[NUM_ACCESSES-1:0];
       end
     end
   end
@@ -267,23 +291,35 @@ module bmt_ldm_window_prop
     if (initialized_q && rst_n) begin
       assert (slot_valid == valid_q);
       for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
-        // Grant only what is owed, so never twice
-        assert ((block_cap[slot] & ~block_q[slot]) == '0);
-        if (slot < NUM_LANE_SLOTS) begin
-          assert ((lane_cap[slot] & ~lane_q[slot]) == '0);
+        // Show the grants of reads on the return ports
+        if (valid_q[slot]) begin
+          assert (meta[slot].write == write_q[slot]);
+          assert (block_cap[slot] == (write_q[slot] ? '0 : u_window.block_grant[slot]));
         end
 
-        // Retire only a slot whose accesses are all granted, this cycle's included
+        // Grant only what is owed, so never twice, and retire only when nothing is owed
+        assert ((u_window.block_grant[slot] & ~block_q[slot]) == '0);
         if (done[slot]) begin
-          assert (valid_q[slot]);
-          assert ((block_q[slot] & ~block_cap[slot]) == '0);
-          if (slot < NUM_LANE_SLOTS) begin
-            assert ((lane_q[slot] & ~lane_cap[slot]) == '0);
-          end
+          assert ((block_q[slot] & ~u_window.block_grant[slot]) == '0);
         end
 
         // Retire a finished slot within two cycles, behind older ones of its requester
         assert (idle_q[slot] <= 2'(RETIRE_WAIT));
+        if (slot < NUM_LANE_SLOTS) begin
+          if (valid_q[slot]) begin
+            assert (lane_sb[slot] == lane_sb_q[slot]);
+            assert (lane_cap[slot] == (write_q[slot] ? '0 : u_window.lane_grant[slot]));
+          end
+          assert ((u_window.lane_grant[slot] & ~(lane_q[slot] | insert_q[slot])) == '0);
+          if (done[slot]) begin
+            assert ((lane_q[slot] & ~u_window.lane_grant[slot]) == '0);
+            assert (insert_read[slot] == '0);
+            assert ((insert_q[slot] & ~u_window.merge_write[slot]) == '0);
+          end
+
+          // Write an insert only once its read data is held
+          assert ((u_window.merge_write[slot] & ~(insert_q[slot] & ~fresh_q[slot])) == '0);
+        end
 
         for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
           if (valid_q[slot] && need[slot][sb]) begin
@@ -298,27 +334,47 @@ module bmt_ldm_window_prop
         // Grant no sub-bank that an older slot still needs
         for (int unsigned other = 0; other < NUM_WINDOW_SLOTS; other++) begin
           if (valid_q[other] && older_q[other][slot]) begin
-            assert ((grant[slot] & need[other]) == '0);
+            assert ((u_window.slot_grant[slot] & need[other]) == '0);
           end
         end
       end
 
       // Serve the lanes of one slot in a sub-bank in lane order
       for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
-        assert (lane_sb[slot] == lane_sb_q[slot] || !valid_q[slot]);
         for (int unsigned access = 0; access < NUM_ACCESSES; access++) begin
           for (int unsigned other = 0; other < NUM_ACCESSES; other++) begin
-            if (lane_rank(other) < lane_rank(access) && lane_cap[slot][access]
+            if (lane_rank(other) < lane_rank(access) && u_window.lane_grant[slot][access]
                 && lane_sb_q[slot][other] == lane_sb_q[slot][access]) begin
-              assert (!lane_q[slot][other]);
+              assert (!lane_q[slot][other] && !insert_q[slot][other]);
             end
           end
         end
       end
 
       for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
-        // One user per sub-bank, ingress first
+        // One user per sub-bank, ingress first, and one insert at a time
         assert ((sb_users[sb] & (sb_users[sb] - 1'b1)) == '0);
+        assert ((sb_inserts[sb] & (sb_inserts[sb] - 1'b1)) == '0);
+
+        // Give the sub-bank of an insert to no other slot and no other access
+        for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
+          for (int unsigned access = 0; access < NUM_ACCESSES; access++) begin
+            if (insert_q[slot][access] && lane_sb_q[slot][access] == SB_W'(sb)) begin
+              for (int unsigned other = 0; other < NUM_WINDOW_SLOTS; other++) begin
+                if (other != slot) begin
+                  assert (!u_window.slot_grant[other][sb]);
+                  assert (!(valid_q[other] && older_q[other][slot] && need[other][sb]));
+                end
+              end
+              for (int unsigned next = 0; next < NUM_ACCESSES; next++) begin
+                if (next != access && lane_sb_q[slot][next] == SB_W'(sb)) begin
+                  assert (!u_window.lane_grant[slot][next]);
+                  assert (!(lane_q[slot][next] && lane_rank(next) < lane_rank(access)));
+                end
+              end
+            end
+          end
+        end
 
         // Leave no sub-bank idle that a slot needs and ingress leaves free
         if (!ingress_window_take[sb]) begin
@@ -332,26 +388,29 @@ module bmt_ldm_window_prop
     end
   end
 
-  // Tie the window's own state to the state followed from the ports, so that
+  // Tie the window's own state to the state followed from its grants, so that
   // induction starts only from states that the window can reach
   always_ff @(posedge clk) begin
     if (initialized_q && rst_n) begin
-      assert (u_window.merge_read_q == '0);
-      assert (u_window.merge_held_q == '0);
-      assert (u_window.merge_pend_q == '0);
+      for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
+        assert (u_window.merge_read_q[sb] == sb_fresh[sb]);
+        assert (u_window.merge_held_q[sb] == sb_held[sb]);
+      end
       for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
         assert (u_window.block_pend_q[slot] == block_q[slot]);
         assert (valid_q[slot] || block_q[slot] == '0);
         assert (!u_window.older_q[slot][slot] && !older_q[slot][slot]);
         if (slot < NUM_LANE_SLOTS) begin
           assert (u_window.lane_pend_q[slot] == lane_q[slot]);
-          assert (valid_q[slot] || lane_q[slot] == '0);
-          assert (lane_q[slot] == '0 || block_q[slot] == '0);
+          assert (u_window.merge_pend_q[slot] == insert_q[slot]);
+          assert (valid_q[slot] || (lane_q[slot] == '0 && insert_q[slot] == '0));
+          assert (block_q[slot] == '0 || (lane_q[slot] == '0 && insert_q[slot] == '0));
+          assert ((lane_q[slot] & insert_q[slot]) == '0);
+          assert ((fresh_q[slot] & ~insert_q[slot]) == '0);
+          assert ((insert_q[slot] & ~merge_q[slot]) == '0);
         end else begin
           assert (u_window.lane_pend_q[slot] == '0);
-        end
-        if (valid_q[slot]) begin
-          assert (!u_window.slot_meta[slot].write);
+          assert (u_window.merge_pend_q[slot] == '0);
         end
         for (int unsigned other = 0; other < NUM_WINDOW_SLOTS; other++) begin
           if (valid_q[slot] && valid_q[other] && other != slot) begin
@@ -367,11 +426,13 @@ module bmt_ldm_window_prop
       end
       for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
         if (valid_q[slot]) begin
-          assert (u_window.lane_slot_q[slot].lane_merge == '0);
+          assert (u_window.lane_slot_q[slot].lane_merge == merge_q[slot]);
+          assert (FIELD_INSERTS || merge_q[slot] == '0);
           for (int unsigned access = 0; access < NUM_ACCESSES; access++) begin
             assert (lane_sb_q[slot][access] < SB_W'(NUM_SUBBANKS));
             assert (u_window.lane_hot[slot][access] == (NUM_SUBBANKS'(1) << lane_sb_q[slot][access]));
-            assert (!lane_q[slot][access] || u_window.lane_same[slot][access][access]);
+            assert (!(lane_q[slot][access] || insert_q[slot][access])
+                    || u_window.lane_same[slot][access][access]);
             for (int unsigned other = 0; other < NUM_ACCESSES; other++) begin
               assert (u_window.lane_prior[slot][access][other]
                       == (lane_rank(other) < lane_rank(access)
@@ -386,15 +447,17 @@ module bmt_ldm_window_prop
     end
   end
 
-  // Show a sub-bank conflict resolved by age, lanes served in order, and the bound reached
+  // Show a sub-bank conflict resolved by age, the bound reached, and an insert
+  // written while another slot needs its sub-bank
   always_ff @(posedge clk) begin
     if (initialized_q && rst_n) begin
-      cover (valid_q[0] && valid_q[2] && older_q[2][0] && need[0][1] && need[2][1] && grant[2][1]);
-      cover (valid_q[3] && valid_q[1] && older_q[1][3] && need[1][0] && need[3][0] && grant[1][0]
-             && ingress_window_take == '0);
-      cover (done[0] && lane_cap[0][1] && lane_sb[0][1] == lane_sb[0][0] && lane_q[0][0] == 1'b0);
+      cover (valid_q[0] && valid_q[2] && older_q[2][0] && need[0][LAST_SB] && need[2][LAST_SB]
+             && u_window.slot_grant[2][LAST_SB]);
       cover (valid_q[3] && need[3][LAST_SB] && wait_q[3][LAST_SB] == WAIT_W'(GRANT_BOUND - 1)
-             && grant[3][LAST_SB]);
+             && u_window.slot_grant[3][LAST_SB]);
+      if (FIELD_INSERTS) begin
+        cover (insert_q[0] != '0 && valid_q[1] && need[1][0] && need[0][0] && u_window.merge_write[0] != '0);
+      end
     end
   end
 

@@ -1,6 +1,6 @@
 # Proofs of the data memory window grants
 
-LDM_FORMAL_TASKS := window window_a6 window_cover
+LDM_FORMAL_TASKS := window window_a6 window_cover insert insert_cover
 
 .PHONY: formal-ldm $(addprefix formal-ldm-,$(LDM_FORMAL_TASKS))
 
