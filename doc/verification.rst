@@ -555,15 +555,20 @@ Each property is also written as concurrent SVA in a checker bound into the unit
      - package sizes, all inputs free
    * - ``formal-ldm`` ``window``, ``window_a6``
      - data memory window
-     - oldest first among slots that need one sub-bank, the lanes of a slot in lane order within a sub-bank, each access granted once, none lost, one user per sub-bank with ingress first, no sub-bank left idle that a slot needs and ingress leaves free, every access granted within the bound N below, and retirement within two cycles of the last grant
+     - oldest first among slots that need one sub-bank, the lanes of a slot in lane order within a sub-bank, each access granted once, none lost, one user per sub-bank with ingress first, no sub-bank left idle that a slot needs and ingress leaves free, every access granted within the bound N below, retirement within two cycles of the last grant, and return ports that show exactly the grants of reads
      - induction, depth 4; cover task ``window_cover`` reaches a sub-bank conflict resolved by age by cycle 5 and a wait of N - 1 cycles ended by the grant at cycle 14
-     - four slots of two requesters (two load-store slots, two block slots); ``window`` with 4 sub-banks and 4 lane accesses (N = 10), ``window_a6`` with 2 sub-banks and 6 lane accesses (N = 14); reads without field inserts; lane requests from the first requester only, one access per word, in the decoder's lane order; ``rst_n`` free after the first cycle
+     - four slots of two requesters (two load-store slots, two block slots); ``window`` with 4 sub-banks and 4 lane accesses (N = 10), ``window_a6`` with 2 sub-banks and 6 lane accesses (N = 14); reads and writes without field inserts; lane requests from the first requester only, one access per word, in the decoder's lane order; ``rst_n`` free after the first cycle; the grants are taken from the window's ``slot_grant``, ``block_grant`` and ``lane_grant``
+   * - ``formal-ldm`` ``insert``
+     - data memory window with writes and field inserts
+     - the properties of the ``window`` tasks with the insert bound below, and a field insert keeps its sub-bank from its read to its write against every other slot and every other access of its own slot, is written only once its read data is held and is never dropped at retirement
+     - induction, depth 4; cover task ``insert_cover`` reaches an insert written while another slot needs its sub-bank by cycle 6 and a wait of N - 1 cycles ended by the grant at cycle 30
+     - the harness and slots of the ``window`` tasks with 2 sub-banks and 4 lane accesses (N = 26); field inserts allowed, each on a pending lane write; the window's ``merge_write`` gives the insert writes
 
 All tasks of ``make -j2 formal`` passed in one run on a machine shared with other jobs, in 32 minutes of wall time and 12.9 minutes of processor time. The fold and lane tasks took 609 s of solver time (``deg4_lanes2`` 178, ``valu`` 169, ``deg3_lanes4`` 165, ``stack`` 87, ``vrf`` 10) and the others 153 s (``arb`` 94, ``release`` 28, ``slots`` 15, ``order`` 6, ``order_cover`` 4, ``axi`` 2, ``release_cover`` 2, ``fifo_d4`` 2, ``fifo_d2`` under 1), as sby reports them. On two free cores the target therefore needs at least about 6.5 minutes, above its target of about 5 minutes on two cores.
 
-The window takes its size from parameters whose defaults are the package sizes (16 slots, of which three are load-store slots, 32 sub-banks, 32 lane accesses), so the built design keeps these sizes, and the proof builds a window of four slots. In every cycle that ingress leaves a sub-bank free, the window grants it to the oldest slot that needs it, and a load-store slot makes one access there. An access therefore waits only for the accesses that older slots and its own slot owe in its sub-bank, because every slot that enters later is younger. With L load-store slots of A lane accesses and S slots in all, an access is granted by the last of N = L x A + S - L cycles that ingress leaves its sub-bank free, counted from the cycle after its slot is allocated and including the cycle of the grant. N is 109 at the package sizes. The proof shows the bound for the two sizes of the table, and the cover task reaches it at the first one, so the bound is exact there. At the package sizes the bound follows from the same argument and is checked only in simulation. A field insert holds its sub-bank for its read, the cycle that the read data takes and its write, so an access in a sub-bank where an insert was pending during its wait may take up to 3 x L x A + S - L cycles (301). The checker assertion ``a_window_grant_bound`` of ``bmt_window_order_chk`` checks both bounds in every simulation, and ``a_starvation`` of ``bmt_ldm_window_chk`` checks a looser bound per slot that counts only cycles without any ingress write.
+The window takes its size from parameters whose defaults are the package sizes (16 slots, of which three are load-store slots, 32 sub-banks, 32 lane accesses), so the built design keeps these sizes, and the proof builds a window of four slots. In every cycle that ingress leaves a sub-bank free, the window grants it to the oldest slot that needs it, and a load-store slot makes one access there. An access therefore waits only for the accesses that older slots and its own slot owe in its sub-bank, because every slot that enters later is younger. With L load-store slots of A lane accesses and S slots in all, an access is granted by the last of N = L x A + S - L cycles that ingress leaves its sub-bank free, counted from the cycle after its slot is allocated and including the cycle of the grant. N is 109 at the package sizes. The ``window`` tasks prove the bound at their two sizes, and ``window_cover`` reaches it at the first one, so the bound is exact there. At the package sizes the bound follows from the same argument and is checked only in simulation. A field insert holds its sub-bank for its read, the cycle that the read data takes and its write, so an access in a sub-bank where an insert was pending during its wait may take up to 3 x L x A + S - L cycles (301 at the package sizes). The ``insert`` task proves this bound at its size, and its cover task reaches it there. The checker assertion ``a_window_grant_bound`` of ``bmt_window_order_chk`` checks both bounds in every simulation, and ``a_starvation`` of ``bmt_ldm_window_chk`` checks a looser bound per slot that counts only cycles without any ingress write.
 
-``make formal-ldm`` ran its three tasks one after another in 73 s of wall time and 39 s of processor time on a machine shared with other jobs, and sby reports 13 s of processor time for ``window``, 14 s for ``window_a6`` and 11 s for ``window_cover``. The run of ``make -j2 formal`` above was made before the window tasks joined the target.
+``make formal-ldm`` ran its five tasks one after another in 89 s of wall time and 95 s of processor time on a machine shared with other jobs, and sby reports processor times of 13 s for ``window``, 12 s for ``window_a6``, 12 s for ``window_cover``, 17 s for ``insert`` and 39 s for ``insert_cover``. The run of ``make -j2 formal`` above was made before the window tasks joined the target.
 
 Each harness was run once by hand on a copy of the tree with one planted fault, and no task passed on it:
 
@@ -596,12 +601,18 @@ Each harness was run once by hand on a copy of the tree with one planted fault, 
      - UNKNOWN (induction fails, no base-case trace within depth 4); a bounded run of the same harness over 16 cycles fails the oldest-first assertion at step 4
    * - ``window``
      - a lane access waits while any other access of its slot is owed
-     - UNKNOWN (as above); the bounded run fails the assertion that no needed sub-bank is left idle at step 4
+     - UNKNOWN (as above); the bounded run fails the grant bound at step 6, where the cycles waited and the accesses owed ahead exceed N
    * - ``window``
      - a slot retires with lane accesses still owed
      - UNKNOWN (as above); the bounded run fails the assertion that a slot retires only when every access is granted at step 4
+   * - ``insert``
+     - an insert writes without waiting for its read data
+     - UNKNOWN (induction fails, no base-case trace within depth 4); a bounded run over 16 cycles fails the assertion that an insert is written only once its read data is held at step 5
+   * - ``insert``
+     - an insert read leaves no write owed
+     - UNKNOWN (as above); the bounded run fails the assertion that a slot does not retire in the cycle of an insert read at step 4
 
-Several properties name signals inside the unit, and break when those signals are renamed. The ``axi`` task compares the ID pools (``out_q`` of both ``bmt_dma_idpool`` instances) with the open bursts, and the ``arb`` task compares the arbiter's ``reads_q`` with its own count, to make the induction close. For the same reason the ``window`` tasks compare the window's pending, age and insert vectors (``block_pend_q``, ``lane_pend_q``, ``merge_pend_q``, ``older_q``), its expanded lane matrices (``lane_hot``, ``lane_prior``, ``lane_same``) and ``slot_meta`` with their own. In simulation, the window checker reads the slot, candidate, grant and pending vectors of the window and its one-hot lane sub-banks (``lane_hot``), and the host checker takes the read buffer's ``head_q`` to know which prefetch a read beat returns.
+Several properties name signals inside the unit, and break when those signals are renamed. The ``axi`` task compares the ID pools (``out_q`` of both ``bmt_dma_idpool`` instances) with the open bursts, and the ``arb`` task compares the arbiter's ``reads_q`` with its own count, to make the induction close. For the same reason the ``window`` and ``insert`` tasks compare the window's pending, age and insert state (``block_pend_q``, ``lane_pend_q``, ``merge_pend_q``, ``merge_read_q``, ``merge_held_q``, ``older_q`` and ``lane_merge`` of ``lane_slot_q``), its expanded lane matrices (``lane_hot``, ``lane_prior``, ``lane_same``) and ``slot_meta`` with their own. In simulation, the window checker reads the slot, candidate, grant and pending vectors of the window and its one-hot lane sub-banks (``lane_hot``), and the host checker takes the read buffer's ``head_q`` to know which prefetch a read beat returns.
 
 .. list-table::
    :header-rows: 1
