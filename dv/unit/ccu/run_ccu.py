@@ -89,7 +89,7 @@ def main():
     cpu_seconds = cpu.children_user + cpu.children_system - cpu_start.children_user - cpu_start.children_system
     print(f"test-ccu: {len(names) - failures} passed, {failures} failed in {time.time() - start:.0f} s, "
           f"{cpu_seconds:.0f} s of simulation CPU time", flush=True)
-    return 0
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
