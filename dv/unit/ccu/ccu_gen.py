@@ -121,6 +121,8 @@ class Test:
         width, poly, reflect, init, xorout = params
         for field, value in enumerate(bmt_crcctx.context_fields(width, poly, reflect, init, xorout)):
             self.lines.append(f"ctx {index} {field} {value:x}")
+        # Plain parameters for the testbench's comparison with the reference model
+        self.lines.append(f"crc {index} {width} {poly:x} {int(reflect)} {init:x} {xorout:x}")
         self.contexts[index] = params
 
     def model(self, params):
@@ -207,7 +209,10 @@ SWEEP_MEMORY = (
 
 
 def sweep_values(name, params, data):
-    """Expected CRC of every prefix of data, CRC-32 from zlib and the others from the table CRC"""
+    """Expected CRC of every prefix of data, CRC-32 from zlib and the others from the table CRC
+
+    The testbench compares every value with the reference model's bitwise CRC before the run starts.
+    """
     if name == "crc32":
         values = [zlib.crc32(b"")]
         running = values[0]

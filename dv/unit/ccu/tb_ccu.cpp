@@ -1,5 +1,6 @@
 // CRC unit testbench harness
 
+#include <chrono>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -13,6 +14,7 @@
 #include <vector>
 
 #include "Vbmt_ccu.h"
+#include "bmt_model.h"
 #include "verilated.h"
 
 namespace {
@@ -94,6 +96,13 @@ std::vector<uint32_t> parse_wide(const std::string& hex, int words) {
   return result;
 }
 
+struct CrcParams {
+  bool known = false;
+  unsigned width = 0;
+  uint64_t poly = 0, init = 0, xorout = 0;
+  bool reflect = false;
+};
+
 struct Op {
   int kind = 0;
   int mode = 0, dst = 0, ctx = 0, zero = 0, fault = 0, commit = 1, field = 0;
@@ -104,6 +113,7 @@ struct Op {
   uint64_t mask = 0;
   std::vector<uint32_t> vd, va, expect_data;
   uint64_t expect_byte_en = 0;
+  CrcParams crc;
 };
 
 struct Command {
@@ -147,6 +157,7 @@ class Bench {
   void lsu_inputs();
   void check_outputs();
   void check_unread();
+  void check_model();
   bool chance(int permille) { return int(rng_() % 1000) < permille; }
 
   VerilatedContext* context_;
@@ -206,6 +217,7 @@ void Bench::load(const std::string& dir) {
   }
   std::ifstream in(dir + "/" + name_ + ".txt");
   std::string line;
+  CrcParams params[4];
   while (std::getline(in, line)) {
     std::istringstream s(line);
     std::string word;
@@ -219,6 +231,21 @@ void Bench::load(const std::string& dir) {
     } else if (word == "ring") {
       s >> ring_wr_ >> ring_free_end_ >> ring_step_ >> ring_period_;
       ring_on_ = true;
+    } else if (word == "crc") {
+      int ctx = -1, reflect = 0;
+      CrcParams crc;
+      std::string poly, init, xorout;
+      s >> ctx >> crc.width >> poly >> reflect >> init >> xorout;
+      if (!s || ctx < 0 || ctx > 3) {
+        std::printf("FAIL %s: unreadable line: %s\n", name_.c_str(), line.c_str());
+        std::exit(1);
+      }
+      crc.poly = std::stoull(poly, nullptr, 16);
+      crc.reflect = reflect != 0;
+      crc.init = std::stoull(init, nullptr, 16);
+      crc.xorout = std::stoull(xorout, nullptr, 16);
+      crc.known = true;
+      params[ctx] = crc;
     } else if (word == "ctx") {
       Op op;
       op.kind = kOpCctx;
@@ -235,6 +262,7 @@ void Bench::load(const std::string& dir) {
       op.seed = std::stoull(seed, nullptr, 16);
       op.data0 = std::stoul(d0, nullptr, 16);
       op.data1 = std::stoul(d1, nullptr, 16);
+      op.crc = params[op.ctx & 3];
       ops_.push_back(op);
     } else if (word == "vcupd") {
       Op op;
@@ -327,6 +355,40 @@ void Bench::lsu_inputs() {
 bool seq_older(uint8_t a, uint8_t b) {
   uint8_t diff = uint8_t(b - a);
   return diff != 0 && !(diff & 0x80);
+}
+
+// Compare every expected CRC of the file with the reference model over the bytes the unit will read
+void Bench::check_model() {
+  const auto begin = std::chrono::steady_clock::now();
+  const std::vector<uint8_t>& bytes = has_shadow_ ? shadow_ : memory_;
+  size_t checked = 0;
+  for (const Op& op : ops_) {
+    if (op.kind != kOpCcmd || !(op.mode & 1) || op.fault || !op.commit || !op.ev0) continue;
+    if (!op.crc.known) {
+      fail("CRC command on a context with no CRC parameters in the test file");
+      continue;
+    }
+    if (op.start + op.length > bytes.size()) {
+      fail("CRC command reads past the memory image");
+      continue;
+    }
+
+    // The unit writes the high half of a CRC wider than 32 bits to the second register
+    const uint64_t model = bmt::crc_bitwise(op.crc.width, op.crc.poly, op.crc.reflect, op.crc.init, op.crc.xorout,
+                                            bytes.data() + op.start, op.length);
+    const bool pair = op.mode == 1 && op.crc.width > 32;
+    const uint64_t expected = pair ? (uint64_t(op.data1) << 32 | op.data0) : op.data0;
+    if (expected != (pair ? model : model & 0xFFFFFFFF) || (pair && !op.ev1)) {
+      char text[200];
+      std::snprintf(text, sizeof text, "expected CRC %llx of start %llu length %llu ctx %d differs from the model's %llx",
+                    (unsigned long long)expected, (unsigned long long)op.start, (unsigned long long)op.length, op.ctx,
+                    (unsigned long long)model);
+      fail(text);
+    }
+    checked++;
+  }
+  const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+  std::printf("  model: %zu expected CRCs compared with the reference model in %.2f s\n", checked, seconds);
 }
 
 void Bench::check_unread() {
@@ -472,6 +534,7 @@ void Bench::tick() {
 
 int Bench::run() {
   int start_errors = context_->errorCount();
+  check_model();
   dut_->rst_n = 0;
   dut_->clk = 0;
   drive_idle_uop();
