@@ -392,7 +392,7 @@ A command pays for its partly filled last block, so a stream of one length just 
 Verification
 ------------
 
-The unit testbench (``make test-ccu``) drives the unit alone. Its expected values come from a byte-wise CRC of the parametrized model, checked against Python's ``zlib.crc32`` for CRC-32, and from a plain checksum, both written for the testbench. It covers CRC-32, CRC-32C, reflected CRC-64 (NVMe), two non-reflected 64-bit CRCs, random polynomials of width 1 to 64 with random initial value, final XOR and reflection, every length 0 to 2,051 at every start offset 0 to 63 for CRC-32, CRC-32C and both 64-bit CRCs, lengths up to 9,216 and 65,535, back-to-back short commands, random memory stalls with responses out of order and up to 60 cycles late, a full queue, checksums with odd start and length, seeds and the zero option, ``vcupd``, faults and killed bundles, held load-store accesses and an ingress ring that fills while commands wait. The testbench also checks every block address, the load-store ordering of every read, the ring check and the exact unread ranges in every cycle. Each test runs in a simulation of its own, and ``make test-ccu`` runs ``CCU_JOBS`` of them at a time. ``CCU_SWEEP=0`` leaves out the every-length sweep, which takes most of the suite's time. The Verification guide, section CRC sweeps, gives the sweep's runs and memory settings.
+The unit testbench (``make test-ccu``) drives the unit alone. Its expected CRCs are zlib's for CRC-32 and the reference model's for the others. The generator computes them with a byte-wise table CRC written for the testbench, and the testbench recomputes every one with the model's bitwise CRC before the simulation starts and fails the test on any difference. The expected checksums come from a plain checksum written for the testbench. It covers CRC-32, CRC-32C, reflected CRC-64 (NVMe), two non-reflected 64-bit CRCs, random polynomials of width 1 to 64 with random initial value, final XOR and reflection, every length 0 to 2,051 at every start offset 0 to 63 for CRC-32, CRC-32C and both 64-bit CRCs, lengths up to 9,216 and 65,535, back-to-back short commands, random memory stalls with responses out of order and up to 60 cycles late, a full queue, checksums with odd start and length, seeds and the zero option, ``vcupd``, faults and killed bundles, held load-store accesses and an ingress ring that fills while commands wait. The testbench also checks every block address, the load-store ordering of every read, the ring check and the exact unread ranges in every cycle. Each test runs in a simulation of its own, and ``make test-ccu`` runs ``CCU_JOBS`` of them at a time. ``CCU_SWEEP=0`` leaves out the every-length sweep, which takes most of the suite's time. The Verification guide, section CRC sweeps, gives the sweep's runs and memory settings.
 
 The bound checker ``bmt_ccu_chk`` asserts that the command queue never overflows or underflows, that a waiting request stays stable, that no read issues before the load-store condition holds, that every response matches an outstanding tag, that every command produces its result events exactly once, and that every fold step gives the same bitwise remainder as the two blocks it combines.
 

@@ -61,7 +61,7 @@ Corner cases of the requirements
 CRC sweeps
 ----------
 
-The requirements' milestone proof asks for CRC-32 results equal to zlib's ``crc32``, and CRC-32C and a 64-bit CRC equal to the model, for every length 0 to 2,048 at every start offset 0 to 63. The unit testbench carries this proof. ``make test-ccu`` drives ``bmt_ccu`` and its stream reader with every length 0 to 2,051 at every start offset 0 to 63 for CRC-32, CRC-32C, CRC-64/NVME and CRC-64/ECMA-182, 2,052 commands per offset in random order, each offset on a 4 KB page of its own. The expected values come from zlib for CRC-32 and for the others from the testbench's table CRC, which is written apart from both the design and the model and must give the catalogue check values. The comparison with the model is made by the top-level runs below. The sweep is split into 32 runs of eight offsets, which ``make test-ccu`` runs side by side, ``CCU_JOBS`` at a time (by default ``JOBS``). In every run the memory model drops its ready at random and returns each block after a random latency, out of order. It keeps up to 16 blocks outstanding, one per reorder buffer tag, where the data memory keeps three window slots for the reader. A run takes one of three settings: ready low in 10 % of cycles with 5 to 9 cycles of latency, in 30 % with 1 to 40 cycles, or in 5 % with 5 to 20 cycles and random gaps between commands.
+The requirements' milestone proof asks for CRC-32 results equal to zlib's ``crc32``, and CRC-32C and a 64-bit CRC equal to the model, for every length 0 to 2,048 at every start offset 0 to 63. The unit testbench carries this proof. ``make test-ccu`` drives ``bmt_ccu`` and its stream reader with every length 0 to 2,051 at every start offset 0 to 63 for CRC-32, CRC-32C, CRC-64/NVME and CRC-64/ECMA-182, 2,052 commands per offset in random order, each offset on a 4 KB page of its own. The expected values are zlib's for CRC-32 and the reference model's for the others. The generator computes them with a table CRC of its own, which must give the catalogue check values. Before the simulation starts, the testbench recomputes every expected CRC of the run, CRC-32 included, with the model's ``crc_bitwise`` over the same memory bytes and fails the run on any difference. With ``make test-ccu`` this comparison took 0.18 to 0.30 s of CPU time per run, 7.4 s for the whole suite. The sweep is split into 32 runs of eight offsets, which ``make test-ccu`` runs side by side, ``CCU_JOBS`` at a time (by default ``JOBS``). In every run the memory model drops its ready at random and returns each block after a random latency, out of order. It keeps up to 16 blocks outstanding, one per reorder buffer tag, where the data memory keeps three window slots for the reader. A run takes one of three settings: ready low in 10 % of cycles with 5 to 9 cycles of latency, in 30 % with 1 to 40 cycles, or in 5 % with 5 to 20 cycles and random gaps between commands.
 
 ``make test-crc`` runs the same four CRCs on the whole inline build in lockstep with the model, at every start offset 0 to 63, for 160 lengths: 0 to 65, every multiple of 64 from 128 to 2,048 with the lengths one below and one above it, and 2,051. These runs show that the core, with ``ccrc``, its contexts and the data memory, computes what the unit computes. The sweep of every length ran at the top level before, and it was moved to the unit because it was the largest part of the top-level simulation time.
 
