@@ -62,16 +62,23 @@ module bmt_lsu_ring
 
   // A lane is hit when the region covers its first byte or starts in its
   // word, or in its next word when a field reaches there. A field whose first
-  // word is the last one below the ring is checked as if it started in the ring.
+  // word is the last one below the ring reaches only the ring's first word, so
+  // that word alone is checked.
   for (genvar i = 0; i < NUM_LANES; i++) begin : g_ring_lane
+    logic                 below_ring;
+    logic                 lane_pair;
+    logic [RING_BITS-3:0] ring_word;
     logic [RING_BITS-1:0] word_rel;
     logic                 lane_ring;
     logic                 start_inside;
 
-    assign word_rel = {entry.lane_word[i][RING_BITS-3:0], 2'b00} - ring_write_off;
-    assign lane_ring = entry.lane_word[i][RING_BITS-2]
-                     || (entry.field.lane_next[i] && (&entry.lane_word[i][RING_BITS-3:0]));
-    assign start_inside = entry.field.lane_next[i]
+    assign below_ring = !entry.lane_word[i][RING_BITS-2]
+                      && (entry.field.lane_next[i] && (&entry.lane_word[i][RING_BITS-3:0]));
+    assign lane_pair = entry.field.lane_next[i] && !below_ring;
+    assign ring_word = below_ring ? '0 : entry.lane_word[i][RING_BITS-3:0];
+    assign word_rel = {ring_word, 2'b00} - ring_write_off;
+    assign lane_ring = entry.lane_word[i][RING_BITS-2] || below_ring;
+    assign start_inside = lane_pair
                         ? ((&word_rel[RING_BITS-1:3]) && (word_rel[2:0] != 3'b000))
                         : ((&word_rel[RING_BITS-1:2]) && (word_rel[1:0] != 2'b00));
     assign ring_lane_touch[i] = entry.lane_en[i] && lane_ring;
