@@ -59,18 +59,6 @@ package bmt_ldm_pkg;
   // keeps no write data and serves every request as a read.
   localparam bit REQ_WRITES[LDM_NUM_REQ] = '{1'b1, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
 
-  // Requester that owns a window slot
-  function automatic int unsigned slot_owner(input int unsigned slot);
-    int unsigned owner;
-    owner = 0;
-    for (int unsigned req = 0; req < LDM_NUM_REQ; req++) begin
-      if (slot >= REQ_FIRST_SLOT[req]) begin
-        owner = req;
-      end
-    end
-    return owner;
-  endfunction
-
   // Position of a lane access in lane order: lane k's first word, then its second
   function automatic int unsigned lane_order(input int unsigned access,
                                              input int unsigned lanes = NUM_LANES);
@@ -80,8 +68,6 @@ package bmt_ldm_pkg;
   // Bit of an access pair in a triangle indexed by the later access in lane
   // order. The prior and same-word matrices of a lane request are stored this way,
   // because the first is zero at and above the diagonal and the second is symmetric.
-  localparam int unsigned LANE_PAIRS = LANE_ACCESSES * (LANE_ACCESSES - 1) / 2;
-
   function automatic int unsigned pair_bit(input int unsigned access, input int unsigned other,
                                            input int unsigned lanes = NUM_LANES);
     int unsigned first;
@@ -95,20 +81,7 @@ package bmt_ldm_pkg;
     return ((later * (later - 1)) >> 1) + earlier;
   endfunction
 
-  // Load-store slot, which holds a block or a lane request
-  typedef struct packed {
-    ldm_meta_t                                   meta;
-    ldm_word_t [LANE_ACCESSES-1:0]               words;
-    logic [LANE_ACCESSES-1:0]                    lane_merge;
-    logic [LANE_ACCESSES-1:0][LANE_W-1:0]        merge_bits;
-    logic [LANE_ACCESSES-1:0][SB_W-1:0]          lane_sb;
-    logic [LANE_ACCESSES-1:0][DMEM_SUBBANKS-1:0] lane_hot;
-    logic [LANE_PAIRS-1:0]                       prior_pairs;
-    logic [LANE_ACCESSES-1:0]                    lane_en;
-    logic [LANE_PAIRS-1:0]                       same_pairs;
-  } ldm_lane_slot_t;
-
-  // Block slot of any other requester; the row of every sub-bank follows
+  // Block slot of a requester other than the load-store unit; the row of every sub-bank follows
   // from the first row and the rotation
   typedef struct packed {
     logic                 write;
