@@ -172,3 +172,13 @@ The architecture was reviewed before design work by reviewers who had no part in
      - high
      - The address registers of the DMA's port and of the job DMA, which sit ahead of the arbiter in the lookaside build, drop what they hold in the first cycle of a core reset, free its ID and take it out of their counts. The arbiter grants nothing from that cycle until every request on the port is answered. The arbiter takes no write beat of a burst it has not granted and the DMA's write data register loads none, so a dropped burst sends no beat. The interface specification names the stages and the bound (a request can rise no later than the first cycle of the reset).
      - ``make test-job`` (``job_reset_*``: descriptor, packet, result, completion, table read and table write, each held on the port and ahead of the arbiter at the reset, all of which fail on the earlier RTL); ``make test-dma`` (``dma_reset_held_table_read``, ``dma_reset_held_table_write`` on the inline port, which kept the rule before and passes them on the earlier RTL too); ``make test-top-lookaside`` (``job_stream_resets_5``); the port rule in ``bmt_mem_id_chk`` and ``make formal-dma`` (task ``arb``)
+   * - CR-13
+     - A one-lane field extract at 0x1FFFE of 24 bits, whose first word is the last word below the ingress ring and whose next word is the ring's first word, already written by a held frame, never issues. The ring check took the lane as if its first word were the ring's last word, which is free space, so the access waited for ingress to wrap round and the watchdog fired.
+     - high
+     - A lane field whose first word is the last one below the ring is checked against the ring's first word alone.
+     - ``make test-top`` (``field_below_ring``, which hangs on the earlier RTL; ``mut_field_ring`` and row 66 of the mutant table on the same check)
+   * - CR-14
+     - A block read and a release meet when a ``dmwr``, a CRC or a vector load of a held frame is followed by that frame's release in the next bundle, while ingress waits to write the next frame into the freed space and the memory holds the DMA's writes off. A DMA command still in EX1 carries no age, and the DMA sees the ring state a cycle late.
+     - medium
+     - None needed: the release waits for the command, and the frame's bytes reach host memory, the CRC and the register unchanged. The same bundle cannot hold both for ``dmwr`` or a vector load (both are slot-1 syllables), and a CRC in the same bundle as the release is younger than it, so its outcome is not defined (interface specification, Packet port).
+     - ``make test-top`` (``pkt_release_dmwr_*``, ``pkt_release_crc_*``, ``pkt_release_vld_*``: gaps of 0 to 3 bundles, an older access that waits for ingress, and five offer times of the next frame)
