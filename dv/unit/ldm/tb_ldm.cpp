@@ -1577,5 +1577,5 @@ int main(int argc, char** argv) {
     test_field_rate();
   }
   std::printf("ldm unit testbench: %d failed\n", failures);
-  return 0;
+  return failures == 0 ? 0 : 1;
 }
