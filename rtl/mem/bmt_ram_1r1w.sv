@@ -37,6 +37,7 @@ module bmt_ram_1r1w #(
     logic                              read_q;
     logic [PAD_W-1:0]                  wr_data_padded;
     logic [ROWS-1:0][PAD_W-1:0]        macro_rd_data;
+    logic [PAD_W-1:0]                  read_word;
     logic [WIDTH-1:0]                  hold_q;
 
     if (ROWS > 1) begin : g_row_sel
@@ -102,6 +103,13 @@ module bmt_ram_1r1w #(
       end
     end
 
+    // Select the row of the last read
+    if (ROWS > 1) begin : g_read_row
+      assign read_word = macro_rd_data[read_row_q];
+    end else begin : g_read_one
+      assign read_word = macro_rd_data[0];
+    end
+
     // Hold the last read word; the macro output is valid only after a read
     always_ff @(posedge clk) begin
       read_q <= rd_en;
@@ -109,11 +117,11 @@ module bmt_ram_1r1w #(
         read_row_q <= rd_row;
       end
       if (read_q) begin
-        hold_q <= macro_rd_data[read_row_q][WIDTH-1:0];
+        hold_q <= read_word[WIDTH-1:0];
       end
     end
 
-    assign rd_data = read_q ? macro_rd_data[read_row_q][WIDTH-1:0] : hold_q;
+    assign rd_data = read_q ? read_word[WIDTH-1:0] : hold_q;
 `endif
   end else begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
