@@ -97,6 +97,9 @@ The model's field instructions are checked in ``test-model`` against a separate 
    * - ``field_below_ring``
      - ``test-top``
      - an extract and an insert that start in the last word below the ingress ring and end in its first word, which a held frame has written (a known issue: the extract waits until the watchdog fires)
+   * - ``field_free_wrap``
+     - ``test-top``
+     - extracts and an insert that run into their next word at the bottom of data memory, in the middle of the lower half and up to the word below the ring, after frame 0 is dropped and frame 1 is held, so that the ring's first word is unwritten free space and no further frame comes to write it
    * - ``random_field_12`` to ``random_field_19``
      - ``test-top``
      - random programs with extracts and inserts at random positions, widths and masks, half of the insert bases reaching across a 128-byte row; seed 16 runs single-stepped, and seed 19 is halted and resumed
