@@ -24,15 +24,24 @@ SUITE_JOBS = {
     "test-fwd": "FWD_JOBS",
 }
 
-# Share of the machine that a suite's simulations get, from the measured run
-# times of the suites; the largest suites start first
-SUITE_SHARE = {
-    "test-top": 1.0,
-    "test-top-lookaside": 0.5,
-    "test-crc": 1.0,
-    "test-fwd": 0.5,
-    "test-parse": 0.25,
+# Processor minutes of each suite in a full run on eight cores, rounded; the
+# suites start in this order, longest first, and an unnamed suite starts last
+SUITE_MINUTES = {
+    "test-crc": 180,
+    "test-top-lookaside": 60,
+    "test-top": 50,
+    "test-fwd": 20,
+    "test-parse": 10,
+    "test-ccu": 3,
+    "test-ldm": 2,
+    "test-job": 2,
+    "test-pkt": 1,
+    "test-dma": 1,
+    "test-model": 1,
 }
+
+# Seconds that a started suite gets to start its simulations before the slots are counted again
+RAMP_SECONDS = 30
 
 print_lock = threading.Lock()
 
@@ -54,6 +63,28 @@ def say(text):
         sys.stdout.flush()
 
 
+def runnable_below(pids):
+    """Counts the running or runnable processes below the given processes, from /proc"""
+    children = {}
+    state = {}
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            fields = Path("/proc", entry, "stat").read_text().rsplit(")", 1)[1].split()
+        except (OSError, IndexError):
+            continue
+        state[int(entry)] = fields[0]
+        children.setdefault(int(fields[1]), []).append(int(entry))
+    count = 0
+    stack = list(pids)
+    while stack:
+        for child in children.get(stack.pop(), []):
+            count += state[child] == "R"
+            stack.append(child)
+    return count
+
+
 def build(target, jobs):
     """Builds every suite's programs first, so that suites that share one do not build it together"""
     builds = max(1, jobs // 2)
@@ -70,16 +101,14 @@ def build(target, jobs):
     return proc.returncode == 0
 
 
-def run_suite(target, jobs, largest, results, record):
-    # Stream the suite and collect its result lines; the largest suite given gets every core
-    variables = []
-    if target in SUITE_JOBS:
-        share = max(1, round(jobs * SUITE_SHARE.get(target, 0.25) / largest))
-        variables = [f"{SUITE_JOBS[target]}={share}"]
+def run_suite(target, jobs, results, record, running):
+    # Stream the suite and collect its result lines
+    variables = [f"{SUITE_JOBS[target]}={jobs}"] if target in SUITE_JOBS else []
     say(f"== suite {target} {' '.join(variables)}\n")
     start = time.time()
     proc = subprocess.Popen(["make", "--no-print-directory", target] + variables, cwd=ROOT,
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    running[target] = proc.pid
     found = []
     for line in proc.stdout:
         say(f"[{target}] {line}")
@@ -87,6 +116,7 @@ def run_suite(target, jobs, largest, results, record):
         if match:
             found.append((target, match.group(1), match.group(2), (match.group(3) or "")[1:].strip()))
     proc.wait()
+    running.pop(target, None)
     elapsed = time.time() - start
     say(f"== suite {target}: exit {proc.returncode}, {len(found)} results, {elapsed:.0f} s\n")
     if proc.returncode != 0:
@@ -101,10 +131,33 @@ def run_suite(target, jobs, largest, results, record):
     return elapsed
 
 
+def run_pooled(order, jobs, results, record):
+    """Starts the next suite whenever fewer simulations run than there are slots"""
+    running = {}
+    threads = []
+    while order:
+        busy = runnable_below(list(running.values()))
+        if busy >= jobs:
+            time.sleep(2)
+            continue
+        target = order.pop(0)
+        say(f"== pool: {busy} of {jobs} slots busy, starting {target}\n")
+        thread = threading.Thread(target=run_suite, args=(target, jobs, results, record, running))
+        thread.start()
+        threads.append(thread)
+
+        # Give the suite time to start its simulations before counting again
+        deadline = time.time() + RAMP_SECONDS
+        while time.time() < deadline and thread.is_alive():
+            time.sleep(1)
+    for thread in threads:
+        thread.join()
+
+
 def main():
     parser = argparse.ArgumentParser(description="Runs test suites side by side and sums their results.")
     parser.add_argument("suites", nargs="+")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="cores to fill")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="simulation slots to fill")
     parser.add_argument("--build", help="make target that builds every suite's programs first")
     parser.add_argument("--record", help="file that gets one line per finished suite")
     parser.add_argument("--serial", action="store_true", help="run the suites one after the other")
@@ -119,19 +172,13 @@ def main():
         results.append(("build", "FAIL", "test-build", "the build of the suites failed"))
         serial = True
 
-    # Start the largest suites first
-    order = sorted(args.suites, key=lambda name: -SUITE_SHARE.get(name, 0.0))
-    largest = max([SUITE_SHARE.get(name, 0.25) for name in args.suites if name in SUITE_JOBS] or [1.0])
+    # Start the longest suites first
+    order = sorted(args.suites, key=lambda name: -SUITE_MINUTES.get(name, 0))
     if serial:
         for target in order:
-            run_suite(target, args.jobs, largest, results, args.record)
+            run_suite(target, args.jobs, results, args.record, {})
     else:
-        threads = [threading.Thread(target=run_suite, args=(target, args.jobs, largest, results, args.record))
-                   for target in order]
-        for thread in threads:
-            thread.start()
-        for thread in threads:
-            thread.join()
+        run_pooled(order, args.jobs, results, args.record)
 
     passed = [r for r in results if r[1] == "PASS"]
     failed = [r for r in results if r[1] == "FAIL" and r[2] not in known]
