@@ -5,6 +5,18 @@ BUILDS := inline lookaside
 BUILD_DIR := build
 JOBS ?= $(shell nproc)
 
+# Compiler cache of every simulation build, kept in the build folder. The
+# mutant copies under build/mutants use the same cache and base folder, and
+# ccache hashes the paths below the base folder relative to each build's own
+# folder, so that a copy finds the objects of the tree it was copied from.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR)/ccache)
+export CCACHE_BASEDIR ?= $(CURDIR)
+else
+$(info make: ccache not found, the simulation builds compile without a cache)
+endif
+
 # Flatten a file list whose lines may name further lists with -f
 flat_list = $(shell awk '$$1=="-f"{while((getline l < $$2)>0) print l; next} {print}' $(1))
 
@@ -86,12 +98,13 @@ formal:
 mutants:
 	python3 dv/run_suites.py mutants-run
 
-# Mutants built at once, two compile jobs each, without coverage
+# Mutants built at once, two compile jobs each, with the flags of the test
+# build so that they share its compiler cache
 MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
 MUTANT_OPTIONS ?=
 
 mutants-run:
-	COVERAGE=0 python3 mutants/run.py --jobs $(MUTANT_JOBS) --build-jobs 2 --test-jobs 2 $(MUTANT_OPTIONS)
+	python3 mutants/run.py --jobs $(MUTANT_JOBS) --build-jobs 2 --test-jobs 2 $(MUTANT_OPTIONS)
 
 # Protocol model of the ingress ring, outside CI
 model:

@@ -1,16 +1,19 @@
 # Mutant build of the top-level testbench
 
-# Compile every generated file without optimisation. A mutant build runs a
-# few short tests, so a slower simulation costs less than the optimised compile.
-# A survey of every test runs faster with MUTANT_OPT=-O1.
-MUTANT_OPT ?= -O0
-TB_VFLAGS += -MAKEFLAGS "OPT_FAST=$(MUTANT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(MUTANT_OPT)"
-
+# The mutant build takes the flags of the test build, coverage counters
+# included, so that the generated C++ of every module that the fault leaves
+# alone is the same and the compiler cache supplies its objects.
 MUTANT_TESTS ?=
 
-.PHONY: mutant-top
+.PHONY: mutant-top mutant-ldm
 
 # Run the row's tests, or every top-level test when none is named
-mutant-top: $(TB_BIN)
+mutant-top: $(TB_BIN) | coverage-dirs
 	python3 $(TB_DIR)/run_top.py --bin $(TB_BIN) --list dv/tests/test_list.txt --build $(TB_BUILD) \
 	  --jobs $(TB_JOBS) --seed $(TB_SEED) $(if $(strip $(MUTANT_TESTS)),--only $(MUTANT_TESTS))
+
+# Data memory rows: the flop build at the layout size alone, running one
+# group of tests of the unit testbench (smoke, mix, conflicts, starvation,
+# reset, rate, ingress or field)
+mutant-ldm: $(LDM_BUILD)/flops/Vbmt_ldm
+	$(LDM_BUILD)/flops/Vbmt_ldm $(MUTANT_TESTS)

@@ -27,6 +27,13 @@ COPY = ["Makefile", "rtl", "dv", "tools", "lint", "include", "formal", "model", 
 TOP_PREFIX = "test-top:"
 PROOF = "proof-eqy"
 
+# Make variables that pick the tests of a unit testbench, for rows written TARGET:NAME,NAME. A
+# job DMA row runs its tests on both builds of its testbench, and a data memory row runs one
+# group of tests on one build of its testbench (build.mk).
+UNIT_TESTS = {"test-ccu": ["CCU_TESTS"], "test-dma": ["DMA_TESTS"], "test-pkt": ["PKT_TESTS"],
+              "test-job": ["JOB_TESTS", "JOB_MACRO_TESTS"]}
+UNIT_MUTANT_TARGETS = {"test-ldm": "mutant-ldm"}
+
 # Failing top-level tests of each surveyed row, quickest first
 SURVEYS = {}
 
@@ -59,12 +66,15 @@ def command_for(row, args, survey):
     make = ["make", "--no-print-directory", "-f", "Makefile", "-f", "mutants/build.mk", f"JOBS={args.build_jobs}",
             f"TB_BUILD_JOBS={args.build_jobs}", f"TB_JOBS={args.test_jobs}"]
     tests = top_tests(row)
+    target, _, names = row["test"].partition(":")
+    if target in UNIT_TESTS and names:
+        return make + [f"{variable}={' '.join(names.split(','))}" for variable in UNIT_TESTS[target]] + [target]
+    if target in UNIT_MUTANT_TARGETS and names:
+        return make + [f"MUTANT_TESTS={' '.join(names.split(','))}", UNIT_MUTANT_TARGETS[target]]
     if tests is None and row["test"] != "test-top":
         return make + [row["test"]]
     names = args.survey_tests if survey else ([] if tests is None else tests)
-    # Every top-level test runs long enough to pay for the optimised compile
-    opt = "-O1" if not names else "-O0"
-    return make + [f"MUTANT_OPT={opt}", f"MUTANT_TESTS={' '.join(names)}", "mutant-top"]
+    return make + [f"MUTANT_TESTS={' '.join(names)}", "mutant-top"]
 
 
 def copy_tree(work):
@@ -226,6 +236,10 @@ def main():
     parser.add_argument("--wrap", default="", help="command put in front of each mutant's make, such as a job slot")
     parser.add_argument("--keep", action="store_true", help="keep each mutant's simulation objects")
     args = parser.parse_args()
+
+    # Every copy compiles through the cache of this tree, with paths taken relative to it
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
 
     # Refuse a survey test that the top-level list does not hold, which would run nothing
     listed_tests = set(top_list_names())

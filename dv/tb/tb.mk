@@ -15,7 +15,7 @@ TB_RTL := $(call flat_list,rtl/bmt_inline.f) $(foreach list,$(TB_CHECK_LISTS),$(
 TB_SV := $(TB_DIR)/bmt_trace_probe.sv $(TB_DIR)/bmt_trace_bind.sv
 
 # Line, branch and cover point counts ride on the test build, so that one run
-# of the lists serves both. COVERAGE=0 builds without them (the mutant runs).
+# of the lists serves both. COVERAGE=0 builds without them.
 COVERAGE ?= 1
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_PROBES := $(addprefix dv/coverage/,bmt_cover_event.sv bmt_cover_queue.sv bmt_cover_reset.sv \
@@ -41,12 +41,15 @@ TB_HDRS := $(wildcard $(TB_DIR)/*.h)
 # The run-once initialisation code is compiled without optimisation, because
 # it is large and compiles slowly; four compile jobs keep the memory in bounds.
 # Small output files and functions spread the compile evenly over the jobs.
-# A mutant build, which runs few tests, can set TB_OPT=-O0 to compile faster.
+# Every output file is compiled on its own (--output-groups 0). Verilator
+# otherwise joins them into as many files as there are compile jobs, so that a
+# one-line change of the RTL recompiles half the model and the compiler cache
+# misses whenever the job count differs.
 TB_OPT ?= -O1
 TB_SPLIT ?= 5000
 TB_VFLAGS := --cc --exe --build -j $(TB_BUILD_JOBS) --assert --x-assign unique --x-initial unique \
              --top-module bmt_dsp_inline --Mdir $(TB_OBJ) -o bmt_tb \
-             --output-split $(TB_SPLIT) --output-split-cfuncs $(TB_SPLIT) \
+             --output-split $(TB_SPLIT) --output-split-cfuncs $(TB_SPLIT) --output-groups 0 \
              -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(TB_OPT)" \
              -CFLAGS "-std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath $(MODEL_DIR))" -LDFLAGS -lz
 
