@@ -22,17 +22,18 @@ SUITE_JOBS = {
     "test-crc": "CRC_JOBS",
     "test-parse": "PARSE_JOBS",
     "test-fwd": "FWD_JOBS",
+    "test-ccu": "CCU_JOBS",
 }
 
 # Processor minutes of each suite in a full run on eight cores, rounded; the
 # suites start in this order, longest first, and an unnamed suite starts last
 SUITE_MINUTES = {
-    "test-crc": 180,
     "test-top-lookaside": 60,
     "test-top": 50,
     "test-fwd": 20,
+    "test-crc": 15,
     "test-parse": 10,
-    "test-ccu": 3,
+    "test-ccu": 6,
     "test-ldm": 2,
     "test-job": 2,
     "test-pkt": 1,

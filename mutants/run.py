@@ -68,7 +68,9 @@ def command_for(row, args, survey):
     tests = top_tests(row)
     target, _, names = row["test"].partition(":")
     if target in UNIT_TESTS and names:
-        return make + [f"{variable}={' '.join(names.split(','))}" for variable in UNIT_TESTS[target]] + [target]
+        # A named CRC unit test needs no stimulus of the every-length sweep
+        sweep = ["CCU_SWEEP=0"] if target == "test-ccu" else []
+        return make + [f"{variable}={' '.join(names.split(','))}" for variable in UNIT_TESTS[target]] + sweep + [target]
     if target in UNIT_MUTANT_TARGETS and names:
         return make + [f"MUTANT_TESTS={' '.join(names.split(','))}", UNIT_MUTANT_TARGETS[target]]
     if tests is None and row["test"] != "test-top":
