@@ -85,7 +85,7 @@ Configuration
 Results
 -------
 
-The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished, as ``check.py`` printed it. Minutes are those of synthesis and layout, on two or three cores of a machine that other jobs loaded to about four times its core count. A unit that is not in the table has not finished a run: ``core-ldm``, ``core-vrf``, ``core-lsu``, ``core-ccu``, ``inline-pkt`` and ``lookaside-job``. The runs of ``core-order``, ``core-pipe`` and ``core-dma`` were made on their RTL before the DMA age, the pipelined table-write span and the split of the issue stage, and are left out until they are run again. The run of ``core-pipe`` on that earlier RTL missed setup by 12.26 ps at the slow corner (scalar register file writes from the ports ``lsu_pipe_sreg_wr`` and ``host_pipe_dbg``) and hold by 3.12 ps at the fast corner (``u_loop_ctrl.commit_state_q`` to ``arch_q``), and two further runs stopped in the power grid step because the macro placer put an instruction memory macro 0.5 um from the core edge. The units in the table differ from the RTL of this release only in formatting and in the name of the common FIFO.
+The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished, as ``check.py`` printed it. Minutes are those of synthesis and layout, on two or three cores of a machine that other jobs loaded to about four times its core count. A unit that is not in the table has not finished a run: ``core-ldm``, ``core-vrf``, ``core-lsu``, ``core-ccu``, ``inline-pkt`` and ``lookaside-job``. The runs of ``core-order``, ``core-pipe`` and ``core-dma`` were made on their RTL before the DMA age, the pipelined table-write span and the split of the issue stage, and are left out until they are run again. The run of ``lookaside-arb`` (5,356 cells, every check passed and its equivalence proved) was made before the arbiter learned of the core reset, and is left out for the same reason. The run of ``core-pipe`` on that earlier RTL missed setup by 12.26 ps at the slow corner (scalar register file writes from the ports ``lsu_pipe_sreg_wr`` and ``host_pipe_dbg``) and hold by 3.12 ps at the fast corner (``u_loop_ctrl.commit_state_q`` to ``arch_q``), and two further runs stopped in the power grid step because the macro placer put an instruction memory macro 0.5 um from the core edge. The units in the table differ from the RTL of this release only in formatting and in the name of the common FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -102,18 +102,6 @@ The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished,
      - Minutes
      - Equivalence
      - Result
-   * - ``lookaside-arb``
-     - 5,356
-     - 0
-     - 534
-     - 637.75 / 0.00
-     - 794.31 / 0.00
-     - 50.00 / 0.00
-     - 20.38 / 0.00
-     - 0
-     - 8
-     - proved
-     - pass
    * - ``core-age_guard``
      - 312
      - 0
