@@ -418,12 +418,12 @@ The random programs come from ``dv/tests/gen_random.py --divergent``. Per-lane l
 Coverage, formal proofs and mutants
 -----------------------------------
 
-CI runs the formal proofs with ``make formal`` after the coverage report. The proof of one CRC fold step is in ``formal/ccu_fold`` and the proofs of the divergence stack and the masked-lane write enables are in ``formal/lane``; both run with ``make formal``. The mutant table in ``mutants/table.csv`` lists deliberate test bugs that are applied to copies of the tree, never to the product. CI runs the rows of every unit listed in ``mutants/ci_units.txt`` with ``make mutants``. A row of a unit with its own testbench runs that testbench, and a row of a unit tested at the top level runs the one or two top-level tests named in its test column on a build without optimisation. Each row holds the exact text of its line, so an edit or a formatting run that moves or respaces a drawn line is followed by ``mutants/relocate.py``, which finds the line again and drops a row only when its text is gone. New code gets rows from ``draw.py --areas``, which draws over the areas listed in ``mutants/areas.txt`` with the operators and random source of the earlier draws (Mutants, sections Moving rows after an edit and Drawing rows for new code).
+CI runs the formal proofs with ``make formal`` after the coverage report. The proof of one CRC fold step is in ``formal/ccu_fold`` and the proofs of the divergence stack and the masked-lane write enables are in ``formal/lane``; both run with ``make formal``. The mutant table in ``mutants/table.csv`` lists deliberate test bugs that are applied to copies of the tree, never to the product. CI runs the rows of every unit listed in ``mutants/ci_units.txt`` with ``make mutants``. A row of a unit with its own testbench runs that testbench, and a row of a unit tested at the top level runs the one or two top-level tests named in its test column on a build with the flags of the test build. Each row holds the exact text of its line, so an edit or a formatting run that moves or respaces a drawn line is followed by ``mutants/relocate.py``, which finds the line again and drops a row only when its text is gone. New code gets rows from ``draw.py --areas``, which draws over the areas listed in ``mutants/areas.txt`` with the operators and random source of the earlier draws (Mutants, sections Moving rows after an edit and Drawing rows for new code).
 
 Coverage
 --------
 
-``make test`` builds both top-level testbenches with Verilator's line and branch counters and with the cover point probes of ``dv/coverage``, so one run of the test lists serves the tests and the coverage. Every run of a testbench writes its counts to files of its own under ``build/coverage/inline/runs`` or ``build/coverage/lookaside/runs``, and ``make test`` empties both folders before it starts. Verilator's writer sums the instances of a module into one count, so each run writes its cover points a second time with one count per instance (``*.cover.dat``). The inline figures come from ``test-top``, ``test-crc``, ``test-parse`` and ``test-fwd``, and the lookaside figures from ``test-top-lookaside``, with the programs and seeds of those suites. The unit testbenches count nothing. ``COVERAGE=0`` builds the testbenches without counters, as the mutant runs do.
+``make test`` builds both top-level testbenches with Verilator's line and branch counters and with the cover point probes of ``dv/coverage``, so one run of the test lists serves the tests and the coverage. Every run of a testbench writes its counts to files of its own under ``build/coverage/inline/runs`` or ``build/coverage/lookaside/runs``, and ``make test`` empties both folders before it starts. Verilator's writer sums the instances of a module into one count, so each run writes its cover points a second time with one count per instance (``*.cover.dat``). The inline figures come from ``test-top``, ``test-crc``, ``test-parse`` and ``test-fwd``, and the lookaside figures from ``test-top-lookaside``, with the programs and seeds of those suites. The unit testbenches count nothing. ``COVERAGE=0`` builds the testbenches without counters.
 
 ``make coverage`` merges the runs of each build with ``verilator_coverage``, prints the hit line and branch points of each folder of ``rtl`` and writes the points that were not hit, with their source lines, to ``build/coverage/inline/uncovered.txt`` and ``build/coverage/lookaside/uncovered.txt``. Verilator places a line point on every block and case item and a branch point on each side of an ``if`` and of a conditional operator. A point is counted once for all instances of its module, and it is hit when any instance hits it. The target fails when:
 
@@ -489,7 +489,39 @@ Continuous integration
 
 ``.ci/run`` installs its packages and then runs ``make lint`` and ``make elab`` side by side, ``make test``, ``make coverage``, ``make formal`` and ``make mutants``. A step that fails does not stop the later ones, and the run fails at the end with the names of the failed steps. Every step uses the cores that ``nproc`` reports, which is two under ``taskset -c 0,1``. The run must take at most 30 minutes on eight cores and at most 100 minutes on two, and lint, elab and test aim at ten minutes on eight cores. The whole run has not been timed since coverage and the formal proofs were added.
 
-``make test`` builds the programs of every suite first, half as many builds at once as there are cores with two compile jobs each, so that the suites that share the inline testbench (``test-top``, ``test-crc``, ``test-parse``, ``test-fwd``) do not build it together. ``dv/run_suites.py`` then starts every suite at once and gives the suites with many simulations a share of the cores in their jobs variable (``TB_JOBS``, ``CRC_JOBS``, ``PARSE_JOBS``, ``FWD_JOBS``), so that the small suites fill the cores beside them. A suite that exits with an error or reports no test fails the run, as does a failed build. ``make mutants`` runs ``nproc`` / 2 mutants at once, each built with two compile jobs and without coverage counters.
+``make test`` builds the programs of every suite first, half as many builds at once as there are cores with two compile jobs each and half the cores for each top-level testbench, so that the suites that share the inline testbench (``test-top``, ``test-crc``, ``test-parse``, ``test-fwd``) do not build it together. ``dv/run_suites.py`` then runs the suites from one pool of simulation slots, as many as there are cores. It starts the suites longest first and starts the next one whenever fewer processes below the running suites are runnable than there are slots, so that the cores that a suite leaves in its last simulations go to the next suite. A started suite may use every slot through its jobs variable (``TB_JOBS``, ``CRC_JOBS``, ``PARSE_JOBS``, ``FWD_JOBS``), and a suite without one runs one simulation at a time. A suite that exits with an error or reports no test fails the run, as does a failed build.
+
+Every Verilator build compiles through ccache, which ``.ci/run`` installs. The cache is kept in ``build/ccache`` with the tree as its base folder, so it needs nothing in the home folder, and ``.ci/run`` prints its hit counts at the end. The top-level testbenches compile each of Verilator's output files on its own (``--output-groups 0``). Verilator would otherwise join them into as many files as there are compile jobs, and a one-line change of the RTL would then recompile half the model. ``make mutants`` runs ``nproc`` / 2 mutants at once, each built with two compile jobs and with the flags of the test build, coverage counters included, so that only the files of the changed module miss the cache.
+
+The unit rows of the mutant table name the quick tests of their unit testbench that failed when the row ran against the whole testbench (``test-ccu:ccu_crc32c,ccu_checksum``, ``test-pkt:placement``, ``test-ldm:smoke`` and so on), instead of the whole testbench. The rows of the pipeline, host, vector and load-store units keep their top-level tests, because no unit testbench contains their modules. Row 28, which is waived, keeps the whole data memory testbench. No test left ``make test`` and no test list of ``make test`` changed.
+
+The figures below were measured on the shared 8-core machine while other builds and simulations ran (a load of about 15), with two compile jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build or run
+     - Before
+     - After
+     - Command
+   * - inline testbench with coverage, wall time (processor time)
+     - 233 s (270 s), output files joined into one per compile job
+     - 350 s (327 s), one object per output file, empty cache, and 160 s (290 s) in a later build of the same C++ at a lower load
+     - ``make build/tb/obj/bmt_tb JOBS=2 TB_BUILD_JOBS=2``
+   * - mutant row 8 (``test-top:ldst,vcupd``), build and row
+     - 128 s at ``-O0`` without coverage, row 142 s (156 s)
+     - 44 s, 225 of 226 compiles from the cache and 31 s of Verilator's own conversion, row 49 s (48 s)
+     - ``python3 mutants/run.py --ids 8 --jobs 1``
+   * - the 24 unit rows one after another
+     - 1,140 s against their whole testbenches
+     - 166 s with the tests now named, with the mutant objects already in the cache
+     - ``python3 mutants/run.py --ids ... --jobs 1``
+   * - the other 30 top-level rows one after another, all killed or waived
+     - not measured
+     - 1,995 s: 22 rows took 32 to 48 s, and 8 rows took 79 to 174 s, where the fault changed many generated files or the tests ran longer
+     - ``python3 mutants/run.py --ids ... --jobs 1``
+
+The top-level testbench stays at ``-O1`` for its simulation code. Built at ``-O2`` (``make BUILD_DIR=build-o2 TB_OPT=-O2 build-o2/tb/obj/bmt_tb``), it took 443 s of processor time against 327 s, and ran the testbench of ``fwd_line_rate`` (48,921 cycles) in 21.8 to 25.6 s in three runs against 22.3 to 23.4 s at ``-O1``, with the same line, branch and cover point counts. Most of that time is spent in the sequential and combinational blocks of the design. Verilator's ``-O3`` writes the same C++ as its default, so it gains nothing. ``--x-assign fast`` and ``--x-initial fast`` are not used, because they would drop the random initial state.
 
 The coverage counters slow every simulation down, and the coverage build of a testbench compiles more code than the plain one, but one counted run of the lists still costs less than a plain run followed by a counted one.
 
