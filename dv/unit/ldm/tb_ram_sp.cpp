@@ -133,5 +133,5 @@ int main(int argc, char** argv) {
   } else {
     std::printf("FAIL %s: %d mismatches\n", name.c_str(), errors);
   }
-  return 0;
+  return errors == 0 && reads_checked > 0 ? 0 : 1;
 }

@@ -1767,5 +1767,5 @@ int main(int argc, char** argv) {
     test_resets("pkt_block_reset", 22, true, 3);
   }
   std::printf("pkt unit testbench: %d failed\n", failures);
-  return 0;
+  return failures == 0 ? 0 : 1;
 }
