@@ -68,7 +68,7 @@ The instruction set is in [doc/isa.rst](doc/isa.rst), the ports, registers and o
 | `make pnr`, `make gate-reset` | layout of each unit at the layout size with its sign-off check and equivalence proof, and the netlist reset check (doc/layout.rst), outside CI |
 | `make model` | the Murphi ring model, outside CI |
 
-The commands of the synthesis, layout, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, each step to its end, and fails if any step failed. The full CI time has not been measured for this release. In a run of `.ci/run` on a clean clone with an empty HOME, on an 8-core machine that was also running synthesis, lint and elab took 53 s, the build of every test program 10 minutes, and the suites then ran side by side for 50 minutes, of which the CRC suite alone took 40 minutes on its share of four cores (it now gets eight); 799 tests passed and the failures were the ones now listed. That run's coverage, formal and mutant steps ran on a tree that was mended after it. No run limited to two cores was made. The earlier release, without coverage and formal, took 45.5 minutes on 8 cores.
+The commands of the synthesis, layout, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, each step to its end, and fails if any step failed. Two runs of `.ci/run` were made at the same time on clean clones of this release with an empty HOME, on an 8-core machine where another job was running a mutant survey, one limited to cores 2 to 7 and one to cores 0 and 1 with `taskset`. On six cores the run took 42.2 minutes: lint and elab 24 s, test 18.5 minutes (of which the build of every test program 7.0 minutes), coverage 13 s, formal 6.5 minutes and mutants 17.0 minutes. On two cores it took 92.9 minutes: lint and elab 33 s, test 41.7 minutes (build 13.5 minutes), coverage 14 s, formal 5.7 minutes and mutants 45.3 minutes. Both runs failed only at mutant rows 28 and 43, whose lines had moved in the data memory window; the rows were moved in the table after the runs, and a run of those two rows alone (about 5.5 minutes on one mutant at a time) killed row 43 and left row 28 waived. No run on eight cores was made.
 
 ## Measured results
 
@@ -96,13 +96,14 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | DMA 16-lane table read | lane requests within about 16 cycles | 16 cycles; complete 70 to 86 cycles after commit with a 40-cycle memory | `make test-dma` (`dma_rate_table`) |
 | DMA reads outstanding, whole inline build | 32 | 32 | `make test-top` (`random_dma_3`, `random_dma_6`, `random_dma_9`) |
 | reads outstanding across the table DMA and the job DMA, lookaside build | at most 32 | 32 at most, 32 reached while both read | `make test-top-lookaside` (`job_dma_both`) |
-| job rate, job DMA alone, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 3.34 / 44.40 cycles per job (122.8 / 108.1 Gb/s) | `make test-job` (`job_rate_128`, `job_rate_1500`) |
+| job rate, job DMA alone, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 3.34 / 44.40 cycles per job (122.8 / 108.1 Gb/s) | `make test-job` (`job_rate_128_alone`, `job_rate_1500_alone`) |
+| job rate, job DMA through the memory arbiter beside the table DMA's port, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 5.93 / 44.82 cycles per job (69.0 / 107.1 Gb/s); the 32-read limit of the arbiter bounds the 128-byte rate | `make test-job` (`job_rate_128`, `job_rate_1500`) |
 | job rate through the forwarding program, whole lookaside build, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 6.37 / 44.74 cycles per job (64.3 / 107.3 Gb/s) | `make test-top-lookaside` (`job_stream_rate`) |
 | jobs streamed while the program runs, with drops, errors on every transfer kind and completions taken on the interrupt and by polling, checked against the job model | 10,000 per program | 10,000 through the forwarding program (472 ended with `NO_RESULT`) and 10,000 through the CRC and checksum program, every completion as the model's | `make test-top-lookaside` (`job_stream_fwd`, `job_stream_crc`) |
-| worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | -145.8 ps, total -11,168 ps, every failing endpoint in the load-store queue (known issue); 1,294,588 cells, 150,831 registers; 9,358 register bits constant and 394 more constant in the states reached | `make synth-inline` |
-| worst setup slack, lookaside build | no negative slack | -165.3 ps, total -55,984 ps (known issue): 928 failing endpoints in the egress assembler from the full count of the job result data FIFO, the rest from the load-store queue's issue decision; 1,352,912 cells, 170,322 registers; 9,716 register bits constant and 1,042 more constant in the states reached | `make synth-lookaside` |
-| line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.9 % of 1,003 line points and 99.5 % of 1,211 branch points; lookaside 99.4 % of 1,091 and 99.1 % of 1,391; the cover points not hit are listed in `dv/known_issues.txt` | `make coverage` |
-| formal proofs | every task passes | 15 of 15 tasks passed, 14 in one run of the target (about 10 minutes) and the DMA ID task alone after its file list was mended; the window proof is outside the target | `make formal` |
+| worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | +102.3 ps, no failing endpoint, worst paths in the load-store queue's issue decision; 1,299,350 cells, 150,836 registers, 11,867 register bits constant | `make synth-inline` |
+| worst setup slack, lookaside build | no negative slack | +50.6 ps, no failing endpoint, worst paths in the load-store queue's issue decision; 1,359,908 cells, 170,356 registers, 12,959 register bits constant | `make synth-lookaside` |
+| line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.7 % of 1,003 line points and 99.3 % of 1,225 branch points; lookaside 99.2 % of 1,096 and 99.0 % of 1,411; the cover points not hit are listed in `dv/known_issues.txt` | `make coverage` |
+| formal proofs | every task passes | 21 of 21 tasks passed in one run of the target, in 392 s | `make formal` |
 
 A packet pays for its partly filled last 64-byte block, so a stream of single lengths just above a multiple of 64 runs below 60 bytes per cycle (513 bytes: 56.7 in `make test-ccu`; `crc.rate_sweep_512_576` in `make test-crc` reports the same sweep on the whole build). This follows from one block per cycle and is expected. The rate figures count from the first descriptor load to the last result store, including the fill and drain of the loop.
 
@@ -113,20 +114,20 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Item | Reason |
 | --- | --- |
 | DMA block read and write at the same time | move 0.890 read and 0.988 write beats per cycle in the whole build (`dma_rate_both`, listed in `dv/known_issues.txt`), because read beats of interleaved IDs and the write path's reads meet on sub-banks; each direction alone moves one beat per cycle |
-| DMA and ring space not yet written | a DMA read or write whose data memory range lies in free ring space waits until a frame arrives there, with no time limit; a release does not wait for an older `dmrd` or `dmtrd` into the frames it frees, so a program waits with `dmwait` before it releases them; the DMA sees the ring state one cycle late and a DMA command in EX1 carries no age yet, both safe by reasoning and not proved |
+| DMA and ring space not yet written | a DMA read or write whose data memory range lies in free ring space waits until a frame arrives there, with no time limit, and a release does not wait for an older `dmrd` or `dmtrd` into the frames it frees, so a program waits with `dmwait` before it releases them. A release in the bundle after a `dmwr`, a CRC or a vector load of the freed frame is tested at the top level (`pkt_release_*`) and not proved. The DMA's one-cycle-late view of the ring state is reached by no legal command and is neither tested nor proved. A CRC in the same bundle as the release of its frame is younger than the release, so its outcome is not defined, and it is not tested |
 | Queue instruction rate | `rxpop`, `rxstat` and `rxmeta` run one every 3 cycles, and a bundle with a slot-1 syllable waits in ID while four queue instructions wait for the port |
 | Load-store tags | are freed in issue order, so an answer that arrives early keeps its tag until the older ones are answered |
 | `dmwait` | its result is not forwarded, so a reader right behind it waits one cycle |
 | Forwarding program | the lane-0 digest (a CRC over bytes not yet written) is off in the line-rate tests, where its operands delay the `txpush` and the rate drops to about 5.2 cycles per frame; the program assumes frames of at least 64 bytes, does not pad a frame that a tag pop shortens below 64 bytes, and trusts lane 0's IPv4 total length for the digest (doc/programs.rst) |
 | Frames before a core reset | the core reset drops every frame accepted before it (doc/interface.rst, Packet port, Resets), so an ingress write in the two cycles before the reset that is lost belongs to a dropped frame; no test shows a loss after the reset |
+| Memory master through a core reset | one request can still rise on the port in the first cycle of a core reset, from the register that drives the port, which took it in the cycle before (doc/interface.rst, Memory master); removing it would need the core reset announced a cycle ahead. In the lookaside build each master waits for the other's requests from before the reset, because the arbiter drains the port as a whole. The drop mode of the shared drain module is covered by simulation only, since the `axi` proof covers its inline setting |
 | Job results | the slot generation has two bits, so a result held back while its slot passes through four more jobs is taken as a later job's result (doc/interface.rst, Job DMA, Results); the first beat of a result waits while a release queued ahead of its descriptor is still pending in the port, a wait that is not measured at the top level; the 16-entry release queue of the job DMA rests on a bound that was reasoned and not proved (its checker would fire on an overflow) |
-| Synthesis timing | neither build meets the 2,500 ps clock. `make synth-inline` misses it by 145.8 ps (total -11,168 ps) and `make synth-lookaside` by 165.3 ps (total -55,984 ps). In both builds the ring check of the load-store queue head (`head_ptr_q` through the per-lane ring compare into `issue`) feeds the tag, pointer and sequence registers too late; this path had 79 ps to spare in an earlier lookaside run, and the issue decision must be split over two cycles. In the lookaside build the job result data FIFO computes its full flag from its pointers, and that flag reaches the egress assembler through the result stream's `tready`; a registered full flag would take the subtraction off the path. In the lookaside build the slot storage of the data memory window fell from 96,576 to 20,583 register bits (24,056 in the whole window) and the constant register bits from 81,788 to 9,716 |
-| Lookaside job stream with resets | `job_stream_resets_5` fails: a packet read (ID 43) rises on the memory master four cycles after a core reset is seen, one cycle later than the memory slave allows for a request held before the reset (listed in `dv/known_issues.txt`); whether it is a read held in the job DMA's drain register behind the arbiter, which the interface allows, is not yet settled |
+| Timing margin | both builds meet the 2,500 ps clock in synthesis, the inline build by 102.3 ps and the lookaside build by 50.6 ps, both on the load-store queue's issue decision (from `head_ptr_q` into `tag_seq_q` and `tag_busy_q`). Routing adds delay that synthesis does not see, and the synthesis figure of paths that an RTL change did not touch has moved by up to about 160 ps between runs. The next step on this path, a precomputed unread-range check, is not safe as it stands, because an older command can add a range while the check is computed |
 | Lookaside programs | job packets carry no FCS, so end kind 2 sends the whole packet and end kind 1 drops four bytes; a program that stages metadata with `txmeta` must copy the job tag in bits 15:8 |
 | Arrays over 4,096 bits | the job DMA's buffers are behind the RAM wrapper, but the tx descriptor queue (4,832 bits), the load-store queue (4,444) and queue-instruction queue (4,228), the reorder buffers of the CRC reader and the DMA write path (8,192 each), the data memory return buffers (16,384 and 8,640) and the window slots (20,583) are still flops (doc/memory.rst) |
-| Lookaside tests | the job stream tests do not check the table DMA region after resets, a completion write error while other jobs are in flight, a full completion ring or a result held back through four generations; the job model accepts any generation for the first job of a slot after a reset; the memory slave allows a table DMA request up to three cycles after a core reset is seen |
+| Lookaside tests | the job stream tests do not check the table DMA region after resets, a completion write error while other jobs are in flight, a full completion ring (which `cov_job_results` checks apart from the stream) or a result held back through four generations; the job model accepts any generation for the first job of a slot after a reset |
 | Lookaside table DMA | the memory master arbiter adds one cycle to every table DMA request |
-| Ring protocol model | `make model` is not in CI and did not complete in its 300 s limit with the DMA age rule (about 1.25 million states, no error found); its issue hold is tighter than the design's and livelock is not checked; it has no FCS, error frames, rx queue limit, reset, multi-frame release, DMA read command or DMA ring wait (doc/protocol_model.rst) |
+| Ring protocol model | `make model` is not in CI. It finishes within its 300 s limit (561,480 states, doc/protocol_model.rst), does not check livelock, and its issue hold is tighter than the design's. It works on words, has no FCS, error frames, rx queue limit, reset or multi-frame release, and its DMA reads only a frame's first word, so the DMA's wait for ring bytes not yet written, the EX1 cycle of a command and the DMA's late view of the ring are not in it |
 | Unperformed-access tracker | the CRC read ages that set the release age are a conservative snapshot, with no formal proof |
 | Untested corners | overlapping table-lane destinations; staged segment and metadata words across a core reset; a queue instruction in exactly the first cycle after a core reset (the closest test issues it 11 cycles after, because the core starts on a host `RUN`) |
 | Parse-and-rewrite program | does not check IPv4 fragments, an IHL below 5 or the IPv4 total length (stated in doc/programs.rst); its figure rests on a schedule for the measured latencies, with slot 2 in 51 of 58 bundles per batch and every mask register in use |
@@ -135,10 +136,13 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Insert with a partly covered byte | holds the sub-banks of its merged words for three cycles, so 16 lanes inserting into one such word take 48 cycles |
 | Lane writes to one word | lanes of one scatter or insert that write the same word are served one after the other rather than merged |
 | Mutants 16 and 28 | survive and are waived in `mutants/waived.txt`, with reasons that were reasoned from the code and not proved (eqy did not complete on the issue stage) |
-| Drawn mutant rows not yet in CI | rows 56, 65, 66, 68, 69 and 70 of the latest draw are listed in `mutants/pending.txt`: their tests have not been run or chosen, and rows 65, 66, 69 and 70 survived the short survey of 17 top-level tests; the release order, the RAM FIFO and the shared drain module have no rows |
-| Formal proofs | the data memory window proof (`formal-ldm`) is not in `make formal`, because its elaboration at the full window size did not finish in 17 minutes, so the window's grant bound in doc/verification.rst is derived, not proved; the host order proof is bounded at 8 cycles and the ring release proof at 12; the arbiter's 32-read proof assumes that the job DMA never reuses an open ID, which the design does; the job DMA proofs cover the slot table and the FIFO alone |
-| Second simulator | `make test-top-poppy` is outside CI and was not run with the checkers added in this release |
-| Layout | `make pnr` lays out the builds unit by unit (doc/layout.rst); the data memory, vector register file, load-store unit, CRC unit, packet port and job DMA have no finished layout, the pipeline, order tracker and DMA runs predate this release's RTL, and the glue logic between units and the wires between them are not laid out |
+| Mutant rows | the release order, the RAM FIFO and the shared drain module have no rows. Row 69 is killed by an assertion of the order checker before its test reaches the release behind the late CRC, and row 66 by the watchdog of `field_free_wrap`, so no result check alone has been seen to catch either |
+| Formal proofs | the window proof runs at four slots with two requesters and two or four sub-banks, where it proves the grant bound of L×A + S − L cycles (3×L×A + S − L with field inserts); at the package sizes (109 and 301 cycles) the bounds are derived and checked in simulation only, and the proof assumes that no two lanes read the same word. The host order proof is bounded at 8 cycles and the ring release proof at 12; the arbiter's 32-read proof assumes that the job DMA never reuses an open ID, which the design does; the job DMA proofs cover the slot table and the FIFOs alone, and the RAM FIFO proofs take the RAM as flops |
+| CRC unit sweep | the unit testbench's memory keeps up to 16 blocks outstanding, one per reorder-buffer tag, where the data memory gives the reader three window slots; the reference model's CRCs are compared with the expected values before each simulation, not inside it |
+| Cover points not hit | nine points listed in `dv/known_issues.txt`: a CRC over job bytes not yet written in the lookaside list, the host master port slot FIFO full (both builds), the data memory window with all 16 slots in use (both builds), and the job write length FIFO, packet beat buffer, descriptor FIFO and write response queue full |
+| CI time | the run on six cores took 42.2 minutes, against a target of 30 on eight, and lint, elab and test took 19 minutes there against an aim of ten; no run on eight cores was made. The two-core run took 92.9 minutes, within its 100, without the 5.5 minutes of the two mutant rows that were moved after it. Both runs shared the machine with each other and with a mutant survey |
+| Second simulator | `make test-top-poppy` is outside CI and was not run in this release |
+| Layout | `make pnr` lays out the builds unit by unit (doc/layout.rst); the data memory, vector register file, load-store unit, CRC unit, packet port and job DMA have no finished layout, the pipeline, order tracker, DMA and arbiter runs predate this release's RTL, and the glue logic between units and the wires between them are not laid out |
 | Gate level | `make gate-reset` has not been run on a netlist, and no program has been run on a synthesized netlist |
 | Formatter version | the Verible build on the machine reports version `head` and is not pinned, so another build may format differently and fail `make lint` |
 | Cycle-by-cycle protocol model of the load-store queue and window | not written; the ring model covers the messages only |
