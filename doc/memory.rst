@@ -251,7 +251,7 @@ The layout size therefore uses 256 macros. Simulation models of the macros are i
 
 ``bmt_ram_1r1w`` is the wrapper for arrays with one read port and one write port. Every write writes a whole word. Read data is valid in the cycle after ``rd_en`` and holds until the next read, and a read of the word written in the same cycle returns the old word. In simulation and by default it is a flop array.
 
-With ``BMT_ASAP7`` defined, ``bmt_ram_1r1w`` tiles the array with the ASAP7 register files: ``fakeregfile_32x46`` for 32 words, ``fakeregfile_64x64`` for 64 words, and ``fakeregfile_128x64`` for every 128 words of a deeper array. The last column is padded. The register files read on the rising edge of ``rclk`` (218 ps clock to output in their Liberty files) and write on ``wclk``, and both clocks are tied to the core clock. The write mask is tied to all ones. The wrapper holds the last read word in flops, as ``bmt_ram_sp`` does. A depth that is not a multiple of the register file's stays a flop array. The simulation models (``rtl/mem/macros/fakeregfile_*.sv`` on ``bmt_regfile_model``) drive unknown data except in the cycle after a read.
+With ``BMT_ASAP7`` defined, ``bmt_ram_1r1w`` tiles the array with the ASAP7 register files: ``fakeregfile_32x46`` for 32 words, ``fakeregfile_64x64`` for 64 words, and ``fakeregfile_128x64`` for every 128 words of a deeper array. The last column is padded. The register files read on the rising edge of ``rclk`` (218 ps clock to output in their Liberty files) and write on ``wclk``, and both clocks are tied to the core clock. The write mask is tied to all ones. The wrapper holds the last read word in flops, as ``bmt_ram_sp`` does. An array of up to 4,096 bits, or with fewer rows than half the register file's depth (under 16 words), stays a flop array, because a register file would leave most of its rows empty. Any other depth is padded to whole register files, so a 16-word array uses the first half of each ``fakeregfile_32x46``. The simulation models (``rtl/mem/macros/fakeregfile_*.sv`` on ``bmt_regfile_model``) drive unknown data except in the cycle after a read.
 
 ``bmt_fifo_ram`` keeps a FIFO in ``bmt_ram_1r1w``. It reads the head out of the RAM ahead of its pop, so it holds one entry more than its depth, and an entry written while the FIFO is empty goes straight to the head register. Its latency and rate are therefore those of a flop FIFO. The full and empty flags of the RAM are flops, loaded every cycle with the flags of the next count, so ``in_ready`` and the choice between the RAM and the head register come from flops and not from the pointer subtraction. ``make test-job`` runs a second build of the job DMA with ``BMT_ASAP7`` and the models.
 

@@ -17,7 +17,10 @@ module bmt_ram_1r1w #(
 `ifdef BMT_ASAP7
   localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : ((DEPTH <= 64) ? 64 : 128);
   localparam int unsigned MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
-  localparam bit USE_MACROS = (DEPTH % MACRO_DEPTH == 0);
+  localparam int unsigned MAX_FLOP_BITS = 4096;
+
+  // Arrays of up to 4,096 bits, or shallower than half a register file, stay flops
+  localparam bit USE_MACROS = (DEPTH * WIDTH > MAX_FLOP_BITS) && (2 * DEPTH >= MACRO_DEPTH);
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif
@@ -26,11 +29,14 @@ module bmt_ram_1r1w #(
   if (USE_MACROS) begin : g_macros
 `ifdef BMT_ASAP7
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-    localparam int unsigned ROWS = DEPTH / MACRO_DEPTH;
+    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned PAD_W = COLUMNS * MACRO_WIDTH;
+    localparam int unsigned PAD_ADDR_W = (ADDR_W > MACRO_ADDR_W) ? ADDR_W : MACRO_ADDR_W;
 
+    logic [PAD_ADDR_W-1:0]             wr_addr_padded;
+    logic [PAD_ADDR_W-1:0]             rd_addr_padded;
     logic [ROW_W-1:0]                  wr_row;
     logic [ROW_W-1:0]                  rd_row;
     logic [ROW_W-1:0]                  read_row_q;
@@ -40,9 +46,13 @@ module bmt_ram_1r1w #(
     logic [PAD_W-1:0]                  read_word;
     logic [WIDTH-1:0]                  hold_q;
 
+    // Pad the address of an array shallower than one register file
+    assign wr_addr_padded = PAD_ADDR_W'(wr_addr);
+    assign rd_addr_padded = PAD_ADDR_W'(rd_addr);
+
     if (ROWS > 1) begin : g_row_sel
-      assign wr_row = wr_addr[ADDR_W-1:MACRO_ADDR_W];
-      assign rd_row = rd_addr[ADDR_W-1:MACRO_ADDR_W];
+      assign wr_row = wr_addr_padded[PAD_ADDR_W-1:MACRO_ADDR_W];
+      assign rd_row = rd_addr_padded[PAD_ADDR_W-1:MACRO_ADDR_W];
     end else begin : g_one_row
       assign wr_row = '0;
       assign rd_row = '0;
@@ -50,7 +60,7 @@ module bmt_ram_1r1w #(
 
     assign wr_data_padded = PAD_W'(wr_data);
 
-    // Tile the array, the last column padded; every write writes whole words
+    // Tile the array, the last column and row padded; every write writes whole words
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         logic                    macro_wen;
@@ -68,10 +78,10 @@ module bmt_ram_1r1w #(
             .rclk      (clk),
             .wclk      (clk),
             .ren_in    (macro_ren),
-            .raddr_in  (rd_addr[MACRO_ADDR_W-1:0]),
+            .raddr_in  (rd_addr_padded[MACRO_ADDR_W-1:0]),
             .rdata_out (macro_rdata),
             .wen_in    (macro_wen),
-            .waddr_in  (wr_addr[MACRO_ADDR_W-1:0]),
+            .waddr_in  (wr_addr_padded[MACRO_ADDR_W-1:0]),
             .wdata_in  (macro_wdata),
             .wmask_in  ('1)
           );
@@ -80,10 +90,10 @@ module bmt_ram_1r1w #(
             .rclk      (clk),
             .wclk      (clk),
             .ren_in    (macro_ren),
-            .raddr_in  (rd_addr[MACRO_ADDR_W-1:0]),
+            .raddr_in  (rd_addr_padded[MACRO_ADDR_W-1:0]),
             .rdata_out (macro_rdata),
             .wen_in    (macro_wen),
-            .waddr_in  (wr_addr[MACRO_ADDR_W-1:0]),
+            .waddr_in  (wr_addr_padded[MACRO_ADDR_W-1:0]),
             .wdata_in  (macro_wdata),
             .wmask_in  ('1)
           );
@@ -92,10 +102,10 @@ module bmt_ram_1r1w #(
             .rclk      (clk),
             .wclk      (clk),
             .ren_in    (macro_ren),
-            .raddr_in  (rd_addr[MACRO_ADDR_W-1:0]),
+            .raddr_in  (rd_addr_padded[MACRO_ADDR_W-1:0]),
             .rdata_out (macro_rdata),
             .wen_in    (macro_wen),
-            .waddr_in  (wr_addr[MACRO_ADDR_W-1:0]),
+            .waddr_in  (wr_addr_padded[MACRO_ADDR_W-1:0]),
             .wdata_in  (macro_wdata),
             .wmask_in  ('1)
           );
