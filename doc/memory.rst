@@ -311,13 +311,15 @@ Every array of more than 4,096 bits in the design is listed below with its mappi
    * - Return buffer of the data memory
      - ``bmt_ldm_return``
      - 16,384 data and 8,640 metadata
-     - flops; each slot is filled by many sub-banks in one cycle
+     - flops; up to 32 words are written per cycle, into several slots
    * - Window slots of the data memory
      - ``bmt_ldm_window``
-     - 96,576
-     - flops; every slot takes part in every grant
+     - 20,583
+     - flops; every slot is read by every sub-bank's grant in each cycle
 
-The job DMA's four arrays use 31 register files. The arrays listed as flops stay flop arrays in this release.
+The job DMA's four arrays use 31 register files.
+
+The return buffer and the window slots are not RAMs and stay flops. In one cycle every sub-bank can return a word into the return buffer, and the words of one cycle belong to several slots, because the sub-banks grant different slots. Three load-store slots can even capture the same lane position in one cycle. The window is read the other way round: each of the 32 sub-banks picks its access from every slot in every cycle. Split by sub-bank, either array would become columns of at most three words, far below the 16 rows at which the wrapper uses a register file.
 
 Checkers
 --------
