@@ -6,173 +6,73 @@ module bmt_gate_reset_tb;
 
   localparam int unsigned RESET_CYCLES = 16;
   localparam int unsigned CHECK_CYCLES = 200;
+  localparam int unsigned RELEASE_CYCLES = 2;
 
-  logic                          clk;
-  logic                          rst_n;
-  logic                          host_awready;
-  logic                          host_wready;
-  logic [HOST_ID_W-1:0]          host_bid;
-  logic [1:0]                    host_bresp;
-  logic                          host_bvalid;
-  logic                          host_arready;
-  logic [HOST_ID_W-1:0]          host_rid;
-  logic [HOST_DATA_W-1:0]        host_rdata;
-  logic [1:0]                    host_rresp;
-  logic                          host_rlast;
-  logic                          host_rvalid;
-  logic [MEM_ID_W-1:0]           mem_awid;
-  logic [MEM_ADDR_W-1:0]         mem_awaddr;
-  logic [7:0]                    mem_awlen;
-  logic [2:0]                    mem_awsize;
-  logic [1:0]                    mem_awburst;
-  logic                          mem_awvalid;
-  logic [MEM_DATA_W-1:0]         mem_wdata;
-  logic [MEM_DATA_W/8-1:0]       mem_wstrb;
-  logic                          mem_wlast;
-  logic                          mem_wvalid;
-  logic                          mem_bready;
-  logic [MEM_ID_W-1:0]           mem_arid;
-  logic [MEM_ADDR_W-1:0]         mem_araddr;
-  logic [7:0]                    mem_arlen;
-  logic [2:0]                    mem_arsize;
-  logic [1:0]                    mem_arburst;
-  logic                          mem_arvalid;
-  logic                          mem_rready;
-  logic                          irq;
-`ifndef BMT_LOOKASIDE
-  logic                          rx_tready;
-  logic [STREAM_DATA_W-1:0]      tx_tdata;
-  logic [STREAM_KEEP_W-1:0]      tx_tkeep;
-  logic                          tx_tlast;
-  logic [STREAM_USER_W-1:0]      tx_tuser;
-  logic                          tx_tvalid;
-`endif
+`include "bmt_gate_dut.svh"
 
+  // Data outputs, which no reset sets
 `ifdef BMT_LOOKASIDE
-  logic [10:0] control;
+  logic [HOST_DATA_W+2*MEM_ADDR_W+MEM_DATA_W-1:0] data_outputs;
+  assign data_outputs = {host_rdata, mem_awaddr, mem_wdata, mem_araddr};
 `else
-  logic [12:0] control;
+  logic [HOST_DATA_W+2*MEM_ADDR_W+MEM_DATA_W+STREAM_DATA_W+STREAM_USER_W-1:0] data_outputs;
+  assign data_outputs = {host_rdata, mem_awaddr, mem_wdata, mem_araddr, tx_tdata, tx_tuser};
 `endif
+
   int unsigned cycle;
   int unsigned unknown_cycles;
+  int unsigned raised_cycles;
 
-  // Idle inputs: no request, every ready set
-`ifdef BMT_LOOKASIDE
-  bmt_dsp_lookaside u_dut (
-`else
-  bmt_dsp_inline u_dut (
-`endif
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .host_awid    ('0),
-    .host_awaddr  ('0),
-    .host_awlen   ('0),
-    .host_awsize  ('0),
-    .host_awburst ('0),
-    .host_awvalid (1'b0),
-    .host_awready (host_awready),
-    .host_wdata   ('0),
-    .host_wstrb   ('0),
-    .host_wlast   (1'b0),
-    .host_wvalid  (1'b0),
-    .host_wready  (host_wready),
-    .host_bid     (host_bid),
-    .host_bresp   (host_bresp),
-    .host_bvalid  (host_bvalid),
-    .host_bready  (1'b1),
-    .host_arid    ('0),
-    .host_araddr  ('0),
-    .host_arlen   ('0),
-    .host_arsize  ('0),
-    .host_arburst ('0),
-    .host_arvalid (1'b0),
-    .host_arready (host_arready),
-    .host_rid     (host_rid),
-    .host_rdata   (host_rdata),
-    .host_rresp   (host_rresp),
-    .host_rlast   (host_rlast),
-    .host_rvalid  (host_rvalid),
-    .host_rready  (1'b1),
-    .mem_awid     (mem_awid),
-    .mem_awaddr   (mem_awaddr),
-    .mem_awlen    (mem_awlen),
-    .mem_awsize   (mem_awsize),
-    .mem_awburst  (mem_awburst),
-    .mem_awvalid  (mem_awvalid),
-    .mem_awready  (1'b1),
-    .mem_wdata    (mem_wdata),
-    .mem_wstrb    (mem_wstrb),
-    .mem_wlast    (mem_wlast),
-    .mem_wvalid   (mem_wvalid),
-    .mem_wready   (1'b1),
-    .mem_bid      ('0),
-    .mem_bresp    ('0),
-    .mem_bvalid   (1'b0),
-    .mem_bready   (mem_bready),
-    .mem_arid     (mem_arid),
-    .mem_araddr   (mem_araddr),
-    .mem_arlen    (mem_arlen),
-    .mem_arsize   (mem_arsize),
-    .mem_arburst  (mem_arburst),
-    .mem_arvalid  (mem_arvalid),
-    .mem_arready  (1'b1),
-    .mem_rid      ('0),
-    .mem_rdata    ('0),
-    .mem_rresp    ('0),
-    .mem_rlast    (1'b0),
-    .mem_rvalid   (1'b0),
-    .mem_rready   (mem_rready),
-`ifndef BMT_LOOKASIDE
-    .rx_tdata     ('0),
-    .rx_tkeep     ('0),
-    .rx_tlast     (1'b0),
-    .rx_tuser     ('0),
-    .rx_tvalid    (1'b0),
-    .rx_tready    (rx_tready),
-    .tx_tdata     (tx_tdata),
-    .tx_tkeep     (tx_tkeep),
-    .tx_tlast     (tx_tlast),
-    .tx_tuser     (tx_tuser),
-    .tx_tvalid    (tx_tvalid),
-    .tx_tready    (1'b1),
-`endif
-    .irq          (irq)
-  );
+  // Count the unknown bits of the data outputs, which no reset sets
+  function automatic int unsigned unknown_bits();
+    int unsigned count = 0;
+    foreach (data_outputs[index]) count += $isunknown(data_outputs[index]);
+    return count;
+  endfunction
 
-  // Gather every valid, ready and the interrupt
-`ifdef BMT_LOOKASIDE
-  assign control = {host_awready, host_wready, host_bvalid, host_arready, host_rvalid,
-                    mem_awvalid, mem_wvalid, mem_bready, mem_arvalid, mem_rready, irq};
-`else
-  assign control = {host_awready, host_wready, host_bvalid, host_arready, host_rvalid,
-                    mem_awvalid, mem_wvalid, mem_bready, mem_arvalid, mem_rready, irq,
-                    rx_tready, tx_tvalid};
-`endif
-
-  initial begin
-    clk = 1'b0;
-    forever #1.25 clk = ~clk;
-  end
+  // Count an unknown or raised output and say which
+  function automatic void check_control(string phase, int unsigned index, bit in_reset);
+    if ($isunknown(control)) begin
+      unknown_cycles++;
+      $error("gate reset: control output unknown %s cycle %0d: %b", phase, index, control);
+    end else if (in_reset && control != '0) begin
+      raised_cycles++;
+      $error("gate reset: ready or valid output high %s cycle %0d: %b", phase, index, control);
+    end
+  endfunction
 
   // Hold reset with the clock running, release it, then watch the outputs
   initial begin
+    idle_inputs();
     rst_n = 1'b0;
     unknown_cycles = 0;
+    raised_cycles = 0;
     $display("gate reset: holding reset for %0d cycles", RESET_CYCLES);
-    repeat (RESET_CYCLES) @(posedge clk);
+    for (cycle = 0; cycle < RESET_CYCLES; cycle++) begin
+      @(negedge clk);
+      check_control("in reset", cycle, 1'b1);
+    end
+    @(posedge clk);
     #0.5 rst_n = 1'b1;
     $display("gate reset: released, checking %0d cycles", CHECK_CYCLES);
     for (cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
       @(negedge clk);
-      if ($isunknown(control)) begin
-        unknown_cycles++;
-        $error("gate reset: control output unknown %0d cycles after release: %b", cycle, control);
-      end
+      check_control("after release", cycle, cycle < RELEASE_CYCLES);
     end
-    if (unknown_cycles == 0) begin
-      $display("gate reset: every control output known for %0d cycles, last %b", CHECK_CYCLES, control);
+    if (unknown_bits() == 0) begin
+      $display("gate reset: no data output bit is unknown, so the start state may not have been unknown");
+    end else begin
+      $display("gate reset: %0d of %0d data output bits unknown after the release", unknown_bits(),
+               $bits(data_outputs));
     end
-    $finish;
+    if (unknown_cycles == 0 && raised_cycles == 0) begin
+      $display("PASS gate reset: every control output low in reset and known for %0d cycles after, last %b",
+               CHECK_CYCLES, control);
+      $finish;
+    end
+    $display("FAIL gate reset: %0d cycles with an unknown and %0d with a raised control output", unknown_cycles,
+             raised_cycles);
+    $fatal(1, "gate reset: failed");
   end
 
 endmodule

@@ -1,0 +1,435 @@
+// Forwarding program on the inline netlist
+
+module bmt_gate_fwd_tb;
+
+  import bmt_pkg::*;
+
+  localparam int unsigned RESET_CYCLES = 16;
+  localparam int unsigned MAX_BUNDLES = 512;
+  localparam int unsigned MAX_BEATS = 1024;
+  localparam int unsigned BEAT_W = STREAM_DATA_W + STREAM_KEEP_W + 1 + STREAM_USER_W;
+  localparam int unsigned EXPECT_W = BEAT_W + STREAM_USER_W;
+
+  // Registers of the host map
+  localparam logic [HOST_ADDR_W-1:0] REG_ID = 16'h0000;
+  localparam logic [HOST_ADDR_W-1:0] REG_CTRL = 16'h0008;
+  localparam logic [HOST_ADDR_W-1:0] REG_STATUS = 16'h0010;
+  localparam logic [HOST_ADDR_W-1:0] REG_PC = 16'h0018;
+  localparam logic [HOST_ADDR_W-1:0] REG_FAULT = 16'h0020;
+  localparam logic [HOST_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0040;
+  localparam logic [HOST_ADDR_W-1:0] REG_WPTR = 16'h0058;
+  localparam logic [HOST_ADDR_W-1:0] REG_RPTR = 16'h0060;
+  localparam logic [HOST_ADDR_W-1:0] APERTURE = 16'h1000;
+  localparam logic [63:0] ID_VALUE = 64'h0000_0000_424D_5444;
+  localparam logic [63:0] ID_MASK = 64'h0000_0001_FFFF_FFFF;
+  localparam logic [63:0] CTRL_RUN = 64'h1;
+  localparam logic [63:0] CTRL_HALT = 64'h2;
+  localparam logic [63:0] IMEM_SELECT = 64'h1_0000_0000;
+  localparam int unsigned STATUS_HALTED = 0;
+  localparam int unsigned STATUS_BUSY = 1;
+  localparam int unsigned STATUS_FAULTED = 2;
+  localparam int unsigned FAULT_VALID = 31;
+  localparam int unsigned BURST_BEATS = 64;
+
+  `include "bmt_gate_dut.svh"
+
+  // Test files and progress
+  logic [127:0] program_mem[MAX_BUNDLES];
+  logic [BEAT_W-1:0] rx_mem[MAX_BEATS];
+  logic [EXPECT_W-1:0] tx_mem[MAX_BEATS];
+  string program_path;
+  string rx_path;
+  string tx_path;
+  int unsigned bundles;
+  int unsigned rx_beats;
+  int unsigned rx_frames;
+  int unsigned tx_beats;
+  int unsigned tx_frames;
+  int unsigned max_cycles;
+  int unsigned stall_cycles;
+  int unsigned ready_percent;
+  int unsigned errors;
+  int unsigned cycle;
+  int unsigned last_progress;
+  int unsigned rx_index;
+  int unsigned rx_frames_sent;
+  int unsigned tx_index;
+  int unsigned tx_frames_seen;
+  int unsigned tready_low_cycles;
+  bit running;
+  bit checking;
+
+  // Count an error and say what it was
+  function automatic void fail(string text);
+    errors++;
+    $error("gate fwd: cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Wait for the drive point of the next cycle, after every output has settled
+  task automatic next_cycle();
+    @(posedge clk);
+    #0.2;
+  endtask
+
+  // Write one register, with every strobe set
+  task automatic reg_write(input logic [HOST_ADDR_W-1:0] addr, input logic [63:0] data);
+    bit address_taken;
+    bit data_taken;
+    host_awaddr = addr;
+    host_awlen = 8'd0;
+    host_awvalid = 1'b1;
+    host_wdata = data;
+    host_wstrb = '1;
+    host_wlast = 1'b1;
+    host_wvalid = 1'b1;
+    address_taken = 1'b0;
+    data_taken = 1'b0;
+    while (!(address_taken && data_taken)) begin
+      @(negedge clk);
+      address_taken |= host_awvalid && host_awready === 1'b1;
+      data_taken |= host_wvalid && host_wready === 1'b1;
+      next_cycle();
+      if (address_taken) host_awvalid = 1'b0;
+      if (data_taken) host_wvalid = 1'b0;
+    end
+    wait_write_response(addr);
+  endtask
+
+  // Take the write response, which must be OKAY with the request's ID
+  task automatic wait_write_response(input logic [HOST_ADDR_W-1:0] addr);
+    do @(negedge clk); while (host_bvalid !== 1'b1);
+    if (host_bresp !== 2'b00 || host_bid !== host_awid) begin
+      fail($sformatf("write to 0x%04x answered with response %b ID %0d", addr, host_bresp, host_bid
+           ));
+    end
+    next_cycle();
+  endtask
+
+  // Write a burst of words to the data aperture at WPTR
+  task automatic aperture_write(input logic [63:0] words[$]);
+    int unsigned sent;
+    int unsigned beats;
+    int unsigned beat;
+    bit address_taken;
+    sent = 0;
+    while (sent < words.size()) begin
+      beats = words.size() - sent < BURST_BEATS ? words.size() - sent : BURST_BEATS;
+      host_awaddr = APERTURE;
+      host_awlen = 8'(beats - 1);
+      host_awvalid = 1'b1;
+      address_taken = 1'b0;
+      beat = 0;
+      while (beat < beats || !address_taken) begin
+        host_wvalid = beat < beats;
+        host_wdata = beat < beats ? words[sent+beat] : '0;
+        host_wstrb = '1;
+        host_wlast = beat == beats - 1;
+        @(negedge clk);
+        if (host_awvalid && host_awready === 1'b1) address_taken = 1'b1;
+        if (host_wvalid && host_wready === 1'b1) beat++;
+        next_cycle();
+        if (address_taken) host_awvalid = 1'b0;
+      end
+      host_wvalid = 1'b0;
+      wait_write_response(APERTURE);
+      sent += beats;
+    end
+  endtask
+
+  // Read one 8-byte word from a register or the aperture
+  task automatic host_read(input logic [HOST_ADDR_W-1:0] addr, output logic [63:0] data);
+    bit address_taken;
+    host_araddr = addr;
+    host_arlen = 8'd0;
+    host_arvalid = 1'b1;
+    do begin
+      @(negedge clk);
+      address_taken = host_arready === 1'b1;
+      next_cycle();
+    end while (!address_taken);
+    host_arvalid = 1'b0;
+    do @(negedge clk); while (host_rvalid !== 1'b1);
+    data = host_rdata;
+    if (host_rresp !== 2'b00 || host_rid !== host_arid || host_rlast !== 1'b1) begin
+      fail($sformatf(
+           "read of 0x%04x answered with response %b ID %0d last %b",
+           addr,
+           host_rresp,
+           host_rid,
+           host_rlast
+           ));
+    end
+    if ($isunknown(data)) fail($sformatf("read of 0x%04x returned unknown bits %h", addr, data));
+    next_cycle();
+  endtask
+
+  // Split the bundles into aperture words, syllable 0 in the low word
+  function automatic void program_words(output logic [63:0] words[$]);
+    words = {};
+    for (int unsigned index = 0; index < bundles; index++) begin
+      words.push_back(program_mem[index][63:0]);
+      words.push_back(program_mem[index][127:64]);
+    end
+  endfunction
+
+  // Load the program into instruction memory and read it back
+  task automatic load_program();
+    logic [63:0] words[$];
+    logic [63:0] data;
+    program_words(words);
+    reg_write(REG_WPTR, IMEM_SELECT);
+    aperture_write(words);
+    reg_write(REG_RPTR, IMEM_SELECT);
+    foreach (words[index]) begin
+      host_read(APERTURE, data);
+      if (data !== words[index]) begin
+        fail($sformatf("instruction memory word %0d reads %h, written %h", index, data, words[index]
+             ));
+      end
+    end
+    $display("gate fwd: loaded %0d bundles and read them back at cycle %0d", bundles, cycle);
+  endtask
+
+  // Read the identity and the state after reset
+  task automatic check_identity();
+    logic [63:0] data;
+    host_read(REG_ID, data);
+    if ((data & ID_MASK) !== ID_VALUE) fail($sformatf("ID reads %h", data));
+    host_read(REG_STATUS, data);
+    if (data[STATUS_HALTED] !== 1'b1)
+      fail($sformatf("STATUS reads %h after reset, not halted", data));
+  endtask
+
+  // Halt the program and check that it never faulted
+  task automatic stop_program();
+    logic [63:0] data;
+    int unsigned polls;
+    reg_write(REG_CTRL, CTRL_HALT);
+    polls = 0;
+    do begin
+      host_read(REG_STATUS, data);
+      polls++;
+    end while ((data[STATUS_HALTED] !== 1'b1 || data[STATUS_BUSY] !== 1'b0) && polls < 100);
+    if (data[STATUS_HALTED] !== 1'b1 || data[STATUS_BUSY] !== 1'b0 || data[STATUS_FAULTED] !== 1'b0) begin
+      fail($sformatf("STATUS reads %h after the halt", data));
+    end
+    host_read(REG_FAULT, data);
+    if (data[FAULT_VALID] !== 1'b0) fail($sformatf("FAULT reads %h", data));
+    host_read(REG_IRQ_STATUS, data);
+    $display("gate fwd: halted at cycle %0d, IRQ_STATUS %h", cycle, data);
+    host_read(REG_PC, data);
+    $display("gate fwd: PC %0d", data[11:0]);
+  endtask
+
+  // Offer the ingress beats back to back
+  initial begin
+    rx_index = 0;
+    rx_frames_sent = 0;
+    wait (running);
+    next_cycle();
+    while (rx_index < rx_beats) begin
+      {rx_tuser, rx_tlast, rx_tkeep, rx_tdata} = rx_mem[rx_index];
+      rx_tvalid = 1'b1;
+      @(negedge clk);
+      if (rx_tready === 1'b1) begin
+        rx_index++;
+        last_progress = cycle;
+        if (rx_tlast) rx_frames_sent++;
+      end
+      next_cycle();
+    end
+    rx_tvalid = 1'b0;
+    $display("gate fwd: %0d frames in %0d beats taken by cycle %0d", rx_frames_sent, rx_index,
+             cycle);
+  end
+
+  // Hold egress ready in most cycles
+  always @(posedge clk) begin
+    #0.2 tx_tready = running && ($urandom_range(99) < ready_percent);
+  end
+
+  // Compare every egress beat in order with the expected one
+  always @(negedge clk) begin
+    logic [STREAM_USER_W-1:0] user_mask;
+    logic [STREAM_USER_W-1:0] user;
+    logic last;
+    logic [STREAM_KEEP_W-1:0] keep;
+    logic [STREAM_DATA_W-1:0] data;
+    if (checking && tx_tvalid === 1'b1 && tx_tready) begin
+      if (tx_index >= tx_beats) begin
+        fail($sformatf("egress beat %0d beyond the %0d expected", tx_index, tx_beats));
+      end else begin
+        {user_mask, user, last, keep, data} = tx_mem[tx_index];
+        if ($isunknown({tx_tkeep, tx_tlast, tx_tuser & user_mask})) begin
+          fail($sformatf("egress beat %0d has unknown keep, last or user bits", tx_index));
+        end
+        if (tx_tkeep !== keep || tx_tlast !== last || (tx_tuser & user_mask) !== user) begin
+          fail($sformatf(
+               "egress beat %0d: keep %h last %b user %h, expected keep %h last %b user %h",
+               tx_index,
+               tx_tkeep,
+               tx_tlast,
+               tx_tuser & user_mask,
+               keep,
+               last,
+               user
+               ));
+        end
+        for (int unsigned byte_index = 0; byte_index < STREAM_KEEP_W; byte_index++) begin
+          if (keep[byte_index] && tx_tdata[8*byte_index+:8] !== data[8*byte_index+:8]) begin
+            fail($sformatf(
+                 "egress beat %0d byte %0d is %h, expected %h",
+                 tx_index,
+                 byte_index,
+                 tx_tdata[8*byte_index+:8],
+                 data[8*byte_index+:8]
+                 ));
+            break;
+          end
+        end
+        if (last) tx_frames_seen++;
+      end
+      tx_index++;
+      last_progress = cycle;
+    end
+  end
+
+  // Check the control outputs and the memory master in every cycle
+  always @(negedge clk) begin
+    if (checking) begin
+      cycle++;
+      if ($isunknown(control)) fail($sformatf("control output unknown: %b", control));
+      if (mem_arvalid !== 1'b0 || mem_awvalid !== 1'b0 || mem_wvalid !== 1'b0) begin
+        fail("request on the memory master, which the program never uses");
+      end
+      if (running && rx_tvalid && rx_tready !== 1'b1) tready_low_cycles++;
+    end
+  end
+
+  // End the run on the cycle limit or when nothing moves for too long
+  always @(negedge clk) begin
+    if (checking && (cycle > max_cycles || (running && cycle - last_progress > stall_cycles))) begin
+      fail($sformatf(
+           "watchdog: %0d of %0d ingress beats and %0d of %0d egress beats after %0d cycles",
+           rx_index,
+           rx_beats,
+           tx_index,
+           tx_beats,
+           cycle
+           ));
+      finish_run();
+    end
+  end
+
+  // Print the verdict and stop
+  function automatic void finish_run();
+    if (errors == 0) begin
+      $display("PASS gate fwd: %0d frames in, %0d out as expected, %0d cycles", rx_frames,
+               tx_frames_seen, cycle);
+      $finish;
+    end else begin
+      $display("FAIL gate fwd: %0d errors", errors);
+      $fatal(1, "gate fwd: failed");
+    end
+  endfunction
+
+  // Read the test files, reset, load and run the program, then check the end state
+  initial begin
+    if (!$value$plusargs(
+            "program=%s", program_path
+        ) || !$value$plusargs(
+            "bundles=%d", bundles
+        ) || !$value$plusargs(
+            "rx=%s", rx_path
+        ) || !$value$plusargs(
+            "rx_beats=%d", rx_beats
+        ) || !$value$plusargs(
+            "rx_frames=%d", rx_frames
+        ) || !$value$plusargs(
+            "tx=%s", tx_path
+        ) || !$value$plusargs(
+            "tx_beats=%d", tx_beats
+        ) || !$value$plusargs(
+            "tx_frames=%d", tx_frames
+        )) begin
+      $fatal(
+          1,
+          "gate fwd: plusargs program, bundles, rx, rx_beats, rx_frames, tx, tx_beats and tx_frames needed");
+    end
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 20000;
+    if (!$value$plusargs("stall_cycles=%d", stall_cycles)) stall_cycles = 3000;
+    if (!$value$plusargs("ready_percent=%d", ready_percent)) ready_percent = 80;
+    if (bundles == 0 || bundles > MAX_BUNDLES || rx_beats == 0 || rx_beats > MAX_BEATS || tx_beats == 0 ||
+        tx_beats > MAX_BEATS) begin
+      $fatal(
+          1,
+          "gate fwd: %0d bundles, %0d ingress and %0d egress beats are outside the testbench's arrays",
+          bundles, rx_beats, tx_beats);
+    end
+    program_mem[bundles-1] = 'x;
+    rx_mem[rx_beats-1] = 'x;
+    tx_mem[tx_beats-1] = 'x;
+    $readmemh(program_path, program_mem, 0, bundles - 1);
+    $readmemh(rx_path, rx_mem, 0, rx_beats - 1);
+    $readmemh(tx_path, tx_mem, 0, tx_beats - 1);
+    if ($isunknown(
+            program_mem[bundles-1]
+        ) || $isunknown(
+            rx_mem[rx_beats-1]
+        ) || $isunknown(
+            tx_mem[tx_beats-1]
+        )) begin
+      $fatal(1, "gate fwd: a test file is shorter than its count");
+    end
+
+    errors = 0;
+    cycle = 0;
+    last_progress = 0;
+    tx_index = 0;
+    tx_frames_seen = 0;
+    tready_low_cycles = 0;
+    running = 1'b0;
+    checking = 1'b0;
+    idle_inputs();
+    host_awid = 4'd3;
+    host_arid = 4'd5;
+
+    // Hold reset with the clock running, then release it
+    rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    checking = 1'b1;
+    $display(
+        "gate fwd: reset released; %0d bundles, %0d frames in %0d beats, %0d expected out in %0d beats",
+        bundles, rx_frames, rx_beats, tx_frames, tx_beats);
+    repeat (4) next_cycle();
+
+    // Load and start the program, then offer the frames
+    check_identity();
+    load_program();
+    reg_write(REG_PC, 64'd0);
+    reg_write(REG_CTRL, CTRL_RUN);
+    last_progress = cycle;
+    running = 1'b1;
+    $display("gate fwd: program started at cycle %0d", cycle);
+
+    // Wait for every egress beat, then for any beat too many
+    wait (tx_index >= tx_beats && rx_index >= rx_beats);
+    $display(
+        "gate fwd: %0d egress frames in %0d beats by cycle %0d; rx_tready low in %0d offered cycles",
+        tx_frames_seen, tx_index, cycle, tready_low_cycles);
+    repeat (200) next_cycle();
+    stop_program();
+    if (tx_index != tx_beats || tx_frames_seen != tx_frames) begin
+      fail($sformatf(
+           "%0d egress beats and %0d frames, expected %0d and %0d",
+           tx_index,
+           tx_frames_seen,
+           tx_beats,
+           tx_frames
+           ));
+    end
+    finish_run();
+  end
+
+endmodule
