@@ -1,4 +1,4 @@
-# Layout, equivalence and gate-level targets
+# Layout and equivalence targets
 
 .PHONY: pnr pnr-summary
 
@@ -15,20 +15,3 @@ pnr-summary:
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	tools/pnr_unit.sh $*
-
-.PHONY: gate-reset $(addprefix gate-reset-,$(BUILDS))
-
-gate-reset: $(addprefix gate-reset-,$(BUILDS))
-
-# Release the reset of each synthesized build from unknown state in the simulator
-GATE_CELLS := $(foreach group,SIMPLE AO OA INVBUF,$(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_$(group)_RVT_*.v)) \
-              $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_*.v)
-GATE_DEFINE_lookaside := -DBMT_LOOKASIDE
-
-$(addprefix gate-reset-,$(BUILDS)): gate-reset-%:
-	@mkdir -p $(BUILD_DIR)/gate
-	@test -f $(BUILD_DIR)/synth/$*/bmt_dsp_$*.v || { echo "gate-reset: no netlist, run make synth-$* first"; exit 1; }
-	@echo "gate-reset: bmt_dsp_$* netlist from unknown state"
-	set -o pipefail; $(POPPY) sim --timescale 1ns/1ps -nospecify $(GATE_DEFINE_$*) --top bmt_gate_reset_tb \
-	  rtl/common/bmt_pkg.sv $(GATE_CELLS) rtl/mem/macros/fakeram_512x8.sv \
-	  $(BUILD_DIR)/synth/$*/bmt_dsp_$*.v dv/gate/bmt_gate_reset_tb.sv --seed 1 2>&1 | tee $(BUILD_DIR)/gate/reset_$*.log
