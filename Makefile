@@ -22,6 +22,7 @@ flat_list = $(shell awk '$$1=="-f"{while((getline l < $$2)>0) print l; next} {pr
 
 include tools/tools.mk
 include tools/pnr.mk
+include tools/gate.mk
 include dv/model/model.mk
 include dv/unit/ldm/ldm.mk
 include dv/unit/ccu/ccu.mk
