@@ -40,11 +40,6 @@ The hook reports, for each corner, the worst endpoint and every failing endpoint
 
 It prints one line per unit with the figures of the table below.
 
-Gate-level reset check
-----------------------
-
-``make gate-reset`` simulates the netlist of each build from ``make synth`` (the full 256 KB size) from unknown state. The testbench ``dv/gate/bmt_gate_reset_tb.sv`` holds ``rst_n`` low for 16 cycles with every input idle and every ready input set, releases it, and fails if any valid or ready output, ``rx_tready``, ``tx_tvalid`` or ``irq`` is unknown in any of the next 200 cycles. Run ``make synth`` first, because the check reads its netlists. The same testbench passes on the RTL of both builds in the simulator. It has not yet been run on a netlist, and no program has been run on a netlist.
-
 Configuration
 -------------
 

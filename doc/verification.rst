@@ -735,3 +735,120 @@ Several properties name signals inside the unit, and break when those signals ar
    * - ``bmt_job_slots_chk``
      - ``bmt_job_slots``
      - lookaside
+
+Gate-level simulation
+---------------------
+
+Two testbenches in ``dv/gate`` run on the netlists that ``make synth`` writes, at the full size of 256 KB of data memory. The netlists are built with the ASAP7 define, so every RAM is one of the macro models of ``rtl/mem/macros`` (640 ``fakeram_512x8`` in each build, and 21 ``fakeregfile_32x46`` and 9 ``fakeregfile_64x64`` for the job DMA of the lookaside build). The simulator runs them in four states from unknown state, with the platform's cell models, every macro model of ``rtl/mem/macros.f`` and zero delay, so no timing is checked. Run ``make synth`` first, because the targets read its netlists. They are not part of CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Netlist
+     - Testbench
+     - Checks
+   * - ``make gate-reset`` (``gate-reset-inline``, ``gate-reset-lookaside``)
+     - both builds
+     - ``bmt_gate_reset_tb.sv``
+     - ``rst_n`` is held low for 16 cycles with every input idle and every ready input set, and then released. Every valid and ready output, ``irq`` and, in the inline build, ``rx_tready`` and ``tx_tvalid`` must be low while ``rst_n`` is low and in the two cycles of the release, and known in each of the 200 cycles after it
+   * - ``make gate-program``
+     - inline
+     - ``bmt_gate_fwd_tb.sv``
+     - the forwarding program on 17 frames, with every egress beat compared with scapy's expectation
+   * - ``make gate-rtl``
+     - none
+     - both
+     - the same testbenches on the RTL of each build with the same macro models, for comparison with the netlist runs
+
+A target fails when the netlist is missing, when the simulator cannot build the design or ends with an error, and when the testbench does not print its pass line. The reset testbench also prints how many bits of the data outputs (read data, addresses, write data and, inline, the egress data and ``tuser``) are still unknown after the release, which shows that the run started from unknown state.
+
+Forwarding program on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/gate/gate_fwd_files.py`` writes the inputs of the run before it starts. It assembles ``dv/tests/fwd/fwd.s`` (140 bundles) and builds 17 frames with the frame builder of the forwarding tests, from seed 61, 2,947 bytes in 55 beats:
+
+- one frame of each of the 12 classes (IPv4 and IPv6 with TCP and UDP, kept tags over IPv4 and IPv6, popped tags over IPv4, IPv6 and ARP, VXLAN over IPv4 and IPv6, and ARP) of 64 to 333 bytes, among them frames that end 1, 3 and 63 bytes into their last beat
+- an IPv4 frame with TTL 1 and a popped-tag IPv4 frame with TTL 0, which the program drops
+- a frame with a bad FCS and one with the upstream error flag, which egress stomps
+- a 400-byte IPv4 frame
+
+The expected egress (15 frames in 47 beats) comes from the rules of the programs guide, with the IPv4 header checksum and the FCS from scapy and zlib. The reference model then runs the same program on the same frames, and the script stops the target unless the model's egress equals scapy's frame for frame. The digest of lane 0 is off.
+
+The testbench resets the netlist, reads ``ID`` and ``STATUS``, writes the program into instruction memory through ``WPTR`` and the data aperture and reads every word back through ``RPTR``, writes ``PC`` and then ``CTRL.RUN``. It offers the frames back to back and holds ``tx_tready`` high in 80 % of the cycles, drawn from the seed. Every egress beat is compared in order with the expected one: ``tkeep``, ``tlast``, every byte under ``tkeep``, the whole ``tuser`` on the first beat of a frame and its error flag on the last. After the last beat and 200 more cycles it halts the program and requires ``STATUS`` halted, not busy and not faulted, and no valid ``FAULT``.
+
+The run fails on any of these:
+
+- an egress beat that differs from the expected one, an egress beat too many, or fewer frames than expected
+- an unknown control output in any cycle after the release, or an unknown bit in a compared egress field or in host read data
+- a host response other than OKAY, or one with another ID
+- a request on the memory master, which the program never uses
+- the cycle watchdog, at 20,000 cycles in all (``+max_cycles``) or after 3,000 cycles without an ingress or egress beat once the program runs (``+stall_cycles``)
+
+Results
+~~~~~~~
+
+The runs below were made on the netlists of this release, on a shared 8-core machine, with the simulator on 2 threads. The first run of each target shared the machine with the synthesis of the other build. The times and peak memory are those the target prints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Wall time (processor time)
+     - Peak memory
+     - Make target
+   * - synthesis of the inline build, 1,299,350 cells
+     - netlist written
+     - 4 min 46 s
+     - 4.2 GB
+     - ``make synth-inline SYNTH_THREADS=2``
+   * - synthesis of the lookaside build, 1,359,908 cells
+     - netlist written
+     - 7 min 24 s
+     - 4.4 GB
+     - ``make synth-lookaside SYNTH_THREADS=2``
+   * - reset, inline netlist
+     - passed, with 640 of 1,280 data output bits unknown after the release
+     - 19.9 s (8.5 s) and 14.3 s (7.7 s)
+     - 1.6 and 1.7 GB
+     - ``make gate-reset-inline``
+   * - reset, lookaside netlist
+     - passed, with 576 of 704 data output bits unknown after the release
+     - 26.3 s (9.1 s) and 3.7 s (8.6 s)
+     - 1.7 and 1.8 GB
+     - ``make gate-reset-lookaside``
+   * - forwarding program, inline netlist
+     - passed, 17 frames in and 15 out as expected, halted after 1,908 cycles
+     - 93.9 s (48.9 s) and 32.0 s (43.9 s)
+     - 3.0 and 2.8 GB
+     - ``make gate-program``
+   * - the three runs on the RTL
+     - passed, and the program run also took 1,908 cycles
+     - 2.4 to 2.5 s each
+     - 0.2 GB
+     - ``make gate-rtl``
+
+No control output was unknown on a netlist in any cycle that was checked, so no flop without a reset was traced. Each check was also run once on a deliberate fault, on a copy of its inputs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Result
+   * - the inline netlist with the asynchronous reset of bit 0 of the write pointer of the host port's write address FIFO tied high
+     - ``gate-reset-inline`` failed, with ``host_wready`` unknown from cycle 3 after the release and ``host_awready`` from cycle 4, in 197 of the 200 cycles
+   * - the inline netlist with the asynchronous reset of ``rx_drop_q`` of the ingress tracker tied high
+     - ``gate-reset-inline`` passed, because ``rx_tready`` takes that flop in an OR with the ready of ingress, which is high while the inputs are idle
+   * - the lookaside netlist with ``fakeram_512x8`` as the only macro model, as the reset check listed before this release
+     - the simulator did not build it (``fakeregfile_32x46`` missing), and the target fails
+   * - one byte of the expected egress changed
+     - the program run failed at that byte, on the RTL and on the inline netlist
+   * - ``+max_cycles=1000``
+     - the program run failed on the watchdog, on the RTL
+
+The checks have these limits:
+
+- The reset check drives idle inputs only. A flop without a reset whose unknown value the idle logic masks is not found, as the ``rx_drop_q`` case shows, and the core reset (``CTRL.CORE_RESET``) is not applied at gate level.
+- Zero delay and the synthesized netlists say nothing about timing, clock tree or the routed netlists of ``make pnr``.
+- One program runs on one netlist. No program runs on the lookaside netlist, and the DMA, the CRC commands (the digest is off) and the job DMA are not used at gate level.
