@@ -751,11 +751,11 @@ Two testbenches in ``dv/gate`` run on the netlists that ``make synth`` writes, a
    * - ``make gate-reset`` (``gate-reset-inline``, ``gate-reset-lookaside``)
      - both builds
      - ``bmt_gate_reset_tb.sv``
-     - ``rst_n`` is held low for 16 cycles with every input idle and every ready input set, and then released. Every valid and ready output, ``irq`` and, in the inline build, ``rx_tready`` and ``tx_tvalid`` must be low while ``rst_n`` is low and in the two cycles of the release, and known in each of the 200 cycles after it
+     - ``rst_n`` is held low for 16 cycles with every input idle and every ready input set, and then released. Every valid and ready output, ``irq`` and, in the inline build, ``rx_tready`` and ``tx_tvalid`` must be low while ``rst_n`` is low and in the two cycles of the release, and known in each cycle after it. After 200 idle cycles the testbench reads ``ID`` (the build bit and the data memory size included) and ``STATUS`` (halted), and writes and reads back ``BP0``. A watchdog ends the run 1,000 cycles after the release
    * - ``make gate-program``
      - inline
      - ``bmt_gate_fwd_tb.sv``
-     - the forwarding program on 17 frames, with every egress beat compared with scapy's expectation
+     - the forwarding program on 17 frames, with every egress beat compared with scapy's expectation (next section)
    * - ``make gate-rtl``
      - none
      - both
@@ -783,12 +783,12 @@ The run fails on any of these:
 - an unknown control output in any cycle after the release, or an unknown bit in a compared egress field or in host read data
 - a host response other than OKAY, or one with another ID
 - a request on the memory master, which the program never uses
-- the cycle watchdog, at 20,000 cycles in all (``+max_cycles``) or after 3,000 cycles without an ingress or egress beat once the program runs (``+stall_cycles``)
+- the cycle watchdog, at 6,000 cycles after the release (``+max_cycles``) or after 3,000 cycles without an ingress or egress beat once the program runs (``+stall_cycles``)
 
 Results
 ~~~~~~~
 
-The runs below were made on the netlists of this release, on a shared 8-core machine, with the simulator on 2 threads. The first run of each target shared the machine with the synthesis of the other build. The times and peak memory are those the target prints.
+The runs below were made on the netlists of this release, on a shared 8-core machine, with the simulator on 2 threads. The times and peak memory are those that the target prints, and the simulator's processor time exceeds the wall time where both threads ran. Earlier runs of the same targets during this work, while the synthesis of the other build or other jobs ran, took up to 26 s for a reset check and 32 to 94 s for the program, in at most 1.8 and 3.0 GB.
 
 .. list-table::
    :header-rows: 1
@@ -809,23 +809,28 @@ The runs below were made on the netlists of this release, on a shared 8-core mac
      - 4.4 GB
      - ``make synth-lookaside SYNTH_THREADS=2``
    * - reset, inline netlist
-     - passed, with 640 of 1,280 data output bits unknown after the release
-     - 19.9 s (8.5 s) and 14.3 s (7.7 s)
-     - 1.6 and 1.7 GB
+     - passed, with 640 of 1,280 data output bits unknown after the release and the register accesses done by cycle 216
+     - 16.4 s (8.9 s)
+     - 1.6 GB
      - ``make gate-reset-inline``
    * - reset, lookaside netlist
-     - passed, with 576 of 704 data output bits unknown after the release
-     - 26.3 s (9.1 s) and 3.7 s (8.6 s)
-     - 1.7 and 1.8 GB
+     - passed, with 576 of 704 data output bits unknown after the release and the register accesses done by cycle 216
+     - 11.6 s (9.5 s)
+     - 1.7 GB
      - ``make gate-reset-lookaside``
    * - forwarding program, inline netlist
      - passed, 17 frames in and 15 out as expected, halted after 1,908 cycles
-     - 93.9 s (48.9 s) and 32.0 s (43.9 s)
-     - 3.0 and 2.8 GB
+     - 21.4 s (46.6 s)
+     - 2.5 GB
      - ``make gate-program``
+   * - the same with two other patterns of ``tx_tready``
+     - passed in 1,910 and 1,909 cycles
+     - 38.9 s (44.8 s) and 44.1 s (43.0 s)
+     - 2.4 GB each
+     - ``make gate-program GATE_SEED=2``, ``GATE_SEED=3``
    * - the three runs on the RTL
      - passed, and the program run also took 1,908 cycles
-     - 2.4 to 2.5 s each
+     - 1.8 to 2.8 s each
      - 0.2 GB
      - ``make gate-rtl``
 
@@ -837,9 +842,9 @@ No control output was unknown on a netlist in any cycle that was checked, so no 
    * - Fault
      - Result
    * - the inline netlist with the asynchronous reset of bit 0 of the write pointer of the host port's write address FIFO tied high
-     - ``gate-reset-inline`` failed, with ``host_wready`` unknown from cycle 3 after the release and ``host_awready`` from cycle 4, in 197 of the 200 cycles
+     - ``gate-reset-inline`` failed, with ``host_wready`` unknown from cycle 3 after the release and ``host_awready`` from cycle 4, and ended on its watchdog because the register write was never taken
    * - the inline netlist with the asynchronous reset of ``rx_drop_q`` of the ingress tracker tied high
-     - ``gate-reset-inline`` passed, because ``rx_tready`` takes that flop in an OR with the ready of ingress, which is high while the inputs are idle
+     - ``gate-reset-inline`` passed, because ``rx_tready`` takes that flop in an OR with the ready of ingress, which is high while no frame is offered
    * - the lookaside netlist with ``fakeram_512x8`` as the only macro model, as the reset check listed before this release
      - the simulator did not build it (``fakeregfile_32x46`` missing), and the target fails
    * - one byte of the expected egress changed
@@ -849,6 +854,6 @@ No control output was unknown on a netlist in any cycle that was checked, so no 
 
 The checks have these limits:
 
-- The reset check drives idle inputs only. A flop without a reset whose unknown value the idle logic masks is not found, as the ``rx_drop_q`` case shows, and the core reset (``CTRL.CORE_RESET``) is not applied at gate level.
+- The reset check drives idle inputs and four register accesses only. A flop without a reset whose unknown value that traffic masks is not found, as the ``rx_drop_q`` case shows, and the core reset (``CTRL.CORE_RESET``) is not applied at gate level.
 - Zero delay and the synthesized netlists say nothing about timing, clock tree or the routed netlists of ``make pnr``.
 - One program runs on one netlist. No program runs on the lookaside netlist, and the DMA, the CRC commands (the digest is off) and the job DMA are not used at gate level.
