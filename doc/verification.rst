@@ -755,7 +755,7 @@ Two testbenches in ``dv/gate`` run on the netlists that ``make synth`` writes, a
    * - ``make gate-program``
      - inline
      - ``bmt_gate_fwd_tb.sv``
-     - the forwarding program on 17 frames, with every egress beat compared with scapy's expectation (next section)
+     - the forwarding program on 17 frames, then a core reset and the same frames again, with every egress beat compared with scapy's expectation (next section)
    * - ``make gate-rtl``
      - none
      - both
@@ -775,7 +775,7 @@ Forwarding program on the netlist
 
 The expected egress (15 frames in 47 beats) comes from the rules of the programs guide, with the IPv4 header checksum and the FCS from scapy and zlib. The reference model then runs the same program on the same frames, and the script stops the target unless the model's egress equals scapy's frame for frame. The digest of lane 0 is off.
 
-The testbench resets the netlist, reads ``ID`` and ``STATUS``, writes the program into instruction memory through ``WPTR`` and the data aperture and reads every word back through ``RPTR``, writes ``PC`` and then ``CTRL.RUN``. It offers the frames back to back and holds ``tx_tready`` high in 80 % of the cycles, drawn from the seed. Every egress beat is compared in order with the expected one: ``tkeep``, ``tlast``, every byte under ``tkeep``, the whole ``tuser`` on the first beat of a frame and its error flag on the last. After the last beat and 200 more cycles it halts the program and requires ``STATUS`` halted, not busy and not faulted, and no valid ``FAULT``.
+The testbench resets the netlist, reads ``ID`` and ``STATUS``, writes the program into instruction memory through ``WPTR`` and the data aperture and reads every word back through ``RPTR``, writes ``PC`` and then ``CTRL.RUN``. It offers the frames back to back and holds ``tx_tready`` high in 80 % of the cycles, drawn from the seed. Every egress beat is compared in order with the expected one: ``tkeep``, ``tlast``, every byte under ``tkeep``, the whole ``tuser`` on the first beat of a frame and its error flag on the last. After the last beat and 200 more cycles it halts the program and requires ``STATUS`` halted, not busy and not faulted, and no valid ``FAULT``. It then writes ``CTRL.CORE_RESET``, waits until ``STATUS`` shows the core reset over and the core halted, requires ``PC`` 0, starts the program again and sends the same frames, which must leave as in the first round. ``+rounds`` sets the number of rounds, two by default.
 
 The run fails on any of these:
 
@@ -783,12 +783,12 @@ The run fails on any of these:
 - an unknown control output in any cycle after the release, or an unknown bit in a compared egress field or in host read data
 - a host response other than OKAY, or one with another ID
 - a request on the memory master, which the program never uses
-- the cycle watchdog, at 6,000 cycles after the release (``+max_cycles``) or after 3,000 cycles without an ingress or egress beat once the program runs (``+stall_cycles``)
+- the cycle watchdog, at 3,000 cycles a round after the release (``+max_cycles``) or after 3,000 cycles without an ingress or egress beat once the program runs (``+stall_cycles``)
 
 Results
 ~~~~~~~
 
-The runs below were made on the netlists of this release, on a shared 8-core machine, with the simulator on 2 threads. The times and peak memory are those that the target prints, and the simulator's processor time exceeds the wall time where both threads ran. Earlier runs of the same targets during this work, while the synthesis of the other build or other jobs ran, took up to 26 s for a reset check and 32 to 94 s for the program, in at most 1.8 and 3.0 GB.
+The runs below were made on the netlists of this release, on a shared 8-core machine, with the simulator on 2 threads. The times and peak memory are those that the target prints, and the simulator's processor time exceeds the wall time where both threads ran. Runs of earlier versions of these testbenches during this work, some beside the synthesis of the other build, took up to 26 s for a reset check and 32 to 94 s for one round of the program, in at most 1.8 and 3.0 GB.
 
 .. list-table::
    :header-rows: 1
@@ -819,19 +819,19 @@ The runs below were made on the netlists of this release, on a shared 8-core mac
      - 1.7 GB
      - ``make gate-reset-lookaside``
    * - forwarding program, inline netlist
-     - passed, 17 frames in and 15 out as expected, halted after 1,908 cycles
-     - 21.4 s (46.6 s)
-     - 2.5 GB
+     - passed, 17 frames in and 15 out as expected in each of two rounds, with the core reset between them, halted after 2,400 cycles
+     - 61.0 s (59.5 s)
+     - 3.0 GB
      - ``make gate-program``
    * - the same with two other patterns of ``tx_tready``
-     - passed in 1,910 and 1,909 cycles
-     - 38.9 s (44.8 s) and 44.1 s (43.0 s)
-     - 2.4 GB each
+     - passed in 2,402 and 2,398 cycles
+     - 51.3 s (44.8 s) and 56.1 s (53.5 s)
+     - 2.8 and 2.6 GB
      - ``make gate-program GATE_SEED=2``, ``GATE_SEED=3``
    * - the three runs on the RTL
-     - passed, and the program run also took 1,908 cycles
-     - 1.8 to 2.8 s each
-     - 0.2 GB
+     - passed, and the program run also took 2,400 cycles
+     - 1.7 to 2.7 s each
+     - 0.3 GB
      - ``make gate-rtl``
 
 No control output was unknown on a netlist in any cycle that was checked, so no flop without a reset was traced. Each check was also run once on a deliberate fault, on a copy of its inputs:
@@ -848,12 +848,14 @@ No control output was unknown on a netlist in any cycle that was checked, so no 
    * - the lookaside netlist with ``fakeram_512x8`` as the only macro model, as the reset check listed before this release
      - the simulator did not build it (``fakeregfile_32x46`` missing), and the target fails
    * - one byte of the expected egress changed
-     - the program run failed at that byte, on the RTL and on the inline netlist
+     - the program run failed at that byte in both rounds, on the RTL and on the inline netlist
    * - ``+max_cycles=1000``
      - the program run failed on the watchdog, on the RTL
+   * - ``+tx_frames=16``, one egress frame more expected than the program sends
+     - the program run failed on the frame count, on the RTL
 
 The checks have these limits:
 
-- The reset check drives idle inputs and four register accesses only. A flop without a reset whose unknown value that traffic masks is not found, as the ``rx_drop_q`` case shows, and the core reset (``CTRL.CORE_RESET``) is not applied at gate level.
+- The reset check drives idle inputs and four register accesses only. A flop without a reset whose unknown value that traffic masks is not found, as the ``rx_drop_q`` case shows. The core reset is applied only in the program run, on the inline netlist, with no frame in flight.
 - Zero delay and the synthesized netlists say nothing about timing, clock tree or the routed netlists of ``make pnr``.
 - One program runs on one netlist. No program runs on the lookaside netlist, and the DMA, the CRC commands (the digest is off) and the job DMA are not used at gate level.
