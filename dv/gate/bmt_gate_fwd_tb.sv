@@ -13,7 +13,11 @@ module bmt_gate_fwd_tb;
   localparam int unsigned BEAT_W = STREAM_DATA_W + STREAM_KEEP_W + 1 + STREAM_USER_W;
   localparam int unsigned EXPECT_W = BEAT_W + STREAM_USER_W;
   localparam logic [63:0] CTRL_CORE_RESET = 64'h8;
-  localparam int unsigned STATUS_CORE_RESET = 4;
+  localparam logic [63:0] STATUS_HALTED_BIT = 64'h01;
+  localparam logic [63:0] STATUS_BUSY_BIT = 64'h02;
+  localparam logic [63:0] STATUS_CORE_RESET_BIT = 64'h10;
+  localparam logic [63:0] STATUS_HALTED_IDLE = STATUS_HALTED_BIT | STATUS_BUSY_BIT;
+  localparam logic [63:0] STATUS_RESET_DONE = STATUS_HALTED_BIT | STATUS_CORE_RESET_BIT;
 
   `include "bmt_gate_dut.svh"
   `include "bmt_gate_host.svh"
@@ -85,17 +89,21 @@ module bmt_gate_fwd_tb;
     $display("gate fwd: loaded %0d bundles and read them back at cycle %0d", bundles, cycle);
   endtask
 
-  // Halt the program and check that it never faulted
-  task automatic stop_program();
-    logic [63:0] data;
-    int unsigned polls;
-    reg_write(REG_CTRL, CTRL_HALT);
-    polls = 0;
+  // Poll STATUS until the masked bits read as wanted, or give up after POLL_LIMIT reads
+  task automatic wait_status(input logic [63:0] mask, input logic [63:0] want, output logic [63:0] data);
+    int unsigned polls = 0;
     do begin
       host_read(REG_STATUS, data);
       polls++;
-    end while ((data[STATUS_HALTED] !== 1'b1 || data[STATUS_BUSY] !== 1'b0) && polls < POLL_LIMIT);
-    if (data[STATUS_HALTED] !== 1'b1 || data[STATUS_BUSY] !== 1'b0 || data[STATUS_FAULTED] !== 1'b0) begin
+    end while ((data & mask) !== want && polls < POLL_LIMIT);
+  endtask
+
+  // Halt the program and check that it never faulted
+  task automatic stop_program();
+    logic [63:0] data;
+    reg_write(REG_CTRL, CTRL_HALT);
+    wait_status(STATUS_HALTED_IDLE, STATUS_HALTED_BIT, data);
+    if ((data & STATUS_HALTED_IDLE) !== STATUS_HALTED_BIT || data[STATUS_FAULTED] !== 1'b0) begin
       fail($sformatf("STATUS reads %h after the halt", data));
     end
     host_read(REG_FAULT, data);
@@ -107,16 +115,9 @@ module bmt_gate_fwd_tb;
   // Reset the core, which must come back halted at PC 0
   task automatic core_reset();
     logic [63:0] data;
-    int unsigned polls;
     reg_write(REG_CTRL, CTRL_CORE_RESET);
-    polls = 0;
-    do begin
-      host_read(REG_STATUS, data);
-      polls++;
-    end while ((data[STATUS_CORE_RESET] !== 1'b0 || data[STATUS_HALTED] !== 1'b1) && polls < POLL_LIMIT);
-    if (data[STATUS_CORE_RESET] !== 1'b0 || data[STATUS_HALTED] !== 1'b1) begin
-      fail($sformatf("STATUS reads %h after the core reset", data));
-    end
+    wait_status(STATUS_RESET_DONE, STATUS_HALTED_BIT, data);
+    if ((data & STATUS_RESET_DONE) !== STATUS_HALTED_BIT) fail($sformatf("STATUS reads %h after the core reset", data));
     host_read(REG_PC, data);
     if (data[11:0] !== 12'd0) fail($sformatf("PC reads %0d after the core reset", data[11:0]));
     $display("gate fwd: core reset done at cycle %0d", cycle);
