@@ -788,7 +788,7 @@ The run fails on any of these:
 Results
 ~~~~~~~
 
-The runs below were made on the netlists of this release, on a shared 8-core machine, with the simulator on 2 threads. The times and peak memory are those that the target prints, and the simulator's processor time exceeds the wall time where both threads ran. Runs of earlier versions of these testbenches during this work, some beside the synthesis of the other build, took up to 26 s for a reset check and 32 to 94 s for one round of the program, in at most 1.8 and 3.0 GB.
+The runs below were made on the netlists of this release, on a shared 8-core machine, with the simulator on 2 threads. The times and peak memory are those that the target prints, and the simulator's processor time exceeds the wall time where both threads ran. Runs of earlier versions of these testbenches during this work, some beside the synthesis of the other build, took up to 26 s for a reset check and 32 to 94 s for one round of the program, and the final program run took 61 to 72 s in other runs, in at most 1.8 and 3.0 GB.
 
 .. list-table::
    :header-rows: 1
@@ -820,17 +820,17 @@ The runs below were made on the netlists of this release, on a shared 8-core mac
      - ``make gate-reset-lookaside``
    * - forwarding program, inline netlist
      - passed, 17 frames in and 15 out as expected in each of two rounds, with the core reset between them, halted after 2,400 cycles
-     - 61.0 s (59.5 s)
-     - 3.0 GB
+     - 54.5 s (46.6 s)
+     - 2.5 GB
      - ``make gate-program``
    * - the same with two other patterns of ``tx_tready``
      - passed in 2,402 and 2,398 cycles
-     - 51.3 s (44.8 s) and 56.1 s (53.5 s)
-     - 2.8 and 2.6 GB
+     - 45.6 s (53.4 s) and 58.2 s (42.9 s)
+     - 2.6 and 2.8 GB
      - ``make gate-program GATE_SEED=2``, ``GATE_SEED=3``
    * - the three runs on the RTL
      - passed, and the program run also took 2,400 cycles
-     - 1.7 to 2.7 s each
+     - 1.6 to 2.3 s each
      - 0.3 GB
      - ``make gate-rtl``
 
