@@ -6,173 +6,120 @@ module bmt_gate_reset_tb;
 
   localparam int unsigned RESET_CYCLES = 16;
   localparam int unsigned CHECK_CYCLES = 200;
+  localparam int unsigned RELEASE_CYCLES = 2;
+  localparam int unsigned MAX_CYCLES = 1000;
+  localparam int unsigned PRINTED_CYCLES = 8;
+  localparam logic [63:0] BP_WRITTEN = 64'h0000_0000_0001_0ABC;
+  localparam logic [63:0] BP_MASK = 64'h0000_0000_0001_0FFF;
 
-  logic                          clk;
-  logic                          rst_n;
-  logic                          host_awready;
-  logic                          host_wready;
-  logic [HOST_ID_W-1:0]          host_bid;
-  logic [1:0]                    host_bresp;
-  logic                          host_bvalid;
-  logic                          host_arready;
-  logic [HOST_ID_W-1:0]          host_rid;
-  logic [HOST_DATA_W-1:0]        host_rdata;
-  logic [1:0]                    host_rresp;
-  logic                          host_rlast;
-  logic                          host_rvalid;
-  logic [MEM_ID_W-1:0]           mem_awid;
-  logic [MEM_ADDR_W-1:0]         mem_awaddr;
-  logic [7:0]                    mem_awlen;
-  logic [2:0]                    mem_awsize;
-  logic [1:0]                    mem_awburst;
-  logic                          mem_awvalid;
-  logic [MEM_DATA_W-1:0]         mem_wdata;
-  logic [MEM_DATA_W/8-1:0]       mem_wstrb;
-  logic                          mem_wlast;
-  logic                          mem_wvalid;
-  logic                          mem_bready;
-  logic [MEM_ID_W-1:0]           mem_arid;
-  logic [MEM_ADDR_W-1:0]         mem_araddr;
-  logic [7:0]                    mem_arlen;
-  logic [2:0]                    mem_arsize;
-  logic [1:0]                    mem_arburst;
-  logic                          mem_arvalid;
-  logic                          mem_rready;
-  logic                          irq;
-`ifndef BMT_LOOKASIDE
-  logic                          rx_tready;
-  logic [STREAM_DATA_W-1:0]      tx_tdata;
-  logic [STREAM_KEEP_W-1:0]      tx_tkeep;
-  logic                          tx_tlast;
-  logic [STREAM_USER_W-1:0]      tx_tuser;
-  logic                          tx_tvalid;
-`endif
+`include "bmt_gate_dut.svh"
+`include "bmt_gate_host.svh"
 
+  // Data outputs, which no reset sets
 `ifdef BMT_LOOKASIDE
-  logic [10:0] control;
+  logic [HOST_DATA_W+2*MEM_ADDR_W+MEM_DATA_W-1:0] data_outputs;
+  assign data_outputs = {host_rdata, mem_awaddr, mem_wdata, mem_araddr};
 `else
-  logic [12:0] control;
+  logic [HOST_DATA_W+2*MEM_ADDR_W+MEM_DATA_W+STREAM_DATA_W+STREAM_USER_W-1:0] data_outputs;
+  assign data_outputs = {host_rdata, mem_awaddr, mem_wdata, mem_araddr, tx_tdata, tx_tuser};
 `endif
+
   int unsigned cycle;
+  int unsigned errors;
   int unsigned unknown_cycles;
+  int unsigned raised_cycles;
+  bit in_reset;
+  bit released;
 
-  // Idle inputs: no request, every ready set
-`ifdef BMT_LOOKASIDE
-  bmt_dsp_lookaside u_dut (
-`else
-  bmt_dsp_inline u_dut (
-`endif
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .host_awid    ('0),
-    .host_awaddr  ('0),
-    .host_awlen   ('0),
-    .host_awsize  ('0),
-    .host_awburst ('0),
-    .host_awvalid (1'b0),
-    .host_awready (host_awready),
-    .host_wdata   ('0),
-    .host_wstrb   ('0),
-    .host_wlast   (1'b0),
-    .host_wvalid  (1'b0),
-    .host_wready  (host_wready),
-    .host_bid     (host_bid),
-    .host_bresp   (host_bresp),
-    .host_bvalid  (host_bvalid),
-    .host_bready  (1'b1),
-    .host_arid    ('0),
-    .host_araddr  ('0),
-    .host_arlen   ('0),
-    .host_arsize  ('0),
-    .host_arburst ('0),
-    .host_arvalid (1'b0),
-    .host_arready (host_arready),
-    .host_rid     (host_rid),
-    .host_rdata   (host_rdata),
-    .host_rresp   (host_rresp),
-    .host_rlast   (host_rlast),
-    .host_rvalid  (host_rvalid),
-    .host_rready  (1'b1),
-    .mem_awid     (mem_awid),
-    .mem_awaddr   (mem_awaddr),
-    .mem_awlen    (mem_awlen),
-    .mem_awsize   (mem_awsize),
-    .mem_awburst  (mem_awburst),
-    .mem_awvalid  (mem_awvalid),
-    .mem_awready  (1'b1),
-    .mem_wdata    (mem_wdata),
-    .mem_wstrb    (mem_wstrb),
-    .mem_wlast    (mem_wlast),
-    .mem_wvalid   (mem_wvalid),
-    .mem_wready   (1'b1),
-    .mem_bid      ('0),
-    .mem_bresp    ('0),
-    .mem_bvalid   (1'b0),
-    .mem_bready   (mem_bready),
-    .mem_arid     (mem_arid),
-    .mem_araddr   (mem_araddr),
-    .mem_arlen    (mem_arlen),
-    .mem_arsize   (mem_arsize),
-    .mem_arburst  (mem_arburst),
-    .mem_arvalid  (mem_arvalid),
-    .mem_arready  (1'b1),
-    .mem_rid      ('0),
-    .mem_rdata    ('0),
-    .mem_rresp    ('0),
-    .mem_rlast    (1'b0),
-    .mem_rvalid   (1'b0),
-    .mem_rready   (mem_rready),
-`ifndef BMT_LOOKASIDE
-    .rx_tdata     ('0),
-    .rx_tkeep     ('0),
-    .rx_tlast     (1'b0),
-    .rx_tuser     ('0),
-    .rx_tvalid    (1'b0),
-    .rx_tready    (rx_tready),
-    .tx_tdata     (tx_tdata),
-    .tx_tkeep     (tx_tkeep),
-    .tx_tlast     (tx_tlast),
-    .tx_tuser     (tx_tuser),
-    .tx_tvalid    (tx_tvalid),
-    .tx_tready    (1'b1),
-`endif
-    .irq          (irq)
-  );
+  // Count an error and say what it was
+  function automatic void fail(string text);
+    errors++;
+    $error("gate reset: %s", text);
+  endfunction
 
-  // Gather every valid, ready and the interrupt
-`ifdef BMT_LOOKASIDE
-  assign control = {host_awready, host_wready, host_bvalid, host_arready, host_rvalid,
-                    mem_awvalid, mem_wvalid, mem_bready, mem_arvalid, mem_rready, irq};
-`else
-  assign control = {host_awready, host_wready, host_bvalid, host_arready, host_rvalid,
-                    mem_awvalid, mem_wvalid, mem_bready, mem_arvalid, mem_rready, irq,
-                    rx_tready, tx_tvalid};
-`endif
+  // Count the unknown bits of the data outputs
+  function automatic int unsigned unknown_bits();
+    int unsigned count = 0;
+    foreach (data_outputs[index]) count += $isunknown(data_outputs[index]);
+    return count;
+  endfunction
 
-  initial begin
-    clk = 1'b0;
-    forever #1.25 clk = ~clk;
+  // Check the control outputs in every cycle: low in reset and its release, known after.
+  // The clock's first step from unknown to low at time zero is not a cycle.
+  always @(negedge clk) begin
+    string phase;
+    if ($realtime > 0 && (in_reset || released)) begin
+      phase = in_reset ? "in reset" : "after release";
+      if ($isunknown(control)) begin
+        unknown_cycles++;
+        if (unknown_cycles <= PRINTED_CYCLES) begin
+          fail($sformatf("control output unknown %s cycle %0d: %b", phase, cycle, control));
+        end
+      end else if ((in_reset || cycle < RELEASE_CYCLES) && control != '0) begin
+        raised_cycles++;
+        if (raised_cycles <= PRINTED_CYCLES) begin
+          fail($sformatf("ready or valid output high %s cycle %0d: %b", phase, cycle, control));
+        end
+      end
+      cycle++;
+      if (released && cycle > MAX_CYCLES) begin
+        fail($sformatf("watchdog: the register accesses did not end within %0d cycles", MAX_CYCLES));
+        finish_run();
+      end
+    end
   end
 
-  // Hold reset with the clock running, release it, then watch the outputs
+  // Print the verdict and stop
+  function automatic void finish_run();
+    if (errors == 0 && unknown_cycles == 0 && raised_cycles == 0) begin
+      $display("PASS gate reset: every control output low in reset and known for %0d cycles after, last %b",
+               cycle, control);
+      $finish;
+    end else begin
+      $display("FAIL gate reset: %0d errors, %0d cycles with an unknown and %0d with a raised control output",
+               errors, unknown_cycles, raised_cycles);
+      $fatal(1, "gate reset: failed");
+    end
+  endfunction
+
+  // Hold reset with the clock running, release it, watch the idle outputs, then read the registers
   initial begin
-    rst_n = 1'b0;
+    logic [63:0] data;
+    idle_inputs();
+    host_awid = 4'd1;
+    host_arid = 4'd2;
+    errors = 0;
     unknown_cycles = 0;
+    raised_cycles = 0;
+    cycle = 0;
+    released = 1'b0;
+    rst_n = 1'b0;
+    in_reset = 1'b1;
     $display("gate reset: holding reset for %0d cycles", RESET_CYCLES);
     repeat (RESET_CYCLES) @(posedge clk);
     #0.5 rst_n = 1'b1;
-    $display("gate reset: released, checking %0d cycles", CHECK_CYCLES);
-    for (cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
-      @(negedge clk);
-      if ($isunknown(control)) begin
-        unknown_cycles++;
-        $error("gate reset: control output unknown %0d cycles after release: %b", cycle, control);
-      end
+    in_reset = 1'b0;
+    cycle = 0;
+    released = 1'b1;
+    $display("gate reset: released, checking %0d idle cycles", CHECK_CYCLES);
+    while (cycle < CHECK_CYCLES) @(posedge clk);
+    if (unknown_bits() == 0) begin
+      $display("gate reset: no data output bit is unknown, so the start state may not have been unknown");
+    end else begin
+      $display("gate reset: %0d of %0d data output bits unknown after the release", unknown_bits(),
+               $bits(data_outputs));
     end
-    if (unknown_cycles == 0) begin
-      $display("gate reset: every control output known for %0d cycles, last %b", CHECK_CYCLES, control);
-    end
-    $finish;
+
+    // Read the identity and status, and write and read a breakpoint register
+    #0.2;
+    check_identity();
+    reg_write(REG_BP0, BP_WRITTEN);
+    host_read(REG_BP0, data);
+    if ((data & BP_MASK) !== BP_WRITTEN) fail($sformatf("BP0 reads %h, written %h", data, BP_WRITTEN));
+    $display("gate reset: ID, STATUS and BP0 read by cycle %0d", cycle);
+    repeat (4) next_cycle();
+
+    finish_run();
   end
 
 endmodule
