@@ -28,11 +28,11 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	set -o pipefail; $(GATESYN) tools/synth.tcl bmt_dsp_$* $(BUILD_DIR)/synth/$*.f $(BUILD_DIR)/synth/$* \
 	  $(SYNTH_DMEM_BYTES) $(SYNTH_THREADS) 2>&1 | tee $(BUILD_DIR)/synth/$*.log
 
-.PHONY: test-top-poppy
+.PHONY: test-top-sim2
 
 # Build the top-level harness with the second simulator and run the top-level list
 POPPY_TB_OBJ := $(BUILD_DIR)/tb-poppy/obj
-test-top-poppy:
+test-top-sim2:
 	@mkdir -p $(POPPY_TB_OBJ)
 	$(POPPY) verilate $(subst $(TB_OBJ),$(POPPY_TB_OBJ),$(TB_VFLAGS)) -f rtl/bmt_inline.f \
 	  $(addprefix -f ,$(TB_CHECK_LISTS)) $(TB_SV) $(abspath $(addprefix $(TB_DIR)/,$(TB_CPP))) $(abspath $(MODEL_SRCS))
