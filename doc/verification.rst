@@ -584,7 +584,7 @@ Formal proofs
 
 The proofs run in SymbiYosys, each as a task of a ``.sby`` file under ``formal/``, on a harness module that instantiates the unit, drives its inputs freely under the stated assumptions and checks immediate assertions. ``make formal`` runs every task of the areas below, and fails unless each task ends in PASS. A failed, undecided or timed-out proof, an elaboration error or a missing ``sby`` fails the target, and every task leaves its log beside its folder in ``build/formal``. A bounded check says nothing about traces longer than its depth, so the bounded tasks of the host port and the packet port each have a cover task that must reach the checked case within the same depth.
 
-Each property is also written as concurrent SVA in a checker bound into the unit, so that it runs in every top-level simulation (``make test-top``, ``make test-top-lookaside`` and ``make test-top-poppy``), where the entries, IDs and traffic come from real programs rather than from the harness assumptions.
+Each property is also written as concurrent SVA in a checker bound into the unit, so that it runs in every top-level simulation (``make test-top``, ``make test-top-lookaside`` and ``make test-top-sim2``), where the entries, IDs and traffic come from real programs rather than from the harness assumptions.
 
 .. list-table::
    :header-rows: 1

@@ -141,7 +141,7 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | CRC unit sweep | the unit testbench's memory keeps up to 16 blocks outstanding, one per reorder-buffer tag, where the data memory gives the reader three window slots; the reference model's CRCs are compared with the expected values before each simulation, not inside it |
 | Cover points not hit | nine points listed in `dv/known_issues.txt`: a CRC over job bytes not yet written in the lookaside list, the host master port slot FIFO full (both builds), the data memory window with all 16 slots in use (both builds), and the job write length FIFO, packet beat buffer, descriptor FIFO and write response queue full |
 | CI time | the run on six cores took 42.2 minutes, against a target of 30 on eight, and lint, elab and test took 19 minutes there against an aim of ten; no run on eight cores was made. The two-core run took 92.9 minutes, within its 100, without the 5.5 minutes of the two mutant rows that were moved after it. Both runs shared the machine with each other and with a mutant survey |
-| Second simulator | `make test-top-poppy` is outside CI and was not run in this release |
+| Second simulator | `make test-top-sim2` is outside CI and was not run in this release |
 | Layout | `make pnr` lays out the builds unit by unit (doc/layout.rst); the data memory, vector register file, load-store unit, CRC unit, packet port and job DMA have no finished layout, the pipeline, order tracker, DMA and arbiter runs predate this release's RTL, and the glue logic between units and the wires between them are not laid out |
 | Gate level | `make gate-reset` has not been run on a netlist, and no program has been run on a synthesized netlist |
 | Formatter version | the Verible build on the machine reports version `head` and is not pinned, so another build may format differently and fail `make lint` |
