@@ -7,6 +7,7 @@
 #include "bmt_job_scenarios.h"
 #include "bmt_job_traffic.h"
 #include "bmt_pkt_scenarios.h"
+#include "bmt_queue_scenarios.h"
 #include "bmt_reset_scenarios.h"
 
 #include <algorithm>
@@ -795,6 +796,7 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"job_stream_rate", scenario_job_stream_rate},
   };
   if (run_fwd_scenario(tb, name, program)) return true;
+  if (run_queue_scenario(tb, name, program)) return true;
   auto it = table.find(name);
   check(it != table.end(), "testbench: unknown scenario " + name);
   it->second(tb, program);
