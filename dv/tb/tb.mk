@@ -113,3 +113,82 @@ tb-build-lookaside: $(TB_LA_BIN)
 test-top-lookaside: $(TB_LA_BIN) | coverage-dirs
 	python3 $(TB_DIR)/run_top.py --bin $(TB_LA_BIN) --list $(TB_LA_LIST) --build $(TB_LA_BUILD) \
 	  --jobs $(TB_JOBS) --seed $(TB_SEED) --prefix la --skip-kind pkt
+
+# Top-level testbench on the PDK macro models, at the default memory size. The
+# models drive unknown data except in the cycle after a read, so these runs
+# check every RAM wrapper's hold path under the random initial state that the
+# run's seed gives. No coverage is counted in these builds.
+TB_MACROS_LIST := rtl/mem/macros.f
+TB_MACROS_RTL := $(TB_MACROS_LIST) $(call flat_list,$(TB_MACROS_LIST))
+TB_MACROS_BUILD := $(BUILD_DIR)/tb-macros
+TB_MACROS_OBJ := $(TB_MACROS_BUILD)/obj
+TB_MACROS_BIN := $(TB_MACROS_OBJ)/bmt_tb
+TB_MACROS_VFLAGS := $(subst $(TB_OBJ),$(TB_MACROS_OBJ),$(TB_VFLAGS)) -DBMT_ASAP7
+TB_LA_MACROS_BUILD := $(BUILD_DIR)/tb-lookaside-macros
+TB_LA_MACROS_OBJ := $(TB_LA_MACROS_BUILD)/obj
+TB_LA_MACROS_BIN := $(TB_LA_MACROS_OBJ)/bmt_tb
+TB_LA_MACROS_VFLAGS := $(subst $(TB_LA_OBJ),$(TB_LA_MACROS_OBJ),$(TB_LA_VFLAGS)) -DBMT_ASAP7
+
+# Tests that reach every RAM: program load and fetch, data memory blocks and
+# lanes, CRC, DMA both ways, forwarding with tx pushes, parse and the queue
+# stress tests; the lookaside set adds the job stream
+TB_MACROS_TESTS ?= alu loops branch debug ldst vldst gather field_masks hazards_crc crc crc_sweep cov_crc_rob \
+                   random_1 random_crc_7 random_field_12 core_reset block_reset \
+                   dma_align dma_table dma_4k dma_rate random_dma_3 random_dma_5 \
+                   pkt_tx pkt_tx_full pkt_rxq_full pkt_forward pkt_random_1 pkt_random_2 pkt_cut_through \
+                   pkt_ring_edge pkt_dma_drain dma_ring_fill \
+                   queue_tx_wrap queue_tx_mixed queue_lsq_vector queue_lsq_ring queue_crc_rob queue_dma_write
+TB_MACROS_FWD_TESTS ?= fwd_corpus
+TB_MACROS_PARSE_TESTS ?= parse_51 gather_rate
+TB_LA_MACROS_TESTS ?= alu loops ldst vldst gather crc cov_crc_rob random_dma_3 dma_table \
+                      queue_crc_rob queue_dma_write \
+                      job_echo job_crc job_crc_errors job_forward job_dma_both cov_job_results \
+                      job_stream_crc job_stream_stray job_stream_resets
+
+# Fail when a named test is in no list, so that a renamed test is not dropped silently
+tb_macros_names = for name in $(1); do grep -qE "^$$name[[:space:]]" $(2) \
+                  || { echo "$(3): test $$name is in no list"; exit 1; }; done
+
+# Result names get the build's prefix, so that known issues of these builds stay apart
+tb_macros_prefix = sed -u -E 's/^(PASS|FAIL) /\1 $(1)./'
+
+.PHONY: test-top-macros test-top-lookaside-macros tb-build-macros tb-build-lookaside-macros
+
+$(TB_MACROS_BIN): $(TB_RTL) $(TB_MACROS_RTL) $(TB_SV) $(addprefix $(TB_DIR)/,$(TB_CPP)) $(TB_HDRS) $(MODEL_SRCS)
+$(TB_MACROS_BIN): $(TB_CHECK_LISTS) rtl/bmt_inline.f
+	@mkdir -p $(TB_MACROS_OBJ)
+	@echo "test-top-macros: building the testbench with the PDK macro models"
+	verilator $(TB_MACROS_VFLAGS) -f $(TB_MACROS_LIST) -f rtl/bmt_inline.f $(addprefix -f ,$(TB_CHECK_LISTS)) $(TB_SV) \
+	  $(abspath $(addprefix $(TB_DIR)/,$(TB_CPP))) $(abspath $(MODEL_SRCS)) > $(TB_MACROS_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(TB_MACROS_BUILD)/build.log; exit 1; }
+
+$(TB_LA_MACROS_BIN): $(TB_LA_RTL) $(TB_MACROS_RTL) $(TB_SV) $(TB_LA_SV) $(addprefix $(TB_DIR)/,$(TB_CPP)) $(TB_HDRS)
+$(TB_LA_MACROS_BIN): $(MODEL_SRCS) $(TB_LA_CHECK_LISTS) rtl/bmt_lookaside.f
+	@mkdir -p $(TB_LA_MACROS_OBJ)
+	@echo "test-top-lookaside-macros: building the lookaside testbench with the PDK macro models"
+	verilator $(TB_LA_MACROS_VFLAGS) -f $(TB_MACROS_LIST) -f rtl/bmt_lookaside.f $(addprefix -f ,$(TB_LA_CHECK_LISTS)) \
+	  $(TB_SV) $(TB_LA_SV) $(abspath $(addprefix $(TB_DIR)/,$(TB_CPP))) $(abspath $(MODEL_SRCS)) \
+	  > $(TB_LA_MACROS_BUILD)/build.log 2>&1 || { tail -40 $(TB_LA_MACROS_BUILD)/build.log; exit 1; }
+
+tb-build-macros: $(TB_MACROS_BIN)
+tb-build-lookaside-macros: $(TB_LA_MACROS_BIN)
+
+# The forwarding and parse includes come after this file, so their runners are
+# made from the recipe, where their names are known
+test-top-macros: $(TB_MACROS_BIN)
+	@$(call tb_macros_names,$(TB_MACROS_TESTS),dv/tests/test_list.txt,test-top-macros)
+	@$(call tb_macros_names,$(TB_MACROS_FWD_TESTS),$(FWD_LIST),test-top-macros)
+	@$(call tb_macros_names,$(TB_MACROS_PARSE_TESTS),$(PARSE_LIST),test-top-macros)
+	$(MAKE) --no-print-directory $(FWD_MODEL) $(MODEL_BUILD)/bmt_run
+	python3 $(TB_DIR)/run_top.py --bin $(TB_MACROS_BIN) --list dv/tests/test_list.txt \
+	  --build $(TB_MACROS_BUILD) --jobs $(TB_JOBS) --seed $(TB_SEED) --prefix macros --only $(TB_MACROS_TESTS)
+	set -o pipefail; python3 dv/tests/fwd/run_fwd.py --model $(FWD_MODEL) --bin $(TB_MACROS_BIN) --list $(FWD_LIST) \
+	  --build $(TB_MACROS_BUILD)/fwd --jobs $(TB_JOBS) --only $(TB_MACROS_FWD_TESTS) | $(call tb_macros_prefix,macros)
+	set -o pipefail; python3 dv/tests/parse/run_parse.py --bin $(TB_MACROS_BIN) --model $(MODEL_BUILD)/bmt_run \
+	  --list $(PARSE_LIST) --build $(TB_MACROS_BUILD)/parse --jobs $(TB_JOBS) --only $(TB_MACROS_PARSE_TESTS) \
+	  | $(call tb_macros_prefix,macros)
+
+test-top-lookaside-macros: $(TB_LA_MACROS_BIN)
+	@$(call tb_macros_names,$(TB_LA_MACROS_TESTS),$(TB_LA_LIST),test-top-lookaside-macros)
+	python3 $(TB_DIR)/run_top.py --bin $(TB_LA_MACROS_BIN) --list $(TB_LA_LIST) --build $(TB_LA_MACROS_BUILD) \
+	  --jobs $(TB_JOBS) --seed $(TB_SEED) --prefix la-macros --skip-kind pkt --only $(TB_LA_MACROS_TESTS)
