@@ -467,6 +467,56 @@ The model takes the path switches and pops due at a reconvergence PC at the star
 
 The random programs come from ``dv/tests/gen_random.py --divergent``. Per-lane loops do not nest inside one another, which keeps each program to a few thousand bundles. Seeds 26 and 32 reach a stack depth of eight, the others four to seven, as measured with the model's runner on zeroed data memory.
 
+RAM macro models and queue stress
+---------------------------------
+
+``make test-top-macros`` and ``make test-top-lookaside-macros`` build the top-level testbench with ``BMT_ASAP7`` defined and the macro models of ``rtl/mem/macros.f`` in the file list, at the default memory size, in ``build/tb-macros`` and ``build/tb-lookaside-macros``, without coverage counters. The models drive unknown data except in the cycle after a read. The testbench passes ``+verilator+rand+reset+2`` and the test's seed to the simulator, so with ``--x-assign unique`` and ``--x-initial unique`` every seed gives its own random initial state and its own values for the unknown outputs of the models. Each target runs a subset of the lists that reaches every RAM: program load and fetch, data memory blocks and lanes, CRCs, DMA in both directions, forwarding with tx pushes, parsing, the queue stress tests below and, in the lookaside build, the job tests and job streams. The inline target also runs ``fwd_corpus`` of the forwarding list and ``parse_51`` and ``gather_rate`` of the parse list on the macro build. The tests are named in ``TB_MACROS_TESTS``, ``TB_MACROS_FWD_TESTS``, ``TB_MACROS_PARSE_TESTS`` and ``TB_LA_MACROS_TESTS`` in ``dv/tb/tb.mk``, and a target fails before it runs anything when a name is in no list. The results carry the prefixes ``macros.`` and ``la-macros.``, so that their known issues stay apart from those of the plain builds. Like ``make test-top``, the targets print a line per test and leave the verdict to ``dv/run_suites.py``. Run ``python3 dv/run_suites.py --jobs 2 test-top-macros`` when you want a test that fails and is not in ``dv/known_issues.txt`` to fail the run. Neither target is part of ``make test``.
+
+The figures below were measured on the shared 8-core machine with two compile jobs and two simulations at once (``JOBS=2 TB_BUILD_JOBS=2 TB_JOBS=2``), on the RTL in which the data memory and the instruction memory use the RAM macros, the job DMA's buffers use the register files, and the queues of this section are still flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build or run
+     - Wall time (processor time)
+     - Command
+   * - inline testbench with the macro models, empty compiler cache
+     - 142 s (254 s)
+     - ``make tb-build-macros``
+   * - lookaside testbench with the macro models, the testbench's own objects from the cache
+     - 168 s (248 s)
+     - ``make tb-build-lookaside-macros``
+   * - 43 inline tests: 39 of the top-level list, ``fwd_corpus``, ``parse_51`` on the model and the design, and ``gather_rate``, all passed
+     - 83 s (136 s)
+     - ``make test-top-macros``
+   * - 20 lookaside tests, among them ``job_stream_crc`` with 10,000 jobs, all passed
+     - 110 s (154 s)
+     - ``make test-top-lookaside-macros``
+
+The queue stress tests run on the plain builds in ``make test-top`` (and the three that use no stream in ``make test-top-lookaside``) and again on the macro builds. They use the ``queue_stress`` scenario (``dv/tb/bmt_queue_scenarios.cpp``), which runs a program with the frames of its ``;! frame`` lines like the ``packet`` scenario. ``;! tx_ready_pattern LOW_MIN LOW_MAX HIGH_MIN HIGH_MAX [HIGH_PCT]`` holds ``tx_tready`` low and then releases it, for phases whose lengths are drawn from the bounds with the test seed, ready in ``HIGH_PCT`` of the cycles of a release (100 unless given). ``;! expect_span NAME START_PC END_PC CYCLES`` fails the test unless the commits from ``START_PC`` to ``END_PC`` once took at least ``CYCLES``. The tests place a block of slot-1 bundles without register dependences there, so a long span shows that issue was held for the load-store unit. ``;! expect_word ADDR VALUE`` compares a word of data memory at the end with a value computed outside the testbench. The scenario prints the largest number of descriptors that the model had queued and egress had not yet sent. Every register write is compared with the model in lockstep, every egress frame with the model's in order, and host memory with the model's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+   * - ``queue_tx_wrap``, ``queue_tx_wrap_3``
+     - 24 rounds of 16-lane ``txpush`` bundles over 16 frames of 300 bytes (384 descriptors, so the 32-entry tx queue wraps 12 times), with egress held back for 50 to 400 cycles at a time and released for 10 to 120; each round lengthens the kind-0 segments by 3 bytes and flips the FCS append, and a release-only descriptor ends the run
+   * - ``queue_tx_mixed``, ``queue_tx_mixed_5``
+     - 20 rounds of a 16-lane push, two single-lane pushes on a rotating lane, an 8-lane push and a single-lane push, with staged segments first, staged metadata restaged every round and end kind 1 with a new FCS, over frames of 64, 130 and 1,500 bytes (541 descriptors), egress held back for 20 to 300 cycles and then ready in 70 % of cycles for 5 to 80
+   * - ``queue_lsq_vector``
+     - 12 rounds of 22 back-to-back slot-1 bundles: a 4 KB block write to host memory through the ``slow`` memory profile with a CRC of its source, then stores to the source's last 64 bytes, which must wait until the DMA has read them, and behind them loads, gathers in one sub-bank, scatters, an extract, an insert, ``rxstat``, ``rxmeta``, ``txseg``, ``txmeta`` and a 16-lane ``txpush`` while egress is held back; each round must take at least 100 cycles
+   * - ``queue_lsq_ring``
+     - eight frames of 2,000 bytes with 24 idle cycles between beats; each is taken at its first beat, and a load at byte 1,024 heads a block of 23 slot-1 bundles (loads, stores, gathers, scatters, extracts, inserts, ``rxstat``, ``rxmeta``) that must take at least 200 cycles; two CRCs of the frame wait for its bytes too, and the one over the whole frame must equal the CRC-32 residue 0x2144DF1C in data memory; the frame is then sent with end kind 1, releasing the ring through it
+   * - ``queue_crc_rob``
+     - eight rounds of six gathers in sub-bank 0, a one-block CRC-32 on sub-banks 0 to 15 that waits behind them, fifteen one-block CRC-32s on sub-banks 16 to 31 that are answered first, a long CRC-32 and a checksum with an odd start and length; the 136 results in data memory must equal zlib's CRC-32 and an RFC 1071 checksum of the same bytes (written by ``dv/tests/queue/gen_crc_rob.py``)
+   * - ``queue_dma_write``, ``queue_dma_write_9``
+     - three rounds of five block writes of 777 to 12,000 bytes and one 16-lane table write, on six tags at once, from odd source and host addresses through the ``slow`` memory profile, with gathers in sub-bank 0, a CRC and a checksum between them and stores to the unread ends of two sources; the statuses and every host byte must equal the model's
+
+Each test was run once with a coverage build of the inline testbench on its own, and the fill cover points of its queues were read from that run's counts. ``queue_tx_wrap`` and ``queue_tx_mixed`` reach ``cp_full`` of the tx queue (``u_pkt.u_txq``) and of the queue-instruction buffer (``u_core.u_lsu.u_pktq``), ``queue_lsq_vector`` that of the tx queue and the load-store queue (``u_core.u_lsu.u_queue``), ``queue_lsq_ring`` and ``queue_dma_write`` that of the load-store queue, and ``queue_crc_rob`` that of the CRC reader's reorder buffer (``u_core.u_ccu.u_reader.u_cover_rob_fill``, full in 272 cycles). Every one of these queues also reaches ``cp_empty`` in the same runs. The reorder buffer of the DMA write path has no cover point, so ``queue_dma_write`` shows only that the write beats left at 0.23 per cycle while six commands were queued, which should leave its 16 entries full most of the time; that it fills is not measured.
+
+To show that each test fails on a wrong result, a scratch copy of the tree was built for ``make test-top-macros`` with three expected values broken in the model: one byte of the sixth egress frame, the first result of the third CRC or checksum command, and the first host byte of the fourth DMA write. Every test of the table failed on that build, the tx and ``queue_lsq_vector`` tests on the egress frame and the others on the CRC result. With only the host byte broken, ``queue_lsq_vector``, ``queue_dma_write`` and ``queue_dma_write_9`` failed on host memory. ``queue_crc_rob`` and ``queue_lsq_ring`` also failed on the unchanged build when one of their ``;! expect_word`` values was changed in a copy of the source.
+
 Coverage, formal proofs and mutants
 -----------------------------------
 
