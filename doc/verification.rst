@@ -513,7 +513,7 @@ The queue stress tests run on the plain builds in ``make test-top`` (and the thr
    * - ``queue_dma_write``, ``queue_dma_write_9``
      - three rounds of five block writes of 777 to 12,000 bytes and one 16-lane table write, on six tags at once, from odd source and host addresses through the ``slow`` memory profile, with gathers in sub-bank 0, a CRC and a checksum between them and stores to the unread ends of two sources; the statuses and every host byte must equal the model's
 
-Each test was run once with a coverage build of the inline testbench on its own, and the fill cover points of its queues were read from that run's counts. ``queue_tx_wrap`` and ``queue_tx_mixed`` reach ``cp_full`` of the tx queue (``u_pkt.u_txq``) and of the queue-instruction buffer (``u_core.u_lsu.u_pktq``), ``queue_lsq_vector`` that of the tx queue and the load-store queue (``u_core.u_lsu.u_queue``), ``queue_lsq_ring`` and ``queue_dma_write`` that of the load-store queue, and ``queue_crc_rob`` that of the CRC reader's reorder buffer (``u_core.u_ccu.u_reader.u_cover_rob_fill``, full in 272 cycles). Every one of these queues also reaches ``cp_empty`` in the same runs. The reorder buffer of the DMA write path has no cover point, so ``queue_dma_write`` shows only that the write beats left at 0.23 per cycle while six commands were queued, which should leave its 16 entries full most of the time; that it fills is not measured.
+Each test was run once with a coverage build of the inline testbench on its own, and the fill cover points of its queues were read from that run's counts. ``queue_tx_wrap`` and ``queue_tx_mixed`` reach ``cp_full`` of the tx queue (``u_pkt.u_txq``) and of the queue-instruction buffer (``u_core.u_lsu.u_pktq``), ``queue_lsq_vector`` that of the tx queue and the load-store queue (``u_core.u_lsu.u_queue``), ``queue_lsq_ring`` and ``queue_dma_write`` that of the load-store queue, and ``queue_crc_rob`` that of the CRC reader's reorder buffer (``u_core.u_ccu.u_reader.u_cover_rob_fill``, full in 272 cycles). Every one of these queues also reaches ``cp_empty`` in the same runs. The reorder buffer of the DMA write path has no cover point, so ``queue_dma_write`` shows only that the write beats left at 0.23 to 0.24 per cycle, from their first beat to their last, while six commands were queued, which should leave its 16 entries full most of the time; that it fills is not measured.
 
 To show that each test fails on a wrong result, a scratch copy of the tree was built for ``make test-top-macros`` with three expected values broken in the model: one byte of the sixth egress frame, the first result of the third CRC or checksum command, and the first host byte of the fourth DMA write. Every test of the table failed on that build, the tx and ``queue_lsq_vector`` tests on the egress frame and the others on the CRC result. With only the host byte broken, ``queue_lsq_vector``, ``queue_dma_write`` and ``queue_dma_write_9`` failed on host memory. ``queue_crc_rob`` and ``queue_lsq_ring`` also failed on the unchanged build when one of their ``;! expect_word`` values was changed in a copy of the source.
 
