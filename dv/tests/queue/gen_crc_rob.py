@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Writes dv/tests/cases/queue_crc_rob.s with its expected words from zlib"""
+"""CRC reorder buffer stress test generator"""
 
 import argparse
 import random
