@@ -243,6 +243,7 @@ class Bench {
 
   void command(Command c) { cmds_.push_back(std::move(c)); }
   bool commands_idle() const { return cmds_.empty() && !rsp_wait_; }
+  size_t commands_left() const { return cmds_.size(); }
 
   // Both resets low, as a block reset with all peers reset
   void block_reset(int cycles) {
@@ -1711,6 +1712,101 @@ void test_resets(const char* name, uint32_t seed, bool block, int rounds) {
          std::to_string(rounds) + " resets, " + std::to_string(after_ok) + " frames after them");
 }
 
+// Descriptors of staged segments alone, pushed in batches of 0 to 16 lanes
+// while egress readiness and segment lengths change by phase, so that the tx
+// queue runs empty, nearly empty, full and around its end
+void test_txq_stream(const char* name, uint32_t seed) {
+  Bench b(seed);
+  std::mt19937 rng(seed + 13);
+  b.offer(frames_of("small")[0]);
+  b.run_until([&] { return b.rx_idle_now() && !b.rx().empty() && b.rx()[0].done; }, 4000, "frame taken");
+  if (b.errors() != 0) {
+    report(name, b);
+    return;
+  }
+  const int fid = b.rx()[0].fid;
+  Program p(b, seed + 1);
+  struct Phase {
+    double tx_ready;
+    uint32_t len_min;
+    uint32_t len_max;
+    int lanes_max;
+  };
+  const Phase phases[] = {{1.0, 1, 40, 2}, {0.05, 1, 60, 16}, {1.0, 1, 60, 16}, {0.3, 100, 600, 16},
+                          {1.0, 1, 20, 1}, {0.6, 1, 200, 4}};
+  const int per_phase = 600;
+  int queued = 0;
+  int pushes = 0;
+  int seq = 1;
+  const int total = per_phase * static_cast<int>(sizeof phases / sizeof phases[0]);
+  while (queued < total && b.errors() == 0) {
+    const Phase& ph = phases[queued / per_phase];
+    b.tx_ready_p = ph.tx_ready;
+    // Queue the next batch while the previous one is still at the port
+    if (b.commands_left() < 3) {
+      Command stage;
+      stage.op = kTxSeg;
+      Command meta;
+      meta.op = kTxMeta;
+      Command push;
+      push.op = kTxPush;
+      push.seq = seq;
+      const int count = std::min<int>(static_cast<int>(rng() % (ph.lanes_max + 1)), total - queued);
+      std::vector<int> lanes(kLanes);
+      for (int i = 0; i < kLanes; i++) {
+        lanes[i] = i;
+      }
+      std::shuffle(lanes.begin(), lanes.end(), rng);
+      std::sort(lanes.begin(), lanes.begin() + count);
+      for (int k = 0; k < count; k++) {
+        const int lane = lanes[k];
+        TxDesc d;
+        d.serial = 0;
+        d.end_kind = kEndNone;
+        d.release = false;
+        d.fcs = rng() % 2 == 0;
+        d.seg2 = true;
+        d.seg2_first = rng() % 2 == 0;
+        d.seg2_len = ph.len_min + rng() % (ph.len_max - ph.len_min + 1);
+        d.seg2_addr = 0x100 + rng() % 8000;
+        d.meta_staged = true;
+        d.meta = (static_cast<uint64_t>(rng()) << 32) | rng();
+        d.seq = seq;
+        push.lanes |= static_cast<uint16_t>(1u << lane);
+        push.word_a[lane] = tx_word_a(d, fid);
+        push.word_b[lane] = tx_word_b(d);
+        stage.lanes |= static_cast<uint16_t>(1u << lane);
+        stage.word_a[lane] = (d.seg2_addr & 0x3FFFF) | (d.seg2_len << 18);
+        meta.lanes |= static_cast<uint16_t>(1u << lane);
+        meta.word_a[lane] = static_cast<uint32_t>(d.meta);
+        meta.word_b[lane] = static_cast<uint32_t>(d.meta >> 32);
+        b.push_tx(d);
+      }
+      seq = (seq + 1) & 0xFF;
+      b.command(stage);
+      b.command(meta);
+      b.command(push);
+      queued += count;
+      pushes++;
+    }
+    b.step();
+    p.check_outputs();
+  }
+  b.tx_ready_p = 1.0;
+  b.run_until(
+      [&] {
+        p.check_outputs();
+        return b.tx_expect().empty() && b.commands_idle() && !b.out_open();
+      },
+      400000, "staged descriptors sent");
+  if (!b.out().empty()) {
+    b.error("%zu egress frames without a descriptor", b.out().size());
+  }
+  report(name, b, p.completed == total,
+         std::to_string(p.completed) + " of " + std::to_string(total) + " descriptors sent in " +
+             std::to_string(pushes) + " pushes");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1761,6 +1857,10 @@ int main(int argc, char** argv) {
   }
   if (want("linerate")) {
     test_line_rate("pkt_line_rate", 23);
+  }
+  if (want("txq")) {
+    test_txq_stream("pkt_txq_stream", 27);
+    test_txq_stream("pkt_txq_stream_seed28", 28);
   }
   if (want("reset")) {
     test_resets("pkt_core_reset", 21, false, 6);
