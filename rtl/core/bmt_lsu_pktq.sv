@@ -31,10 +31,17 @@ module bmt_lsu_pktq
   output logic                      busy
 );
 
-  lsu_pktq_t [LSU_PKTQ_DEPTH-1:0] entry_q;
+  localparam int unsigned ENTRY_W = $bits(lsu_pktq_t);
+
   logic      [LSU_PKTQ_PTR_W-1:0] head_ptr_q;
   logic      [LSU_PKTQ_PTR_W-1:0] tail_ptr_q;
   logic      [LSU_PKTQ_CNT_W-1:0] count_q;
+  logic                           read;
+  logic      [LSU_PKTQ_PTR_W-1:0] read_ptr;
+  logic      [       ENTRY_W-1:0] ram_rd_data;
+  logic                           head_written;
+  logic                           bypass_q;
+  lsu_pktq_t                      bypass_entry_q;
   lsu_pktq_t                      head;
   logic                           head_valid;
   logic                           head_rx;
@@ -53,12 +60,39 @@ module bmt_lsu_pktq
   logic      [        VBYTES-1:0] hold_byte_en_q;
   logic      [          VLEN-1:0] hold_data_q;
 
-  // Storage, written at the tail in EX1 before the commit is known
+  // Write the tail in EX1 before the commit is known, and read the head of the next cycle
+  assign read = (count_q > LSU_PKTQ_CNT_W'(1)) || ((count_q == LSU_PKTQ_CNT_W'(1)) && !take);
+  assign read_ptr = head_ptr_q + LSU_PKTQ_PTR_W'(take);
+
+  bmt_ram_1r1w #(
+    .DEPTH (LSU_PKTQ_DEPTH),
+    .WIDTH (ENTRY_W)
+  ) u_ram (
+    .clk     (clk),
+    .wr_en   (write_ex1),
+    .wr_addr (tail_ptr_q),
+    .wr_data (entry_ex1),
+    .rd_en   (read),
+    .rd_addr (read_ptr),
+    .rd_data (ram_rd_data)
+  );
+
+  // Bypass the RAM for one cycle when the next head is pushed now, because a
+  // read in the cycle of its write returns the old word. The read of the
+  // following cycle sees the write.
+  assign head_written = push_ex1 && ((count_q == '0) || ((count_q == LSU_PKTQ_CNT_W'(1)) && take));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bypass_q <= 1'b0;
+    end else begin
+      bypass_q <= head_written;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    for (int k = 0; k < LSU_PKTQ_DEPTH; k++) begin
-      if (write_ex1 && (tail_ptr_q == LSU_PKTQ_PTR_W'(k))) begin
-        entry_q[k] <= entry_ex1;
-      end
+    if (write_ex1) begin
+      bypass_entry_q <= entry_ex1;
     end
   end
 
@@ -81,7 +115,7 @@ module bmt_lsu_pktq
   end
 
   assign count = count_q;
-  assign head = entry_q[head_ptr_q];
+  assign head = bypass_q ? bypass_entry_q : lsu_pktq_t'(ram_rd_data);
   assign head_valid = count_q != '0;
   assign head_rx = head.op inside {PKTQ_RXPOP, PKTQ_RXSTAT, PKTQ_RXMETA};
 
