@@ -720,6 +720,12 @@ Several properties name signals inside the unit, and break when those signals ar
    * - ``bmt_pkt_release_chk``
      - ``bmt_pkt_egr_rd``
      - both (the lookaside build's own packet port)
+   * - ``bmt_pkt_txq_chk``
+     - ``bmt_pkt_txq``
+     - both (the lookaside build's own packet port), and ``make test-pkt`` and ``make test-job``
+   * - ``bmt_lsu_pktq_chk``
+     - ``bmt_lsu_pktq``
+     - both
    * - ``bmt_dma_id_chk``
      - every ``bmt_dma_idpool`` (read and write IDs, and the data memory tags of both paths)
      - both
