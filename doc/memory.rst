@@ -299,7 +299,7 @@ Every array of more than 4,096 bits in the design is listed below with its mappi
    * - Queue instruction buffer of the load-store unit
      - ``bmt_lsu_pktq``
      - 4 x 1,057 = 4,228
-     - ``bmt_ram_1r1w``, flops (4 words)
+     - 2 x ``bmt_ram_1r1w``, flops (4 words of 529 and 528 bits)
    * - Read reorder buffer of the CRC reader
      - ``bmt_ccu_reader``
      - 16 x 512 = 8,192
@@ -321,7 +321,7 @@ The job DMA's four arrays use 31 register files. The arrays listed as flops stay
 
 The tx descriptor queue keeps its 32 descriptors in 16 banks of ``bmt_ram_1r1w``, and entry *e* is held in bank *e* mod 16. A ``TXPUSH`` writes up to 16 consecutive entries behind the tail, which always fall in distinct banks, so every bank takes at most one write per cycle. Each lane's descriptor goes to the bank whose distance from the tail equals the lane's rank. In every cycle the queue reads the head and the entry behind it from their two banks, so the banks' read data hold the head of the next cycle whether or not egress pops. A descriptor written in the cycle before it becomes the head, into an empty queue or behind a last entry that egress pops, is taken from a bypass register for that one cycle. Egress therefore sees the head with the same valid and descriptor timing as with the former flop array, and the head multiplexer selects one of 16 banks instead of 32 entries. A bank holds 302 bits, so the wrapper keeps it as flops also with ``BMT_ASAP7``. The read data registers of the banks add 16 x 151 flops.
 
-The queue instruction buffer of the load-store unit keeps its four entries in one ``bmt_ram_1r1w`` of 4 x 1,057 bits. EX1 writes the tail whether or not the instruction commits, and only the tail pointer waits for the commit, as before. In every cycle the buffer reads the entry that is the head in the next cycle, which is the entry behind the head when the port takes the head. An entry pushed in the cycle before it becomes the head comes from a bypass register for one cycle. The count seen by the issue logic, the port handshake and the oldest age (``oldest_valid``, ``oldest_seq``) keep their cycle timing, so ``rxpop``, ``rxstat`` and ``rxmeta`` still run one every 3 cycles. With four words the array stays flops with ``BMT_ASAP7``.
+The queue instruction buffer of the load-store unit keeps its four entries of 1,057 bits in two ``bmt_ram_1r1w`` side by side, one for bits 528:0 and one for bits 1,056:529, which share the addresses and enables. A single wrapper of 4,228 bits would stay a flop array with ``BMT_ASAP7``, because it has fewer than 16 words, and synthesis refuses a flop memory of more than 4,096 bits. EX1 writes the tail whether or not the instruction commits, and only the tail pointer waits for the commit, as before. In every cycle the buffer reads the entry that is the head in the next cycle, which is the entry behind the head when the port takes the head. An entry pushed in the cycle before it becomes the head comes from a bypass register for one cycle. The count seen by the issue logic, the port handshake and the oldest age (``oldest_valid``, ``oldest_seq``) keep their cycle timing, so ``rxpop``, ``rxstat`` and ``rxmeta`` still run one every 3 cycles.
 
 ``bmt_pkt_txq_chk`` and ``bmt_lsu_pktq_chk`` are bound into the two queues (``rtl/check/pkt_chk.f`` and ``rtl/check/lsu_chk.f``). Each keeps its own flop copy of the entries, written as the queue's rules place them, and asserts that the head equals the copy's head entry whenever the queue is not empty and that the head holds until it is taken. They also assert that the head is read from the RAM in the cycle before it is used unless the bypass register holds it, that the pointers agree with the count, that writes go only to free entries, and in the tx queue that no bank takes two lanes in one cycle. ``make test-pkt`` runs ``pkt_txq_stream`` (seeds 27 and 28) for the tx queue: 3,600 descriptors of staged segments and metadata, pushed in batches of 0 to 16 lanes while egress readiness and segment lengths change, so that the queue runs empty, fills to 32 entries and wraps, and every frame is compared with its descriptor. Egress takes a descriptor at most every other cycle, so a wrong head in the cycle after a pop reaches only the age output (``pkt_core_age_seq``). On a copy of the queue without the bypass after a pop, ``pkt_txq_stream`` failed on the checker alone, and passed with the checker left out.
 

@@ -32,12 +32,16 @@ module bmt_lsu_pktq
 );
 
   localparam int unsigned ENTRY_W = $bits(lsu_pktq_t);
+  localparam int unsigned COLUMNS = 2;
+  localparam int unsigned COLUMN_W = (ENTRY_W + COLUMNS - 1) / COLUMNS;
+  localparam int unsigned LAST_W = ENTRY_W - (COLUMNS - 1) * COLUMN_W;
 
   logic      [LSU_PKTQ_PTR_W-1:0] head_ptr_q;
   logic      [LSU_PKTQ_PTR_W-1:0] tail_ptr_q;
   logic      [LSU_PKTQ_CNT_W-1:0] count_q;
   logic                           read;
   logic      [LSU_PKTQ_PTR_W-1:0] read_ptr;
+  logic      [       ENTRY_W-1:0] ram_wr_data;
   logic      [       ENTRY_W-1:0] ram_rd_data;
   logic                           head_written;
   logic                           bypass_q;
@@ -64,18 +68,26 @@ module bmt_lsu_pktq
   assign read = (count_q > LSU_PKTQ_CNT_W'(1)) || ((count_q == LSU_PKTQ_CNT_W'(1)) && !take);
   assign read_ptr = head_ptr_q + LSU_PKTQ_PTR_W'(take);
 
-  bmt_ram_1r1w #(
-    .DEPTH (LSU_PKTQ_DEPTH),
-    .WIDTH (ENTRY_W)
-  ) u_ram (
-    .clk     (clk),
-    .wr_en   (write_ex1),
-    .wr_addr (tail_ptr_q),
-    .wr_data (entry_ex1),
-    .rd_en   (read),
-    .rd_addr (read_ptr),
-    .rd_data (ram_rd_data)
-  );
+  // Split the entry into two columns, because synthesis refuses a flop
+  // memory of more than 4,096 bits and the wrapper keeps four words as flops.
+  assign ram_wr_data = entry_ex1;
+
+  for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+    localparam int unsigned WIDTH = (c == COLUMNS - 1) ? LAST_W : COLUMN_W;
+
+    bmt_ram_1r1w #(
+      .DEPTH (LSU_PKTQ_DEPTH),
+      .WIDTH (WIDTH)
+    ) u_ram (
+      .clk     (clk),
+      .wr_en   (write_ex1),
+      .wr_addr (tail_ptr_q),
+      .wr_data (ram_wr_data[c*COLUMN_W+:WIDTH]),
+      .rd_en   (read),
+      .rd_addr (read_ptr),
+      .rd_data (ram_rd_data[c*COLUMN_W+:WIDTH])
+    );
+  end
 
   // Bypass the RAM for one cycle when the next head is pushed now, because a
   // read in the cycle of its write returns the old word. The read of the
