@@ -28,6 +28,7 @@ include dv/unit/ccu/ccu.mk
 include dv/unit/pkt/pkt.mk
 include dv/unit/dma/dma.mk
 include dv/unit/job/job.mk
+include dv/unit/ram/ram.mk
 include dv/tb/tb.mk
 include dv/tests/crc/crc.mk
 include dv/tests/parse/parse.mk
@@ -42,6 +43,7 @@ include formal/job/job.mk
 
 TEST_SUITES := test-model test-ldm test-ccu test-pkt test-dma test-top test-crc test-parse test-fwd
 TEST_SUITES += test-job test-top-lookaside
+TEST_SUITES += test-ram
 
 # Programs of every suite, built ahead of the suites that share them
 TEST_BUILDS := $(MODEL_BUILD)/test_model $(MODEL_BUILD)/bmt_run $(TB_BIN) $(TB_LA_BIN) $(TB_SLAVE_TEST) \

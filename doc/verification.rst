@@ -38,6 +38,9 @@ Suites
    * - lookaside build
      - ``test-top-lookaside``
      - the top-level tests that use no stream port, run on ``bmt_dsp_lookaside``, and the job tests of the lookaside build
+   * - one-read one-write RAM wrapper
+     - ``test-ram``
+     - ``bmt_ram_1r1w`` alone in five shapes with and without the register file models: the register files of each shape, and random writes, reads and idle cycles against a word array with the read data checked in every cycle
 
 Corner cases of the requirements
 --------------------------------
