@@ -234,7 +234,7 @@ For ring release the write path reports every tag that still has a burst in its 
 DMA testbench
 ~~~~~~~~~~~~~
 
-``make test-dma`` builds the DMA alone with its checker, at the 64 KB and 256 KB data memory sizes and with random initial state, and runs it against a C++ memory slave and a data memory model. The slave answers with random latency, returns beats of different IDs interleaved and out of order, applies random backpressure on every channel and injects SLVERR and DECERR. The testbench computes the bursts that each command must issue and the bytes it must move from the specification, checks every burst address and length, every write strobe and the memory contents at each completion, and fails on any checker error.
+``make test-dma`` builds the DMA alone with its checkers, at the 64 KB and 256 KB data memory sizes and with random initial state, and a third time at 64 KB with ``BMT_ASAP7`` and the register file models (test names ending in ``_macros``), and runs it against a C++ memory slave and a data memory model. The slave answers with random latency, returns beats of different IDs interleaved and out of order, applies random backpressure on every channel and injects SLVERR and DECERR. The testbench computes the bursts that each command must issue and the bytes it must move from the specification, checks every burst address and length, every write strobe and the memory contents at each completion, and fails on any checker error.
 
 .. list-table::
    :header-rows: 1

@@ -735,6 +735,9 @@ Several properties name signals inside the unit, and break when those signals ar
    * - ``bmt_fifo_chk``
      - every ``bmt_fifo``, and every ``bmt_fifo_ram`` with its head register counted as one more entry
      - both, and the RAM FIFOs in the lookaside build and ``make test-job``
+   * - ``bmt_rob_ram_chk``
+     - every ``bmt_rob_ram`` (the reorder buffers of the CRC reader and the DMA write path)
+     - both, and ``make test-ccu`` and ``make test-dma``
    * - ``bmt_job_slots_chk``
      - ``bmt_job_slots``
      - lookaside

@@ -97,7 +97,7 @@ module bmt_ccu_reader
   logic          [       ROB_IDX_W:0]                  rob_rd_q;
   logic          [       ROB_IDX_W:0]                  rob_count;
   logic          [ CCU_ROB_DEPTH-1:0]                  rob_valid_q;
-  logic          [ CCU_ROB_DEPTH-1:0][CCU_BLOCK_W-1:0] rob_data_q;
+  logic          [   CCU_BLOCK_W-1:0]                  rob_head_data;
   ccu_blk_meta_t [ CCU_ROB_DEPTH-1:0]                  rob_meta_q;
   logic                                                rob_room;
   logic                                                rob_pop;
@@ -258,13 +258,23 @@ module bmt_ccu_reader
         rob_valid_q[t] <= fill_here || null_here;
       end
     end
-
-    always_ff @(posedge clk) begin
-      if (fill_here) begin
-        rob_data_q[t] <= ldm_ccu_rsp.rdata;
-      end
-    end
   end
+
+  // Keep the block data in a RAM, its head read a cycle ahead
+  bmt_rob_ram #(
+    .DEPTH(CCU_ROB_DEPTH),
+    .WIDTH(CCU_BLOCK_W)
+  ) u_rob_ram (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fill_valid  (ldm_ccu_rsp.valid),
+    .fill_idx    (ldm_ccu_rsp.tag),
+    .fill_data   (ldm_ccu_rsp.rdata),
+    .entry_filled(rob_valid_q),
+    .head_idx    (rob_rd_q[ROB_IDX_W-1:0]),
+    .head_pop    (rob_pop),
+    .head_data   (rob_head_data)
+  );
 
   // Release blocks in order to the fold
   assign rob_pop = rob_valid_q[rob_rd_q[ROB_IDX_W-1:0]];
@@ -287,7 +297,7 @@ module bmt_ccu_reader
 
   always_ff @(posedge clk) begin
     if (rob_pop) begin
-      rd_prep_data_d1 <= rob_data_q[rob_rd_q[ROB_IDX_W-1:0]];
+      rd_prep_data_d1 <= rob_head_data;
       rd_prep_meta_d1 <= rob_meta_q[rob_rd_q[ROB_IDX_W-1:0]];
     end
   end

@@ -84,7 +84,7 @@ module bmt_dma_wr
   logic       [  DMA_LDM_IDX_W:0]                 rob_wr_q;
   logic       [  DMA_LDM_IDX_W:0]                 rob_rd_q;
   logic       [DMA_LDM_SLOTS-1:0]                 rob_valid_q;
-  logic       [DMA_LDM_SLOTS-1:0][MEM_DATA_W-1:0] rob_data_q;
+  logic       [   MEM_DATA_W-1:0]                 rob_head_data;
   dma_wbeat_t [DMA_LDM_SLOTS-1:0]                 rob_beat_q;
   logic                                           rob_room;
   dma_wbeat_t                                     rob_head;
@@ -228,18 +228,28 @@ module bmt_dma_wr
         rob_wait_q[s] <= 1'b1;
       end
     end
-
-    always_ff @(posedge clk) begin
-      if (fill_here) begin
-        rob_data_q[s] <= ldm_wr_rsp_data;
-      end
-    end
   end
+
+  // Keep the beat data in a RAM, its head read a cycle ahead
+  bmt_rob_ram #(
+    .DEPTH(DMA_LDM_SLOTS),
+    .WIDTH(MEM_DATA_W)
+  ) u_rob_ram (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fill_valid  (ldm_wr_rsp_valid),
+    .fill_idx    (ldm_wr_rsp_idx),
+    .fill_data   (ldm_wr_rsp_data),
+    .entry_filled(rob_valid_q),
+    .head_idx    (rob_rd_q[DMA_LDM_IDX_W-1:0]),
+    .head_pop    (w_take),
+    .head_data   (rob_head_data)
+  );
 
   // Place the bytes at their host offset within the beat
   assign rob_head = rob_beat_q[rob_rd_q[DMA_LDM_IDX_W-1:0]];
   assign wr_axi_w_valid = rob_valid_q[rob_rd_q[DMA_LDM_IDX_W-1:0]];
-  assign wr_axi_w_data = rob_data_q[rob_rd_q[DMA_LDM_IDX_W-1:0]] << (8 * rob_head.offset);
+  assign wr_axi_w_data = rob_head_data << (8 * rob_head.offset);
   assign wr_axi_w_strb = low_strobes(rob_head.nbytes) << rob_head.offset;
   assign w_take = wr_axi_w_valid && axi_wr_w_ready;
 

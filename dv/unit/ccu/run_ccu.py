@@ -14,7 +14,7 @@ TIMEOUT_SECONDS = 1800
 VERDICT = re.compile(r"^(PASS|FAIL) (\S+?)(:.*)?$")
 
 
-def run_one(sim, tests, logs, name):
+def run_one(sim, tests, logs, name, suffix):
     """Runs one test in a simulation of its own; returns (name, passed, reason, seconds, output)"""
     start = time.time()
     command = [str(sim), str(tests), name]
@@ -25,7 +25,7 @@ def run_one(sim, tests, logs, name):
         output = error.stdout.decode(errors="replace") if isinstance(error.stdout, bytes) else (error.stdout or "")
         code = None
     seconds = time.time() - start
-    (logs / f"{name}.log").write_text(" ".join(command) + "\n" + output)
+    (logs / f"{name}{suffix}.log").write_text(" ".join(command) + "\n" + output)
 
     # Take the simulation's own verdict for this test, and fail a run that gave none
     verdicts = [VERDICT.match(line.strip()) for line in output.splitlines()]
@@ -48,6 +48,7 @@ def main():
     parser.add_argument("--sim", required=True)
     parser.add_argument("--tests", required=True, help="folder of the generated tests and their tests.lst")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--suffix", default="", help="added to every test name in the results, for a second build")
     parser.add_argument("names", nargs="*", help="run only these tests")
     args = parser.parse_args()
 
@@ -72,9 +73,10 @@ def main():
     cpu_start = os.times()
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_one, sim, tests, logs, name) for name in names]
+        futures = [pool.submit(run_one, sim, tests, logs, name, args.suffix) for name in names]
         for done, future in enumerate(concurrent.futures.as_completed(futures), start=1):
             name, passed, reason, seconds, output = future.result()
+            name += args.suffix
             for line in output.splitlines():
                 if line.startswith("  "):
                     print(f"test-ccu: {name}:{line[1:]}", flush=True)

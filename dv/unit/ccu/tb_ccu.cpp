@@ -690,6 +690,10 @@ int main(int argc, char** argv) {
   context->fatalOnError(false);
   context->errorLimit(1000000);
   context->commandArgs(1, argv);
+#ifdef CCU_MACROS
+  // Start the register file build from random flop and RAM contents
+  context->randReset(2);
+#endif
   int failed = 0;
   for (int i = 2; i < argc; i++) {
     std::printf("run: %s\n", argv[i]);

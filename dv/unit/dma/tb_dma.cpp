@@ -24,8 +24,12 @@ namespace {
 #define DMA_DMEM_BYTES 65536
 #endif
 constexpr uint32_t kDmemBytes = DMA_DMEM_BYTES;
-// Test names carry the size when it is not the layout size
+// Test names carry the size when it is not the layout size, and the register file build its own suffix
+#ifdef DMA_MACROS
+const std::string kSizeSuffix = (kDmemBytes == 65536 ? "" : "_" + std::to_string(kDmemBytes / 1024) + "k") + "_macros";
+#else
 const std::string kSizeSuffix = kDmemBytes == 65536 ? "" : "_" + std::to_string(kDmemBytes / 1024) + "k";
+#endif
 constexpr int kLanes = 16;
 constexpr int kTags = 8;
 constexpr int kBeat = 64;
@@ -164,9 +168,18 @@ struct LdmConfig {
   int slots = 0;       // window slots of the port, each taking a request every two cycles; 0 for no limit
 };
 
+// The register file build starts from random flop and RAM contents
+VerilatedContext* new_context() {
+  auto* context = new VerilatedContext;
+#ifdef DMA_MACROS
+  context->randReset(2);
+#endif
+  return context;
+}
+
 class Bench {
  public:
-  explicit Bench(uint64_t seed) : context_(new VerilatedContext), top_(new Vbmt_dma(context_.get())), rng_(seed) {
+  explicit Bench(uint64_t seed) : context_(new_context()), top_(new Vbmt_dma(context_.get())), rng_(seed) {
     context_->fatalOnError(false);
     context_->errorLimit(1000000);
     dmem_.assign(kDmemBytes, 0);
@@ -1150,6 +1163,7 @@ class Test {
         break;
       }
     }
+    std::printf("  ended at cycle %llu\n", static_cast<unsigned long long>(bench_.cycle));
     if (bench_.errors == 0) {
       std::printf("PASS %s\n", name_.c_str());
       return true;
