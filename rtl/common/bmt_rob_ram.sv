@@ -22,6 +22,9 @@ module bmt_rob_ram #(
     $error("bmt_rob_ram: DEPTH must be a power of two of at least 2");
   end
 
+  logic [IDX_W-1:0] head_idx_next;
+  logic             fill_at_head;
+  logic             fill_at_next;
   logic [IDX_W-1:0] next_idx;
   logic             read;
   logic             capture;
@@ -32,9 +35,14 @@ module bmt_rob_ram #(
   // Read the next head a cycle ahead of its pop. An entry already filled is read
   // when the head moves onto it. A fill of the next head meets the read of its
   // own word, which returns the old word, so the fill data is kept instead.
-  assign next_idx = head_idx + IDX_W'(head_pop);
-  assign read = head_pop && entry_filled[next_idx];
-  assign capture = fill_valid && (fill_idx == next_idx);
+  assign head_idx_next = head_idx + 1'b1;
+  assign fill_at_head = fill_valid && (fill_idx == head_idx);
+  assign fill_at_next = fill_valid && (fill_idx == head_idx_next);
+
+  // Apply the pop last, because it can follow a write channel's late ready
+  assign next_idx = head_pop ? head_idx_next : head_idx;
+  assign read = head_pop && entry_filled[head_idx_next];
+  assign capture = head_pop ? fill_at_next : fill_at_head;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
