@@ -257,7 +257,7 @@ With ``BMT_ASAP7`` defined, ``bmt_ram_1r1w`` tiles the array with the ASAP7 regi
 
 ``bmt_fifo_ram`` keeps a FIFO in ``bmt_ram_1r1w``. It reads the head out of the RAM ahead of its pop, so it holds one entry more than its depth, and an entry written while the FIFO is empty goes straight to the head register. Its latency and rate are therefore those of a flop FIFO. The full and empty flags of the RAM are flops, loaded every cycle with the flags of the next count, so ``in_ready`` and the choice between the RAM and the head register come from flops and not from the pointer subtraction. ``make test-job`` runs a second build of the job DMA with ``BMT_ASAP7`` and the models.
 
-``bmt_rob_ram`` keeps the data of a reorder buffer in ``bmt_ram_1r1w``. An entry is written by its tag when its data arrives and is read in order. The unit keeps the valid bit of each entry and the head pointer in flops, as before, and ``bmt_rob_ram`` reads the data of the next head a cycle ahead of its pop. When the head moves onto an entry that is already filled, that entry is read in the same cycle. When the data of the next head arrives, the RAM read of that cycle would return the old word, so the arriving data is taken into a bypass register and given out instead. The head's data is therefore ready in every cycle in which its valid bit is set, and pops, fills and rates are those of the flop array. The CRC reader loads the head's data into its output register when it pops, as it did from the flop array, and the DMA write path shifts it to the beat's host offset for the write data. ``make test-ccu`` and ``make test-dma`` each run a second build with ``BMT_ASAP7`` and the models, with random initial contents, and its test names end in ``_macros``. ``bmt_rob_ram_chk`` compares the head's data with the last data written to its entry in every cycle in which the entry is valid.
+``bmt_rob_ram`` keeps the data of a reorder buffer in ``bmt_ram_1r1w``. An entry is written by its tag when its data arrives and is read in order. The unit keeps the valid bit of each entry and the head pointer in flops, and ``bmt_rob_ram`` reads the data of the next head a cycle ahead of its pop. When the head moves onto an entry that is already filled, that entry is read in the same cycle. When the data of the next head arrives, the RAM read of that cycle would return the old word, so the arriving data is taken into a bypass register and given out instead. The head's data is therefore ready in every cycle in which its valid bit is set, and pops, fills and rates are those of a flop array. An entry is read only once it is filled and is filled only while empty, so the RAM never reads a word in the cycle it is written. The reorder buffers of the CRC reader and the DMA write path, which were flop arrays read through a 16-way multiplexer, are kept this way. The CRC reader loads the head's data into its output register when it pops, and the DMA write path shifts it to the beat's host offset for the write data. ``make test-ccu`` and ``make test-dma`` each run a second build with ``BMT_ASAP7`` and the models, with random initial contents, whose test names end in ``_macros``. ``bmt_rob_ram_chk`` compares the head's data with the last data written to its entry in every cycle in which the entry is valid.
 
 Every array of more than 4,096 bits in the design is listed below with its mapping. Combinational arrays and arrays of the data memory window, whose slots are all read every cycle, are not RAMs and are listed as flops where they hold state.
 
