@@ -253,7 +253,11 @@ The layout size therefore uses 256 macros. Simulation models of the macros are i
 
 With ``BMT_ASAP7`` defined, ``bmt_ram_1r1w`` tiles the array with the ASAP7 register files: ``fakeregfile_32x46`` for 32 words, ``fakeregfile_64x64`` for 64 words, and ``fakeregfile_128x64`` for every 128 words of a deeper array. The last column is padded. The register files read on the rising edge of ``rclk`` (218 ps clock to output in their Liberty files) and write on ``wclk``, and both clocks are tied to the core clock. The write mask is tied to all ones. The wrapper holds the last read word in flops, as ``bmt_ram_sp`` does. An array of up to 4,096 bits, or with fewer rows than half the register file's depth (under 16 words), stays a flop array, because a register file would leave most of its rows empty. Any other depth is padded to whole register files, so a 16-word array uses the first half of each ``fakeregfile_32x46``. The simulation models (``rtl/mem/macros/fakeregfile_*.sv`` on ``bmt_regfile_model``) drive unknown data except in the cycle after a read.
 
+``make test-ram`` tests ``bmt_ram_1r1w`` alone in five shapes, each with ``BMT_ASAP7`` and the models and without: 16 x 512, 32 x 221, 64 x 513, 256 x 64 and 4 x 1,111. For each build it first counts the register files in the elaborated wrapper and fails unless they are the ones the rule above gives: 12 and 5 ``fakeregfile_32x46``, 9 ``fakeregfile_64x64``, 2 ``fakeregfile_128x64`` and none with the define, and none without it. It then writes every word, drives 200,000 cycles of random writes, reads and idle runs, a fifth of them a read and a write of the same word, and compares the read data in every cycle after the first read with a word array: the word read in the cycle before, the word of the last read while no read follows, and the old word after a read of the word written in the same cycle. The flops and RAM contents start random.
+
 ``bmt_fifo_ram`` keeps a FIFO in ``bmt_ram_1r1w``. It reads the head out of the RAM ahead of its pop, so it holds one entry more than its depth, and an entry written while the FIFO is empty goes straight to the head register. Its latency and rate are therefore those of a flop FIFO. The full and empty flags of the RAM are flops, loaded every cycle with the flags of the next count, so ``in_ready`` and the choice between the RAM and the head register come from flops and not from the pointer subtraction. ``make test-job`` runs a second build of the job DMA with ``BMT_ASAP7`` and the models.
+
+``bmt_rob_ram`` keeps the data of a reorder buffer in ``bmt_ram_1r1w``. An entry is written by its tag when its data arrives and is read in order. The unit keeps the valid bit of each entry and the head pointer in flops, and ``bmt_rob_ram`` reads the data of the next head a cycle ahead of its pop. When the head moves onto an entry that is already filled, that entry is read in the same cycle. When the data of the next head arrives, the RAM read of that cycle would return the old word, so the arriving data is taken into a bypass register and given out instead. The head's data is therefore ready in every cycle in which its valid bit is set, and pops, fills and rates are those of a flop array. An entry is read only once it is filled and is filled only while empty, so the RAM never reads a word in the cycle it is written. The reorder buffers of the CRC reader and the DMA write path, which were flop arrays read through a 16-way multiplexer, are kept this way. The CRC reader loads the head's data into its output register when it pops, and the DMA write path shifts it to the beat's host offset for the write data. ``make test-ccu`` and ``make test-dma`` each run a second build with ``BMT_ASAP7`` and the models, with random initial contents, whose test names end in ``_macros``. ``bmt_rob_ram_chk`` compares the head's data with the last data written to its entry in every cycle in which the entry is valid.
 
 Every array of more than 4,096 bits in the design is listed below with its mapping. Combinational arrays and arrays of the data memory window, whose slots are all read every cycle, are not RAMs and are listed as flops where they hold state.
 
@@ -303,11 +307,11 @@ Every array of more than 4,096 bits in the design is listed below with its mappi
    * - Read reorder buffer of the CRC reader
      - ``bmt_ccu_reader``
      - 16 x 512 = 8,192
-     - flops
+     - ``bmt_rob_ram``, 12 x ``fakeregfile_32x46``
    * - Read reorder buffer of the DMA write path
      - ``bmt_dma_wr``
      - 16 x 512 = 8,192
-     - flops
+     - ``bmt_rob_ram``, 12 x ``fakeregfile_32x46``
    * - Return buffer of the data memory
      - ``bmt_ldm_return``
      - 16,384 data and 8,640 metadata
@@ -317,7 +321,7 @@ Every array of more than 4,096 bits in the design is listed below with its mappi
      - 20,583
      - flops; every slot is read by every sub-bank's grant in each cycle
 
-The job DMA's four arrays use 31 register files.
+The job DMA's four arrays use 31 register files and the two reorder buffers 24 more. Each reorder buffer uses the first 16 of the 32 words of its register files.
 
 The return buffer and the window slots are not RAMs and stay flops. In one cycle every sub-bank can return a word into the return buffer, and the words of one cycle belong to several slots, because the sub-banks grant different slots. Three load-store slots can even capture the same lane position in one cycle. The window is read the other way round: each of the 32 sub-banks picks its access from every slot in every cycle. Split by sub-bank, either array would become columns of at most three words, far below the 16 rows at which the wrapper uses a register file.
 

@@ -38,6 +38,9 @@ Suites
    * - lookaside build
      - ``test-top-lookaside``
      - the top-level tests that use no stream port, run on ``bmt_dsp_lookaside``, and the job tests of the lookaside build
+   * - one-read one-write RAM wrapper
+     - ``test-ram``
+     - ``bmt_ram_1r1w`` alone in five shapes with and without the register file models: the register files of each shape, and random writes, reads and idle cycles against a word array with the read data checked in every cycle
 
 Corner cases of the requirements
 --------------------------------
@@ -788,6 +791,9 @@ Several properties name signals inside the unit, and break when those signals ar
    * - ``bmt_fifo_chk``
      - every ``bmt_fifo``, and every ``bmt_fifo_ram`` with its head register counted as one more entry
      - both, and the RAM FIFOs in the lookaside build and ``make test-job``
+   * - ``bmt_rob_ram_chk``
+     - every ``bmt_rob_ram`` (the reorder buffers of the CRC reader and the DMA write path)
+     - both, and ``make test-ccu`` and ``make test-dma``
    * - ``bmt_job_slots_chk``
      - ``bmt_job_slots``
      - lookaside
