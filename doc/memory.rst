@@ -251,9 +251,9 @@ The layout size therefore uses 256 macros. Simulation models of the macros are i
 
 ``bmt_ram_1r1w`` is the wrapper for arrays with one read port and one write port. Every write writes a whole word. Read data is valid in the cycle after ``rd_en`` and holds until the next read, and a read of the word written in the same cycle returns the old word. In simulation and by default it is a flop array.
 
-With ``BMT_ASAP7`` defined, ``bmt_ram_1r1w`` tiles the array with the ASAP7 register files: ``fakeregfile_32x46`` for 32 words, ``fakeregfile_64x64`` for 64 words, and ``fakeregfile_128x64`` for every 128 words of a deeper array. The last column is padded. The register files read on the rising edge of ``rclk`` (218 ps clock to output in their Liberty files) and write on ``wclk``, and both clocks are tied to the core clock. The write mask is tied to all ones. The wrapper holds the last read word in flops, as ``bmt_ram_sp`` does. An array of up to 4,096 bits, or with fewer rows than half the register file's depth (under 16 words), stays a flop array, because a register file would leave most of its rows empty. Any other depth is padded to whole register files, so a 16-word array uses the first half of each ``fakeregfile_32x46``. The simulation models (``rtl/mem/macros/fakeregfile_*.sv`` on ``bmt_regfile_model``) drive unknown data except in the cycle after a read.
+With ``BMT_ASAP7`` defined, ``bmt_ram_1r1w`` tiles the array with the ASAP7 register files: ``fakeregfile_32x46`` for 32 words, ``fakeregfile_64x64`` for 64 words, and ``fakeregfile_128x64`` for every 128 words of a deeper array. The last column is padded. The register files read on the rising edge of ``rclk`` (218 ps clock to output in their Liberty files) and write on ``wclk``, and both clocks are tied to the core clock. The write mask is tied to all ones. The wrapper holds the last read word in flops, as ``bmt_ram_sp`` does. An array of up to 4,096 bits, or with fewer rows than half the register file's depth (under 16 words), stays a flop array, because a register file would leave most of its rows empty. Any other depth is padded to whole register files, so a 16-word array uses the first half of each ``fakeregfile_32x46``. Synthesis refuses a flop memory of more than 4,096 bits, so with ``BMT_ASAP7`` the wrapper stops the elaboration of an array that is larger but has fewer than 16 words, and such an array is split into columns by its user. The simulation models (``rtl/mem/macros/fakeregfile_*.sv`` on ``bmt_regfile_model``) drive unknown data except in the cycle after a read.
 
-``make test-ram`` tests ``bmt_ram_1r1w`` alone in five shapes, each with ``BMT_ASAP7`` and the models and without: 16 x 512, 32 x 221, 64 x 513, 256 x 64 and 4 x 1,111. For each build it first counts the register files in the elaborated wrapper and fails unless they are the ones the rule above gives: 12 and 5 ``fakeregfile_32x46``, 9 ``fakeregfile_64x64``, 2 ``fakeregfile_128x64`` and none with the define, and none without it. It then writes every word, drives 200,000 cycles of random writes, reads and idle runs, a fifth of them a read and a write of the same word, and compares the read data in every cycle after the first read with a word array: the word read in the cycle before, the word of the last read while no read follows, and the old word after a read of the word written in the same cycle. The flops and RAM contents start random.
+``make test-ram`` tests ``bmt_ram_1r1w`` alone in five shapes, each with ``BMT_ASAP7`` and the models and without: 16 x 512, 32 x 221, 64 x 513, 256 x 64 and 4 x 1,024. For each build it first counts the register files in the elaborated wrapper and fails unless they are the ones the rule above gives: 12 and 5 ``fakeregfile_32x46``, 9 ``fakeregfile_64x64``, 2 ``fakeregfile_128x64`` and none with the define, and none without it. It also elaborates a 4 x 1,111 wrapper with the define and fails unless the wrapper refuses it. It then writes every word, drives 200,000 cycles of random writes, reads and idle runs, a fifth of them a read and a write of the same word, and compares the read data in every cycle after the first read with a word array: the word read in the cycle before, the word of the last read while no read follows, and the old word after a read of the word written in the same cycle. The flops and RAM contents start random.
 
 ``bmt_fifo_ram`` keeps a FIFO in ``bmt_ram_1r1w``. It reads the head out of the RAM ahead of its pop, so it holds one entry more than its depth, and an entry written while the FIFO is empty goes straight to the head register. Its latency and rate are therefore those of a flop FIFO. The full and empty flags of the RAM are flops, loaded every cycle with the flags of the next count, so ``in_ready`` and the choice between the RAM and the head register come from flops and not from the pointer subtraction. ``make test-job`` runs a second build of the job DMA with ``BMT_ASAP7`` and the models.
 

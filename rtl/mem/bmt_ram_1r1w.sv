@@ -21,6 +21,11 @@ module bmt_ram_1r1w #(
 
   // Arrays of up to 4,096 bits, or shallower than half a register file, stay flops
   localparam bit USE_MACROS = (DEPTH * WIDTH > MAX_FLOP_BITS) && (2 * DEPTH >= MACRO_DEPTH);
+
+  // Refuse a shallow array too large for one flop memory; split it by columns instead
+  if (!USE_MACROS && (DEPTH * WIDTH > MAX_FLOP_BITS)) begin : g_too_large
+    $error("bmt_ram_1r1w: %0d x %0d bits stay flops, over the flop memory limit", DEPTH, WIDTH);
+  end
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif

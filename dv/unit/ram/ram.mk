@@ -8,7 +8,7 @@ RAM_VFLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-s
   --x-assign unique --x-initial unique --top-module bmt_ram_1r1w -CFLAGS "-O1 -std=c++17"
 
 # Every shape with the register file models and as plain flops
-RAM_SHAPES := 16x512 32x221 64x513 256x64 4x1111
+RAM_SHAPES := 16x512 32x221 64x513 256x64 4x1024
 RAM_CASES := $(foreach shape,$(RAM_SHAPES),$(shape)_macros $(shape)_flops)
 RAM_BINS := $(foreach case,$(RAM_CASES),$(RAM_BUILD)/$(case)/Vbmt_ram_1r1w)
 RAM_TREES := $(foreach case,$(RAM_CASES),$(RAM_BUILD)/$(case)/map/Vbmt_ram_1r1w.tree.json)
@@ -18,7 +18,7 @@ RAM_MAP_16x512 := fakeregfile_32x46:12
 RAM_MAP_32x221 := fakeregfile_32x46:5
 RAM_MAP_64x513 := fakeregfile_64x64:9
 RAM_MAP_256x64 := fakeregfile_128x64:2
-RAM_MAP_4x1111 := flops
+RAM_MAP_4x1024 := flops
 
 ram_shape = $(word 1,$(subst _, ,$(1)))
 ram_depth = $(word 1,$(subst x, ,$(call ram_shape,$(1))))
@@ -52,4 +52,13 @@ test-ram: $(RAM_BINS) $(RAM_TREES)
 	  python3 dv/unit/ram/ram_cells.py --name ram_1r1w_$(case)_map --expect $(call ram_expect,$(case)) \
 	    $(RAM_BUILD)/$(case)/map/Vbmt_ram_1r1w.tree.json || status=1; \
 	  $(RAM_BUILD)/$(case)/Vbmt_ram_1r1w $(lastword $(subst _, ,$(case))) +verilator+rand+reset+2 || status=1;) \
+	echo "test ram_1r1w_4x1111_refused: a shallow flop array over 4,096 bits must not elaborate"; \
+	if verilator --lint-only -Wno-lint -Wno-style --top-module bmt_ram_1r1w -GDEPTH=4 -GWIDTH=1111 \
+	    $(call ram_defines,macros) $(RAM_SOURCES) >$(RAM_BUILD)/refused.log 2>&1; then \
+	  echo "FAIL ram_1r1w_4x1111_refused: elaborated"; status=1; \
+	elif grep -q "over the flop memory limit" $(RAM_BUILD)/refused.log; then \
+	  echo "PASS ram_1r1w_4x1111_refused"; \
+	else \
+	  echo "FAIL ram_1r1w_4x1111_refused: stopped for another reason"; tail -5 $(RAM_BUILD)/refused.log; status=1; \
+	fi; \
 	exit $$status
