@@ -102,9 +102,10 @@ def read_areas(path):
     return areas
 
 
-def area_candidates(areas):
+def area_candidates(areas, owners=None):
     """Candidate lines of the areas, each line in the first area that names it"""
     owner = {path: unit for unit, (flist, test) in UNITS.items() for path in unit_files(flist)}
+    owner.update(owners or {})
     rows = []
     seen = set()
     for area, pattern, only in areas:
@@ -114,7 +115,7 @@ def area_candidates(areas):
             raise SystemExit(f"draw: area {area} names no file ({pattern})")
         for path in paths:
             if path not in owner:
-                raise SystemExit(f"draw: {path} of area {area} is in no unit's file list")
+                raise SystemExit(f"draw: {path} of area {area} is in no unit's file list, so name its unit with --owner")
             unit = owner[path]
             for number, kind in mutable_lines(path, only):
                 if (path, number) not in seen:
@@ -170,8 +171,18 @@ def main():
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--units", default="", help="comma-separated units to draw for, all by default")
     parser.add_argument("--areas", default="", help="file of areas of new code to draw over instead of whole units")
+    parser.add_argument("--owner", action="append", default=[], metavar="FILE=UNIT",
+                        help="unit whose tests catch the rows of a shared file that no unit's file list holds")
     parser.add_argument("--dry-run", action="store_true", help="print the drawn rows without adding them")
     args = parser.parse_args()
+
+    # Check the named owners of shared files
+    owners = {}
+    for item in args.owner:
+        path, _, unit = item.partition("=")
+        if unit not in UNITS or not (ROOT / path).is_file():
+            raise SystemExit(f"draw: --owner {item} needs an existing file and one of the units {', '.join(UNITS)}")
+        owners[path] = unit
 
     existing = []
     if TABLE.exists():
@@ -183,7 +194,7 @@ def main():
     if args.areas:
         areas = read_areas(args.areas)
         groups = list(dict.fromkeys(area for area, pattern, only in areas))
-        pool = [row for row in area_candidates(areas) if (row[2], row[3]) not in taken]
+        pool = [row for row in area_candidates(areas, owners) if (row[2], row[3]) not in taken]
     else:
         groups = args.units.split(",") if args.units else list(UNITS)
         pool = [row for row in candidates() if (row[2], row[3]) not in taken and row[0] in groups]
