@@ -33,6 +33,10 @@ module bmt_lsu_chk
   input logic                              push_ex1,
   input lsu_entry_t                        entry_ex1,
   input logic        [LSU_QUEUE_CNT_W-1:0] queue_count,
+  input logic                              queue_payload_read,
+  input logic        [LSU_QUEUE_PTR_W-1:0] queue_payload_read_ptr,
+  input logic        [LSU_QUEUE_PTR_W-1:0] queue_tail_ptr,
+  input logic                              queue_payload_from_ram,
   input logic                              queue_pop,
   input logic        [   LSU_NUM_TAGS-1:0] tag_busy,
   input ring_state_t                       periph_lsu_ring,
@@ -65,6 +69,10 @@ module bmt_lsu_chk
   logic                              commit_seen_q;
   logic [      SEQ_W-1:0]            commit_seq_q;
   logic [      SEQ_W-2:0]            commit_age_q;
+
+  lsu_entry_t [LSU_QUEUE_DEPTH-1:0]     shadow_entry_q;
+  logic       [LSU_QUEUE_PTR_W-1:0]     shadow_head_q;
+  logic       [LSU_QUEUE_PTR_W-1:0]     shadow_tail_q;
 
   logic                              issue_unwritten;
   ring_state_t                       ring_prev_q;
@@ -216,6 +224,42 @@ module bmt_lsu_chk
       commit_age_q <= commit_age_q + 1'b1;
     end
   end
+
+  // Keep whole queue entries in flops, on pointers of their own
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_head_q <= '0;
+      shadow_tail_q <= '0;
+    end else begin
+      if (push_ex1) begin
+        shadow_tail_q <= shadow_tail_q + LSU_QUEUE_PTR_W'(1);
+      end
+      if (queue_pop) begin
+        shadow_head_q <= shadow_head_q + LSU_QUEUE_PTR_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (access_ex1) begin
+      shadow_entry_q[shadow_tail_q] <= entry_ex1;
+    end
+  end
+
+  // Check the head, with its payload read ahead, against the entry written
+  // for it. The payload RAM must be used only in the cycle after a read, and
+  // must never read the slot that is written in the same cycle.
+  a_queue_head_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (queue_count != '0) |-> queue_head == shadow_entry_q[shadow_head_q])
+  else $error("load-store queue head differs from the entry written for it");
+  a_queue_payload_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_payload_from_ram |-> $past(
+      queue_payload_read
+  ));
+  a_queue_payload_read_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access_ex1 && queue_payload_read |-> queue_payload_read_ptr != queue_tail_ptr);
 
   // Queue bounds
   a_queue_room_for_ex1 :

@@ -43,59 +43,167 @@ module bmt_lsu_queue
   output logic                       busy
 );
 
-  lsu_entry_t  [LSU_QUEUE_DEPTH-1:0]                entry_q;
-  logic        [LSU_QUEUE_PTR_W-1:0]                head_ptr_q;
-  logic        [LSU_QUEUE_PTR_W-1:0]                tail_ptr_q;
-  logic        [LSU_QUEUE_CNT_W-1:0]                count_q;
-  lsu_entry_t                                       head;
-  logic                                             head_valid;
+  // Entry fields read by the issue decision and the next-head checks
+  typedef struct packed {
+    ldm_kind_e                             kind;
+    logic                                  write;
+    logic                                  empty;
+    logic [SEQ_W-1:0]                      seq;
+    logic [DMEM_ADDR_W-1:0]                addr;
+    logic [LSU_SPAN_W-1:0]                 span_lo;
+    logic [LSU_SPAN_W-1:0]                 span_hi;
+    logic [NUM_LANES-1:0]                  lane_en;
+    logic [NUM_LANES-1:0][DMEM_WORD_W-1:0] lane_word;
+    logic [NUM_LANES-1:0]                  lane_next;
+    logic [VBYTES-1:0]                     ring_strb;
+  } queue_ctrl_t;
 
-  logic                                             ring_active_q;
-  logic        [    DMEM_ADDR_W-1:0]                ring_free_end_q;
-  logic                                             ring_moved;
-  lsu_entry_t                                       stay_entry;
-  lsu_entry_t                                       advance_entry;
-  logic                                             stay_hit;
-  logic                                             stay_touch;
-  logic                                             advance_hit;
-  logic                                             advance_touch;
-  logic                                             stay_hit_q;
-  logic                                             stay_touch_q;
-  logic                                             advance_hit_q;
-  logic                                             advance_touch_q;
-  logic                                             popped_q;
-  logic                                             head_ring_hit;
-  logic                                             head_in_ring;
+  // Entry fields read only once the head leaves
+  typedef struct packed {
+    logic                                    load;
+    logic                                    scalar;
+    op1_e                                    op;
+    logic [4:0]                              dst;
+    logic                                    field_valid;
+    logic [FIELD_WIDTH_W-1:0]                field_width;
+    logic [NUM_LANES-1:0][FIELD_SHIFT_W-1:0] lane_shift;
+    logic [VBYTES-1:0]                       strb;
+    logic [VLEN-1:0]                         wdata;
+  } queue_payload_t;
 
-  logic                                             unread_hit;
-  logic                                             dma_unread_hit;
+  localparam int unsigned PAYLOAD_W = $bits(queue_payload_t);
 
-  logic                                             head_wait;
-  logic                                             tag_free;
-  logic        [      LDM_TAG_W-1:0]                free_tag;
-  logic                                             out_free;
-  logic                                             issue;
-  logic                                             load_out;
-  logic                                             retire_local;
-  logic                                             pop;
+  // Split an entry into its two parts
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic queue_ctrl_t entry_ctrl(input lsu_entry_t entry);
+    queue_ctrl_t ctrl;
+    ctrl.kind = entry.kind;
+    ctrl.write = entry.write;
+    ctrl.empty = entry.empty;
+    ctrl.seq = entry.seq;
+    ctrl.addr = entry.addr;
+    ctrl.span_lo = entry.span_lo;
+    ctrl.span_hi = entry.span_hi;
+    ctrl.lane_en = entry.lane_en;
+    ctrl.lane_word = entry.lane_word;
+    ctrl.lane_next = entry.field.lane_next;
+    ctrl.ring_strb = entry.ring_strb;
+    return ctrl;
+  endfunction
 
-  logic                                             out_valid_q;
-  ldm_req_t                                         out_req_q;
-  logic        [          SEQ_W-1:0]                out_seq_q;
-  logic        [   LSU_NUM_TAGS-1:0]                tag_busy_q;
-  logic        [   LSU_NUM_TAGS-1:0]                tag_set;
-  logic        [   LSU_NUM_TAGS-1:0]                tag_clear;
-  logic        [      LDM_TAG_W:0]                  alloc_ptr_q;
-  logic        [      LDM_TAG_W:0]                  retire_ptr_q;
-  logic                                             tag_held;
-  logic                                             tag_retire;
-  logic        [   LSU_NUM_TAGS-1:0][SEQ_W-1:0]     tag_seq_q;
+  function automatic queue_payload_t entry_payload(input lsu_entry_t entry);
+    queue_payload_t payload;
+    payload.load = entry.load;
+    payload.scalar = entry.scalar;
+    payload.op = entry.op;
+    payload.dst = entry.dst;
+    payload.field_valid = entry.field.valid;
+    payload.field_width = entry.field.width;
+    payload.lane_shift = entry.field.lane_shift;
+    payload.strb = entry.strb;
+    payload.wdata = entry.wdata;
+    return payload;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Storage, written at the tail in EX1 before the commit is known
+  // Join the two parts into a whole entry
+  function automatic lsu_entry_t entry_join(input queue_ctrl_t ctrl, input queue_payload_t payload);
+    lsu_entry_t entry;
+    entry.kind = ctrl.kind;
+    entry.write = ctrl.write;
+    entry.load = payload.load;
+    entry.scalar = payload.scalar;
+    entry.empty = ctrl.empty;
+    entry.op = payload.op;
+    entry.dst = payload.dst;
+    entry.seq = ctrl.seq;
+    entry.addr = ctrl.addr;
+    entry.span_lo = ctrl.span_lo;
+    entry.span_hi = ctrl.span_hi;
+    entry.lane_en = ctrl.lane_en;
+    entry.lane_word = ctrl.lane_word;
+    entry.field.valid = payload.field_valid;
+    entry.field.width = payload.field_width;
+    entry.field.lane_next = ctrl.lane_next;
+    entry.field.lane_shift = payload.lane_shift;
+    entry.strb = payload.strb;
+    entry.ring_strb = ctrl.ring_strb;
+    entry.wdata = payload.wdata;
+    return entry;
+  endfunction
+
+  queue_ctrl_t    [LSU_QUEUE_DEPTH-1:0]                ctrl_q;
+  queue_ctrl_t                                         ctrl_ex1;
+  queue_ctrl_t                                         head_ctrl;
+  logic           [LSU_QUEUE_PTR_W-1:0]                head_ptr_q;
+  logic           [LSU_QUEUE_PTR_W-1:0]                tail_ptr_q;
+  logic           [LSU_QUEUE_CNT_W-1:0]                count_q;
+  lsu_entry_t                                          head;
+  logic                                                head_valid;
+
+  queue_payload_t                                      payload_ex1;
+  queue_payload_t                                      payload_ram;
+  queue_payload_t                                      payload_side_q;
+  queue_payload_t                                      head_payload;
+  logic                                                payload_read;
+  logic           [LSU_QUEUE_PTR_W-1:0]                payload_read_ptr;
+  logic                                                payload_side_load;
+  logic                                                payload_ram_stay_q;
+  logic                                                payload_ram_advance_q;
+  logic                                                payload_from_ram;
+
+  logic                                                ring_active_q;
+  logic           [    DMEM_ADDR_W-1:0]                ring_free_end_q;
+  logic                                                ring_moved;
+  queue_ctrl_t                                         stay_ctrl;
+  queue_ctrl_t                                         advance_ctrl;
+  lsu_entry_t                                          stay_entry;
+  lsu_entry_t                                          advance_entry;
+  logic                                                stay_hit;
+  logic                                                stay_touch;
+  logic                                                advance_hit;
+  logic                                                advance_touch;
+  logic                                                stay_hit_q;
+  logic                                                stay_touch_q;
+  logic                                                advance_hit_q;
+  logic                                                advance_touch_q;
+  logic                                                popped_q;
+  logic                                                head_ring_hit;
+  logic                                                head_in_ring;
+
+  logic                                                unread_hit;
+  logic                                                dma_unread_hit;
+
+  logic                                                head_wait;
+  logic                                                tag_free;
+  logic           [      LDM_TAG_W-1:0]                free_tag;
+  logic                                                out_free;
+  logic                                                issue;
+  logic                                                load_out;
+  logic                                                retire_local;
+  logic                                                pop;
+
+  logic                                                out_valid_q;
+  ldm_req_t                                            out_req_q;
+  logic           [          SEQ_W-1:0]                out_seq_q;
+  logic           [   LSU_NUM_TAGS-1:0]                tag_busy_q;
+  logic           [   LSU_NUM_TAGS-1:0]                tag_set;
+  logic           [   LSU_NUM_TAGS-1:0]                tag_clear;
+  logic           [      LDM_TAG_W:0]                  alloc_ptr_q;
+  logic           [      LDM_TAG_W:0]                  retire_ptr_q;
+  logic                                                tag_held;
+  logic                                                tag_retire;
+  logic           [   LSU_NUM_TAGS-1:0][SEQ_W-1:0]     tag_seq_q;
+
+  assign ctrl_ex1 = entry_ctrl(entry_ex1);
+  assign payload_ex1 = entry_payload(entry_ex1);
+
+  // Store the checked fields in flops, written at the tail in EX1 before the
+  // commit is known
   always_ff @(posedge clk) begin
     for (int k = 0; k < LSU_QUEUE_DEPTH; k++) begin
       if (write_ex1 && (tail_ptr_q == LSU_QUEUE_PTR_W'(k))) begin
-        entry_q[k] <= entry_ex1;
+        ctrl_q[k] <= ctrl_ex1;
       end
     end
   end
@@ -121,15 +229,63 @@ module bmt_lsu_queue
   end
 
   assign count = count_q;
-  assign head = entry_q[head_ptr_q];
+  assign head_ctrl = ctrl_q[head_ptr_q];
   assign head_valid = count_q != '0;
+
+  // Store the payload in the RAM, at the same tail slot
+  bmt_ram_1r1w #(
+    .DEPTH(LSU_QUEUE_DEPTH),
+    .WIDTH(PAYLOAD_W)
+  ) u_payload_ram (
+    .clk    (clk),
+    .wr_en  (write_ex1),
+    .wr_addr(tail_ptr_q),
+    .wr_data(payload_ex1),
+    .rd_en  (payload_read),
+    .rd_addr(payload_read_ptr),
+    .rd_data(payload_ram)
+  );
+
+  // Read the next head's payload ahead without waiting for the pop. The RAM
+  // reads the entry that is already stored, which is the head itself while it
+  // is the only entry and the entry behind it otherwise. The side register
+  // takes the other one: the entry written in EX1, or the present head. The
+  // RAM never reads the tail slot, so a read never meets the write of its word.
+  assign payload_read = count_q != '0;
+  assign payload_read_ptr = (count_q == LSU_QUEUE_CNT_W'(1)) ? head_ptr_q : head_ptr_q + LSU_QUEUE_PTR_W'(1);
+  assign payload_side_load = write_ex1 || (count_q > LSU_QUEUE_CNT_W'(1));
+
+  always_ff @(posedge clk) begin
+    if (payload_side_load) begin
+      payload_side_q <= (count_q > LSU_QUEUE_CNT_W'(1)) ? head_payload : payload_ex1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      payload_ram_stay_q <= 1'b0;
+      payload_ram_advance_q <= 1'b0;
+    end else begin
+      payload_ram_stay_q <= count_q == LSU_QUEUE_CNT_W'(1);
+      payload_ram_advance_q <= count_q > LSU_QUEUE_CNT_W'(1);
+    end
+  end
+
+  // Choose by the last pop only after the flops, as the ring flags do, to
+  // keep the pop off the wide payload. Either choice uses the RAM only in the
+  // cycle after its read.
+  assign payload_from_ram = popped_q ? payload_ram_advance_q : payload_ram_stay_q;
+  assign head_payload = payload_from_ram ? payload_ram : payload_side_q;
+  assign head = entry_join(head_ctrl, head_payload);
 
   // Check the next head against the ring a cycle ahead and register the
   // result, to keep the pointer compares off the issue decision. The next head
   // is the entry behind the head when the head leaves and the head otherwise,
   // and the entry written in EX1 when that one is the queue's only entry.
-  assign stay_entry = head_valid ? head : entry_ex1;
-  assign advance_entry = (count_q > LSU_QUEUE_CNT_W'(1)) ? entry_q[head_ptr_q+LSU_QUEUE_PTR_W'(1)] : entry_ex1;
+  assign stay_ctrl = head_valid ? head_ctrl : ctrl_ex1;
+  assign advance_ctrl = (count_q > LSU_QUEUE_CNT_W'(1)) ? ctrl_q[head_ptr_q+LSU_QUEUE_PTR_W'(1)] : ctrl_ex1;
+  assign stay_entry = entry_join(stay_ctrl, '0);
+  assign advance_entry = entry_join(advance_ctrl, '0);
 
   bmt_lsu_ring #(
     .DMEM_BYTES(DMEM_BYTES)
