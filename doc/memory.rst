@@ -294,8 +294,8 @@ Every array of more than 4,096 bits in the design is listed below with its mappi
      - flops; up to 16 entries are written per cycle
    * - Load-store queue
      - ``bmt_lsu_queue``
-     - 4,444
-     - flops
+     - 4 x 692 = 2,768 payload and 4 x 419 = 1,676 checked fields
+     - ``bmt_ram_1r1w``, flops (4 words), for the payload; the checked fields are flops
    * - Queue instruction buffer of the load-store unit
      - ``bmt_lsu_pktq``
      - 4,228
@@ -318,6 +318,8 @@ Every array of more than 4,096 bits in the design is listed below with its mappi
      - flops; every slot takes part in every grant
 
 The job DMA's four arrays use 31 register files. The arrays listed as flops stay flop arrays in this release.
+
+The load-store queue keeps in flops only the fields that its issue decision and its ring and unread-range checks read: the kind, address, byte spans, lanes and lane words, ring bytes, empty flag and sequence number. The write data, byte strobes, field widths and shifts and the write-back fields are read only when the head leaves, and they are kept in ``bmt_ram_1r1w``. The payload of the next head is read a cycle ahead. The RAM reads the entry that is already stored, which is the head while it is the only entry and the entry behind it otherwise. A side register takes the other candidate, the entry written in EX1 or the head itself, and in the next cycle the registered pop chooses between the two. A request therefore leaves the queue in the same cycle as with the flop array, and the pop never selects the wide payload. With four words the RAM stays a flop array in both builds, so the payload takes 2 x 692 more flops than before, for the side register and the RAM's read register.
 
 Checkers
 --------
