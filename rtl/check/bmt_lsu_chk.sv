@@ -37,6 +37,9 @@ module bmt_lsu_chk
   input logic        [LSU_QUEUE_PTR_W-1:0] queue_payload_read_ptr,
   input logic        [LSU_QUEUE_PTR_W-1:0] queue_tail_ptr,
   input logic                              queue_payload_from_ram,
+  input logic        [LSU_QUEUE_PTR_W-1:0] queue_head_ptr,
+  input logic        [LSU_QUEUE_DEPTH-1:0] queue_head_sel,
+  input logic        [LSU_QUEUE_DEPTH-1:0] queue_advance_sel,
   input logic                              queue_pop,
   input logic        [   LSU_NUM_TAGS-1:0] tag_busy,
   input ring_state_t                       periph_lsu_ring,
@@ -260,6 +263,14 @@ module bmt_lsu_chk
   a_queue_payload_read_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
     access_ex1 && queue_payload_read |-> queue_payload_read_ptr != queue_tail_ptr);
+
+  // The one-hot selects follow the head pointer
+  a_queue_head_sel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_head_sel == LSU_QUEUE_DEPTH'(1) << queue_head_ptr);
+  a_queue_advance_sel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_advance_sel == LSU_QUEUE_DEPTH'(1) << (queue_head_ptr + LSU_QUEUE_PTR_W'(1)));
 
   // Queue bounds
   a_queue_room_for_ex1 :

@@ -71,6 +71,7 @@ module bmt_lsu_queue
     logic [VLEN-1:0]                         wdata;
   } queue_payload_t;
 
+  localparam int unsigned CTRL_W = $bits(queue_ctrl_t);
   localparam int unsigned PAYLOAD_W = $bits(queue_payload_t);
 
   // Split an entry into its two parts
@@ -136,6 +137,10 @@ module bmt_lsu_queue
   queue_ctrl_t                                         ctrl_ex1;
   queue_ctrl_t                                         head_ctrl;
   logic           [LSU_QUEUE_PTR_W-1:0]                head_ptr_q;
+  logic           [LSU_QUEUE_DEPTH-1:0]                head_sel_q;
+  logic           [LSU_QUEUE_DEPTH-1:0]                advance_sel_q;
+  logic           [         CTRL_W-1:0]                head_ctrl_bits;
+  logic           [         CTRL_W-1:0]                advance_ctrl_bits;
   logic           [LSU_QUEUE_PTR_W-1:0]                tail_ptr_q;
   logic           [LSU_QUEUE_CNT_W-1:0]                count_q;
   lsu_entry_t                                          head;
@@ -228,8 +233,30 @@ module bmt_lsu_queue
     end
   end
 
+  // Keep one-hot copies of the head pointer and of the slot behind it, so
+  // that the wide selects below start from flops rather than from a decoder
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_sel_q <= LSU_QUEUE_DEPTH'(1);
+      advance_sel_q <= LSU_QUEUE_DEPTH'(2);
+    end else if (pop) begin
+      head_sel_q <= {head_sel_q[LSU_QUEUE_DEPTH-2:0], head_sel_q[LSU_QUEUE_DEPTH-1]};
+      advance_sel_q <= {advance_sel_q[LSU_QUEUE_DEPTH-2:0], advance_sel_q[LSU_QUEUE_DEPTH-1]};
+    end
+  end
+
+  // Select the stored fields of the head and of the entry behind it
+  always_comb begin
+    head_ctrl_bits = '0;
+    advance_ctrl_bits = '0;
+    for (int k = 0; k < LSU_QUEUE_DEPTH; k++) begin
+      head_ctrl_bits |= {CTRL_W{head_sel_q[k]}} & ctrl_q[k];
+      advance_ctrl_bits |= {CTRL_W{advance_sel_q[k]}} & ctrl_q[k];
+    end
+  end
+
   assign count = count_q;
-  assign head_ctrl = ctrl_q[head_ptr_q];
+  assign head_ctrl = queue_ctrl_t'(head_ctrl_bits);
   assign head_valid = count_q != '0;
 
   // Store the payload in the RAM, at the same tail slot
@@ -283,7 +310,7 @@ module bmt_lsu_queue
   // is the entry behind the head when the head leaves and the head otherwise,
   // and the entry written in EX1 when that one is the queue's only entry.
   assign stay_ctrl = head_valid ? head_ctrl : ctrl_ex1;
-  assign advance_ctrl = (count_q > LSU_QUEUE_CNT_W'(1)) ? ctrl_q[head_ptr_q+LSU_QUEUE_PTR_W'(1)] : ctrl_ex1;
+  assign advance_ctrl = (count_q > LSU_QUEUE_CNT_W'(1)) ? queue_ctrl_t'(advance_ctrl_bits) : ctrl_ex1;
   assign stay_entry = entry_join(stay_ctrl, '0);
   assign advance_entry = entry_join(advance_ctrl, '0);
 
