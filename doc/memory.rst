@@ -321,6 +321,8 @@ The job DMA's four arrays use 31 register files. The arrays listed as flops stay
 
 The load-store queue keeps in flops only the fields that its issue decision and its ring and unread-range checks read: the kind, address, byte spans, lanes and lane words, ring bytes, empty flag and sequence number. The write data, byte strobes, field widths and shifts and the write-back fields are read only when the head leaves, and they are kept in ``bmt_ram_1r1w``. The payload of the next head is read a cycle ahead. The RAM reads the entry that is already stored, which is the head while it is the only entry and the entry behind it otherwise. A side register takes the other candidate, the entry written in EX1 or the head itself, and in the next cycle the registered pop chooses between the two. A request therefore leaves the queue in the same cycle as with the flop array, and the pop never selects the wide payload. With four words the RAM stays a flop array in both builds, so the payload takes 2 x 692 more flops than before, for the side register and the RAM's read register.
 
+``bmt_lsu_chk`` keeps its own copy of every queue entry and asserts that the head, with its payload, equals the entry written for it whenever the queue holds one. It also asserts that the queue uses the RAM's read data only in the cycle after a read, and that the RAM never reads the slot written in the same cycle. On a copy of the tree whose queue swapped the two payload candidates, ``ldst`` and ``vldst`` failed on the head assertion. On a copy that did not read the RAM while the queue held one entry, ``ldst``, ``vldst`` and ``gather`` passed, because their heads never wait, and ``pkt_cut_through`` failed on the head assertion and the read assertion.
+
 Checkers
 --------
 
