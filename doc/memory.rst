@@ -298,8 +298,8 @@ Every array of more than 4,096 bits in the design is listed below with its mappi
      - 16 x ``bmt_ram_1r1w``, flops (16 banks of 2 words)
    * - Load-store queue
      - ``bmt_lsu_queue``
-     - 4,444
-     - flops
+     - 4 x 692 = 2,768 payload and 4 x 419 = 1,676 checked fields
+     - ``bmt_ram_1r1w``, flops (4 words), for the payload; the checked fields are flops
    * - Queue instruction buffer of the load-store unit
      - ``bmt_lsu_pktq``
      - 4 x 1,057 = 4,228
@@ -330,6 +330,10 @@ The tx descriptor queue keeps its 32 descriptors in 16 banks of ``bmt_ram_1r1w``
 The queue instruction buffer of the load-store unit keeps its four entries of 1,057 bits in two ``bmt_ram_1r1w`` side by side, one for bits 528:0 and one for bits 1,056:529, which share the addresses and enables. A single wrapper of 4,228 bits would stay a flop array with ``BMT_ASAP7``, because it has fewer than 16 words, and synthesis refuses a flop memory of more than 4,096 bits. EX1 writes the tail whether or not the instruction commits, and only the tail pointer waits for the commit, as before. In every cycle the buffer reads the entry that is the head in the next cycle, which is the entry behind the head when the port takes the head. An entry pushed in the cycle before it becomes the head comes from a bypass register for one cycle. The count seen by the issue logic, the port handshake and the oldest age (``oldest_valid``, ``oldest_seq``) keep their cycle timing, so ``rxpop``, ``rxstat`` and ``rxmeta`` still run one every 3 cycles.
 
 ``bmt_pkt_txq_chk`` and ``bmt_lsu_pktq_chk`` are bound into the two queues (``rtl/check/pkt_chk.f`` and ``rtl/check/lsu_chk.f``). Each keeps its own flop copy of the entries, written as the queue's rules place them, and asserts that the head equals the copy's head entry whenever the queue is not empty and that the head holds until it is taken. They also assert that the head is read from the RAM in the cycle before it is used unless the bypass register holds it, that the pointers agree with the count, that writes go only to free entries, and in the tx queue that no bank takes two lanes in one cycle. ``make test-pkt`` runs ``pkt_txq_stream`` (seeds 27 and 28) for the tx queue: 3,600 descriptors of staged segments and metadata, pushed in batches of 0 to 16 lanes while egress readiness and segment lengths change, so that the queue runs empty, fills to 32 entries and wraps, and every frame is compared with its descriptor. Egress takes a descriptor at most every other cycle, so a wrong head in the cycle after a pop reaches only the age output (``pkt_core_age_seq``). On a copy of the queue without the bypass after a pop, ``pkt_txq_stream`` failed on the checker alone, and passed with the checker left out.
+
+The load-store queue keeps in flops only the fields that its issue decision and its ring and unread-range checks read: the kind, address, byte spans, lanes and lane words, ring bytes, empty flag and sequence number. The write data, byte strobes, field widths and shifts and the write-back fields are read only when the head leaves, and they are kept in ``bmt_ram_1r1w``. The payload of the next head is read a cycle ahead. The RAM reads the entry that is already stored, which is the head while it is the only entry and the entry behind it otherwise. A side register takes the other candidate, the entry written in EX1 or the head itself, and in the next cycle the registered pop chooses between the two. A request therefore leaves the queue in the same cycle as with the flop array, and the pop never selects the wide payload. With four words the RAM stays a flop array in both builds, so the payload takes 2 x 692 more flops than before, for the side register and the RAM's read register.
+
+``bmt_lsu_chk`` keeps its own copy of every queue entry and asserts that the head, with its payload, equals the entry written for it whenever the queue holds one. It also asserts that the queue uses the RAM's read data only in the cycle after a read, and that the RAM never reads the slot written in the same cycle. On a copy of the tree whose queue swapped the two payload candidates, ``ldst`` and ``vldst`` failed on the head assertion. On a copy that did not read the RAM while the queue held one entry, ``ldst``, ``vldst`` and ``gather`` passed, because their heads never wait, and ``pkt_cut_through`` failed on the head assertion and the read assertion.
 
 Checkers
 --------
