@@ -788,6 +788,9 @@ Several properties name signals inside the unit, and break when those signals ar
    * - ``bmt_host_order_chk``
      - ``bmt_host``
      - both
+   * - ``bmt_lsu_order_chk``
+     - ``bmt_lsu_order``, where it records the age of the oldest CRC command with bytes left to read at each block read's request and compares it with the age in the read's flight slot (``flight_seq_q``) until the read retires
+     - both
    * - ``bmt_fifo_chk``
      - every ``bmt_fifo``, and every ``bmt_fifo_ram`` with its head register counted as one more entry
      - both, and the RAM FIFOs in the lookaside build and ``make test-job``
