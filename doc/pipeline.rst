@@ -164,7 +164,7 @@ A ``txpush`` that finds too little room in the tx queue stays in the port, and t
 
 Ring release waits for ``pkt_order_t.perform``, the age of the oldest load-store access, CRC read or DMA data memory read that is not yet performed. The load-store unit hands out its data memory tags in issue order and frees them in that order, so the tag at its retire pointer belongs to the oldest access not yet answered. An answer that arrives early keeps its tag until the older ones are answered. ``bmt_lsu_order`` keeps the CRC block reads in the order the memory window accepts them, gives each the age of the oldest CRC command that still has bytes to read at that time, and retires them in order as well. The DMA reports the age of its oldest write command (``dmwr``, ``dmtwr``) that still has data memory reads to make or to see answered. The oldest of these, of the load-store queue and of the unread CRC commands is registered, which delays a release by one cycle. DMA read commands write data memory only and are not reported, so a release never waits for them.
 
-The load-store checker asserts that a command stays unchanged until the port takes it, that every answer carries the tag of the oldest command taken and not yet answered, that at most two commands are open at the port, that the command queue neither overflows nor underflows, and that no command comes from a bundle that does not commit. ``bmt_lsu_order_chk`` asserts that the CRC read tracker never overflows, that every answer finds its read in flight, and that an access in flight and the DMA's age are reported in the next cycle.
+The load-store checker asserts that a command stays unchanged until the port takes it, that every answer carries the tag of the oldest command taken and not yet answered, that at most two commands are open at the port, that the command queue neither overflows nor underflows, and that no command comes from a bundle that does not commit. ``bmt_lsu_order_chk`` asserts that the CRC read tracker never overflows, that every answer finds its read in flight, and that an access in flight and the DMA's age are reported in the next cycle. It also keeps its own record of the age each CRC block read was given when it was requested, the oldest command with bytes still to read, and asserts that the read's slot holds exactly that age until the read retires and that the reported age is never younger than it.
 
 DMA
 ---
