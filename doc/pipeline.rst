@@ -223,6 +223,8 @@ The result of ``dmwait`` is not forwarded, so a bundle that reads it directly be
 
 Inside the DMA, the commands wait in a table indexed by tag, and a walker per direction cuts them into bursts, one burst per cycle. The read path writes each read beat to data memory as it arrives, whatever its ID, so no beat waits for another. The write path reads one data memory block per write beat and sends the beats in burst order. The memory master port ``bmt_dma_axi`` runs on ``rst_n`` and holds the ID pools, so that it can drain requests across a core reset. Each path reaches data memory through a port of its own with three window slots: the write path reads on ``LDM_REQ_DMA`` and the read path writes on ``LDM_REQ_DMA_FILL``. A slot takes a request every two cycles, so three slots let each path move one block per cycle, with a spare slot for a block that waits a cycle for a sub-bank. Each path keeps up to 16 data memory requests in flight (the write path in a reorder buffer of 16 beats), which covers the round trip through the window with room for sub-bank conflicts.
 
+Two registers keep the memory port's handshakes short. The read path takes a read beat whenever its skid register is empty, and a beat that arrives while the beat ahead of it waits for a sub-bank, a slot or ring bytes not yet written is held there, so ``mem_rready`` comes from a flop and not from those checks. The command table takes the burst issue events of both paths, which follow from ``mem_arready`` and ``mem_awready``, one cycle late into its beat counts and issued flags. A command therefore counts as issued no earlier than its last burst is counted, and an answer, which comes at least a cycle after its burst, never finds a count below zero. In the lookaside build, where these ready inputs pass through the memory arbiter first, ``make synth-lookaside`` had put ``mem_awready`` through the count adders with 223 ps of negative slack and the ring check of a held beat through the read ready with 24 ps before these registers were added.
+
 A synthesis of ``bmt_dma`` alone at the slow corner with 256 KB, run by hand with the synthesis script and not by a make target, met the 2,500 ps clock on every register-to-register path with 236 ps to spare (96,572 cells, 22,656 of them registers). The worst path, with 92 ps to spare, runs from the EX1 micro-op through the host range adder of the fault check to the fault output, which the constraints give 750 ps of output delay. In the whole build that path continues into the pipeline's fault handling. The ``mem_awready`` input reaches the select flops of the write walker with 237 ps to spare. The same run on the design before the source span was split over two cycles gave 201 ps on the table write's source bounds and 166 ps as the worst register-to-register path.
 
 For younger stores the DMA reports the unread source of each write command on ``dma_lsu_unread``, one range per tag. A block write reports the bytes from its next read to its end. A table write reports the whole of data memory in the cycle it is queued, and from the next cycle the span from its lowest to its highest active lane until it completes, which holds an overlapping store longer than needed but never too short. The span is found by a tree of compares over the 16 lanes, in groups of four in EX1 and over the four groups in the cycle after, so that no part of the tree sits in the same cycle as the queue write. The load-store unit compares the store at the head of its queue with every range of an older command (``bmt_lsu_unread``), as it does for the CRC unit, and holds the store while they overlap. Loads never wait for these ranges.

@@ -92,6 +92,17 @@ module bmt_dma_cmd
   logic [ DMA_TAGS-1:0][   DMEM_ADDR_W:0] src_hi_q;
   logic [ DMA_TAGS-1:0]                   finished;
 
+  // Issue events, one cycle late
+  logic                                   rd_inc_valid_q;
+  logic [DMA_TAG_W-1:0]                   rd_inc_tag_q;
+  logic [DMA_INC_W-1:0]                   rd_inc_beats_q;
+  logic                                   rd_issued_valid_q;
+  logic [DMA_TAG_W-1:0]                   rd_issued_tag_q;
+  logic                                   wr_inc_valid_q;
+  logic [DMA_TAG_W-1:0]                   wr_inc_tag_q;
+  logic                                   wr_issued_valid_q;
+  logic [DMA_TAG_W-1:0]                   wr_issued_tag_q;
+
   // Direction queues
   logic [ DMA_TAGS-1:0][   DMA_TAG_W-1:0] rdq_q;
   logic [    QUEUE_W:0]                   rdq_wr_q;
@@ -154,6 +165,41 @@ module bmt_dma_cmd
   assign cmd_wrwalk_valid = wrq_wr_q != wrq_rd_q;
   assign cmd_wrwalk_tag   = wrq_q[wrq_rd_q[QUEUE_W-1:0]];
 
+  // Register the burst issue events of the two paths. They come from the
+  // memory port's address ready, which arrives late in the cycle, so the
+  // count adders and the issued flags take them one cycle later. A command
+  // is counted issued no earlier than its last count, and an answer comes at
+  // least one cycle after its burst, so no count runs below zero.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_inc_valid_q    <= 1'b0;
+      rd_issued_valid_q <= 1'b0;
+      wr_inc_valid_q    <= 1'b0;
+      wr_issued_valid_q <= 1'b0;
+    end else begin
+      rd_inc_valid_q    <= rd_cmd_inc_valid;
+      rd_issued_valid_q <= rd_cmd_issued_valid;
+      wr_inc_valid_q    <= wr_cmd_inc_valid;
+      wr_issued_valid_q <= wr_cmd_issued_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_cmd_inc_valid) begin
+      rd_inc_tag_q   <= rd_cmd_inc_tag;
+      rd_inc_beats_q <= rd_cmd_inc_beats;
+    end
+    if (rd_cmd_issued_valid) begin
+      rd_issued_tag_q <= rd_cmd_issued_tag;
+    end
+    if (wr_cmd_inc_valid) begin
+      wr_inc_tag_q <= wr_cmd_inc_tag;
+    end
+    if (wr_cmd_issued_valid) begin
+      wr_issued_tag_q <= wr_cmd_issued_tag;
+    end
+  end
+
   for (genvar t = 0; t < DMA_TAGS; t++) begin : g_tag
     logic                 push_here;
     logic                 done_here;
@@ -186,8 +232,8 @@ module bmt_dma_cmd
         issued_q[t] <= 1'b0;
       end else if (push_here) begin
         issued_q[t] <= 1'b0;
-      end else if ((rd_cmd_issued_valid && (rd_cmd_issued_tag == DMA_TAG_W'(t)))
-                   || (wr_cmd_issued_valid && (wr_cmd_issued_tag == DMA_TAG_W'(t)))) begin
+      end else if ((rd_issued_valid_q && (rd_issued_tag_q == DMA_TAG_W'(t)))
+                   || (wr_issued_valid_q && (wr_issued_tag_q == DMA_TAG_W'(t)))) begin
         issued_q[t] <= 1'b1;
       end
     end
@@ -206,8 +252,8 @@ module bmt_dma_cmd
     end
 
     // Count beats or bursts still owed
-    assign add = ((rd_cmd_inc_valid && (rd_cmd_inc_tag == DMA_TAG_W'(t))) ? rd_cmd_inc_beats : '0)
-               + DMA_INC_W'(wr_cmd_inc_valid && (wr_cmd_inc_tag == DMA_TAG_W'(t)));
+    assign add = ((rd_inc_valid_q && (rd_inc_tag_q == DMA_TAG_W'(t))) ? rd_inc_beats_q : '0)
+               + DMA_INC_W'(wr_inc_valid_q && (wr_inc_tag_q == DMA_TAG_W'(t)));
     assign sub = 2'(rd_cmd_dec_valid && (rd_cmd_dec_tag == DMA_TAG_W'(t)))
                + 2'(rd_cmd_skip_valid && (rd_cmd_skip_tag == DMA_TAG_W'(t)))
                + 2'(wr_cmd_dec_valid && (wr_cmd_dec_tag == DMA_TAG_W'(t)));

@@ -68,6 +68,17 @@ module bmt_dma_rd
   logic     [ DMA_NBYTES_W-1:0]                r_nbytes;
   logic                                        r_take;
 
+  // Skid stage, which keeps the read channel's ready off the beat stage's checks
+  logic                                        skid_valid_q;
+  logic     [    DMA_TAG_W-1:0]                skid_tag_q;
+  logic     [  DMEM_ADDR_W-1:0]                skid_dmem_q;
+  logic     [    DMA_OFF_W-1:0]                skid_offset_q;
+  logic     [ DMA_NBYTES_W-1:0]                skid_nbytes_q;
+  logic                                        skid_error_q;
+  logic     [   MEM_DATA_W-1:0]                skid_data_q;
+  logic                                        beat_load;
+  logic                                        skid_load;
+
   // Beat stage
   logic                                        beat_valid_q;
   logic     [    DMA_TAG_W-1:0]                beat_tag_q;
@@ -138,19 +149,51 @@ module bmt_dma_rd
   assign rd_cmd_err_tag = r_ctx.tag;
   assign rd_cmd_err_status = {axi_rd_r_resp == DMA_RESP_DECERR, axi_rd_r_resp == DMA_RESP_SLVERR};
 
-  // Capture the beat
-  assign rd_axi_r_ready = !beat_valid_q || beat_move;
+  // Take a beat whenever the skid stage is empty. A beat that finds the beat
+  // stage held waits in the skid stage, so ready comes from a flop and not
+  // from the ring check and slot state of the held beat.
+  assign rd_axi_r_ready = !skid_valid_q;
+
+  assign beat_load = (!beat_valid_q || beat_move) && (skid_valid_q || r_take);
+  assign skid_load = r_take && beat_valid_q && !beat_move;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_valid_q <= 1'b0;
-    end else if (r_take || beat_move) begin
-      beat_valid_q <= r_take;
+      skid_valid_q <= 1'b0;
+    end else if (skid_load || beat_load) begin
+      skid_valid_q <= skid_load;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (r_take) begin
+    if (skid_load) begin
+      skid_tag_q <= r_ctx.tag;
+      skid_dmem_q <= r_ctx.dmem_addr;
+      skid_offset_q <= r_ctx.offset;
+      skid_nbytes_q <= r_nbytes;
+      skid_error_q <= axi_rd_r_resp[1];
+      skid_data_q <= axi_rd_r_data;
+    end
+  end
+
+  // Load the beat stage from the skid stage first, then from the read channel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+    end else if (beat_load || beat_move) begin
+      beat_valid_q <= beat_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_load && skid_valid_q) begin
+      beat_tag_q <= skid_tag_q;
+      beat_dmem_q <= skid_dmem_q;
+      beat_offset_q <= skid_offset_q;
+      beat_nbytes_q <= skid_nbytes_q;
+      beat_error_q <= skid_error_q;
+      beat_data_q <= skid_data_q;
+    end else if (beat_load) begin
       beat_tag_q <= r_ctx.tag;
       beat_dmem_q <= r_ctx.dmem_addr;
       beat_offset_q <= r_ctx.offset;
@@ -214,6 +257,6 @@ module bmt_dma_rd
   assign rd_cmd_dec_valid = ldm_rd_rsp_valid;
   assign rd_cmd_dec_tag = slot_tag_q[ldm_rd_rsp_idx];
 
-  assign rd_busy = walk_rd_valid || beat_valid_q || !slot_idle;
+  assign rd_busy = walk_rd_valid || skid_valid_q || beat_valid_q || !slot_idle;
 
 endmodule
