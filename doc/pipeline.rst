@@ -449,4 +449,6 @@ The packet port runs beside the pipeline and meets it only through the queue ins
 
 Egress keeps up to 8 reads in flight and sends one beat per cycle, FCS included, when data memory takes a read every cycle (``make test-pkt``, ``pkt_fcs_rate``: 1.000 beats per cycle over frames of 4,097 to 9,216 bytes that are in the ring before their descriptor). The data memory gives the egress port three window slots, so in the whole build egress can also take a read every cycle. The reads may then be answered out of order, and each answer fills the chunk that carries its tag. A release counts a read as answered only once every older read of egress is answered. With one slot, which takes a read every two cycles, 128-byte frames at line rate left too few reads for the header accesses of the forwarding program. Ingress takes a beat every cycle. Up to four releases can wait for older core accesses at once, and a fifth releasing descriptor waits before its last read until one of them takes effect.
 
+Egress hands each beat from the FCS stage to the stream tracker through a skid register, which loads whenever it is empty and keeps a beat that the tracker refuses. The FCS stage and the accumulator ahead of it therefore advance on flops, and ``tx_tready`` reaches only the tracker's output register and the skid register's valid bit, with no cycle added while the tracker takes every beat. ``make synth-inline`` had put ``tx_tready`` through the accumulator's enables with 20 ps of negative slack before.
+
 The FCS step over a beat is the longest path of the port: the valid bytes are shifted to the end of the beat, the CRC register is placed in front of them, and one XOR tree of up to 512 inputs per CRC bit follows. Ingress runs it one cycle behind the beat, from the registered beat, so that it does not start at the ``tdata`` and ``tkeep`` inputs. The placement of the next frame is computed from flops for the three 128-byte slots that the last beat can reach, and the byte count of the last beat only selects one. A synthesis of ``bmt_pkt_port`` alone at the slow corner with 256 KB of data memory, run by hand with the synthesis script and not by a make target, left 60 ps of negative slack (0.57 ns in total) in its last run, on the egress read strobes, which come from the segment end and the remaining length. Earlier runs of nearly the same logic left up to 111 ps on the tx queue entry select and on the lane ranks of a queue instruction. These paths are not fixed yet.

@@ -165,8 +165,9 @@ module bmt_dma_rd
     end
   end
 
+  // The skid data load on every taken beat, so their enable does not wait for the beat stage
   always_ff @(posedge clk) begin
-    if (skid_load) begin
+    if (r_take) begin
       skid_tag_q <= r_ctx.tag;
       skid_dmem_q <= r_ctx.dmem_addr;
       skid_offset_q <= r_ctx.offset;

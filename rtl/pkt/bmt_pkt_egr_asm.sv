@@ -58,7 +58,12 @@ module bmt_pkt_egr_asm
   logic      [           31:0] fcs_value;
   logic      [       VLEN-1:0] fcs_placed;
   logic      [       VLEN-1:0] fcs_spill;
-  logic                        out_take;
+  logic                        f_move;
+  stream_beat_t                f_out_beat;
+
+  // Skid stage, which keeps the FCS stage's ready off the egress ready input
+  logic                        skid_valid_q;
+  stream_beat_t                skid_beat_q;
 
   // Emit a full beat, or the tail of a frame whose last chunk is in
   assign emit_avail = (fill_q >= FILL_W'(PKT_BEAT_BYTES)) || (tail_q && (fill_q != '0));
@@ -150,8 +155,8 @@ module bmt_pkt_egr_asm
   // A last beat with more than 60 bytes spills part of the FCS into one more beat
   assign f_append = f_beat_q.last && f_beat_q.fcs;
   assign f_split  = f_append && (f_beat_q.count > PKT_CNT_W'(PKT_BEAT_BYTES - PKT_FCS_BYTES));
-  assign out_take = f_valid_q && track_asm_ready;
-  assign f_ready  = !f_valid_q || (out_take && (f_extra_q || !f_split));
+  assign f_move   = f_valid_q && !skid_valid_q;
+  assign f_ready  = !f_valid_q || (f_move && (f_extra_q || !f_split));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,7 +166,7 @@ module bmt_pkt_egr_asm
       if (f_ready) begin
         f_valid_q <= emit;
       end
-      if (out_take) begin
+      if (f_move) begin
         f_extra_q <= f_split && !f_extra_q;
       end
     end
@@ -180,33 +185,52 @@ module bmt_pkt_egr_asm
                    >> {PKT_CNT_W'(PKT_BEAT_BYTES) - f_beat_q.count, 3'b000};
 
   always_comb begin
-    asm_track_beat = '0;
+    f_out_beat = '0;
     if (f_extra_q) begin
-      asm_track_beat.data = fcs_spill;
-      asm_track_beat.keep =
-          pkt_count_mask(f_beat_q.count - PKT_CNT_W'(PKT_BEAT_BYTES - PKT_FCS_BYTES));
-      asm_track_beat.last = 1'b1;
-      asm_track_beat.user[0] = f_beat_q.bad;
+      f_out_beat.data = fcs_spill;
+      f_out_beat.keep = pkt_count_mask(f_beat_q.count - PKT_CNT_W'(PKT_BEAT_BYTES - PKT_FCS_BYTES));
+      f_out_beat.last = 1'b1;
+      f_out_beat.user[0] = f_beat_q.bad;
     end else begin
-      asm_track_beat.data = f_beat_q.data | (f_append ? fcs_placed : '0);
+      f_out_beat.data = f_beat_q.data | (f_append ? fcs_placed : '0);
       if (f_append && !f_split) begin
-        asm_track_beat.keep = pkt_count_mask(f_beat_q.count + PKT_CNT_W'(PKT_FCS_BYTES));
+        f_out_beat.keep = pkt_count_mask(f_beat_q.count + PKT_CNT_W'(PKT_FCS_BYTES));
       end else if (f_split) begin
-        asm_track_beat.keep = '1;
+        f_out_beat.keep = '1;
       end else begin
-        asm_track_beat.keep = pkt_count_mask(f_beat_q.count);
+        f_out_beat.keep = pkt_count_mask(f_beat_q.count);
       end
-      asm_track_beat.last = f_beat_q.last && !f_split;
+      f_out_beat.last = f_beat_q.last && !f_split;
       if (f_beat_q.first) begin
-        asm_track_beat.user = f_beat_q.meta;
+        f_out_beat.user = f_beat_q.meta;
       end
-      if (asm_track_beat.last) begin
-        asm_track_beat.user[0] = f_beat_q.bad;
+      if (f_out_beat.last) begin
+        f_out_beat.user[0] = f_beat_q.bad;
       end
     end
   end
 
-  assign asm_track_valid = f_valid_q;
-  assign asm_busy = f_valid_q || (fill_q != '0) || tail_q;
+  // Hold a beat that the tracker refuses. The skid register loads whenever it
+  // is empty, so its enable comes from a flop, and only its valid bit follows
+  // the tracker's ready.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+    end else if (skid_valid_q) begin
+      skid_valid_q <= !track_asm_ready;
+    end else begin
+      skid_valid_q <= f_valid_q && !track_asm_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!skid_valid_q) begin
+      skid_beat_q <= f_out_beat;
+    end
+  end
+
+  assign asm_track_valid = skid_valid_q || f_valid_q;
+  assign asm_track_beat = skid_valid_q ? skid_beat_q : f_out_beat;
+  assign asm_busy = skid_valid_q || f_valid_q || (fill_q != '0) || tail_q;
 
 endmodule
