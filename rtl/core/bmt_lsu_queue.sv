@@ -160,18 +160,27 @@ module bmt_lsu_queue
   logic                                                ring_active_q;
   logic           [    DMEM_ADDR_W-1:0]                ring_free_end_q;
   logic                                                ring_moved;
-  queue_ctrl_t                                         stay_ctrl;
-  queue_ctrl_t                                         advance_ctrl;
-  lsu_entry_t                                          stay_entry;
-  lsu_entry_t                                          advance_entry;
+  lsu_entry_t                                          head_check_entry;
+  lsu_entry_t                                          next_check_entry;
+  lsu_entry_t                                          ex1_check_entry;
+  logic                                                head_hit;
+  logic                                                head_touch;
+  logic                                                next_hit;
+  logic                                                next_touch;
+  logic                                                ex1_hit;
+  logic                                                ex1_touch;
+  logic                                                head_hit_q;
+  logic                                                head_touch_q;
+  logic                                                next_hit_q;
+  logic                                                next_touch_q;
+  logic                                                ex1_hit_q;
+  logic                                                ex1_touch_q;
+  logic                                                head_valid_q;
+  logic                                                many_q;
   logic                                                stay_hit;
   logic                                                stay_touch;
   logic                                                advance_hit;
   logic                                                advance_touch;
-  logic                                                stay_hit_q;
-  logic                                                stay_touch_q;
-  logic                                                advance_hit_q;
-  logic                                                advance_touch_q;
   logic                                                popped_q;
   logic                                                head_ring_hit;
   logic                                                head_in_ring;
@@ -309,46 +318,64 @@ module bmt_lsu_queue
   // result, to keep the pointer compares off the issue decision. The next head
   // is the entry behind the head when the head leaves and the head otherwise,
   // and the entry written in EX1 when that one is the queue's only entry.
-  assign stay_ctrl = head_valid ? head_ctrl : ctrl_ex1;
-  assign advance_ctrl = (count_q > LSU_QUEUE_CNT_W'(1)) ? queue_ctrl_t'(advance_ctrl_bits) : ctrl_ex1;
-  assign stay_entry = entry_join(stay_ctrl, '0);
-  assign advance_entry = entry_join(advance_ctrl, '0);
+  // Each candidate has its own check, and the queue count picks among the
+  // registered results, so the count's fanout stays off the compares.
+  assign head_check_entry = entry_join(head_ctrl, '0);
+  assign next_check_entry = entry_join(queue_ctrl_t'(advance_ctrl_bits), '0);
+  assign ex1_check_entry = entry_join(ctrl_ex1, '0);
 
   bmt_lsu_ring #(
     .DMEM_BYTES(DMEM_BYTES)
-  ) u_stay_ring (
-    .entry     (stay_entry),
+  ) u_head_ring (
+    .entry     (head_check_entry),
     .ring      (ring),
-    .ring_hit  (stay_hit),
-    .ring_touch(stay_touch)
+    .ring_hit  (head_hit),
+    .ring_touch(head_touch)
   );
 
   bmt_lsu_ring #(
     .DMEM_BYTES(DMEM_BYTES)
-  ) u_advance_ring (
-    .entry     (advance_entry),
+  ) u_next_ring (
+    .entry     (next_check_entry),
     .ring      (ring),
-    .ring_hit  (advance_hit),
-    .ring_touch(advance_touch)
+    .ring_hit  (next_hit),
+    .ring_touch(next_touch)
   );
 
-  // Keep both results and choose by the last pop only in the next cycle.
-  // Choosing before the flops let synthesis share one compare between the
-  // two entries, which put the pop ahead of the compare.
+  bmt_lsu_ring #(
+    .DMEM_BYTES(DMEM_BYTES)
+  ) u_ex1_ring (
+    .entry     (ex1_check_entry),
+    .ring      (ring),
+    .ring_hit  (ex1_hit),
+    .ring_touch(ex1_touch)
+  );
+
+  // Keep every result and choose by the count and the last pop only in the
+  // next cycle. Choosing before the flops let synthesis share one compare
+  // between the entries, which put the choice ahead of the compare.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stay_hit_q <= 1'b0;
-      stay_touch_q <= 1'b0;
-      advance_hit_q <= 1'b0;
-      advance_touch_q <= 1'b0;
+      head_hit_q <= 1'b0;
+      head_touch_q <= 1'b0;
+      next_hit_q <= 1'b0;
+      next_touch_q <= 1'b0;
+      ex1_hit_q <= 1'b0;
+      ex1_touch_q <= 1'b0;
+      head_valid_q <= 1'b0;
+      many_q <= 1'b0;
       popped_q <= 1'b0;
       ring_active_q <= 1'b0;
       ring_free_end_q <= '0;
     end else begin
-      stay_hit_q <= stay_hit;
-      stay_touch_q <= stay_touch;
-      advance_hit_q <= advance_hit;
-      advance_touch_q <= advance_touch;
+      head_hit_q <= head_hit;
+      head_touch_q <= head_touch;
+      next_hit_q <= next_hit;
+      next_touch_q <= next_touch;
+      ex1_hit_q <= ex1_hit;
+      ex1_touch_q <= ex1_touch;
+      head_valid_q <= head_valid;
+      many_q <= count_q > LSU_QUEUE_CNT_W'(1);
       popped_q <= pop;
       ring_active_q <= ring.active;
       ring_free_end_q <= ring.free_end;
@@ -359,8 +386,12 @@ module bmt_lsu_queue
   // before. A late write pointer only makes the unwritten region look larger,
   // but a late free end or enable would make it look smaller, so a request to
   // ring bytes waits in any cycle in which either of those moves.
-  assign head_ring_hit = popped_q ? advance_hit_q : stay_hit_q;
-  assign head_in_ring = popped_q ? advance_touch_q : stay_touch_q;
+  assign stay_hit = head_valid_q ? head_hit_q : ex1_hit_q;
+  assign stay_touch = head_valid_q ? head_touch_q : ex1_touch_q;
+  assign advance_hit = many_q ? next_hit_q : ex1_hit_q;
+  assign advance_touch = many_q ? next_touch_q : ex1_touch_q;
+  assign head_ring_hit = popped_q ? advance_hit : stay_hit;
+  assign head_in_ring = popped_q ? advance_touch : stay_touch;
   assign ring_moved = (ring.active != ring_active_q) || (ring.free_end != ring_free_end_q);
 
   // Unread ranges of older CRC commands, against stores only
