@@ -48,12 +48,15 @@ fi
 
 echo "pnr $name: sign-off check"
 check=0
+minutes=$(cat "$dir/layout_minutes.txt" 2>/dev/null || echo "?")
 python3 syn/pnr/check.py "$dir/flow/reports/asap7/$module/base" --name "$name" \
-  --minutes "$(cat "$dir/layout_minutes.txt")" > "$dir/check.txt" || check=$?
+  --minutes "$minutes" > "$dir/check.txt" || check=$?
 cat "$dir/check.txt"
 
-proof=0
+# A proof left out by PNR_STEPS is not a pass
+proof=skipped
 if [[ $steps == *" eq "* ]]; then
+proof=0
 echo "pnr $name: equivalence of the routed netlist"
 eq=$dir/eq
 rm -rf "$eq" && mkdir -p "$eq/in"
@@ -91,9 +94,11 @@ tail -3 "$eq/run.log"
 fi
 end=$(date +%s)
 proof_text="proved"
-if [[ $proof -ne 0 ]]; then
+if [[ $proof == skipped ]]; then
+  proof_text="not run"
+elif [[ $proof -ne 0 ]]; then
   proof_text="not proved (exit $proof)"
 fi
 echo "pnr $name: equivalence $proof_text, $(( (end - start + 30) / 60 )) minutes in all"
 echo "$(tail -1 "$dir/check.txt"); equivalence $proof_text" > "$dir/result.txt"
-[[ $check -eq 0 && $proof -eq 0 ]]
+[[ $check -eq 0 && $proof == 0 ]]
