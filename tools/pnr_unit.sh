@@ -30,10 +30,12 @@ if [[ $steps == *" synth "* ]]; then
 echo "pnr $name: synthesis of $module $parameters"
 gatesyn tools/synth_unit.tcl "$module" "$dir/files.f" "$dir/synth" "$parameters" > "$dir/synth.log" 2>&1
 grep -E "^(worst slack|tns|Design area)" "$dir/synth.log" || true
+echo $(( $(date +%s) - start )) > "$dir/synth_seconds.txt"
 fi
 
 if [[ $steps == *" layout "* ]]; then
 echo "pnr $name: layout with $cores cores"
+layout_start=$(date +%s)
 rm -rf "$dir/flow"
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" WORK_HOME="$dir/flow" \
   DESIGN_NAME="$module" SYNTH_NETLIST_FILES="$dir/synth/$module.v" \
@@ -43,7 +45,9 @@ make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" WORK_HOME=
   echo "$name layout_failed" > "$dir/result.txt"
   exit 1
 }
-echo $(( ($(date +%s) - start + 30) / 60 )) > "$dir/layout_minutes.txt"
+# Count the minutes of the synthesis too, also of one run on its own
+synth_seconds=$(cat "$dir/synth_seconds.txt" 2>/dev/null || echo 0)
+echo $(( ($(date +%s) - layout_start + synth_seconds + 30) / 60 )) > "$dir/layout_minutes.txt"
 fi
 
 echo "pnr $name: sign-off check"
