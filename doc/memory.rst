@@ -251,7 +251,7 @@ The layout size therefore uses 256 macros. Simulation models of the macros are i
 
 ``bmt_ram_1r1w`` is the wrapper for arrays with one read port and one write port. Every write writes a whole word. Read data is valid in the cycle after ``rd_en`` and holds until the next read, and a read of the word written in the same cycle returns the old word. In simulation and by default it is a flop array.
 
-With ``BMT_ASAP7`` defined, ``bmt_ram_1r1w`` tiles the array with the ASAP7 register files: ``fakeregfile_32x46`` for 32 words, ``fakeregfile_64x64`` for 64 words, and ``fakeregfile_128x64`` for every 128 words of a deeper array. The last column is padded. The register files read on the rising edge of ``rclk`` (218 ps clock to output in their Liberty files) and write on ``wclk``, and both clocks are tied to the core clock. The write mask is tied to all ones. The wrapper holds the last read word in flops, as ``bmt_ram_sp`` does. A depth that is not a multiple of the register file's stays a flop array. The simulation models (``rtl/mem/macros/fakeregfile_*.sv`` on ``bmt_regfile_model``) drive unknown data except in the cycle after a read.
+With ``BMT_ASAP7`` defined, ``bmt_ram_1r1w`` tiles the array with the ASAP7 register files: ``fakeregfile_32x46`` for 32 words, ``fakeregfile_64x64`` for 64 words, and ``fakeregfile_128x64`` for every 128 words of a deeper array. The last column is padded. The register files read on the rising edge of ``rclk`` (218 ps clock to output in their Liberty files) and write on ``wclk``, and both clocks are tied to the core clock. The write mask is tied to all ones. The wrapper holds the last read word in flops, as ``bmt_ram_sp`` does. An array of up to 4,096 bits, or with fewer rows than half the register file's depth (under 16 words), stays a flop array, because a register file would leave most of its rows empty. Any other depth is padded to whole register files, so a 16-word array uses the first half of each ``fakeregfile_32x46``. The simulation models (``rtl/mem/macros/fakeregfile_*.sv`` on ``bmt_regfile_model``) drive unknown data except in the cycle after a read.
 
 ``bmt_fifo_ram`` keeps a FIFO in ``bmt_ram_1r1w``. It reads the head out of the RAM ahead of its pop, so it holds one entry more than its depth, and an entry written while the FIFO is empty goes straight to the head register. Its latency and rate are therefore those of a flop FIFO. The full and empty flags of the RAM are flops, loaded every cycle with the flags of the next count, so ``in_ready`` and the choice between the RAM and the head register come from flops and not from the pointer subtraction. ``make test-job`` runs a second build of the job DMA with ``BMT_ASAP7`` and the models.
 
@@ -311,13 +311,15 @@ Every array of more than 4,096 bits in the design is listed below with its mappi
    * - Return buffer of the data memory
      - ``bmt_ldm_return``
      - 16,384 data and 8,640 metadata
-     - flops; each slot is filled by many sub-banks in one cycle
+     - flops; up to 32 words are written per cycle, into several slots
    * - Window slots of the data memory
      - ``bmt_ldm_window``
-     - 96,576
-     - flops; every slot takes part in every grant
+     - 20,583
+     - flops; every slot is read by every sub-bank's grant in each cycle
 
-The job DMA's four arrays use 31 register files. The arrays listed as flops stay flop arrays in this release.
+The job DMA's four arrays use 31 register files.
+
+The return buffer and the window slots are not RAMs and stay flops. In one cycle every sub-bank can return a word into the return buffer, and the words of one cycle belong to several slots, because the sub-banks grant different slots. Three load-store slots can even capture the same lane position in one cycle. The window is read the other way round: each of the 32 sub-banks picks its access from every slot in every cycle. Split by sub-bank, either array would become columns of at most three words, far below the 16 rows at which the wrapper uses a register file.
 
 Checkers
 --------
