@@ -17,7 +17,9 @@ foreach parameter $parameters {
   lappend parameter_options -parameter $parameter
 }
 
-set_design_rules -same_polarity
+# Keep RAM macros whose read data the logic drops, because the equivalence
+# reference keeps them and a macro without a partner leaves the proof open
+set_design_rules -same_polarity -keep_macros
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_thread_count 3
 read_rtl -top $top -define BMT_ASAP7=1 {*}$parameter_options {*}$sources
