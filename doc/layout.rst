@@ -3,7 +3,7 @@ Layout
 
 Both builds are laid out on ASAP7 at the layout size, with 64 KB of data memory and a 32 KB ingress ring (``DMEM_BYTES`` = 65,536 and ``RING_BYTES`` = 32,768, see the interface specification, Parameters). The layout runs under the stock OpenROAD flow scripts, at the 2,500 ps clock of ``syn/bmt_dsp.sdc``, with the slow corner (WC) for setup and both the slow and the fast corner (BC) timed for setup and hold.
 
-Each build is laid out unit by unit, not whole. A build at the layout size is over a million cells, while the flow on this machine took 33 minutes for the 94,000 cells of the vector ALU on three shared cores, and the 253,000 cells of the CRC unit needed over 20 minutes to reach global placement. At that rate a whole build would need many hours and more memory than the machine's 24 GB, which several users share.
+Each build is laid out unit by unit, not whole. A build at the layout size is over a million cells. On three cores of this machine, shared with other jobs, the flow took 5 minutes for the 98,000 cells of the vector ALU and 20 minutes for the 253,000 cells of the vector register file, and the time grows faster than the cell count. A whole build would need hours and more memory than the machine's 24 GB, which several users share.
 
 Units
 -----
@@ -21,12 +21,12 @@ Running the layout
 
 ``make pnr`` runs every row of ``syn/pnr/units.txt`` in turn and then lists the results (``make pnr-summary`` lists them again). ``make pnr-BUILD-UNIT`` runs one row, for example ``make pnr-core-valu``. Each run works in ``build/pnr/BUILD-UNIT`` and takes these steps:
 
-#. Synthesis of the unit alone at the slow corner, with the settings of the whole-build synthesis.
+#. Synthesis of the unit alone at the slow corner, with the settings of the whole-build synthesis, except that a RAM macro whose read data no logic uses is kept, so that the proof of step 4 finds it in both netlists.
 #. Floorplan, placement, clock tree, routing and finishing by the flow, from the netlist of step 1, with ``syn/pnr/config.mk`` and ``syn/bmt_dsp.sdc``. ``NUM_CORES`` sets the threads (3 by default).
 #. The sign-off check, ``syn/pnr/check.py``, on the reports that the finishing hook ``syn/pnr/signoff.tcl`` writes.
 #. An equivalence proof of the routed netlist against the RTL of the unit.
 
-``PNR_STEPS`` leaves steps out, for example ``PNR_STEPS="check eq"`` checks and proves a finished layout again. The synthesis, layout and equivalence commands are in ``tools/`` (see its README).
+``PNR_STEPS`` leaves steps out, for example ``PNR_STEPS="check eq"`` checks and proves a finished layout again, and ``PNR_STEPS=synth`` followed by ``PNR_STEPS="layout check eq"`` synthesizes a unit ahead of its layout. A run that leaves the proof out gives it as not run and fails. The synthesis, layout and equivalence commands are in ``tools/`` (see its README).
 
 Sign-off check
 --------------
@@ -63,6 +63,9 @@ Configuration
    * - ``MACRO_PLACE_HALO``
      - 2 2
      - room for the pins of the macros
+   * - ``MACRO_PLACEMENT_TCL``
+     - ``syn/pnr/macro_place.tcl``
+     - fences the macro placer at the halo inside the core edge, because the placer pushes macros onto the edge and the power grid step once failed to strap such a macro
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - the macros have no layout in the PDK
@@ -85,7 +88,14 @@ Configuration
 Results
 -------
 
-The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished, as ``check.py`` printed it. Minutes are those of synthesis and layout, on two or three cores of a machine that other jobs loaded to about four times its core count. A unit that is not in the table has not finished a run: ``core-ldm``, ``core-vrf``, ``core-lsu``, ``core-ccu``, ``inline-pkt`` and ``lookaside-job``. The runs of ``core-order``, ``core-pipe`` and ``core-dma`` were made on their RTL before the DMA age, the pipelined table-write span and the split of the issue stage, and are left out until they are run again. The run of ``lookaside-arb`` (5,356 cells, every check passed and its equivalence proved) was made before the arbiter learned of the core reset, and is left out for the same reason. The run of ``core-pipe`` on that earlier RTL missed setup by 12.26 ps at the slow corner (scalar register file writes from the ports ``lsu_pipe_sreg_wr`` and ``host_pipe_dbg``) and hold by 3.12 ps at the fast corner (``u_loop_ctrl.commit_state_q`` to ``arch_q``), and two further runs stopped in the power grid step because the macro placer put an instruction memory macro 0.5 um from the core edge. The units in the table differ from the RTL of this release only in formatting and in the name of the common FIFO.
+The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished, as ``check.py`` printed it, with the result of its proof. Minutes are those of synthesis and layout, on three cores of a machine that other jobs shared, and each proof took one or two minutes more. The synthesis of ``core-pipe`` ran in a call of its own, and its one minute is added to the 6 minutes that ``check.py`` printed.
+
+``lookaside-arb``, ``core-order``, ``core-pipe``, ``core-valu``, ``core-vrf`` and ``lookaside-job`` were run on the RTL of this release. The rows of ``core-age_guard``, ``inline-host`` and ``lookaside-host`` are from earlier runs, whose RTL differs from this release only in formatting and in the name of the common FIFO.
+
+These units have not finished a run on the present RTL:
+
+* ``core-lsu``, ``core-ccu``, ``core-dma`` and ``inline-pkt``, because the load-store unit, the CRC reader, the DMA write path and the tx queue of the packet port change in this release, and their runs wait for that RTL;
+* ``core-ldm``, which was synthesized (460,182 cells and 128 macros) but not laid out in the time of this round. Its synthesis misses the clock by 111.27 ps at the slow corner, from the input ``all_ldm_req`` into the window's ``lane_pend_q``, a path that carries the whole input budget.
 
 .. list-table::
    :header-rows: 1
@@ -102,6 +112,78 @@ The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished,
      - Minutes
      - Equivalence
      - Result
+   * - ``lookaside-arb``
+     - 5,376
+     - 0
+     - 540
+     - 665.12 / 0.00
+     - 809.81 / 0.00
+     - 50.00 / 0.00
+     - 20.24 / 0.00
+     - 0
+     - 1
+     - proved
+     - pass
+   * - ``core-order``
+     - 2,711
+     - 0
+     - 321
+     - 118.95 / 0.00
+     - 940.59 / 0.00
+     - 64.86 / 0.00
+     - 19.73 / 0.00
+     - 0
+     - 1
+     - proved
+     - pass
+   * - ``core-pipe``
+     - 56,901
+     - 128
+     - 28,811
+     - 29.54 / 0.00
+     - 529.60 / 0.00
+     - 36.07 / 0.00
+     - 16.39 / 0.00
+     - 0
+     - 7
+     - proved
+     - pass
+   * - ``core-valu``
+     - 97,641
+     - 0
+     - 11,236
+     - 256.60 / 0.00
+     - 1002.66 / 0.00
+     - 86.69 / 0.00
+     - 16.14 / 0.00
+     - 0
+     - 5
+     - proved
+     - pass
+   * - ``core-vrf``
+     - 253,372
+     - 0
+     - 30,571
+     - 85.65 / 0.00
+     - 476.75 / 0.00
+     - 105.16 / 0.00
+     - 22.44 / 0.00
+     - 0
+     - 20
+     - proved
+     - pass
+   * - ``lookaside-job``
+     - 456,579
+     - 31
+     - 57,627
+     - -13.96 / -13.96
+     - 491.16 / 0.00
+     - 33.15 / 0.00
+     - 8.61 / 0.00
+     - 0
+     - 26
+     - proved
+     - fail
    * - ``core-age_guard``
      - 312
      - 0
@@ -138,25 +220,13 @@ The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished,
      - 13
      - proved
      - pass
-   * - ``core-valu``
-     - 93,910
-     - 0
-     - 10,904
-     - 269.65 / 0.00
-     - 1000.38 / 0.00
-     - 69.09 / 0.00
-     - 5.53 / 0.00
-     - 0
-     - 33
-     - proved
-     - pass
-
-The run of ``core-valu`` was made with an earlier config that repaired to a margin of 0 ps and had no hold step after the clock tree, and has not been run again with the present one. The first run of ``core-pipe`` was made with that config too.
 
 Misses
 ------
 
-``core-pipe`` missed in its first run by 12.26 ps of setup at the slow corner on 12 endpoints, and by 3.12 ps of hold at the fast corner on 13 endpoints. The three worst setup paths start at the unit's inputs, so they carry the whole input budget:
+``core-pipe`` missed in its first run, on earlier RTL and with an earlier config, by 12.26 ps of setup at the slow corner on input paths into the scalar registers (``lsu_pipe_sreg_wr`` and ``host_pipe_dbg`` into ``u_scalar.regs_q``) and by 3.12 ps of hold at the fast corner. Two later runs stopped in the power grid step, because the macro placer had pushed an instruction memory macro to within 0.5 um of the core edge. With the macro fence of ``syn/pnr/macro_place.tcl``, the present config and the RTL of this release, the unit passes with 29.54 ps of setup slack at the slow corner, on a path from the input ``ccu_pipe_ctx_wide`` to ``u_pipe_run.run_fetch_pc_q``. The RTL of ``bmt_pipe`` was therefore not changed for the layout.
+
+``lookaside-job`` missed in both of its runs on the RTL of this release. The first run passed the sign-off check (457,374 cells, 30 macros, 4.41 ps of setup slack at the slow corner and 13.46 ps of hold slack at the fast corner), but its proof ended without an answer. Synthesis had removed the last column macro of the write response FIFO ``u_result.u_bq_fifo``, whose read data no logic uses, while the reference keeps it, so the reference's macro had no partner. The unit synthesis now keeps such macros (see the tools guide, Layout). The second run, in the table, missed setup at the slow corner by 13.96 ps on one endpoint:
 
 .. list-table::
    :header-rows: 1
@@ -165,23 +235,13 @@ Misses
      - End
      - Slack (ps)
      - Corner
-   * - ``lsu_pipe_sreg_wr[14]`` (input)
-     - ``u_scalar.regs_q[27][14]``
-     - -12.26 setup
+   * - ``core_rst_n`` (input)
+     - ``u_feed.u_beat_fifo.bypass_data_q[490]``
+     - -13.96 setup
      - WC
-   * - ``host_pipe_dbg[71]`` (input)
-     - ``u_scalar.regs_q[6][4]``
-     - -10.54 setup
-     - WC
-   * - ``lsu_pipe_sreg_wr[14]`` (input)
-     - ``u_scalar.regs_q[24][14]``
-     - -8.43 setup
-     - WC
-   * - ``u_loop_ctrl.commit_state_q[0]``
-     - ``u_loop_ctrl.arch_q[0]``
-     - -3.12 hold
-     - BC
 
-The other nine setup endpoints are bits of the divergence stack ``u_lane_ctrl.stack_q`` (-3.17 to -0.17 ps). Two further runs with the present config stopped in the power grid step, because the macro placer put the instruction memory macro ``u_fetch.u_imem.g_macros.g_row[7].g_column[1].u_macro`` within 0.5 um of the core edge, where its supply pins meet no strap. The first run is therefore the best figure of the unit.
+The input ``core_rst_n`` reaches most registers of the unit, and the hold repairs put chains of buffers on it. The failing path passes 56 of these hold buffers, which make up 1,720.88 ps of its delay. The first run, with 4.41 ps of setup slack, is the best figure of the layout, and the second the best with a proof.
+
+Hold at the inputs grows with the clock tree of a unit. Every input arrives 50 ps after the ideal clock edge, while in the second run the tree of ``lookaside-job`` reached its 41,889 clock sinks between 219 ps and 572 ps after it. After the clock tree, 38,243 endpoints missed hold by up to 546 ps, and the hold repairs of the run added 163,348 buffers, so the unit grew from 265,129 cells after synthesis to 456,579. Inside the core these inputs come from registers on the same tree, so this padding is not needed there, and the cells, area and minutes of the large units overstate what the whole build would need.
 
 The first runs of ``inline-host`` and ``lookaside-host`` missed hold at both corners (worst -54.63 ps and -42.02 ps at WC) on over 1,000 input and register endpoints, because the flow's hold repair stopped at its buffer limit. The hold step after the clock tree (``syn/pnr/hold.tcl``) was added for this, and the runs in the table are those with it.
