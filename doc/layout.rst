@@ -95,7 +95,7 @@ The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished,
 These units have not finished a run on the present RTL:
 
 * ``core-lsu``, ``core-ccu``, ``core-dma`` and ``inline-pkt``, because the load-store unit, the CRC reader, the DMA write path and the tx queue of the packet port change in this release, and their runs wait for that RTL;
-* ``core-ldm``, which was synthesized (460,182 cells and 128 macros) but not laid out in the time of this round. Its synthesis misses the clock by 111.27 ps at the slow corner, from the input ``all_ldm_req`` into the window's ``lane_pend_q``, a path that carries the whole input budget.
+* ``core-ldm``, whose one run was stopped after 43 minutes of layout, in the repairs after global routing, at the end of this round. Its synthesis (460,182 cells and 128 macros) missed the clock by 111.27 ps at the slow corner, from the input ``all_ldm_req`` into the window's ``lane_pend_q``, and the setup repair after the clock tree left 321 ps of slack on estimated wires. After the clock tree, 46,231 endpoints missed hold by up to 477 ps, for the reason given under Misses, and the hold repairs added 147,953 buffers. On the global routes, 1,682 endpoints missed setup and 18,181 missed hold, and the hold repair was still running, at a worst hold slack of -135.62 ps, when the run was stopped.
 
 .. list-table::
    :header-rows: 1
