@@ -30,10 +30,12 @@ if [[ $steps == *" synth "* ]]; then
 echo "pnr $name: synthesis of $module $parameters"
 gatesyn tools/synth_unit.tcl "$module" "$dir/files.f" "$dir/synth" "$parameters" > "$dir/synth.log" 2>&1
 grep -E "^(worst slack|tns|Design area)" "$dir/synth.log" || true
+echo $(( $(date +%s) - start )) > "$dir/synth_seconds.txt"
 fi
 
 if [[ $steps == *" layout "* ]]; then
 echo "pnr $name: layout with $cores cores"
+layout_start=$(date +%s)
 rm -rf "$dir/flow"
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" WORK_HOME="$dir/flow" \
   DESIGN_NAME="$module" SYNTH_NETLIST_FILES="$dir/synth/$module.v" \
@@ -43,17 +45,22 @@ make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" WORK_HOME=
   echo "$name layout_failed" > "$dir/result.txt"
   exit 1
 }
-echo $(( ($(date +%s) - start + 30) / 60 )) > "$dir/layout_minutes.txt"
+# Count the minutes of the synthesis too, also of one run on its own
+synth_seconds=$(cat "$dir/synth_seconds.txt" 2>/dev/null || echo 0)
+echo $(( ($(date +%s) - layout_start + synth_seconds + 30) / 60 )) > "$dir/layout_minutes.txt"
 fi
 
 echo "pnr $name: sign-off check"
 check=0
+minutes=$(cat "$dir/layout_minutes.txt" 2>/dev/null || echo "?")
 python3 syn/pnr/check.py "$dir/flow/reports/asap7/$module/base" --name "$name" \
-  --minutes "$(cat "$dir/layout_minutes.txt")" > "$dir/check.txt" || check=$?
+  --minutes "$minutes" > "$dir/check.txt" || check=$?
 cat "$dir/check.txt"
 
-proof=0
+# A proof left out by PNR_STEPS is not a pass
+proof=skipped
 if [[ $steps == *" eq "* ]]; then
+proof=0
 echo "pnr $name: equivalence of the routed netlist"
 eq=$dir/eq
 rm -rf "$eq" && mkdir -p "$eq/in"
@@ -91,9 +98,11 @@ tail -3 "$eq/run.log"
 fi
 end=$(date +%s)
 proof_text="proved"
-if [[ $proof -ne 0 ]]; then
+if [[ $proof == skipped ]]; then
+  proof_text="not run"
+elif [[ $proof -ne 0 ]]; then
   proof_text="not proved (exit $proof)"
 fi
 echo "pnr $name: equivalence $proof_text, $(( (end - start + 30) / 60 )) minutes in all"
 echo "$(tail -1 "$dir/check.txt"); equivalence $proof_text" > "$dir/result.txt"
-[[ $check -eq 0 && $proof -eq 0 ]]
+[[ $check -eq 0 && $proof == 0 ]]
