@@ -182,3 +182,13 @@ The architecture was reviewed before design work by reviewers who had no part in
      - medium
      - None needed: the release waits for the command, and the frame's bytes reach host memory, the CRC and the register unchanged. The same bundle cannot hold both for ``dmwr`` or a vector load (both are slot-1 syllables), and a CRC in the same bundle as the release is younger than it, so its outcome is not defined (interface specification, Packet port).
      - ``make test-top`` (``pkt_release_dmwr_*``, ``pkt_release_crc_*``, ``pkt_release_vld_*``: gaps of 0 to 3 bundles, an older access that waits for ingress, and five offer times of the next frame)
+   * - CR-15
+     - Found in a review of the RTL: the tx descriptor queue (4,832 bits), the load-store queue (4,444), the queue instruction buffer (4,228) and the read reorder buffers of the CRC reader and the DMA write path (8,192 each) are flop arrays of more than 4,096 bits outside any RAM wrapper, and the wrapper maps only arrays whose depth is a multiple of a register file.
+     - medium
+     - The wrapper pads an array of more than 4,096 bits and at least 16 words to whole register files and refuses, with the PDK define, a shallower array that synthesis would refuse as one flop memory. The two reorder buffers use 12 ``fakeregfile_32x46`` each. The tx queue is 16 banks of two entries, the queue instruction buffer two columns, and the load-store queue keeps its payload in the wrapper and its checked fields in flops, all read a cycle ahead with a bypass for an entry written as it becomes the head, so every port keeps its cycle timing. The return buffer and the window slots stay flops, because up to 32 sub-banks write or read them in one cycle (the memory guide, RAM wrapper and macros).
+     - No behaviour changes, so no test fails without it: ``make test-ram`` (five shapes with and without the models, and the refusal), ``make test-pkt`` (``pkt_txq_stream``), ``make test-ccu`` and ``make test-dma`` on register file models (suffix ``_macros``), the queue stress tests of ``make test-top`` (``queue_*``) and ``make test-top-macros`` and ``make test-top-lookaside-macros``, with every rate of the README unchanged
+   * - CR-16
+     - On the RTL of CR-15, ``make synth-lookaside`` failed the clock by 24 ps from the ring check of a held DMA read beat through ``mem_rready`` into the read contexts, and then by 223 ps from ``mem_awready`` through the memory arbiter into the DMA's beat counts, and ``make synth-inline`` by 20 ps from ``tx_tready`` into the egress accumulator. A later run failed by 106 ps on the load-store queue's ring check of the EX1 entry, behind the queue count's select.
+     - high
+     - The DMA read path takes beats through a skid register, so ``mem_rready`` comes from a flop. The DMA's command table applies the burst issue counts and issued flags a cycle late. Egress hands beats to the stream tracker through a skid register that loads whenever it is empty. The load-store queue checks the head, the entry behind it and the EX1 entry each against the ring and chooses among the registered results.
+     - The tests of the touched units, all passing with unchanged rates: ``make test-dma``, ``make test-pkt``, ``make test-fwd`` and the DMA, packet, load-store and job tests of ``make test-top`` and ``make test-top-lookaside``; mutant rows 37 to 40, 63 and 64 killed again. The timing figures are those of the README's synthesis rows
