@@ -85,11 +85,11 @@ Results
 
 The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished, as ``check.py`` printed it, with the result of its proof. Minutes are those of synthesis and layout, on three cores of a machine that other jobs shared, and each proof took one or two minutes more. The synthesis of ``core-pipe`` ran in a call of its own, and its one minute is added to the 6 minutes that ``check.py`` printed.
 
-``lookaside-arb``, ``core-order``, ``core-pipe``, ``core-valu``, ``core-vrf`` and ``lookaside-job`` were run on the RTL of this release. The rows of ``core-age_guard``, ``inline-host`` and ``lookaside-host`` are from earlier runs, whose RTL differs from this release only in formatting and in the name of the common FIFO.
+``lookaside-arb``, ``core-order``, ``core-pipe``, ``core-valu`` and ``core-vrf`` were run on the RTL of this release. ``lookaside-job`` was run on RTL whose packet port, which the job DMA contains, still kept the tx queue as one flop array and had no skid register in egress, so its row describes the previous packet port. The rows of ``core-age_guard``, ``inline-host`` and ``lookaside-host`` are from earlier runs, whose RTL differs from this release only in formatting and in the name of the common FIFO.
 
 These units have not finished a run on the present RTL:
 
-* ``core-lsu``, ``core-ccu``, ``core-dma`` and ``inline-pkt``, because the load-store unit, the CRC reader, the DMA write path and the tx queue of the packet port change in this release, and their runs wait for that RTL;
+* ``core-lsu``, ``core-ccu``, ``core-dma`` and ``inline-pkt``, because the load-store queue and queue instruction buffer, the CRC reader, the DMA read and write paths and command table, and the packet port's tx queue and egress changed in this release, and these units were not laid out again after the changes;
 * ``core-ldm``, whose one run was stopped after 43 minutes of layout, in the repairs after global routing, at the end of this round. Its synthesis (460,182 cells and 128 macros) missed the clock by 111.27 ps at the slow corner, from the input ``all_ldm_req`` into the window's ``lane_pend_q``, and the setup repair after the clock tree left 321 ps of slack on estimated wires. After the clock tree, 46,231 endpoints missed hold by up to 477 ps, for the reason given under Misses, and the hold repairs added 147,953 buffers. On the global routes, 1,682 endpoints missed setup and 18,181 missed hold, and the hold repair was still running, at a worst hold slack of -135.62 ps, when the run was stopped.
 
 .. list-table::
@@ -221,7 +221,7 @@ Misses
 
 ``core-pipe`` missed in its first run, on earlier RTL and with an earlier config, by 12.26 ps of setup at the slow corner on input paths into the scalar registers (``lsu_pipe_sreg_wr`` and ``host_pipe_dbg`` into ``u_scalar.regs_q``) and by 3.12 ps of hold at the fast corner. Two later runs stopped in the power grid step, because the macro placer had pushed an instruction memory macro to within 0.5 um of the core edge. With the macro fence of ``syn/pnr/macro_place.tcl``, the present config and the RTL of this release, the unit passes with 29.54 ps of setup slack at the slow corner, on a path from the input ``ccu_pipe_ctx_wide`` to ``u_pipe_run.run_fetch_pc_q``. The RTL of ``bmt_pipe`` was therefore not changed for the layout.
 
-``lookaside-job`` missed in both of its runs on the RTL of this release. The first run passed the sign-off check (457,374 cells, 30 macros, 4.41 ps of setup slack at the slow corner and 13.46 ps of hold slack at the fast corner), but its proof ended without an answer. Synthesis had removed the last column macro of the write response FIFO ``u_result.u_bq_fifo``, whose read data no logic uses, while the reference keeps it, so the reference's macro had no partner. The unit synthesis now keeps such macros (see the tools guide, Layout). The second run, in the table, missed setup at the slow corner by 13.96 ps on one endpoint:
+``lookaside-job`` missed in both of its runs, made on the RTL before the packet port's changes. The first run passed the sign-off check (457,374 cells, 30 macros, 4.41 ps of setup slack at the slow corner and 13.46 ps of hold slack at the fast corner), but its proof ended without an answer. Synthesis had removed the last column macro of the write response FIFO ``u_result.u_bq_fifo``, whose read data no logic uses, while the reference keeps it, so the reference's macro had no partner. The unit synthesis now keeps such macros (see the tools guide, Layout). The second run, in the table, missed setup at the slow corner by 13.96 ps on one endpoint:
 
 .. list-table::
    :header-rows: 1
