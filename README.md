@@ -65,7 +65,9 @@ The instruction set is in [doc/isa.rst](doc/isa.rst), the ports, registers and o
 | `make formal` | the SymbiYosys proofs, failing on any result but a pass |
 | `make mutants` | the deliberate one-line faults of `mutants/table.csv`, each on a copy of the tree, for the units in `mutants/ci_units.txt` |
 | `make synth` | synthesis of both builds at the slow corner, with the worst paths per unit |
-| `make pnr`, `make gate-reset` | layout of each unit at the layout size with its sign-off check and equivalence proof, and the netlist reset check (doc/layout.rst), outside CI |
+| `make pnr` | layout of each unit at the layout size with its sign-off check and equivalence proof (doc/layout.rst), outside CI |
+| `make gate-reset`, `make gate-program` | the synthesized netlist of each build released from reset from unknown state, and the forwarding program run on the inline netlist (doc/verification.rst, Gate-level simulation); both read the netlists of `make synth` and are outside CI |
+| `make test-top-macros`, `make test-top-lookaside-macros` | top-level tests on builds with the PDK macro models behind every RAM wrapper, outside CI |
 | `make model` | the Murphi ring model, outside CI |
 
 The commands of the synthesis, layout, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, each step to its end, and fails if any step failed. Two runs of `.ci/run` were made at the same time on clean clones of this release with an empty HOME, on an 8-core machine where another job was running a mutant survey, one limited to cores 2 to 7 and one to cores 0 and 1 with `taskset`. On six cores the run took 42.2 minutes: lint and elab 24 s, test 18.5 minutes (of which the build of every test program 7.0 minutes), coverage 13 s, formal 6.5 minutes and mutants 17.0 minutes. On two cores it took 92.9 minutes: lint and elab 33 s, test 41.7 minutes (build 13.5 minutes), coverage 14 s, formal 5.7 minutes and mutants 45.3 minutes. Both runs failed only at mutant rows 28 and 43, whose lines had moved in the data memory window; the rows were moved in the table after the runs, and a run of those two rows alone (about 5.5 minutes on one mutant at a time) killed row 43 and left row 28 waived. No run on eight cores was made.
@@ -100,8 +102,8 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | job rate, job DMA through the memory arbiter beside the table DMA's port, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 5.93 / 44.82 cycles per job (69.0 / 107.1 Gb/s); the 32-read limit of the arbiter bounds the 128-byte rate | `make test-job` (`job_rate_128`, `job_rate_1500`) |
 | job rate through the forwarding program, whole lookaside build, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 6.37 / 44.74 cycles per job (64.3 / 107.3 Gb/s) | `make test-top-lookaside` (`job_stream_rate`) |
 | jobs streamed while the program runs, with drops, errors on every transfer kind and completions taken on the interrupt and by polling, checked against the job model | 10,000 per program | 10,000 through the forwarding program (472 ended with `NO_RESULT`) and 10,000 through the CRC and checksum program, every completion as the model's | `make test-top-lookaside` (`job_stream_fwd`, `job_stream_crc`) |
-| worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | +102.3 ps, no failing endpoint, worst paths in the load-store queue's issue decision; 1,299,350 cells, 150,836 registers, 11,867 register bits constant | `make synth-inline` |
-| worst setup slack, lookaside build | no negative slack | +50.6 ps, no failing endpoint, worst paths in the load-store queue's issue decision; 1,359,908 cells, 170,356 registers, 12,959 register bits constant | `make synth-lookaside` |
+| worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | -27.3 ps (total -235.7 ps), from a decoded syllable bit in ID into the vector ALU's operand register `va_ex1` (known issue); 1,257,721 cells, 143,925 registers, 11,869 register bits constant | `make synth-inline` |
+| worst setup slack, lookaside build | no negative slack | +87.0 ps, no failing endpoint, worst path in the vector ALU's result; 1,322,130 cells, 163,445 registers, 12,961 register bits constant | `make synth-lookaside` |
 | line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.7 % of 1,003 line points and 99.3 % of 1,225 branch points; lookaside 99.2 % of 1,096 and 99.0 % of 1,411; the cover points not hit are listed in `dv/known_issues.txt` | `make coverage` |
 | formal proofs | every task passes | 21 of 21 tasks passed in one run of the target, in 392 s | `make formal` |
 
@@ -122,9 +124,9 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Frames before a core reset | the core reset drops every frame accepted before it (doc/interface.rst, Packet port, Resets), so an ingress write in the two cycles before the reset that is lost belongs to a dropped frame; no test shows a loss after the reset |
 | Memory master through a core reset | one request can still rise on the port in the first cycle of a core reset, from the register that drives the port, which took it in the cycle before (doc/interface.rst, Memory master); removing it would need the core reset announced a cycle ahead. In the lookaside build each master waits for the other's requests from before the reset, because the arbiter drains the port as a whole. The drop mode of the shared drain module is covered by simulation only, since the `axi` proof covers its inline setting |
 | Job results | the slot generation has two bits, so a result held back while its slot passes through four more jobs is taken as a later job's result (doc/interface.rst, Job DMA, Results); the first beat of a result waits while a release queued ahead of its descriptor is still pending in the port, a wait that is not measured at the top level; the 16-entry release queue of the job DMA rests on a bound that was reasoned and not proved (its checker would fire on an overflow) |
-| Timing margin | both builds meet the 2,500 ps clock in synthesis, the inline build by 102.3 ps and the lookaside build by 50.6 ps, both on the load-store queue's issue decision (from `head_ptr_q` into `tag_seq_q` and `tag_busy_q`). Routing adds delay that synthesis does not see, and the synthesis figure of paths that an RTL change did not touch has moved by up to about 160 ps between runs. The next step on this path, a precomputed unread-range check, is not safe as it stands, because an older command can add a range while the check is computed |
+| Timing margin | `make synth-inline` misses the 2,500 ps clock by 27.3 ps on the path from `dec_raw_id` into `va_ex1`, most of whose delay is four minimum-size inverters driving 30 to 40 loads each and a buffer driving 411; the lookaside build meets it by 87.0 ps. Synthesis moved paths that an RTL change did not touch by up to about 330 ps in this release (the DMA's `mem_awready` path from met to -223 ps, egress `tx_tready` to -20 ps, the load-store queue's ring check to -106 ps); each of those was then shortened in the RTL (doc/design_review.rst, CR-16), and this last path was not, after the two attempts of this release. Routing adds delay that synthesis does not see |
 | Lookaside programs | job packets carry no FCS, so end kind 2 sends the whole packet and end kind 1 drops four bytes; a program that stages metadata with `txmeta` must copy the job tag in bits 15:8 |
-| Arrays over 4,096 bits | the job DMA's buffers are behind the RAM wrapper, but the tx descriptor queue (4,832 bits), the load-store queue (4,444) and queue-instruction queue (4,228), the reorder buffers of the CRC reader and the DMA write path (8,192 each), the data memory return buffers (16,384 and 8,640) and the window slots (20,583) are still flops (doc/memory.rst) |
+| Arrays over 4,096 bits | every such array that is a RAM is behind `bmt_ram_1r1w`; the job DMA's four arrays and the two reorder buffers map to 55 register files, and the tx queue banks, the queue instruction buffer and the load-store queue's payload stay flops under the wrapper's shape rule (fewer than 16 words). The data memory's return buffer (16,384 data and 8,640 metadata bits) and window slots (20,583) stay flops, because up to 32 sub-banks write or read them in one cycle (doc/memory.rst). The 16-word reorder buffers use half the rows of their register files |
 | Lookaside tests | the job stream tests do not check the table DMA region after resets, a completion write error while other jobs are in flight, a full completion ring (which `cov_job_results` checks apart from the stream) or a result held back through four generations; the job model accepts any generation for the first job of a slot after a reset |
 | Lookaside table DMA | the memory master arbiter adds one cycle to every table DMA request |
 | Ring protocol model | `make model` is not in CI. It finishes within its 300 s limit (561,480 states, doc/protocol_model.rst), does not check livelock, and its issue hold is tighter than the design's. It works on words, has no FCS, error frames, rx queue limit, reset or multi-frame release, and its DMA reads only a frame's first word, so the DMA's wait for ring bytes not yet written, the EX1 cycle of a command and the DMA's late view of the ring are not in it |
@@ -136,13 +138,15 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Insert with a partly covered byte | holds the sub-banks of its merged words for three cycles, so 16 lanes inserting into one such word take 48 cycles |
 | Lane writes to one word | lanes of one scatter or insert that write the same word are served one after the other rather than merged |
 | Mutants 16 and 28 | survive and are waived in `mutants/waived.txt`, with reasons that were reasoned from the code and not proved (eqy did not complete on the issue stage) |
-| Mutant rows | the release order, the RAM FIFO and the shared drain module have no rows. Row 69 is killed by an assertion of the order checker before its test reaches the release behind the late CRC, and row 66 by the watchdog of `field_free_wrap`, so no result check alone has been seen to catch either |
+| Mutant rows | rows 71 to 80 cover the RAM FIFO, the shared drain module, the release order, the tx queue and the queue instruction buffer; row 71 is proved equivalent rather than killed, and rows 69, 72, 75, 78 and 80 are killed by assertions before any result check is reached, and row 66 by the watchdog of `field_free_wrap`, so no result check alone has been seen to catch them. The new RAM code of the reorder buffers and the load-store queue has no rows |
 | Formal proofs | the window proof runs at four slots with two requesters and two or four sub-banks, where it proves the grant bound of L×A + S − L cycles (3×L×A + S − L with field inserts); at the package sizes (109 and 301 cycles) the bounds are derived and checked in simulation only, and the proof assumes that no two lanes read the same word. The host order proof is bounded at 8 cycles and the ring release proof at 12; the arbiter's 32-read proof assumes that the job DMA never reuses an open ID, which the design does; the job DMA proofs cover the slot table and the FIFOs alone, and the RAM FIFO proofs take the RAM as flops |
 | CRC unit sweep | the unit testbench's memory keeps up to 16 blocks outstanding, one per reorder-buffer tag, where the data memory gives the reader three window slots; the reference model's CRCs are compared with the expected values before each simulation, not inside it |
 | Cover points not hit | nine points listed in `dv/known_issues.txt`: a CRC over job bytes not yet written in the lookaside list, the host master port slot FIFO full (both builds), the data memory window with all 16 slots in use (both builds), and the job write length FIFO, packet beat buffer, descriptor FIFO and write response queue full |
 | CI time | the run on six cores took 42.2 minutes, against a target of 30 on eight, and lint, elab and test took 19 minutes there against an aim of ten; no run on eight cores was made. The two-core run took 92.9 minutes, within its 100, without the 5.5 minutes of the two mutant rows that were moved after it. Both runs shared the machine with each other and with a mutant survey |
+| RAM read-ahead tests | the queues moved behind the wrapper are checked against flop copies in their bound checkers, and some faults are seen only there: a wrong tx queue head in the cycle after a pop reaches only the age output (`pkt_txq_stream` fails on the checker alone), the load-store queue's payload read while its head waits is reached only by tests whose head waits for ring bytes (`pkt_cut_through`), `a_queue_payload_read_not_written` has not been seen to fire, the DMA write path's reorder buffer has no cover point, and a push and pop in the same cycle is not measured for any queue. `bmt_rob_ram` has no formal proof. The CRC unit's register file build runs 21 tests without the every-length sweep, and the DMA's runs at 64 KB only |
+| Macro model runs | `make test-top-macros` (39 top-level, 1 forwarding and 3 parse tests) and `make test-top-lookaside-macros` (20 tests) pass on this release but are outside CI |
 | Second simulator | `make test-top-sim2` is outside CI and was not run in this release |
-| Layout | `make pnr` lays out the builds unit by unit (doc/layout.rst); the data memory, vector register file, load-store unit, CRC unit, packet port and job DMA have no finished layout, the pipeline, order tracker, DMA and arbiter runs predate this release's RTL, and the glue logic between units and the wires between them are not laid out |
-| Gate level | `make gate-reset` has not been run on a netlist, and no program has been run on a synthesized netlist |
+| Layout | `make pnr` lays out the builds unit by unit (doc/layout.rst). The arbiter, order tracker, pipeline, vector ALU and vector register file pass every check on this release's RTL, with their proofs. The job DMA missed setup by 13.96 ps in its second run (4.41 ps of slack in its first, whose proof was undecided), on RTL before this release's packet port changes; the data memory's one run was stopped in the repairs after global routing; the load-store unit, CRC unit, DMA and packet port were not laid out again after this release's changes. Every unit input is timed 50 ps after the ideal clock edge, so the large units carry hold buffers that the whole build would not need. The glue logic between units and the wires between them are not laid out, and release 1.0, which needs `make pnr` to pass, is not reached |
+| Gate level | the checks run on synthesized netlists at zero delay, not on routed ones. The reset check sees only unreset flops that show at idle or in four register accesses (a planted missing reset of `rx_drop_q` passed it). The program run tries a core reset only with no frame in flight, no program runs on the lookaside netlist, and the DMA, CRC commands and job DMA are not run at gate level |
 | Formatter version | the Verible build on the machine reports version `head` and is not pinned, so another build may format differently and fail `make lint` |
 | Cycle-by-cycle protocol model of the load-store queue and window | not written; the ring model covers the messages only |
