@@ -93,7 +93,7 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | same traffic, egress ready in 80 % of cycles | no loss, order kept | no loss, order kept, `rx_tready` never fell | `make test-fwd` (`fwd_backpressure`) |
 | forwarded egress checked by tshark (FCS, IPv4, TCP, UDP checksums) | no bad checksum or FCS | 10,000 good frames, 15,000 checksums good, 0 bad | `make test-fwd` (`fwd_line_rate`) |
 | DMA block read and write, whole inline build, each alone | one beat per cycle each way | 1.000 / 1.000 | `make test-top` (`dma_rate`) |
-| DMA block read and write at the same time, whole inline build | one beat per cycle each way | 0.890 / 0.988 (known issue) | `make test-top` (`dma_rate_both`) |
+| DMA block read and write at the same time, whole inline build | one beat per cycle each way | 0.883 / 0.988 (known issue) | `make test-top` (`dma_rate_both`) |
 | DMA 16-lane table read, whole inline build | lane requests within about 16 cycles | 16 requests in 16 cycles, last beat 55 cycles after the first request with a 24-cycle memory | `make test-top` (`dma_table_span`) |
 | DMA 16-lane table read | lane requests within about 16 cycles | 16 cycles; complete 70 to 86 cycles after commit with a 40-cycle memory | `make test-dma` (`dma_rate_table`) |
 | DMA reads outstanding, whole inline build | 32 | 32 | `make test-top` (`random_dma_3`, `random_dma_6`, `random_dma_9`) |
@@ -101,10 +101,10 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | job rate, job DMA alone, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 3.34 / 44.40 cycles per job (122.8 / 108.1 Gb/s) | `make test-job` (`job_rate_128_alone`, `job_rate_1500_alone`) |
 | job rate, job DMA through the memory arbiter beside the table DMA's port, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 5.93 / 44.82 cycles per job (69.0 / 107.1 Gb/s); the 32-read limit of the arbiter bounds the 128-byte rate | `make test-job` (`job_rate_128`, `job_rate_1500`) |
 | job rate through the forwarding program, whole lookaside build, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 6.37 / 44.74 cycles per job (64.3 / 107.3 Gb/s) | `make test-top-lookaside` (`job_stream_rate`) |
-| jobs streamed while the program runs, with drops, errors on every transfer kind and completions taken on the interrupt and by polling, checked against the job model | 10,000 per program | 10,000 through the forwarding program (472 ended with `NO_RESULT`) and 10,000 through the CRC and checksum program, every completion as the model's | `make test-top-lookaside` (`job_stream_fwd`, `job_stream_crc`) |
+| jobs streamed while the program runs, with drops, errors on every transfer kind and completions taken on the interrupt and by polling, checked against the job model | 10,000 per program | 10,000 through the forwarding program (503 ended with `NO_RESULT`) and 10,000 through the CRC and checksum program, every completion as the model's | `make test-top-lookaside` (`job_stream_fwd`, `job_stream_crc`) |
 | worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | -27.3 ps (total -235.7 ps), from a decoded syllable bit in ID into the vector ALU's operand register `va_ex1` (known issue); 1,257,721 cells, 143,925 registers, 11,869 register bits constant | `make synth-inline` |
 | worst setup slack, lookaside build | no negative slack | +87.0 ps, no failing endpoint, worst path in the vector ALU's result; 1,322,130 cells, 163,445 registers, 12,961 register bits constant | `make synth-lookaside` |
-| line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.7 % of 1,003 line points and 99.3 % of 1,225 branch points; lookaside 99.2 % of 1,096 and 99.0 % of 1,411; the cover points not hit are listed in `dv/known_issues.txt` | `make coverage` |
+| line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.7 % of 1,031 line points and 99.4 % of 1,283 branch points; lookaside 99.2 % of 1,123 and 99.1 % of 1,465; the cover points not hit are listed in `dv/known_issues.txt` | `make coverage` |
 | formal proofs | every task passes | 21 of 21 tasks passed in one run of the target, in 392 s | `make formal` |
 
 A packet pays for its partly filled last 64-byte block, so a stream of single lengths just above a multiple of 64 runs below 60 bytes per cycle (513 bytes: 56.7 in `make test-ccu`; `crc.rate_sweep_512_576` in `make test-crc` reports the same sweep on the whole build). This follows from one block per cycle and is expected. The rate figures count from the first descriptor load to the last result store, including the fill and drain of the loop.
@@ -115,7 +115,7 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 
 | Item | Reason |
 | --- | --- |
-| DMA block read and write at the same time | move 0.890 read and 0.988 write beats per cycle in the whole build (`dma_rate_both`, listed in `dv/known_issues.txt`), because read beats of interleaved IDs and the write path's reads meet on sub-banks; each direction alone moves one beat per cycle |
+| DMA block read and write at the same time | move 0.883 read and 0.988 write beats per cycle in the whole build (0.887 read in the lookaside build) (`dma_rate_both`, listed in `dv/known_issues.txt`), because read beats of interleaved IDs and the write path's reads meet on sub-banks; each direction alone moves one beat per cycle |
 | DMA and ring space not yet written | a DMA read or write whose data memory range lies in free ring space waits until a frame arrives there, with no time limit, and a release does not wait for an older `dmrd` or `dmtrd` into the frames it frees, so a program waits with `dmwait` before it releases them. A release in the bundle after a `dmwr`, a CRC or a vector load of the freed frame is tested at the top level (`pkt_release_*`) and not proved. The DMA's one-cycle-late view of the ring state is reached by no legal command and is neither tested nor proved. A CRC in the same bundle as the release of its frame is younger than the release, so its outcome is not defined, and it is not tested |
 | Queue instruction rate | `rxpop`, `rxstat` and `rxmeta` run one every 3 cycles, and a bundle with a slot-1 syllable waits in ID while four queue instructions wait for the port |
 | Load-store tags | are freed in issue order, so an answer that arrives early keeps its tag until the older ones are answered |
