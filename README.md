@@ -105,7 +105,7 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | -27.3 ps (total -235.7 ps), from a decoded syllable bit in ID into the vector ALU's operand register `va_ex1` (known issue); 1,257,721 cells, 143,925 registers, 11,869 register bits constant | `make synth-inline` |
 | worst setup slack, lookaside build | no negative slack | +87.0 ps, no failing endpoint, worst path in the vector ALU's result; 1,322,130 cells, 163,445 registers, 12,961 register bits constant | `make synth-lookaside` |
 | line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.7 % of 1,031 line points and 99.4 % of 1,283 branch points; lookaside 99.2 % of 1,123 and 99.1 % of 1,465; the cover points not hit are listed in `dv/known_issues.txt` | `make coverage` |
-| formal proofs | every task passes | 21 of 21 tasks passed in one run of the target, in 392 s | `make formal` |
+| formal proofs | every task passes | 21 of 21 tasks passed in one run of the target, in 303 s (within the six-core run of `.ci/run`) | `make formal` |
 
 A packet pays for its partly filled last 64-byte block, so a stream of single lengths just above a multiple of 64 runs below 60 bytes per cycle (513 bytes: 56.7 in `make test-ccu`; `crc.rate_sweep_512_576` in `make test-crc` reports the same sweep on the whole build). This follows from one block per cycle and is expected. The rate figures count from the first descriptor load to the last result store, including the fill and drain of the loop.
 
