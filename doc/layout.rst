@@ -83,14 +83,13 @@ Configuration
 Results
 -------
 
-The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished, as ``check.py`` printed it, with the result of its proof. Minutes are those of synthesis and layout, on three cores of a machine that other jobs shared, and each proof took one or two minutes more. The synthesis of ``core-pipe`` ran in a call of its own, and its one minute is added to the 6 minutes that ``check.py`` printed.
+The table gives the last run of each unit that ``make pnr-BUILD-UNIT`` finished, as ``check.py`` printed it, with the result of its proof. Minutes are those of synthesis and layout on a machine that other jobs shared, and each proof took up to two minutes more. ``core-dma``, ``core-ccu``, ``inline-pkt`` and ``core-lsu`` ran one at a time with ``NUM_CORES=5`` on six of the machine's eight cores, and the other units with the default of three. The synthesis of ``core-pipe`` ran in a call of its own, and its one minute is added to the 6 minutes that ``check.py`` printed.
 
-``lookaside-arb``, ``core-order``, ``core-pipe``, ``core-valu`` and ``core-vrf`` were run on the RTL of this release. ``lookaside-job`` was run on RTL whose packet port, which the job DMA contains, still kept the tx queue as one flop array and had no skid register in egress, so its row describes the previous packet port. The rows of ``core-age_guard``, ``inline-host`` and ``lookaside-host`` are from earlier runs, whose RTL differs from this release only in formatting and in the name of the common FIFO.
+``lookaside-arb``, ``core-order``, ``core-pipe``, ``core-dma``, ``core-ccu``, ``inline-pkt``, ``core-lsu``, ``core-valu`` and ``core-vrf`` were run on the RTL of this release. ``lookaside-job`` was run on RTL whose packet port, which the job DMA contains, still kept the tx queue as one flop array and had no skid register in egress, so its row describes the previous packet port. The rows of ``core-age_guard``, ``inline-host`` and ``lookaside-host`` are from earlier runs, whose RTL differs from this release only in formatting and in the name of the common FIFO.
 
-These units have not finished a run on the present RTL:
+The thinnest passing margin is that of ``inline-pkt``, with 5.46 ps of setup slack at the slow corner from the input ``lsu_pkt_cmd[1024]`` to ``cmd_rank[47]``, less than the 20 ps that the repairs aim for. The references of ``inline-pkt`` and ``core-lsu`` contain an unknown constant, so their proofs accept any value of the routed netlist where the reference gives an unknown one.
 
-* ``core-lsu``, ``core-ccu``, ``core-dma`` and ``inline-pkt``, because the load-store queue and queue instruction buffer, the CRC reader, the DMA read and write paths and command table, and the packet port's tx queue and egress changed in this release, and these units were not laid out again after the changes;
-* ``core-ldm``, whose one run was stopped after 43 minutes of layout, in the repairs after global routing, at the end of this round. Its synthesis (460,182 cells and 128 macros) missed the clock by 111.27 ps at the slow corner, from the input ``all_ldm_req`` into the window's ``lane_pend_q``, and the setup repair after the clock tree left 321 ps of slack on estimated wires. After the clock tree, 46,231 endpoints missed hold by up to 477 ps, for the reason given under Misses, and the hold repairs added 147,953 buffers. On the global routes, 1,682 endpoints missed setup and 18,181 missed hold, and the hold repair was still running, at a worst hold slack of -135.62 ps, when the run was stopped.
+``core-ldm`` has not finished a run on the present RTL. Its one run was stopped after 43 minutes of layout, in the repairs after global routing. The synthesis (460,182 cells and 128 macros) missed the clock by 111.27 ps at the slow corner, from the input ``all_ldm_req`` into the window's ``lane_pend_q``, and the setup repair after the clock tree left 321 ps of slack on estimated wires. After the clock tree, 46,231 endpoints missed hold by up to 477 ps, for the reason given under Misses, and the hold repairs added 147,953 buffers. On the global routes, 1,682 endpoints missed setup and 18,181 missed hold, and the hold repair was still running, at a worst hold slack of -135.62 ps, when the run was stopped.
 
 .. list-table::
    :header-rows: 1
@@ -141,6 +140,54 @@ These units have not finished a run on the present RTL:
      - 16.39 / 0.00
      - 0
      - 7
+     - proved
+     - pass
+   * - ``core-dma``
+     - 156,993
+     - 12
+     - 19,095
+     - 105.54 / 0.00
+     - 908.63 / 0.00
+     - 33.12 / 0.00
+     - 14.43 / 0.00
+     - 0
+     - 6
+     - proved
+     - pass
+   * - ``core-ccu``
+     - 322,568
+     - 12
+     - 37,517
+     - 46.80 / 0.00
+     - 939.55 / 0.00
+     - 41.91 / 0.00
+     - 10.08 / 0.00
+     - 0
+     - 8
+     - proved
+     - pass
+   * - ``inline-pkt``
+     - 322,914
+     - 0
+     - 38,091
+     - 5.46 / 0.00
+     - 654.53 / 0.00
+     - 90.75 / 0.00
+     - 17.24 / 0.00
+     - 0
+     - 16
+     - proved
+     - pass
+   * - ``core-lsu``
+     - 140,458
+     - 0
+     - 16,602
+     - 68.28 / 0.00
+     - 923.25 / 0.00
+     - 88.37 / 0.00
+     - 18.84 / 0.00
+     - 0
+     - 3
      - proved
      - pass
    * - ``core-valu``
