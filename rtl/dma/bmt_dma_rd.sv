@@ -165,7 +165,7 @@ module bmt_dma_rd
     end
   end
 
-  // The skid data load on every taken beat, so their enable does not wait for the beat stage
+  // Load the skid data on every taken beat, so their enable does not wait for the beat stage
   always_ff @(posedge clk) begin
     if (r_take) begin
       skid_tag_q <= r_ctx.tag;
