@@ -19,6 +19,11 @@ $(MODEL_BUILD)/bmt_run: $(MODEL_DIR)/bmt_run.cpp $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(MODEL_BUILD)
 	g++ $(MODEL_CXXFLAGS) -o $@ $(MODEL_DIR)/bmt_run.cpp $(MODEL_SRCS) -lz
 
+# Jobs of the lookaside build through a program, with the end of every job written out
+$(MODEL_BUILD)/bmt_job_run: $(MODEL_DIR)/bmt_job_run.cpp $(MODEL_SRCS) $(MODEL_HDRS)
+	@mkdir -p $(MODEL_BUILD)
+	g++ $(MODEL_CXXFLAGS) -o $@ $(MODEL_DIR)/bmt_job_run.cpp $(MODEL_SRCS) -lz
+
 model-run: $(MODEL_BUILD)/bmt_run
 
 test-model: $(MODEL_BUILD)/test_model $(MODEL_BUILD)/bmt_run
