@@ -35,7 +35,7 @@
   logic host_rvalid;
   logic host_rready;
 
-  // Memory master; the testbenches answer no request
+  // Memory master; only the job testbench answers its requests
   logic [MEM_ID_W-1:0] mem_awid;
   logic [MEM_ADDR_W-1:0] mem_awaddr;
   logic [7:0] mem_awlen;
@@ -54,6 +54,17 @@
   logic [1:0] mem_arburst;
   logic mem_arvalid;
   logic mem_rready;
+  logic mem_awready;
+  logic mem_wready;
+  logic [MEM_ID_W-1:0] mem_bid;
+  logic [1:0] mem_bresp;
+  logic mem_bvalid;
+  logic mem_arready;
+  logic [MEM_ID_W-1:0] mem_rid;
+  logic [MEM_DATA_W-1:0] mem_rdata;
+  logic [1:0] mem_rresp;
+  logic mem_rlast;
+  logic mem_rvalid;
   logic irq;
 
 `ifndef BMT_LOOKASIDE
@@ -127,15 +138,15 @@
     .mem_awsize   (mem_awsize),
     .mem_awburst  (mem_awburst),
     .mem_awvalid  (mem_awvalid),
-    .mem_awready  (1'b1),
+    .mem_awready  (mem_awready),
     .mem_wdata    (mem_wdata),
     .mem_wstrb    (mem_wstrb),
     .mem_wlast    (mem_wlast),
     .mem_wvalid   (mem_wvalid),
-    .mem_wready   (1'b1),
-    .mem_bid      ('0),
-    .mem_bresp    ('0),
-    .mem_bvalid   (1'b0),
+    .mem_wready   (mem_wready),
+    .mem_bid      (mem_bid),
+    .mem_bresp    (mem_bresp),
+    .mem_bvalid   (mem_bvalid),
     .mem_bready   (mem_bready),
     .mem_arid     (mem_arid),
     .mem_araddr   (mem_araddr),
@@ -143,12 +154,12 @@
     .mem_arsize   (mem_arsize),
     .mem_arburst  (mem_arburst),
     .mem_arvalid  (mem_arvalid),
-    .mem_arready  (1'b1),
-    .mem_rid      ('0),
-    .mem_rdata    ('0),
-    .mem_rresp    ('0),
-    .mem_rlast    (1'b0),
-    .mem_rvalid   (1'b0),
+    .mem_arready  (mem_arready),
+    .mem_rid      (mem_rid),
+    .mem_rdata    (mem_rdata),
+    .mem_rresp    (mem_rresp),
+    .mem_rlast    (mem_rlast),
+    .mem_rvalid   (mem_rvalid),
     .mem_rready   (mem_rready),
 `ifndef BMT_LOOKASIDE
     .rx_tdata     (rx_tdata),
@@ -183,6 +194,9 @@
     host_arburst = 2'b01;
     host_bready = 1'b1;
     host_rready = 1'b1;
+    {mem_awready, mem_wready, mem_arready} = '1;
+    {mem_bid, mem_bresp, mem_bvalid} = '0;
+    {mem_rid, mem_rdata, mem_rresp, mem_rlast, mem_rvalid} = '0;
 `ifndef BMT_LOOKASIDE
     {rx_tdata, rx_tkeep, rx_tlast, rx_tuser, rx_tvalid} = '0;
     tx_tready = 1'b1;

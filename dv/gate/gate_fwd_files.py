@@ -114,6 +114,19 @@ def run_model(model, hex_path, frames_path, out):
     return fwd_frames.read_egress(egress_path)[1]
 
 
+def assemble_program(out):
+    """Assembles the forwarding program in out and writes program.hex for the testbench, or exits"""
+    source = out / PROGRAM.name
+    source.write_text(PROGRAM.read_text())
+    try:
+        hex_path, bundles = assemble(source)
+    except RuntimeError as error:
+        sys.exit(f"FAIL gate-program: {error}")
+    program_lines = [line.strip() for line in hex_path.read_text().splitlines() if line.strip()]
+    (out / "program.hex").write_text("\n".join(program_lines) + "\n")
+    return hex_path, bundles
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the files of the netlist forwarding test.")
     parser.add_argument("--out", required=True, help="folder for the files")
@@ -123,13 +136,7 @@ def main():
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
 
-    # Assemble the forwarding program
-    source = out / PROGRAM.name
-    source.write_text(PROGRAM.read_text())
-    try:
-        hex_path, bundles = assemble(source)
-    except RuntimeError as error:
-        sys.exit(f"FAIL gate-program: {error}")
+    hex_path, bundles = assemble_program(out)
 
     # Build the frames and the expected egress with scapy
     frames = make_frames(args.seed)
@@ -150,8 +157,6 @@ def main():
     tx = egress_lines(expected)
     (out / "rx_beats.hex").write_text("\n".join(rx) + "\n")
     (out / "tx_beats.hex").write_text("\n".join(tx) + "\n")
-    program_lines = [line.strip() for line in hex_path.read_text().splitlines() if line.strip()]
-    (out / "program.hex").write_text("\n".join(program_lines) + "\n")
     plusargs = [f"+program={out / 'program.hex'}", f"+bundles={bundles}", f"+rx={out / 'rx_beats.hex'}",
                 f"+rx_beats={len(rx)}", f"+rx_frames={len(frames)}", f"+tx={out / 'tx_beats.hex'}",
                 f"+tx_beats={len(tx)}", f"+tx_frames={len(expected)}"]
