@@ -28,8 +28,8 @@ define gate_verdict
 	@grep -h 's wall' $(1) | sed 's/^/$(3): /'
 endef
 
-.PHONY: gate-reset $(addprefix gate-reset-,$(BUILDS)) gate-program gate-rtl $(addprefix gate-rtl-reset-,$(BUILDS)) \
-        gate-rtl-program
+.PHONY: gate-reset $(addprefix gate-reset-,$(BUILDS)) gate-program $(addprefix gate-program-,$(BUILDS)) gate-rtl \
+        $(addprefix gate-rtl-reset-,$(BUILDS)) gate-rtl-program $(addprefix gate-rtl-program-,$(BUILDS))
 
 gate-reset: $(addprefix gate-reset-,$(BUILDS))
 
@@ -43,19 +43,34 @@ $(addprefix gate-reset-,$(BUILDS)): gate-reset-%:
 	  2>&1 | tee $(GATE_DIR)/reset_$*.log
 	$(call gate_verdict,$(GATE_DIR)/reset_$*.log,gate reset,gate-reset-$*)
 
+gate-program: $(addprefix gate-program-,$(BUILDS))
+
 # Run the forwarding program on the inline netlist, against frames and egress from scapy and the model
-gate-program:
-	$(call gate_inputs,inline,gate-program)
+gate-program-inline:
+	$(call gate_inputs,inline,gate-program-inline)
 	@$(MAKE) --no-print-directory $(FWD_MODEL)
 	python3 dv/gate/gate_fwd_files.py --out $(GATE_DIR)/fwd --model $(FWD_MODEL)
 	@echo "gate-program: forwarding program on the bmt_dsp_inline netlist"
 	set -o pipefail; $(GATE_TIME) $(GATE_NETLIST_SIM) --top bmt_gate_fwd_tb \
 	  rtl/common/bmt_pkg.sv $(BUILD_DIR)/synth/inline/bmt_dsp_inline.v dv/gate/bmt_gate_fwd_tb.sv \
 	  -f $(GATE_DIR)/fwd/plusargs.f 2>&1 | tee $(GATE_DIR)/fwd.log
-	$(call gate_verdict,$(GATE_DIR)/fwd.log,gate fwd,gate-program)
+	$(call gate_verdict,$(GATE_DIR)/fwd.log,gate fwd,gate-program-inline)
+
+# Stream jobs through the forwarding program on the lookaside netlist, against the job model
+gate-program-lookaside:
+	$(call gate_inputs,lookaside,gate-program-lookaside)
+	@$(MAKE) --no-print-directory $(MODEL_BUILD)/bmt_job_run
+	python3 dv/gate/gate_job_files.py --out $(GATE_DIR)/job --model $(MODEL_BUILD)/bmt_job_run
+	@echo "gate-program: job stream through the forwarding program on the bmt_dsp_lookaside netlist"
+	set -o pipefail; $(GATE_TIME) $(GATE_NETLIST_SIM) $(GATE_DEFINE_lookaside) --top bmt_gate_job_tb \
+	  rtl/common/bmt_pkg.sv $(BUILD_DIR)/synth/lookaside/bmt_dsp_lookaside.v dv/gate/bmt_gate_job_tb.sv \
+	  -f $(GATE_DIR)/job/plusargs.f 2>&1 | tee $(GATE_DIR)/job.log
+	$(call gate_verdict,$(GATE_DIR)/job.log,gate job,gate-program-lookaside)
 
 # Both testbenches on the RTL with the macro models, as the reference for the netlist runs
 gate-rtl: $(addprefix gate-rtl-reset-,$(BUILDS)) gate-rtl-program
+
+gate-rtl-program: $(addprefix gate-rtl-program-,$(BUILDS))
 
 $(addprefix gate-rtl-reset-,$(BUILDS)): gate-rtl-reset-%:
 	@mkdir -p $(GATE_DIR)/rtl
@@ -64,11 +79,20 @@ $(addprefix gate-rtl-reset-,$(BUILDS)): gate-rtl-reset-%:
 	  -f rtl/bmt_$*.f dv/gate/bmt_gate_reset_tb.sv 2>&1 | tee $(GATE_DIR)/rtl/reset_$*.log
 	$(call gate_verdict,$(GATE_DIR)/rtl/reset_$*.log,gate reset,gate-rtl-reset-$*)
 
-gate-rtl-program:
+gate-rtl-program-inline:
 	@mkdir -p $(GATE_DIR)/rtl
 	@$(MAKE) --no-print-directory $(FWD_MODEL)
 	python3 dv/gate/gate_fwd_files.py --out $(GATE_DIR)/rtl/fwd --model $(FWD_MODEL)
 	@echo "gate-rtl: forwarding program on the bmt_dsp_inline RTL"
 	set -o pipefail; $(GATE_TIME) $(GATE_RTL_SIM) --top bmt_gate_fwd_tb \
 	  -f rtl/bmt_inline.f dv/gate/bmt_gate_fwd_tb.sv -f $(GATE_DIR)/rtl/fwd/plusargs.f 2>&1 | tee $(GATE_DIR)/rtl/fwd.log
-	$(call gate_verdict,$(GATE_DIR)/rtl/fwd.log,gate fwd,gate-rtl-program)
+	$(call gate_verdict,$(GATE_DIR)/rtl/fwd.log,gate fwd,gate-rtl-program-inline)
+
+gate-rtl-program-lookaside:
+	@mkdir -p $(GATE_DIR)/rtl
+	@$(MAKE) --no-print-directory $(MODEL_BUILD)/bmt_job_run
+	python3 dv/gate/gate_job_files.py --out $(GATE_DIR)/rtl/job --model $(MODEL_BUILD)/bmt_job_run
+	@echo "gate-rtl: job stream through the forwarding program on the bmt_dsp_lookaside RTL"
+	set -o pipefail; $(GATE_TIME) $(GATE_RTL_SIM) $(GATE_DEFINE_lookaside) --top bmt_gate_job_tb \
+	  -f rtl/bmt_lookaside.f dv/gate/bmt_gate_job_tb.sv -f $(GATE_DIR)/rtl/job/plusargs.f 2>&1 | tee $(GATE_DIR)/rtl/job.log
+	$(call gate_verdict,$(GATE_DIR)/rtl/job.log,gate job,gate-rtl-program-lookaside)
