@@ -830,7 +830,7 @@ Several properties name signals inside the unit, and break when those signals ar
 Gate-level simulation
 ---------------------
 
-Two testbenches in ``dv/gate`` run on the netlists that ``make synth`` writes, at the full size of 256 KB of data memory. The netlists are built with the ASAP7 define, so every RAM is one of the macro models of ``rtl/mem/macros`` (640 ``fakeram_512x8`` and 24 ``fakeregfile_32x46`` for the two reorder buffers in each build, and 18 ``fakeregfile_32x46`` and 9 ``fakeregfile_64x64`` for the job DMA of the lookaside build, counted in the netlists of this release). The simulator runs them in four states from unknown state, with the platform's cell models, every macro model of ``rtl/mem/macros.f`` and zero delay, so no timing is checked. Run ``make synth`` first, because the targets read its netlists. They are not part of CI.
+Three testbenches in ``dv/gate`` run on the netlists that ``make synth`` writes, at the full size of 256 KB of data memory. The netlists are built with the ASAP7 define, so every RAM is one of the macro models of ``rtl/mem/macros`` (640 ``fakeram_512x8`` and 24 ``fakeregfile_32x46`` for the two reorder buffers in each build, and 18 ``fakeregfile_32x46`` and 9 ``fakeregfile_64x64`` for the job DMA of the lookaside build, counted in the netlists of this release). The simulator runs them in four states from unknown state, with the platform's cell models, every macro model of ``rtl/mem/macros.f`` and zero delay, so no timing is checked. Run ``make synth`` first, because the targets read its netlists. They are not part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -843,14 +843,22 @@ Two testbenches in ``dv/gate`` run on the netlists that ``make synth`` writes, a
      - both builds
      - ``bmt_gate_reset_tb.sv``
      - ``rst_n`` is held low for 16 cycles with every input idle and every ready input set, and then released. Every valid and ready output, ``irq`` and, in the inline build, ``rx_tready`` and ``tx_tvalid`` must be low while ``rst_n`` is low and in the two cycles of the release, and known in each cycle after it. After 200 idle cycles the testbench reads ``ID`` (the build bit and the data memory size included) and ``STATUS`` (halted), and writes and reads back ``BP0``. A watchdog ends the run 1,000 cycles after the release
-   * - ``make gate-program``
+   * - ``make gate-program-inline``
      - inline
      - ``bmt_gate_fwd_tb.sv``
      - the forwarding program on 17 frames, then a core reset and the same frames again, with every egress beat compared with scapy's expectation (next section)
+   * - ``make gate-program-lookaside``
+     - lookaside
+     - ``bmt_gate_job_tb.sv``
+     - the forwarding program on two rounds of eight jobs with a core reset between them, with every completion entry and result buffer compared with the job model's (see Job stream on the netlist)
+   * - ``make gate-program``
+     - both
+     - both program testbenches
+     - ``gate-program-inline`` and then ``gate-program-lookaside``
    * - ``make gate-rtl``
      - none
-     - both
-     - the same testbenches on the RTL of each build with the same macro models, for comparison with the netlist runs
+     - all three
+     - the same testbenches on the RTL of each build with the same macro models, for comparison with the netlist runs (``gate-rtl-reset-inline``, ``gate-rtl-reset-lookaside``, ``gate-rtl-program-inline``, ``gate-rtl-program-lookaside``)
 
 A target fails when the netlist is missing, when the simulator cannot build the design or ends with an error, and when the testbench does not print its pass line. The reset testbench also prints how many bits of the data outputs (read data, addresses, write data and, inline, the egress data and ``tuser``) are still unknown after the release, which shows that the run started from unknown state.
 
@@ -876,10 +884,33 @@ The run fails on any of these:
 - a request on the memory master, which the program never uses
 - the cycle watchdog, at 3,000 cycles a round after the release (``+max_cycles``) or after 3,000 cycles without an ingress or egress beat once the program runs (``+stall_cycles``)
 
+Job stream on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/gate/gate_job_files.py`` writes the inputs of the lookaside run. It assembles the same forwarding program and builds two rounds of eight jobs from seed 71, whose packets are frames of 64 to 400 bytes from the frame builder of the forwarding tests. Besides frames that the program forwards, the rounds hold:
+
+- an IPv4 frame with TTL 1 and a popped-tag IPv4 frame with TTL 0, which the program drops with a release (``NO_RESULT``)
+- a descriptor whose packet address is not a multiple of 64 (``MALFORMED``) and a descriptor whose read is answered with SLVERR (``DESC_ERROR``)
+- a packet whose first beat is read with DECERR, which the program sends with the error flag (``READ_ERROR`` and ``FLAGGED``)
+- a result whose first beat is written with SLVERR (``WRITE_ERROR``), and a result longer than its 100-byte buffer (``OVERFLOW``)
+
+The job runner of the reference model, ``dv/model/bmt_job_run.cpp`` (``build/model/bmt_job_run``), runs the rounds through the program with the model's packet port and job DMA, a core reset ahead of each round, and writes the end of every job: its completion entry and its result bytes. The script stops the target unless each of the 12 results equals the frame that the forwarding rules give for its packet with scapy, cut at the buffer size. The model gives every frame a slot of its own, so the tag in bits 15:8 of a result's metadata is left out of the expected entry and checked by the rule for generations below.
+
+The testbench answers the memory master as host memory, in 64-byte lines loaded from the image of each round. It accepts an address or a write beat in 80 % of the cycles (``+ready_percent``), drawn from ``GATE_SEED``, returns read data 20 cycles after the address (``+read_latency``) and the write response 10 cycles after the last beat (``+write_latency``), in request order, with SLVERR or DECERR for the lines of the round's error ranges. A write beat to such a line is not stored. The testbench loads the program as the forwarding run does and writes the ring bases and sizes (16 entries in each ring). For each round it writes the round's lines of host memory (descriptors, packets, a cleared completion ring and result buffers filled with random bytes), then ``JOB_CTRL.ENABLE``, ``CTRL.RUN`` and ``JQ_PROD``. Once ``CQ_TAIL`` has reached the job count it waits 200 cycles and checks the following:
+
+- every completion entry, found by its job index, against the model's end of that job: status, bytes written, phase and metadata, and the entry after the last still clear
+- every line of every result buffer and the line after it: the model's result bytes, and the random bytes elsewhere, except in a line written with an error response, whose bytes the interface leaves undefined
+- ``CQ_TAIL`` and ``JQ_CONS`` at the job count, ``JOB_STATUS`` with ``BUSY`` clear and the sticky bits that the statuses of both rounds imply, and ``IRQ_STATUS`` with the job completion and DMA error causes
+- the generation in the tag of each result. It must have moved on by one from the slot's result before, or by up to one more for each released job in between, because such a job may have held the slot. A slot's first job after ``rst_n`` has generation 1, and a result there is checked in the same way. After a core reset the first result of a slot is not checked, because the specification does not say whether the core reset clears the generations
+
+It then halts the program as the forwarding run does. Between the rounds it writes ``CTRL.CORE_RESET`` and requires the core halted at ``PC`` 0, the four ring indices and ``ENABLE`` clear, and the ring bases and sticky bits kept.
+
+Besides a failed check, the run fails on an unknown control output, a host response other than OKAY, a memory burst that breaks the rules of the memory master in the interface specification, section Memory master, or carries an ID other than those of the job DMA (40 and 41 for writes, 42 and 43 for reads, because the program starts no DMA command), more than 32 reads outstanding, a write beat with unknown strobes, an unknown byte under its strobe or a wrong ``wlast``, a read of a line that the image does not hold, and the watchdog at 8,000 cycles a round (``+max_cycles``).
+
 Results
 ~~~~~~~
 
-The runs below were made on the netlists of this release, on a shared 8-core machine, with the simulator on 2 threads. The times and peak memory are those that the target prints, and the simulator's processor time exceeds the wall time where both threads ran. Runs of earlier versions of these testbenches during this work, some beside the synthesis of the other build, took up to 26 s for a reset check and 32 to 94 s for one round of the program, and the final program run took 61 to 72 s in other runs, in at most 1.8 and 3.0 GB.
+The runs below were made on the netlists of this release, on a shared 8-core machine, with the simulator on 2 threads. The times and peak memory are those that the target prints, and the simulator's processor time exceeds the wall time where both threads ran. Runs of earlier versions of these testbenches during this work, some beside the synthesis of the other build, took up to 26 s for a reset check and 32 to 94 s for one round of the program, and the final program run took 38.8 to 72 s in other runs, in at most 1.8 and 3.0 GB. An earlier version of the job testbench, which included its shared tasks ahead of the declarations they read, passed on the lookaside netlist in 61.4 s and 2.5 GB.
 
 .. list-table::
    :header-rows: 1
@@ -891,12 +922,12 @@ The runs below were made on the netlists of this release, on a shared 8-core mac
      - Make target
    * - synthesis of the inline build, 1,268,677 cells
      - netlist written
-     - not timed (run beside layouts)
+     - 10.8 minutes, timed around the target, which prints no time
      - not measured
      - ``make synth-inline SYNTH_THREADS=2``
    * - synthesis of the lookaside build, 1,323,992 cells
      - netlist written
-     - not timed (run beside layouts)
+     - about 8.3 minutes, from the times of the files it wrote
      - not measured
      - ``make synth-lookaside SYNTH_THREADS=2``
    * - reset, inline netlist
@@ -911,18 +942,23 @@ The runs below were made on the netlists of this release, on a shared 8-core mac
      - ``make gate-reset-lookaside``
    * - forwarding program, inline netlist
      - passed, 17 frames in and 15 out as expected in each of two rounds, with the core reset between them, halted after 2,400 cycles
-     - 38.8 s (51.6 s)
-     - 2.8 GB
-     - ``make gate-program``
-   * - the same with two other patterns of ``tx_tready``
+     - 77.2 s (69.6 s)
+     - 2.5 GB
+     - ``make gate-program-inline``
+   * - the same with two other patterns of ``tx_tready``, in an earlier run of this release
      - passed in 2,402 and 2,398 cycles
      - 35.6 s (46.6 s) and 44.1 s (50.0 s)
      - 2.6 and 2.8 GB
-     - ``make gate-program GATE_SEED=2``, ``GATE_SEED=3``
-   * - the three runs on the RTL
-     - passed, and the program run also took 2,400 cycles
-     - 1.6 to 2.6 s each
-     - 0.3 to 0.4 GB
+     - ``make gate-program GATE_SEED=2``, ``GATE_SEED=3``, when that target ran the inline build only
+   * - job stream, lookaside netlist
+     - passed, two rounds of eight jobs with the core reset between them, every completion and result as the model's, halted after 2,519 cycles
+     - 56.3 s (70.9 s)
+     - 2.4 GB
+     - ``make gate-program-lookaside``
+   * - the four runs on the RTL
+     - passed, and the program runs also took 2,400 and 2,519 cycles, the job run with the same tags as on the netlist
+     - 1.3 to 4.5 s each
+     - 0.1 to 0.3 GB
      - ``make gate-rtl``
 
 No control output was unknown on a netlist in any cycle that was checked, so no flop without a reset was traced. Each check was also run once on a deliberate fault, on a copy of its inputs:
@@ -944,9 +980,14 @@ No control output was unknown on a netlist in any cycle that was checked, so no 
      - the program run failed on the watchdog, on the RTL
    * - ``+tx_frames=16``, one egress frame more expected than the program sends
      - the program run failed on the frame count, on the RTL
+   * - the byte count of job 1's completion in the first round changed from 131 to 132 in a copy of the expected ends
+     - the job run failed on that completion, on the RTL and on the lookaside netlist
+   * - one byte of the first result buffer line changed in a copy of the expected lines
+     - the job run failed at that byte, on the RTL
 
 The checks have these limits:
 
-- The reset check drives idle inputs and four register accesses only. A flop without a reset whose unknown value that traffic masks is not found, as the ``rx_drop_q`` case shows. The core reset is applied only in the program run, on the inline netlist, with no frame in flight.
+- The reset check drives idle inputs and four register accesses only. A flop without a reset whose unknown value that traffic masks is not found, as the ``rx_drop_q`` case shows. The core reset is applied only in the program runs, with no frame or job in flight.
 - Zero delay and the synthesized netlists say nothing about timing, clock tree or the routed netlists of ``make pnr``.
-- One program runs on one netlist. No program runs on the lookaside netlist, and the DMA, the CRC commands (the digest is off) and the job DMA are not used at gate level.
+- The forwarding program is the only program run at gate level, so the table DMA and the CRC commands (the digest is off) are not used there.
+- The job run resets the core with no job in flight, fills neither ring nor wraps one, and answers the memory in order with a fixed latency. A completion write with an error response, a stray result and the table DMA beside the job DMA are not exercised at gate level.
