@@ -7,12 +7,14 @@
 #include <map>
 #include <memory>
 
+#include "bmt_dma_host.h"
 #include "bmt_job_beats.h"
 #include "bmt_job_host.h"
 #include "bmt_model_job.h"
 #include "bmt_model_pktq.h"
 #include "bmt_reset_scenarios.h"
 #include "bmt_scenarios.h"
+#include "bmt_window_scenarios.h"
 
 namespace bmt_tb {
 
@@ -415,7 +417,11 @@ void run_job_program(Testbench& tb, const Program& program, bool errors, bool fo
   tb.streams.model = nullptr;
   JobHost jobs(tb);
   job_beats().clear();
-  tb.on_tick = [&] { jobs.take_beats(); };
+  HostWrites writes(tb, program);
+  tb.on_tick = [&] {
+    jobs.take_beats();
+    writes.tick();
+  };
   // Odd seeds take the random memory profile, even seeds the slow one; with
   // errors, every fifth job fails a packet beat and a job that does not run follows every sixth
   tb.mem.profile = MemProfile::named(tb.options.seed % 2 ? "random" : "slow");
@@ -441,14 +447,23 @@ void run_job_program(Testbench& tb, const Program& program, bool errors, bool fo
     }
   }
   const auto mark = jobs.frame_mark();
-  jobs.submit();
 
-  // Every frame in the ring before the program pops them
-  jobs.wait_frames(count, mark);
-  tb.tick(200);
-  tb.run();
+  // Every frame in the ring before the program pops them, unless ";! job_start early"
+  // runs the program first, so that it meets each frame at its first beat
+  const auto start = program.directive("job_start");
+  check(start.empty() || start[0] == "early", "testbench: ;! job_start takes early");
+  if (start.empty()) {
+    jobs.submit();
+    jobs.wait_frames(count, mark);
+    tb.tick(200);
+    tb.run();
+  } else {
+    tb.run();
+    jobs.submit();
+  }
   // The forwarding program runs until the host halts it, once every result is in
   if (!forward) tb.wait_halted();
+  writes.drain();
   if (count + extra > (1u << cq_log2)) {
     jobs.expect_results_past_full();
   } else {
@@ -474,6 +489,14 @@ void run_job_program(Testbench& tb, const Program& program, bool errors, bool fo
   check(causes & kCauseJobDone, "IRQ_STATUS " + hex(causes, 2) + " lacks the job completion cause");
   tb.reg_write(kJobStatus, kStickyMask);
   tb.reg_write(reg::kIrqStatus, kCauseDmaError);
+
+  // The job model has checked the job DMA's pages, so the table DMA's check at the end takes them as written
+  const auto program_pages = tb.model.host_pages();
+  for (uint64_t base : uses_dma(program.bundles) ? tb.mem.pages() : std::vector<uint64_t>{}) {
+    if (std::find(program_pages.begin(), program_pages.end(), base) != program_pages.end()) continue;
+    const auto bytes = tb.mem.read(base, MemSlave::kPageBytes);
+    tb.model.write_host(base, bytes.data(), bytes.size());
+  }
   if (!forward) tb.finish(program);
   tb.on_tick = nullptr;
   std::cout << "  " << count << " jobs sent back, " << tb.mem.stats() << std::endl;

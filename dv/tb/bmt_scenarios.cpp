@@ -9,6 +9,7 @@
 #include "bmt_pkt_scenarios.h"
 #include "bmt_queue_scenarios.h"
 #include "bmt_reset_scenarios.h"
+#include "bmt_window_scenarios.h"
 
 #include <algorithm>
 #include <functional>
@@ -797,6 +798,7 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
   };
   if (run_fwd_scenario(tb, name, program)) return true;
   if (run_queue_scenario(tb, name, program)) return true;
+  if (run_window_scenario(tb, name, program)) return true;
   auto it = table.find(name);
   check(it != table.end(), "testbench: unknown scenario " + name);
   it->second(tb, program);

@@ -35,6 +35,7 @@ TB_CPP := bmt_tb_main.cpp bmt_testbench.cpp bmt_scenarios.cpp bmt_lockstep.cpp \
           bmt_dma_host.cpp bmt_stream_peers.cpp bmt_pkt_scenarios.cpp bmt_fwd_scenarios.cpp \
           bmt_job_scenarios.cpp bmt_job_beats.cpp
 TB_CPP += bmt_job_host.cpp bmt_job_traffic.cpp bmt_reset_scenarios.cpp bmt_queue_scenarios.cpp
+TB_CPP += bmt_window_scenarios.cpp
 TB_HDRS := $(wildcard $(TB_DIR)/*.h)
 
 # Random initial state comes from the seed given to the simulator at run time.
