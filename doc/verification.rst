@@ -59,7 +59,7 @@ Corner cases of the requirements
    * - a gather with all 16 lanes in one bank
      - ``test-top`` (``gather``), ``test-parse`` (``gather_rate``, which prints its cycle count) and ``test-ldm``
    * - a CRC that reaches bytes the ingress port has not yet written
-     - ``test-ccu`` (``ccu_ring``) at the unit level and ``test-top`` (``pkt_cut_through``)
+     - ``test-ccu`` (``ccu_ring``) at the unit level, ``test-top`` (``pkt_cut_through``) and ``test-top-lookaside`` (``cov_job_ring_crc``, over bytes the job DMA has not yet written)
 
 CRC sweeps
 ----------
@@ -350,7 +350,7 @@ The job reset sweeps of the lookaside list cut the transfers of one requester of
 
 Programs run on jobs in lockstep with the model in the ``job_program`` scenario. A probe bound into the packet port of the lookaside build (``dv/tb/bmt_job_probe.sv``) reports each beat that the job DMA hands to the port. At a frame's first beat the testbench checks the metadata against the job's descriptor, and gives the packet queue model the job's packet from host memory as the frame, with the tag in bits 15:8 that the design chose, because the interface specification leaves the choice of a free slot to the design. The job model (``dv/model/bmt_model_job.cpp``) requires each slot's generation to move on by one from one job to the next. The first job of a slot after a reset may carry any generation, because the specification does not say whether a reset clears them. The model takes frames without an FCS check in this build.
 
-The packet queue model hands the job model its egress frames and its releases in the order their descriptors were queued, a result ahead of a release by the same descriptor. A result goes to the job in flight with its slot and generation, and ends that job. A release ends every job of the released frames that has no result yet with ``NO_RESULT`` (and ``READ_ERROR`` when its packet read failed). A second result, a result queued after the release, and a result whose tag names no job in flight are counted as strays, and the run expects ``JOB_STATUS.STRAY`` exactly when there was one. A job can share its slot with a younger one in the model for a few cycles, because the model ends a job when the program's descriptor commits while the design can free the slot a little earlier. A slot taken again while the model still holds its older job for 2,000 cycles fails the test. The completion entries and result buffers in host memory are compared with the expected ends. The ``job_program`` scenario submits 16 jobs of 1 to 1,500 bytes, waits until their frames are in the ring, and runs the program.
+The packet queue model hands the job model its egress frames and its releases in the order their descriptors were queued, a result ahead of a release by the same descriptor. A result goes to the job in flight with its slot and generation, and ends that job. A release ends every job of the released frames that has no result yet with ``NO_RESULT`` (and ``READ_ERROR`` when its packet read failed). A second result, a result queued after the release, and a result whose tag names no job in flight are counted as strays, and the run expects ``JOB_STATUS.STRAY`` exactly when there was one. A job can share its slot with a younger one in the model for a few cycles, because the model ends a job when the program's descriptor commits while the design can free the slot a little earlier. A slot taken again while the model still holds its older job for 2,000 cycles fails the test. The completion entries and result buffers in host memory are compared with the expected ends. The ``job_program`` scenario submits 16 jobs of 1 to 1,500 bytes, waits until their frames are in the ring, and runs the program. With ``;! job_start early`` it starts the program first and then submits the jobs, so that the program meets each frame at its first beat while the job DMA still writes the packet.
 
 .. list-table::
    :header-rows: 1
@@ -594,6 +594,14 @@ The probes of ``dv/coverage`` are bound into the design and count ``cover proper
      - cycles with ``depth_q`` equal to ``DIV_DEPTH``
 
 Three programs reach points that the other tests miss. ``cov_udp_zero`` (top-level list, both builds) takes checksums whose folded sum is 0xFFFF, with and without the zero option, and branches to a faulting load unless each result is the one the instruction set specification gives. ``cov_crc_rob`` (top-level list, both builds) holds sub-bank 0 with six gathers of 16 words and then issues a CRC block on that sub-bank followed by fifteen one-block CRCs on the other half of the banks, so the younger blocks are answered first and the reorder buffer fills. ``cov_job_results`` (lookaside list, ``job_program`` scenario) returns 32 short results and drops 32 jobs while the memory takes 3 % of write addresses, which fills the result address queue, the completion queue, the tx queue and the queue-instruction queue. The host takes no completion until the program halts, so 32 of the 64 entries find the 32-entry completion ring full. The test then requires ``CQ_FULL``, the DMA error cause, ``CQ_TAIL`` held at 32, the 32 entries in the ring matching the job model, every result buffer matching the model including those of the dropped entries, and two more jobs completing at the ring's next pass once ``CQ_HEAD`` moves. The ``job_program`` scenario takes its memory channels from ``;! mem_ready_pct AW W AR``, ``;! mem_resp_pct R B`` and ``;! mem_latency MIN MAX``, its job lengths from ``;! job_length MIN MAX`` and its completion ring size from ``;! cq_log2 N``.
+
+Two more programs reach the CRC reader's wait for ring bytes in the lookaside build and the full data memory window in both builds.
+
+``cov_job_ring_crc`` (lookaside list, ``job_program`` scenario with ``;! job_start early``) takes four jobs of 6,000 bytes one at a time with ``rxpop``, spinning until the next frame's first beat has been taken, and at once issues a CRC-32C and a checksum over the whole packet. The memory is slow (ready in 30 % of cycles, a due beat taken in 40 %, 100 to 300 cycles of latency), so the job DMA is still writing the packet when the CRC reader reaches its unwritten bytes, and the reader holds the block in its ring check. Each result returns the packet with the checksum, the CRC and the job's tag in the staged metadata. The CRC and checksum register writes are compared with the model in lockstep, and every completion and result buffer with the job model.
+
+``cov_window_full`` fills all 16 window slots at once. The window's slots belong to the requesters in fixed numbers (Data memory, section Arbitration), so every requester must hold all of its slots in the same cycle. The program keeps two sub-banks busy with back-to-back 16-lane gathers, alternately with every lane in sub-bank 0 and with every lane in sub-bank 16. Any run of 16 consecutive sub-banks holds one of the two, so every 64-byte block of every requester meets a gather there and waits behind the older ones. Meanwhile a 48 KB block read and a 65,535-byte block write of the DMA, a CRC-32C of the same 65,535 bytes, the egress of twelve 9,000-byte frames that the loop forwards one per pass, and ingress of these frames run, while the host writes 8 KB of data memory back to back in rounds (``;! host_writes ADDR LEN``). The loop runs until every frame is forwarded and at least 100 passes are made. The inline build runs it in the ``window_fill`` scenario (``dv/tb/bmt_window_scenarios.cpp``), which offers the ``;! frame`` lines while the program runs, with egress always ready and the memory profile ``fast``. The lookaside build runs the same program in the ``job_program`` scenario with ``;! job_start early`` on twelve jobs of 9,000 bytes, with the memory always ready and a latency of 24 cycles. Each host round writes WPTR, then random bytes into the design through the aperture and into the model, and the next round starts once the last is answered, until the program halts. The gathers, the DMA destination and statuses, the CRC, the host rounds' bytes, the egress frames or job results, and host memory are compared with the model. In the lookaside build the job DMA's pages of host memory are left to the job model, and the comparison at the end of the program covers the pages of the program's DMA.
+
+The two tests were run with coverage on the testbench builds of ``make test`` at the list seed 7, without the rest of the lists, and the counts were read from their own runs. The lookaside tests ran with ``make test-top-lookaside TB_LA_LIST=FILE`` on a list of these two and the five other ``job_program`` tests, and the inline test with ``dv/tb/run_top.py --only cov_window_full`` on the inline testbench with ``BMT_COVERAGE_DIR`` set as ``make test`` sets it. ``cov_job_ring_crc`` held a CRC block for ring bytes in 681 cycles, and ``cov_window_full`` had all 16 slots in use in 207 cycles of the inline run and 75 cycles of the lookaside run. With seeds 2 and 3, run with ``dv/tb/run_top.py --only`` on both testbenches, the counts were 705 and 937 for the CRC and 218 and 205 (inline) and 79 and 78 (lookaside) for the window.
 
 Continuous integration
 ----------------------
