@@ -805,7 +805,28 @@ No error stops the job DMA or holds up the core. Each status bit 0 to 3, a dropp
 Memory master
 ~~~~~~~~~~~~~
 
-The job DMA follows the burst rules of the memory master section and uses the IDs below. Each ID has many bursts outstanding, so the memory must return the read data and the write responses of one ID in the order of its requests, as AXI4 requires. The job DMA never holds ``rready`` or ``bready`` low, because it issues a read only when its buffer has room for the whole burst.
+The job DMA follows the burst rules of the memory master section and uses the IDs below. Each ID has many bursts outstanding, so the memory must return the read data and the write responses of one ID in the order of its requests, as AXI4 requires. The job DMA never holds ``rready`` or ``bready`` low, because it issues a read only when its buffer has room for the whole burst. The buffers below bound what it has outstanding on each channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Entries
+     - Holds
+   * - descriptor buffer
+     - 33
+     - descriptors read or requested and not yet started as jobs
+   * - packet beat buffer
+     - 65
+     - packet beats read or requested and not yet taken into the ring
+   * - write order
+     - 16
+     - write bursts issued whose data is not yet sent, so at most 16 write addresses run ahead of their data
+   * - write response queue
+     - 33
+     - result write bursts issued and not yet answered
+
+The descriptor and packet beat buffers keep their 33rd and 65th entry in the register that holds the next entry to be read.
 
 .. list-table::
    :header-rows: 1
@@ -843,4 +864,4 @@ The core reset drops every job in flight without a completion entry, clears ``JO
 Checker
 ~~~~~~~
 
-``bmt_job_chk`` is bound into ``bmt_job_dma`` and ``bmt_arb_chk`` into the arbiter ``bmt_mem_arb``. Both are listed in ``rtl/check/job_chk.f``, which belongs to the lookaside build only. They check that memory requests, write data and stream beats are held until taken, that every burst of the job DMA keeps the burst rules and its own IDs, that the job DMA never holds ``rready`` or ``bready`` low, that no buffer overflows, that slots are taken only when free, that the ring indices move forward by one at a time and stay within their rings, that at most 32 reads are outstanding, that the job DMA takes no new request while responses from before a core reset are due, that the job DMA offers the arbiter no request and the arbiter grants none in a core reset, and that the master is quiet in reset. ``bmt_mem_id_chk``, bound into the arbiter and into the DMA's port, checks that no request rises on the port after the first cycle of a core reset until every request issued before it is answered. For the ends of jobs, ``bmt_job_chk`` checks that a job ended by a release holds its slot and has no result, that a release and a result never end the same slot in one cycle, that every job without a result still has its frame in the frame-order queue, that the queues of jobs and releases stay within their depths, that a taken release names a queued frame, and that ``STRAY`` is set exactly for a first beat that names no job.
+``bmt_job_chk`` is bound into ``bmt_job_dma`` and ``bmt_arb_chk`` into the arbiter ``bmt_mem_arb``. Both are listed in ``rtl/check/job_chk.f``, which belongs to the lookaside build only. They check that memory requests, write data and stream beats are held until taken, that every burst of the job DMA keeps the burst rules and its own IDs, that the job DMA never holds ``rready`` or ``bready`` low, that no buffer overflows, that slots are taken only when free, that the ring indices move forward by one at a time and stay within their rings, that at most 32 reads are outstanding, that the job DMA takes no new request while responses from before a core reset are due, that the job DMA offers the arbiter no request and the arbiter grants none in a core reset, and that the master is quiet in reset. ``bmt_mem_id_chk``, bound into the arbiter and into the DMA's port, checks that no request rises on the port after the first cycle of a core reset until every request issued before it is answered. For the ends of jobs, ``bmt_job_chk`` checks that a job ended by a release holds its slot and has no result, that a release and a result never end the same slot in one cycle, that every job without a result still has its frame in the frame-order queue, that the queues of jobs and releases stay within their depths, that a taken release names a queued frame, and that ``STRAY`` is set exactly for a first beat that names no job. A release that the port takes must name a frame after the last one it released and of a job already started, so the release queue, which has an entry for each of the 64 jobs of the frame-order queue, never holds more entries than jobs not yet reached by a release. Outside a core reset drain, the write length queue of the memory side holds exactly the write order entries whose address has left the result writer, so it never refuses an address.

@@ -4,13 +4,20 @@ module bmt_job_chk
   import bmt_pkg::*;
   import bmt_pkt_pkg::*;
   import bmt_job_pkg::*;
-(
+#(
+  parameter int unsigned WORDER_CNT_W = $clog2(JOB_WORDER_DEPTH) + 1,
+  parameter int unsigned REL_CNT_W    = $clog2(JOB_REL_DEPTH) + 1
+) (
   input logic                       clk,
   input logic                       rst_n,
   input logic                       core_rst_n,
   input logic                       drain,
   input logic                       unit_ar_take,
   input logic                       unit_aw_take,
+  input logic                       unit_aw_valid,
+  input logic                       wlen_ready,
+  input logic [WORDER_CNT_W-1:0]    wlen_count,
+  input logic [WORDER_CNT_W-1:0]    worder_count,
 
   // Memory master side
   input logic                       job_mem_arvalid,
@@ -72,7 +79,7 @@ module bmt_job_chk
   input logic [JOB_FID_W-1:0]       order_tail,
   input pkt_release_t               port_release,
   input logic                       rel_push,
-  input logic [JOB_REL_IDX_W:0]     rel_count,
+  input logic [REL_CNT_W-1:0]       rel_count,
   input logic                       rel_apply,
   input logic [JOB_FID_W-1:0]       rel_head_frames,
   input logic [JOB_FID_W-1:0]       rel_head_fid,
@@ -93,8 +100,9 @@ module bmt_job_chk
   input logic [JOB_SIZE_W-1:0]      cq_size
 );
 
-  logic [16:0] jq_entries;
-  logic [16:0] cq_entries;
+  logic [16:0]          jq_entries;
+  logic [16:0]          cq_entries;
+  logic [JOB_FID_W-1:0] taken_end_q;
 
   assign jq_entries = 17'd1 << jq_size;
   assign cq_entries = 17'd1 << cq_size;
@@ -174,6 +182,14 @@ module bmt_job_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !core_rst_n |-> !job_mem_arvalid && !job_mem_awvalid);
 
+  // Each write address past the drain keeps its write order entry until its data is sent, so
+  // the length FIFO holds no more than the write order FIFO and never refuses an address
+  a_wlen_order :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+    !drain |-> (wlen_count + WORDER_CNT_W'(unit_aw_valid)) == worder_count);
+  a_wlen_room :
+  assert property (@(posedge clk) disable iff (!core_rst_n) !drain && unit_aw_valid |-> wlen_ready);
+
   // Ingress beats are held, full before tlast, and carry no error flag mid-frame
   a_rx_hold :
   assert property (@(posedge clk) disable iff (!core_rst_n)
@@ -199,10 +215,10 @@ module bmt_job_chk
   assert property (@(posedge clk) disable iff (!core_rst_n) cpl_push |-> cpl_ready);
   a_desc_level :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-    desc_reserved <= JOB_DESC_CNT_W'(JOB_DESC_DEPTH));
+    desc_reserved <= JOB_DESC_CNT_W'(JOB_DESC_ROOM));
   a_pkt_level :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-    pkt_reserved <= JOB_PKT_CNT_W'(JOB_PKT_DEPTH));
+    pkt_reserved <= JOB_PKT_CNT_W'(JOB_PKT_ROOM));
   a_cpl_level :
   assert property (@(posedge clk) disable iff (!core_rst_n)
     cpl_reserved <= JOB_CPL_CNT_W'(JOB_CPL_DEPTH));
@@ -241,7 +257,7 @@ module bmt_job_chk
     (order_tail - order_head) <= JOB_FID_W'(JOB_ORDER_DEPTH));
   a_rel_room :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-    rel_push |-> rel_count < (JOB_REL_IDX_W + 1)'(JOB_REL_DEPTH));
+    rel_push |-> rel_count < REL_CNT_W'(JOB_REL_DEPTH));
   a_rel_named :
   assert property (@(posedge clk) disable iff (!core_rst_n)
     rel_apply |-> (rel_head_fid - order_head) < (order_tail - order_head));
@@ -257,6 +273,23 @@ module bmt_job_chk
   a_take_pending :
   assert property (@(posedge clk) disable iff (!core_rst_n)
     port_release.take |-> port_release.pending);
+
+  // Releases that take name rising frames, each of a job still in the frame-order queue, so
+  // the release queue holds at most one entry per queued job
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      taken_end_q <= '0;
+    end else if (port_release.take) begin
+      taken_end_q <= port_release.fid + 1'b1;
+    end
+  end
+
+  a_take_frame :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+    port_release.take |-> (port_release.fid - taken_end_q) < (order_tail - taken_end_q));
+  a_rel_jobs :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+    JOB_FID_W'(rel_count) <= (order_tail - rel_end));
 
   // A first beat that names no job without a result is dropped and counted as stray
   a_stray :
@@ -275,7 +308,7 @@ module bmt_job_chk
   ) + 1'b1));
   a_cons_behind :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-    (jq_fetch - jq_cons) <= JOB_IDX_W'(JOB_DESC_DEPTH));
+    (jq_fetch - jq_cons) <= JOB_IDX_W'(JOB_DESC_ROOM));
   a_tail_step :
   assert property (@(posedge clk) disable iff (!core_rst_n) ##1 (cq_tail == $past(
       cq_tail

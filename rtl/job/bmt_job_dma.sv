@@ -395,9 +395,11 @@ module bmt_job_dma
 
   // Drain and answer requests through a core reset as every master of the memory does, and
   // drop the requests held here, which the arbiter has not taken. Write data passes straight
-  // through, as the result writer sends it from its buffers.
+  // through, as the result writer sends it from its buffers. Every write address here also
+  // holds an entry of the result writer's write order FIFO until its data is sent, so a length
+  // FIFO of that depth never refuses an address.
   bmt_axi_drain #(
-    .WLEN_DEPTH (32),
+    .WLEN_DEPTH (JOB_WORDER_DEPTH),
     .OUT_W      (7),
     .W_FLOP     (1'b0),
     .DROP_HELD  (1'b1)

@@ -118,7 +118,7 @@ module bmt_job_fetch
   assign to_end = ring_entries - {1'b0, ring_pos};
   assign desc_beat = regs_all_jq_base + JOB_BEAT_ADDR_W'(ring_pos);
   assign to_boundary = 5'd16 - {1'b0, desc_beat[3:0]};
-  assign desc_free = DESC_CNT_W'(JOB_DESC_DEPTH) - desc_reserved_q;
+  assign desc_free = DESC_CNT_W'(JOB_DESC_ROOM) - desc_reserved_q;
 
   // Size a descriptor burst by the jobs posted, the ring end, the 1 KB boundary and room
   always_comb begin
@@ -141,7 +141,7 @@ module bmt_job_fetch
   assign gen_to_boundary = 5'd16 - {1'b0, gen_beat_q[3:0]};
   assign gen_burst = (gen_left_q < GEN_LEFT_W'(gen_to_boundary)) ? gen_left_q
                                                                   : GEN_LEFT_W'(gen_to_boundary);
-  assign pkt_free = PKT_CNT_W'(JOB_PKT_DEPTH) - pkt_reserved_q;
+  assign pkt_free = PKT_CNT_W'(JOB_PKT_ROOM) - pkt_reserved_q;
   assign pkt_want = gen_active_q && (9'(gen_burst) <= 9'(pkt_free));
 
   // Alternate between the two kinds of read when both wait

@@ -4,7 +4,10 @@ module bmt_job_order
   import bmt_pkg::*;
   import bmt_pkt_pkg::*;
   import bmt_job_pkg::*;
-(
+#(
+  parameter int unsigned ORDER_DEPTH = JOB_ORDER_DEPTH,
+  parameter int unsigned REL_DEPTH   = JOB_REL_DEPTH
+) (
   input  logic                  clk,
   input  logic                  core_rst_n,
 
@@ -38,7 +41,8 @@ module bmt_job_order
   output logic                  order_all_busy
 );
 
-  localparam int unsigned REL_CNT_W = JOB_REL_IDX_W + 1;
+  localparam int unsigned REL_IDX_W = $clog2(REL_DEPTH);
+  localparam int unsigned REL_CNT_W = REL_IDX_W + 1;
 
   // Frame-order queue of slots, with the frame numbers at its ends
   logic [JOB_FID_W-1:0]                       order_head_q;
@@ -48,11 +52,11 @@ module bmt_job_order
   logic                                       order_pop;
 
   // Releases taken by the port and not yet applied
-  logic [JOB_REL_DEPTH-1:0][JOB_FID_W-1:0]    rel_fid_q;
-  logic [JOB_REL_DEPTH-1:0][JOB_FID_W-1:0]    rel_frames_q;
-  logic [JOB_REL_IDX_W-1:0]                   rel_head_q;
-  logic [JOB_REL_IDX_W-1:0]                   rel_tail_q;
-  logic [JOB_REL_IDX_W-1:0]                   rel_last;
+  logic [REL_DEPTH-1:0][JOB_FID_W-1:0]    rel_fid_q;
+  logic [REL_DEPTH-1:0][JOB_FID_W-1:0]    rel_frames_q;
+  logic [REL_IDX_W-1:0]                   rel_head_q;
+  logic [REL_IDX_W-1:0]                   rel_tail_q;
+  logic [REL_IDX_W-1:0]                   rel_last;
   logic [REL_CNT_W-1:0]                       rel_count_q;
   logic                                       rel_valid;
   logic [JOB_FID_W-1:0]                       rel_head_fid;
@@ -74,7 +78,7 @@ module bmt_job_order
   // Queue launched jobs
   bmt_fifo #(
     .WIDTH (JOB_SLOT_W),
-    .DEPTH (JOB_ORDER_DEPTH)
+    .DEPTH (ORDER_DEPTH)
   ) u_order_fifo (
     .clk       (clk),
     .rst_n     (core_rst_n),

@@ -27,13 +27,19 @@ package bmt_job_pkg;
   localparam int unsigned JOB_CPL_DEPTH = 32;
   localparam int unsigned JOB_AWQ_DEPTH = 8;
   localparam int unsigned JOB_BQ_DEPTH = 32;
+  localparam int unsigned JOB_WORDER_DEPTH = 16;
+  // A RAM FIFO holds one entry beyond its RAM in its head register, and the reads are
+  // credited up to that
+  localparam int unsigned JOB_DESC_ROOM = JOB_DESC_DEPTH + 1;
+  localparam int unsigned JOB_PKT_ROOM = JOB_PKT_DEPTH + 1;
   localparam int unsigned JOB_DESC_CNT_W = $clog2(JOB_DESC_DEPTH) + 1;
   localparam int unsigned JOB_PKT_CNT_W = $clog2(JOB_PKT_DEPTH) + 1;
   localparam int unsigned JOB_CPL_CNT_W = $clog2(JOB_CPL_DEPTH) + 1;
   localparam int unsigned JOB_CPL_WRITES = 32;
   localparam int unsigned JOB_ORDER_DEPTH = 64;
-  localparam int unsigned JOB_REL_DEPTH = 16;
-  localparam int unsigned JOB_REL_IDX_W = $clog2(JOB_REL_DEPTH);
+  // A release that takes names a frame whose job is still in the frame-order queue, and
+  // releases name rising frames, so one entry per queued job never overflows
+  localparam int unsigned JOB_REL_DEPTH = JOB_ORDER_DEPTH;
 
   // Memory master IDs
   localparam logic [MEM_ID_W-1:0] JOB_ID_RESULT = MEM_ID_W'(40);

@@ -64,7 +64,6 @@ module bmt_job_result
 
   localparam int unsigned POS_W = 9;
   localparam int unsigned RES_CNT_W = JOB_CPL_CNT_W;
-  localparam int unsigned WORDER_DEPTH = 16;
   localparam int unsigned CPL_BEAT_DEPTH = 4;
 
   // Input register
@@ -536,7 +535,7 @@ module bmt_job_result
 
   bmt_fifo #(
     .WIDTH ($bits(job_worder_t)),
-    .DEPTH (WORDER_DEPTH)
+    .DEPTH (JOB_WORDER_DEPTH)
   ) u_worder_fifo (
     .clk       (clk),
     .rst_n     (core_rst_n),
