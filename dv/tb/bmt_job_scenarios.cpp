@@ -407,14 +407,29 @@ void apply_memory_directives(Testbench& tb, const Program& program) {
   }
 }
 
-void run_job_program(Testbench& tb, const Program& program, bool errors, bool forward = false) {
-  check(kLookasideBuild, "the job program scenario needs the lookaside build");
+// Design and model loaded with the program, frames taken without an FCS
+void load_job_program(Testbench& tb, const Program& program) {
   tb.block_reset();
   tb.setup(program);
   tb.model.packet_queue().frames_carry_fcs = false;
   tb.streams.model = nullptr;
-  JobHost jobs(tb);
   job_beats().clear();
+}
+
+// A program without end halted by the host, and its state compared with the model
+void halt_and_compare(Testbench& tb) {
+  tb.halt();
+  tb.wait_halted(20000);
+  tb.tick(4);
+  std::string pending = tb.lockstep.undrained();
+  check(pending.empty(), "register writes expected but never seen:" + pending);
+  tb.compare_debug_state();
+}
+
+void run_job_program(Testbench& tb, const Program& program, bool errors, bool forward = false) {
+  check(kLookasideBuild, "the job program scenario needs the lookaside build");
+  load_job_program(tb, program);
+  JobHost jobs(tb);
   tb.on_tick = [&] { jobs.take_beats(); };
   // Odd seeds take the random memory profile, even seeds the slow one; with
   // errors, every fifth job fails a packet beat and a job that does not run follows every sixth
@@ -454,14 +469,7 @@ void run_job_program(Testbench& tb, const Program& program, bool errors, bool fo
   } else {
     jobs.expect_results(static_cast<uint16_t>(count + extra));
   }
-  if (forward) {
-    tb.halt();
-    tb.wait_halted(20000);
-    tb.tick(4);
-    std::string pending = tb.lockstep.undrained();
-    check(pending.empty(), "register writes expected but never seen:" + pending);
-    tb.compare_debug_state();
-  }
+  if (forward) halt_and_compare(tb);
   check(jobs.feed_error.empty(), jobs.feed_error);
 
   // Job errors raise the DMA error cause, which the table DMA model does not know, so clear it here
@@ -484,6 +492,65 @@ void run_job_program(Testbench& tb, const Program& program, bool errors, bool fo
 void scenario_job_program(Testbench& tb, const Program& program) { run_job_program(tb, program, false); }
 void scenario_job_program_errors(Testbench& tb, const Program& program) { run_job_program(tb, program, true); }
 void scenario_job_forward(Testbench& tb, const Program& program) { run_job_program(tb, program, false, true); }
+
+// Jobs posted beyond what the ring and the job DMA hold while the program waits, then sent
+// back while the memory holds its write responses and later its write data, every result and
+// completion checked against the job model
+void scenario_job_backlog(Testbench& tb, const Program& program) {
+  check(kLookasideBuild, "the job backlog scenario needs the lookaside build");
+  load_job_program(tb, program);
+  JobHost jobs(tb);
+  tb.on_tick = [&] { jobs.take_beats(); };
+  tb.mem.profile = MemProfile::named("fast");
+  const unsigned count = static_cast<unsigned>(program.number("jobs", 100));
+  const uint32_t length = static_cast<uint32_t>(program.number("job_length", 4097));
+  const unsigned short_count = static_cast<unsigned>(program.number("short_jobs", 24));
+  const uint64_t hold = static_cast<uint64_t>(program.number("hold_cycles", 3000));
+  jobs.setup(8, 8);
+
+  // Post every job and wait until no frame enters for a while: the ring has no room for a
+  // largest frame, the packet buffer holds the next job and the descriptor buffer the jobs after it
+  for (unsigned k = 0; k < count; ++k) jobs.add(0, length);
+  jobs.submit();
+  size_t entered = 0;
+  const uint64_t stop = tb.cycle() + 40000;
+  do {
+    entered = jobs.frames_seen();
+    tb.tick(1000);
+    check(tb.cycle() < stop, "frames still entering the ring after 40000 cycles");
+    check(jobs.feed_error.empty(), jobs.feed_error);
+  } while (jobs.frames_seen() != entered);
+  std::cout << "  " << entered << " of " << count << " jobs entered the ring before the program ran" << std::endl;
+  check(entered + 34 < count, "testbench: too few jobs wait outside the ring to fill the descriptor buffer");
+
+  // Send the jobs back with no write response for a while
+  tb.mem.profile.bvalid_pct = 0;
+  tb.run();
+  tb.tick(hold);
+  const unsigned held_writes = tb.mem.max_writes_outstanding;
+  std::cout << "  write responses held for " << hold << " cycles: " << held_writes << " write bursts outstanding"
+            << std::endl;
+  check(held_writes > 32, "only " + std::to_string(held_writes) + " write bursts waited for their responses");
+  tb.mem.profile.bvalid_pct = 100;
+  jobs.expect_results(static_cast<uint16_t>(count), 400000);
+
+  // Short jobs with no write data taken for a while, so that only write addresses pile up
+  tb.mem.profile.wready_pct = 0;
+  for (unsigned k = 0; k < short_count; ++k) jobs.add(0, 1 + static_cast<uint32_t>(tb.rng.below(64)));
+  jobs.submit();
+  tb.tick(hold);
+  std::cout << "  write data held for " << hold << " cycles" << std::endl;
+  tb.mem.profile.wready_pct = 100;
+  jobs.expect_results(static_cast<uint16_t>(short_count), 100000);
+
+  halt_and_compare(tb);
+  check(jobs.feed_error.empty(), jobs.feed_error);
+  const uint64_t sticky = tb.reg_read(kJobStatus) & kStickyMask;
+  check(sticky == 0, "JOB_STATUS sticky bits " + hex(sticky, 2) + " after jobs without errors");
+  check(tb.reg_read(reg::kIrqStatus) & kCauseJobDone, "IRQ_STATUS lacks the job completion cause");
+  tb.on_tick = nullptr;
+  std::cout << "  " << count + short_count << " jobs sent back, " << tb.mem.stats() << std::endl;
+}
 
 void scenario_irq_each(Testbench& tb, const Program& program) {
   tb.block_reset();

@@ -20,6 +20,9 @@ void scenario_job_program(Testbench& tb, const Program& program);
 void scenario_job_program_errors(Testbench& tb, const Program& program);
 // The forwarding program on IPv4 jobs, halted by the host once every result is in
 void scenario_job_forward(Testbench& tb, const Program& program);
+// Jobs beyond the ring's room before the program runs, then results against held write
+// responses and held write data
+void scenario_job_backlog(Testbench& tb, const Program& program);
 // A program that raises causes, then each cause with its own enable on and the others off
 void scenario_irq_each(Testbench& tb, const Program& program);
 // Table DMA reads and job DMA reads at once, with the reads outstanding of both counted

@@ -788,6 +788,7 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"job_regs", scenario_job_regs},        {"job_host", scenario_job_host},
       {"irq_each", scenario_irq_each},        {"job_program", scenario_job_program},
       {"job_program_errors", scenario_job_program_errors}, {"job_forward", scenario_job_forward},
+      {"job_backlog", scenario_job_backlog},
       {"packet", scenario_packet},         {"packet_core_reset", scenario_packet_core_reset},
       {"packet_block_reset", scenario_packet_block_reset}, {"packet_halts", scenario_packet_halts},
       {"job_stream", scenario_job_stream},    {"job_stream_fwd", scenario_job_stream_fwd},
