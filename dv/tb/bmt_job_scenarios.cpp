@@ -494,8 +494,8 @@ void scenario_job_program_errors(Testbench& tb, const Program& program) { run_jo
 void scenario_job_forward(Testbench& tb, const Program& program) { run_job_program(tb, program, false, true); }
 
 // Jobs posted beyond what the ring and the job DMA hold while the program waits, then sent
-// back while the memory holds its write responses and later its write data, every result and
-// completion checked against the job model
+// back while the memory holds its write responses and later its write data, and malformed
+// jobs while it holds write addresses, every result and completion checked against the job model
 void scenario_job_backlog(Testbench& tb, const Program& program) {
   check(kLookasideBuild, "the job backlog scenario needs the lookaside build");
   load_job_program(tb, program);
@@ -505,6 +505,7 @@ void scenario_job_backlog(Testbench& tb, const Program& program) {
   const unsigned count = static_cast<unsigned>(program.number("jobs", 100));
   const uint32_t length = static_cast<uint32_t>(program.number("job_length", 4097));
   const unsigned short_count = static_cast<unsigned>(program.number("short_jobs", 24));
+  const unsigned malformed_count = static_cast<unsigned>(program.number("malformed_jobs", 40));
   const uint64_t hold = static_cast<uint64_t>(program.number("hold_cycles", 3000));
   jobs.setup(8, 8);
 
@@ -543,13 +544,29 @@ void scenario_job_backlog(Testbench& tb, const Program& program) {
   tb.mem.profile.wready_pct = 100;
   jobs.expect_results(static_cast<uint16_t>(short_count), 100000);
 
+  // Malformed jobs with no write address taken for a while, so that their completions wait
+  // in the completion queue until it is full
+  tb.mem.profile.awready_pct = 0;
+  for (unsigned k = 0; k < malformed_count; ++k) jobs.add(1, 64);
+  jobs.submit();
+  tb.tick(hold);
+  std::cout << "  write addresses held for " << hold << " cycles with " << malformed_count << " malformed jobs"
+            << std::endl;
+  tb.mem.profile.awready_pct = 100;
+  jobs.expect_completions(static_cast<uint16_t>(malformed_count));
+
   halt_and_compare(tb);
   check(jobs.feed_error.empty(), jobs.feed_error);
   const uint64_t sticky = tb.reg_read(kJobStatus) & kStickyMask;
-  check(sticky == 0, "JOB_STATUS sticky bits " + hex(sticky, 2) + " after jobs without errors");
-  check(tb.reg_read(reg::kIrqStatus) & kCauseJobDone, "IRQ_STATUS lacks the job completion cause");
+  check(sticky == kMalformed, "JOB_STATUS sticky bits " + hex(sticky, 2) + ", expected MALFORMED alone");
+  const uint64_t causes = tb.reg_read(reg::kIrqStatus);
+  check((causes & (kCauseDmaError | kCauseJobDone)) == (kCauseDmaError | kCauseJobDone),
+        "IRQ_STATUS " + hex(causes, 2) + " lacks the DMA error or job completion cause");
+  tb.reg_write(kJobStatus, kStickyMask);
+  tb.reg_write(reg::kIrqStatus, kCauseDmaError);
   tb.on_tick = nullptr;
-  std::cout << "  " << count + short_count << " jobs sent back, " << tb.mem.stats() << std::endl;
+  std::cout << "  " << count + short_count << " jobs sent back, " << malformed_count << " malformed, "
+            << tb.mem.stats() << std::endl;
 }
 
 void scenario_irq_each(Testbench& tb, const Program& program) {

@@ -1,10 +1,12 @@
 ; Sends every job back whole, up to sixteen per pass, until the host halts the core
 ;
 ; The host posts more jobs than the ring holds before it starts the program, and
-; later holds back write responses and then write data while results go out.
+; later holds back write responses and then write data while results go out, and
+; write addresses while malformed jobs complete.
 ;! jobs 100
 ;! job_length 4097
 ;! short_jobs 24
+;! malformed_jobs 40
 ;! hold_cycles 3000
         li r1, 0x03FFFFFF
         li r2, 0x28000000
