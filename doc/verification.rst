@@ -282,7 +282,7 @@ Job DMA and the lookaside build
 
 The job DMA has a testbench of its own (``dv/unit/job``, ``make test-job``). Its top (``bmt_job_unit``) joins ``bmt_job_dma`` at the layout size and the DMA's memory port ``bmt_dma_axi`` in the arbiter ``bmt_mem_arb``, as in the lookaside build, and the testbench drives the DMA port from its core side. The bound checkers of the job DMA, the DMA port, the arbiter and the packet port are on. An AXI4 slave stands for host memory. It holds sparse 4 KB pages whose unwritten bytes are a fixed function of the address, takes each request after a random latency, keeps the order of responses within an ID and, when asked, returns beats and write responses of different IDs in random order with beats interleaved. Ready and valid drop at random on every channel, and address ranges answer SLVERR or DECERR. The testbench stands in for the core on the other side: it answers the egress reads of data memory after a fixed latency, takes the ring writes into its own copy of data memory, and runs a program of queue instructions that takes frames with ``rxpop``, waits for their last byte with ``rxstat``, reads their metadata with ``rxmeta`` and sends one result per job with ``txpush``. The program rewrites a few bytes in place, chooses end kinds, start offsets, lengths, the FCS and staged metadata at random, and sends a batch in order with the release on its newest frame, or in reverse order with a release-only descriptor after it. The drop tests leave jobs without a result, send second results and results after the release from scratch memory with staged metadata, and release a batch on its newest frame's result or with a descriptor of its own. The testbench enters the outcome of every descriptor in the order it queues them, as the Results section of the interface specification gives it: a result counts for a job that has none and whose frame no earlier descriptor released, and a release ends every older job that has no result with ``NO_RESULT``. Every other result is a stray, and ``JOB_STATUS.STRAY`` is expected exactly when one was sent. The generation in each frame's metadata must be the count of the jobs that have taken its slot since the reset, modulo 4. ``make test-job`` then runs six of the tests again on a build with ``BMT_ASAP7`` and the register file models, with the suffix ``_macros``, and three on a build in which the job DMA drives the memory alone, without the arbiter, with the suffix ``_alone``.
 
-Expected values come from the interface specification, not from the design: frame placement, frame number, length, status and metadata from the job's descriptor, the frame bytes from the packet, the result bytes from data memory at the push and zlib's CRC-32 (inverted for a bad frame), the completion fields, status bits and phase from the job and the memory's responses. Every completion must name a job that has not completed, every job must complete, and no write may land outside a result buffer's size or the completion ring. A watchdog fails a test that moves no memory transfer and posts no completion for 20,000 cycles. With ``make test-job`` and a fixed 100-cycle memory latency, jobs complete every 3.34 cycles at 128 bytes and every 44.40 cycles at 1,500 bytes in steady state on the build without the arbiter (``job_rate_128_alone``, ``job_rate_1500_alone``), with the testbench answering for the core at once, so the figures measure the job DMA alone. Through the arbiter (``job_rate_128``, ``job_rate_1500``) they are 5.93 and 44.82 cycles, because the arbiter's limit of 32 reads outstanding bounds the 128-byte rate.
+Expected values come from the interface specification, not from the design: frame placement, frame number, length, status and metadata from the job's descriptor, the frame bytes from the packet, the result bytes from data memory at the push and zlib's CRC-32 (inverted for a bad frame), the completion fields, status bits and phase from the job and the memory's responses. Every completion must name a job that has not completed, every job must complete, and no write may land outside a result buffer's size or the completion ring. A watchdog fails a test that moves no memory transfer and posts no completion for 20,000 cycles. With ``make test-job`` and a fixed 100-cycle memory latency, jobs complete every 3.34 cycles at 128 bytes and every 44.00 cycles at 1,500 bytes in steady state on the build without the arbiter (``job_rate_128_alone``, ``job_rate_1500_alone``), with the testbench answering for the core at once, so the figures measure the job DMA alone. Through the arbiter (``job_rate_128``, ``job_rate_1500``) they are 5.92 and 44.40 cycles, because the arbiter's limit of 32 reads outstanding bounds the 128-byte rate.
 
 .. list-table::
    :header-rows: 1
@@ -593,7 +593,9 @@ The probes of ``dv/coverage`` are bound into the design and count ``cover proper
      - ``u_cover_depth8`` in ``bmt_lane_ctrl``
      - cycles with ``depth_q`` equal to ``DIV_DEPTH``
 
-Three programs reach points that the other tests miss. ``cov_udp_zero`` (top-level list, both builds) takes checksums whose folded sum is 0xFFFF, with and without the zero option, and branches to a faulting load unless each result is the one the instruction set specification gives. ``cov_crc_rob`` (top-level list, both builds) holds sub-bank 0 with six gathers of 16 words and then issues a CRC block on that sub-bank followed by fifteen one-block CRCs on the other half of the banks, so the younger blocks are answered first and the reorder buffer fills. ``cov_job_results`` (lookaside list, ``job_program`` scenario) returns 32 short results and drops 32 jobs while the memory takes 3 % of write addresses, which fills the result address queue, the completion queue, the tx queue and the queue-instruction queue. The host takes no completion until the program halts, so 32 of the 64 entries find the 32-entry completion ring full. The test then requires ``CQ_FULL``, the DMA error cause, ``CQ_TAIL`` held at 32, the 32 entries in the ring matching the job model, every result buffer matching the model including those of the dropped entries, and two more jobs completing at the ring's next pass once ``CQ_HEAD`` moves. The ``job_program`` scenario takes its memory channels from ``;! mem_ready_pct AW W AR``, ``;! mem_resp_pct R B`` and ``;! mem_latency MIN MAX``, its job lengths from ``;! job_length MIN MAX`` and its completion ring size from ``;! cq_log2 N``.
+Three programs reach points that the other tests miss. ``cov_udp_zero`` (top-level list, both builds) takes checksums whose folded sum is 0xFFFF, with and without the zero option, and branches to a faulting load unless each result is the one the instruction set specification gives. ``cov_crc_rob`` (top-level list, both builds) holds sub-bank 0 with six gathers of 16 words and then issues a CRC block on that sub-bank followed by fifteen one-block CRCs on the other half of the banks, so the younger blocks are answered first and the reorder buffer fills. ``cov_job_results`` (lookaside list, ``job_program`` scenario) returns 32 short results and drops 32 jobs while the memory takes 3 % of write addresses, which fills the result address queue, the tx queue and the queue-instruction queue. At seed 7 it does not fill the completion queue, which ``job_backlog`` fills. The host takes no completion until the program halts, so 32 of the 64 entries find the 32-entry completion ring full. The test then requires ``CQ_FULL``, the DMA error cause, ``CQ_TAIL`` held at 32, the 32 entries in the ring matching the job model, every result buffer matching the model including those of the dropped entries, and two more jobs completing at the ring's next pass once ``CQ_HEAD`` moves. The ``job_program`` scenario takes its memory channels from ``;! mem_ready_pct AW W AR``, ``;! mem_resp_pct R B`` and ``;! mem_latency MIN MAX``, its job lengths from ``;! job_length MIN MAX`` and its completion ring size from ``;! cq_log2 N``.
+
+``job_backlog`` (lookaside list, scenario of its own) fills the four job DMA buffers that no other test fills. The host posts 100 jobs of 4,097 bytes (65 beats, read as four bursts of 16 and one of 1) into a ring of 256 entries before it starts the program, with a memory that is always ready and answers after 24 cycles. The ingress ring stops taking frames at a frame's start once a largest frame no longer fits, after 29 frames at seed 7, so the next job's 65 beats fill the packet beat buffer, and descriptors pile up behind the stalled burst generator until the descriptor buffer holds 33. The host then starts ``job_backlog.s``, which sends every frame back whole with a release of its own, and the memory holds back every write response for 3,000 cycles, so 33 result bursts wait in the write response queue, five for each result. The test requires more than 32 write bursts outstanding at the memory. Then 24 jobs of 1 to 64 bytes arrive while the memory takes no write data for 3,000 cycles, so 16 one-beat result bursts wait in the write length queue of the memory side. Last, 40 malformed jobs arrive while the memory takes no write address for 3,000 cycles, so their completions fill the completion queue. Every result buffer and completion entry is compared with the job model, ``JOB_STATUS`` must hold ``MALFORMED`` alone, and the host halts the program and compares its state with the model. The directives ``;! jobs``, ``;! job_length``, ``;! short_jobs``, ``;! malformed_jobs`` and ``;! hold_cycles`` set the counts, the long jobs' length and the hold.
 
 Continuous integration
 ----------------------
@@ -681,6 +683,16 @@ Each property is also written as concurrent SVA in a checker bound into the unit
      - an allocation takes a free slot, every freed slot is offered again, and the table reports exactly the slots that have an owner
      - PDR, unbounded
      - 64 slots; the fetcher allocates only while a slot is offered and the result writer frees only owned slots
+   * - ``formal-job`` ``release_queue_d8``
+     - release queue of the job DMA (``bmt_job_order``)
+     - no release is pushed into a full queue, and the queue holds no more entries than launched jobs not yet reached by an applied release
+     - induction, depth 1, with per-entry invariants (every queued release lies between the applied end and the last release taken, in rising order)
+     - 8 jobs in the frame-order queue and 8 releases, where the design has 64 of each; a job is launched only while the frame-order queue has room; a release taken by the port names a frame after the last one it took and of a job already launched, and is pending (``a_take_frame`` and ``a_take_pending`` of ``bmt_job_chk``); egress first beats, frame marks and job outcomes free
+   * - ``formal-job`` ``wlen``
+     - result writer of the job DMA with the memory-side drain as the job DMA sets it up
+     - outside a core reset drain, the write length queue of the drain holds exactly the write order entries whose address has left the result writer, so it never holds more than 16 and never refuses an address; it holds at most 16 also in a drain
+     - induction, depth 1, with invariants that match the two queues entry by entry and their beat counts
+     - package sizes; ``rst_n`` holds the core reset; the memory takes the data only of bursts whose address it has taken, as the arbiter routes write data by its grants; egress stream, slots, releases and write responses free
    * - ``formal-job`` ``fifo_d4``, ``fifo_d2``
      - flop FIFO of the host port, job DMA and arbiter
      - flags follow the count, and every push leaves at the pop its count predicts, with its data, also across a flush
@@ -719,6 +731,8 @@ Each property is also written as concurrent SVA in a checker bound into the unit
 
 All tasks of ``make -j2 formal`` passed in one run on a machine shared with other jobs, in 32 minutes of wall time and 12.9 minutes of processor time. The fold and lane tasks took 609 s of solver time (``deg4_lanes2`` 178, ``valu`` 169, ``deg3_lanes4`` 165, ``stack`` 87, ``vrf`` 10) and the others 153 s (``arb`` 94, ``release`` 28, ``slots`` 15, ``order`` 6, ``order_cover`` 4, ``axi`` 2, ``release_cover`` 2, ``fifo_d4`` 2, ``fifo_d2`` under 1), as sby reports them. On two free cores the target therefore needs at least about 6.5 minutes, above its target of about 5 minutes on two cores. The RAM FIFO tasks ``fifo_ram_d4`` and ``fifo_ram_d2`` are not part of that run. They passed when run alone with ``make formal-job-fifo_ram_d4`` and ``make formal-job-fifo_ram_d2``, in 3 s and 2 s of wall time, and the flop FIFO tasks passed again beside them.
 
+The release queue of the job DMA has one entry for each job of the frame-order queue, 64 in all, because every release that the port takes names a frame after the last one it took and of a job that a release has not yet reached. ``bmt_job_order`` takes both depths as parameters whose defaults are the package sizes, and ``release_queue_d8`` proves the bound with eight of each. The same harness at the package sizes (task ``release_queue``, run alone with ``formal/run_proof.sh formal/job/job.sby release_queue build/formal/job``) had not closed its induction step after 25 minutes, and a run with 16 of each not after 15 minutes, so neither is part of ``make formal``. At the package sizes the bound rests on the same argument and on the checker, whose ``a_rel_room``, ``a_rel_jobs`` and ``a_take_frame`` run in every lookaside simulation. ``make formal-job`` ran its seven tasks one after another in 229 s of wall time on a machine shared with other jobs, and ``run_proof.sh`` reports 59 s for ``slots``, 100 s for ``release_queue_d8``, 56 s for ``wlen`` and 5 s or less for each FIFO task. The ``wlen`` harness joins the result writer and the drain as ``bmt_job_dma`` does and reads the counts, entries and beat counters of both queues by name, so it breaks when they are renamed.
+
 The window takes its size from parameters whose defaults are the package sizes (16 slots, of which three are load-store slots, 32 sub-banks, 32 lane accesses), so the built design keeps these sizes, and the proof builds a window of four slots. In every cycle that ingress leaves a sub-bank free, the window grants it to the oldest slot that needs it, and a load-store slot makes one access there. An access therefore waits only for the accesses that older slots and its own slot owe in its sub-bank, because every slot that enters later is younger. With L load-store slots of A lane accesses and S slots in all, an access is granted by the last of N = L x A + S - L cycles that ingress leaves its sub-bank free, counted from the cycle after its slot is allocated and including the cycle of the grant. N is 109 at the package sizes. The ``window`` tasks prove the bound at their two sizes, and ``window_cover`` reaches it at the first one, so the bound is exact there. At the package sizes the bound follows from the same argument and is checked only in simulation. A field insert holds its sub-bank for its read, the cycle that the read data takes and its write, so an access in a sub-bank where an insert was pending during its wait may take up to 3 x L x A + S - L cycles (301 at the package sizes). The ``insert`` task proves this bound at its size, and its cover task reaches it there. The checker assertion ``a_window_grant_bound`` of ``bmt_window_order_chk`` checks both bounds in every simulation, and ``a_starvation`` of ``bmt_ldm_window_chk`` checks a looser bound per slot that counts only cycles without any ingress write.
 
 ``make formal-ldm`` ran its five tasks one after another in 89 s of wall time and 95 s of processor time on a machine shared with other jobs, and sby reports processor times of 13 s for ``window``, 12 s for ``window_a6``, 12 s for ``window_cover``, 17 s for ``insert`` and 39 s for ``insert_cover``. The run of ``make -j2 formal`` above was made before the window tasks joined the target.
@@ -742,6 +756,12 @@ Each harness was run once by hand on a copy of the tree with one planted fault, 
    * - ``slots``
      - a read error also clears the slot's valid bit
      - FAIL
+   * - ``release_queue_d8``
+     - the release queue has 4 entries for a frame-order queue of 8 jobs
+     - UNKNOWN (induction fails, no base-case trace within depth 1); a bounded run of the same harness over 12 cycles pushes a release into the full queue at step 6
+   * - ``wlen``
+     - the drain's write length queue has 8 entries beside a write order FIFO of 16
+     - UNKNOWN (as above); a bounded run over 30 cycles finds the length queue refusing an address at step 11
    * - ``order``
      - a register beat no longer waits for the posted-write buffer to empty
      - FAIL
