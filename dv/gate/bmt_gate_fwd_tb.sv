@@ -286,8 +286,10 @@ module bmt_gate_fwd_tb;
     host_arid = 4'd5;
     read_files();
 
-    // Hold reset with the clock running, then release it
-    rst_n = 1'b0;
+    // Hold reset with the clock running, then release it. The reset starts high
+    // for one step, so that its assertion is a falling edge.
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
     #0.5 rst_n = 1'b1;
     checking = 1'b1;

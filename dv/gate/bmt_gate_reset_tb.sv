@@ -93,7 +93,9 @@ module bmt_gate_reset_tb;
     raised_cycles = 0;
     cycle = 0;
     released = 1'b0;
-    rst_n = 1'b0;
+    // Start with the reset high for one step, so that its assertion is a falling edge
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     in_reset = 1'b1;
     $display("gate reset: holding reset for %0d cycles", RESET_CYCLES);
     repeat (RESET_CYCLES) @(posedge clk);
