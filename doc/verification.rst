@@ -5,6 +5,8 @@ The design is checked against one instruction-level reference model in C++ (``dv
 
 Assertions are concurrent SVA in bound checker modules under ``rtl/check`` and are on in every simulation. A cycle watchdog ends a test that stops committing.
 
+Every testbench starts ``rst_n``, and every other reset input that it drives, high for one step and then asserts it. The simulator clears a flop under an asynchronous reset only on the falling edge of the reset, where silicon clears it for as long as the reset is low, so a reset held low from time zero would leave the flops at their random initial value until the first clock edge. The reset synchronizers of the top level are inside the design, so the top-level testbench also starts both of them (``bmt_rst_sync``, one for the block reset and one for the core reset) released, and the synchronized resets then fall with ``rst_n`` whatever the seed. From the first cycle of ``rst_n``, before any clock edge, every top-level test requires every ready output low and no valid output, and the four ``power_up`` tests do nothing else.
+
 Suites
 ------
 

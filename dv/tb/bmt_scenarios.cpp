@@ -757,7 +757,6 @@ void scenario_core_reset(Testbench& tb, const Program& program) {
 
 // Outputs are quiet from the first cycle of rst_n, before any clock edge
 void scenario_power_up(Testbench& tb, const Program&) {
-  tb.strict_power_up = true;
   tb.block_reset();
   tb.expect_reg(reg::kStatus, status::kHalted, status::kHalted, "after reset the core is halted");
 }

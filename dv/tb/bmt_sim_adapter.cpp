@@ -6,8 +6,11 @@
 
 #include <chrono>
 #include <cstdlib>
+#include <stdexcept>
+#include <string>
 
 #include "verilated.h"
+#include "verilated_syms.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
 #endif
@@ -39,10 +42,29 @@ SimAdapter::SimAdapter(const std::vector<std::string>& plusargs, uint32_t seed)
   impl_->context.commandArgs(static_cast<int>(argv.size()), argv.data());
   impl_->context.fatalOnError(false);
   impl_->top.reset(new DutTop(&impl_->context, "top"));
+  release_reset_syncs();
+
   // Start with rst_n high so that the first drive gives a falling edge
   impl_->top->clk = 0;
   impl_->top->rst_n = 1;
   impl_->top->eval();
+}
+
+// Start every reset synchronizer released, so that its output falls with rst_n.
+// The simulator acts on edges only, so a synchronizer that powers up asserted
+// would leave the flops behind it at their random value until the first clock.
+void SimAdapter::release_reset_syncs() {
+  unsigned found = 0;
+  for (const auto& scope : *impl_->context.scopeNameMap()) {
+    VerilatedVar* var = scope.second->varFind("sync_q");
+    if (!var) continue;
+    if (var->vltype() != VLVT_UINT8 || var->entBits() > 8) {
+      throw std::runtime_error(std::string("testbench: unexpected sync_q in ") + scope.first);
+    }
+    *static_cast<CData*>(var->datap()) = static_cast<CData>((1u << var->entBits()) - 1);
+    ++found;
+  }
+  if (found < 2) throw std::runtime_error("testbench: reset synchronizers not found, " + std::to_string(found) + " seen");
 }
 
 SimAdapter::~SimAdapter() = default;

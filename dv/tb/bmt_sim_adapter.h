@@ -28,6 +28,8 @@ class SimAdapter {
   void finish();
 
  private:
+  void release_reset_syncs();
+
   struct Impl;
   std::unique_ptr<Impl> impl_;
 };

@@ -215,11 +215,10 @@ void Testbench::tick(unsigned cycles) {
     sim_->sample(out);
     mem.core_reset(core_reset_level(), cycle_);
 
-    // Before the first clock edges in reset the state is the random initial
-    // one; only the power-up test holds the design to quiet outputs there.
-    bool power_up = cycle_ < kPowerUpCycles && !strict_power_up;
+    // Hold the outputs quiet from the first cycle of reset, before any clock edge
+    bool power_up = cycle_ < kPowerUpCycles;
     bool quiet = !rst_n_ || since_release_ < 2;
-    if (quiet && !power_up) check_quiet();
+    if (quiet) check_quiet();
     if (rst_n_) host.update(out, cycle_);
     mem.update(out, cycle_);
     streams.update(out, cycle_);

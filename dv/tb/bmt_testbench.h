@@ -174,7 +174,6 @@ class Testbench {
   Options options;
   DutOutputs out;
   uint64_t watchdog;
-  bool strict_power_up = false;
   std::string first_error;  // first design assertion, reported with the result
   std::function<void()> on_tick;  // after each clock edge, before the checker takes its events
 

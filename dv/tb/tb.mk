@@ -12,7 +12,7 @@ TB_BUILD_JOBS ?= 4
 TB_LOOKASIDE_ONLY_CHECKS := rtl/check/job_chk.f
 TB_CHECK_LISTS := $(filter-out $(TB_LOOKASIDE_ONLY_CHECKS),$(wildcard rtl/check/*_chk.f))
 TB_RTL := $(call flat_list,rtl/bmt_inline.f) $(foreach list,$(TB_CHECK_LISTS),$(call flat_list,$(list)))
-TB_SV := $(TB_DIR)/bmt_trace_probe.sv $(TB_DIR)/bmt_trace_bind.sv
+TB_SV := $(TB_DIR)/bmt_tb.vlt $(TB_DIR)/bmt_trace_probe.sv $(TB_DIR)/bmt_trace_bind.sv
 
 # Line, branch and cover point counts ride on the test build, so that one run
 # of the lists serves both. COVERAGE=0 builds without them.

@@ -535,10 +535,14 @@ void Bench::tick() {
 int Bench::run() {
   int start_errors = context_->errorCount();
   check_model();
-  dut_->rst_n = 0;
+
+  // Start with the reset high for one step, so that its assertion is a falling edge
+  dut_->rst_n = 1;
   dut_->clk = 0;
   drive_idle_uop();
   dut_->pipe_all_commit = 0;
+  dut_->eval();
+  dut_->rst_n = 0;
   dut_->eval();
   for (int i = 0; i < 4; i++) tick();
   dut_->rst_n = 1;

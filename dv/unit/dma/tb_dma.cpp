@@ -186,10 +186,14 @@ class Bench {
     for (uint32_t a = 0; a < kDmemBytes; a++) {
       dmem_[a] = static_cast<uint8_t>(rng_());
     }
+    // Start with both resets high for one step, so that their assertion is a falling edge
     top_->clk = 0;
+    top_->rst_n = 1;
+    top_->core_rst_n = 1;
+    idle_inputs();
+    top_->eval();
     top_->rst_n = 0;
     top_->core_rst_n = 0;
-    idle_inputs();
     top_->eval();
     for (int i = 0; i < 3; i++) {
       tick();

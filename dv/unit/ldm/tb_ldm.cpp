@@ -250,9 +250,12 @@ class Bench {
   Bench() : context_(new VerilatedContext), top_(new Vbmt_ldm(context_.get())) {
     context_->fatalOnError(false);
     context_->errorLimit(1000000);
+    // Start with the reset high for one step, so that its assertion is a falling edge
     top_->clk = 0;
-    top_->rst_n = 0;
+    top_->rst_n = 1;
     idle_inputs();
+    top_->eval();
+    top_->rst_n = 0;
     top_->eval();
     for (int i = 0; i < 4; i++) {
       clock();
