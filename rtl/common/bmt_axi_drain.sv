@@ -89,7 +89,7 @@ module bmt_axi_drain
   logic             whead_wait;
   logic             whead_dead;
 
-  // Take no transfer in the cycle after reset, and gate with the raw reset before any edge
+  // Take no transfer in the cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= 1'b0;
@@ -110,10 +110,10 @@ module bmt_axi_drain
   end
 
   assign drain = drain_q || !core_live;
-  assign axi_all_live = live_q && rst_n;
+  assign axi_all_live = live_q;
   assign axi_all_drain_q = drain_q;
   assign axi_all_drain = drain;
-  assign axi_all_open = live_q && rst_n && !drain;
+  assign axi_all_open = live_q && !drain;
 
   // Count requests from their address register until their answers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -249,10 +249,10 @@ module bmt_axi_drain
 
     assign w_free = !wvalid_q || mem_wready;
     assign axi_core_w_ready = axi_all_open && wlen_valid && !whead_wait && w_free;
-    assign w_load = live_q && rst_n && wlen_valid && !whead_wait && !whead_dead && w_free
+    assign w_load = live_q && wlen_valid && !whead_wait && !whead_dead && w_free
                     && (drain || core_axi_w_valid);
     assign w_busy = wvalid_q;
-    assign mem_wvalid = wvalid_q && rst_n;
+    assign mem_wvalid = wvalid_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -277,7 +277,7 @@ module bmt_axi_drain
     logic [MEM_DATA_W/8-1:0] held_strb_q;
 
     // Pass the beat through in the cycle it is offered
-    assign mem_wvalid = live_q && rst_n && wlen_valid && !whead_wait && !whead_dead
+    assign mem_wvalid = live_q && wlen_valid && !whead_wait && !whead_dead
                         && (drain || core_axi_w_valid);
     assign axi_core_w_ready = axi_all_open && wlen_valid && !whead_wait && mem_wready;
     assign w_load = mem_wvalid && mem_wready;
@@ -304,8 +304,8 @@ module bmt_axi_drain
   end
 
   // Drive the addresses from flops, and offer none in a core reset when they are dropped
-  assign mem_arvalid = arvalid_q && rst_n && (core_live || !DROP_HELD);
-  assign mem_awvalid = awvalid_q && rst_n && (core_live || !DROP_HELD);
+  assign mem_arvalid = arvalid_q && (core_live || !DROP_HELD);
+  assign mem_awvalid = awvalid_q && (core_live || !DROP_HELD);
   assign axi_all_ar_load = ar_load;
   assign axi_all_aw_load = aw_load;
   assign axi_all_w_load = w_load;

@@ -95,7 +95,6 @@ module bmt_host
 );
 
   logic host_ready_enable_q;
-  logic host_ready_enable;
 
   logic                   awr_all_wr_valid;
   host_reg_e              awr_all_wr_index;
@@ -170,18 +169,13 @@ module bmt_host
     end
   end
 
-  // Close the ports with the reset itself as well. Flops under an asynchronous reset
-  // that is low from time zero see no edge, and would otherwise show their power-up
-  // value until the first clock.
-  assign host_ready_enable = host_ready_enable_q && rst_n;
-
   bmt_host_axi_wr #(
     .DMEM_BYTES(DMEM_BYTES),
     .LOOKASIDE (LOOKASIDE)
   ) u_axi_wr (
     .clk                        (clk),
     .rst_n                      (rst_n),
-    .host_ready_enable          (host_ready_enable),
+    .host_ready_enable          (host_ready_enable_q),
     .host_awid                  (host_awid),
     .host_awaddr                (host_awaddr),
     .host_awlen                 (host_awlen),
@@ -221,7 +215,7 @@ module bmt_host
   ) u_axi_rd (
     .clk                        (clk),
     .rst_n                      (rst_n),
-    .host_ready_enable          (host_ready_enable),
+    .host_ready_enable          (host_ready_enable_q),
     .host_arid                  (host_arid),
     .host_araddr                (host_araddr),
     .host_arlen                 (host_arlen),

@@ -100,8 +100,7 @@ module bmt_mem_arb
     logic [7:0] len;
   } wroute_t;
 
-  // Address grants; the valid outputs are gated with the reset, because flops under a
-  // reset that is low from time zero keep their power-up value until the first edge
+  // Address grants
   logic                  ar_valid;
   logic                  aw_valid;
   logic                  ar_room;
@@ -144,7 +143,7 @@ module bmt_mem_arb
     end
   end
 
-  assign ready_enable = up_q && rst_n;
+  assign ready_enable = up_q;
 
   assign arb_unused = dma_arb_wlast ^ job_arb_wlast;
 
@@ -190,7 +189,7 @@ module bmt_mem_arb
   );
 
   assign arb_job_arready = ar_grant_job;
-  assign mem_arvalid = ar_valid && rst_n;
+  assign mem_arvalid = ar_valid;
   assign ar_grant_dma = arb_dma_arready;
 
   // Grant write addresses while the data order has room
@@ -222,7 +221,7 @@ module bmt_mem_arb
   );
 
   assign arb_job_awready = aw_grant_job;
-  assign mem_awvalid = aw_valid && rst_n;
+  assign mem_awvalid = aw_valid;
   assign aw_grant_dma = arb_dma_awready;
 
   assign wroute_in.job = aw_grant_job;
@@ -249,11 +248,11 @@ module bmt_mem_arb
   always_comb begin
     mem_wdata = dma_arb_wdata;
     mem_wstrb = dma_arb_wstrb;
-    mem_wvalid = rst_n && wroute_valid && dma_arb_wvalid;
+    mem_wvalid = wroute_valid && dma_arb_wvalid;
     if (wroute_head.job) begin
       mem_wdata = job_arb_wdata;
       mem_wstrb = job_arb_wstrb;
-      mem_wvalid = rst_n && wroute_valid && job_arb_wvalid;
+      mem_wvalid = wroute_valid && job_arb_wvalid;
     end
   end
 

@@ -35,8 +35,8 @@ module bmt_pkt_track
   logic rx_drop_set;
   logic rx_drop_clear;
 
-  // Gate the stream handshake outputs with the reset itself, so that they are
-  // low from time zero, before the first clock edge resets the flops
+  // Keep the block reset in the ready, because core_track_up and the ingress
+  // ready come from flops under the core reset, which this module does not see
   assign rx_tready = rst_n && core_track_up && (rx_drop_q || ing_track_ready);
   assign track_ing_valid = rx_tvalid && core_track_up && !rx_drop_q;
   assign rx_take = rx_tvalid && rx_tready;
@@ -112,7 +112,7 @@ module bmt_pkt_track
     end
   end
 
-  assign tx_tvalid = rst_n && tx_valid_q;
+  assign tx_tvalid = tx_valid_q;
   assign tx_tdata  = tx_beat_q.data;
   assign tx_tkeep  = tx_beat_q.keep;
   assign tx_tlast  = tx_beat_q.last;
