@@ -591,11 +591,14 @@ The probes of ``dv/coverage`` are bound into the design and count ``cover proper
    * - full and empty of every queue and buffer
      - ``u_cover_fill`` (``u_cover_rob_fill``, ``u_cover_tag_fill``, ``u_cover_ring_fill``) in each queue
      - ``cp_full``: cycles at full depth; ``cp_empty``: a cycle that is empty after one that was not. The queues are every ``bmt_fifo``, the host write and read buffers, the CRC command queue and reorder buffer, the load-store queue and queue-instruction queue, the DMA read and write ID pools and tags, the data memory window, the rx and tx queues, the ingress ring (a largest frame no longer fits) and the job slots
+   * - the host master port's instruction read slot taken again in the cycle its read returns
+     - ``u_cover_slot`` in ``bmt_host_mport``
+     - ``cp_full``: a read taken while the slot register holds the one returning, which is the most the register can hold (``formal-host`` ``slot``); ``cp_empty``: the register empty after it held a read
    * - the divergence stack at depth eight
      - ``u_cover_depth8`` in ``bmt_lane_ctrl``
      - cycles with ``depth_q`` equal to ``DIV_DEPTH``
 
-Three programs reach points that the other tests miss. ``cov_udp_zero`` (top-level list, both builds) takes checksums whose folded sum is 0xFFFF, with and without the zero option, and branches to a faulting load unless each result is the one the instruction set specification gives. ``cov_crc_rob`` (top-level list, both builds) holds sub-bank 0 with six gathers of 16 words and then issues a CRC block on that sub-bank followed by fifteen one-block CRCs on the other half of the banks, so the younger blocks are answered first and the reorder buffer fills. ``cov_job_results`` (lookaside list, ``job_program`` scenario) returns 32 short results and drops 32 jobs while the memory takes 3 % of write addresses, which fills the result address queue, the completion queue, the tx queue and the queue-instruction queue. The host takes no completion until the program halts, so 32 of the 64 entries find the 32-entry completion ring full. The test then requires ``CQ_FULL``, the DMA error cause, ``CQ_TAIL`` held at 32, the 32 entries in the ring matching the job model, every result buffer matching the model including those of the dropped entries, and two more jobs completing at the ring's next pass once ``CQ_HEAD`` moves. The ``job_program`` scenario takes its memory channels from ``;! mem_ready_pct AW W AR``, ``;! mem_resp_pct R B`` and ``;! mem_latency MIN MAX``, its job lengths from ``;! job_length MIN MAX`` and its completion ring size from ``;! cq_log2 N``.
+The scenario ``host_imem_stream`` (top-level list, both builds) writes 512 random bundles into instruction memory at a random place, reads them back through the aperture with the host always ready, and compares every word with the model's instruction memory. The read buffer then prefetches from instruction memory in back-to-back cycles, which reaches the full point of the slot register. Three programs reach points that the other tests miss. ``cov_udp_zero`` (top-level list, both builds) takes checksums whose folded sum is 0xFFFF, with and without the zero option, and branches to a faulting load unless each result is the one the instruction set specification gives. ``cov_crc_rob`` (top-level list, both builds) holds sub-bank 0 with six gathers of 16 words and then issues a CRC block on that sub-bank followed by fifteen one-block CRCs on the other half of the banks, so the younger blocks are answered first and the reorder buffer fills. ``cov_job_results`` (lookaside list, ``job_program`` scenario) returns 32 short results and drops 32 jobs while the memory takes 3 % of write addresses, which fills the result address queue, the completion queue, the tx queue and the queue-instruction queue. The host takes no completion until the program halts, so 32 of the 64 entries find the 32-entry completion ring full. The test then requires ``CQ_FULL``, the DMA error cause, ``CQ_TAIL`` held at 32, the 32 entries in the ring matching the job model, every result buffer matching the model including those of the dropped entries, and two more jobs completing at the ring's next pass once ``CQ_HEAD`` moves. The ``job_program`` scenario takes its memory channels from ``;! mem_ready_pct AW W AR``, ``;! mem_resp_pct R B`` and ``;! mem_latency MIN MAX``, its job lengths from ``;! job_length MIN MAX`` and its completion ring size from ``;! cq_log2 N``.
 
 Continuous integration
 ----------------------
@@ -698,6 +701,11 @@ Each property is also written as concurrent SVA in a checker bound into the unit
      - a register write acts only when every earlier aperture write is performed (DR-05 of the design review), and a read beat of a word returns the host's last write to it
      - bounded, 8 cycles; cover task ``order_cover`` reaches both cases by cycle 5
      - package sizes; a write is performed at its retirement, the latest point allowed; prefetches are answered in any order from the memory word at the request; a core reset drops every prefetch in flight; ``rst_n`` stays high after the first cycle; one word of memory is followed
+   * - ``formal-host`` ``slot``
+     - host master port, instruction read slot
+     - the slot register holds one instruction read at most: it takes a read only while it holds none or in the cycle that the held read returns, every return outside a core reset finds its slot, and the returned slot is that of the read the pipe took in the cycle before
+     - induction, depth 4; cover task ``slot_cover`` reaches a read taken in the cycle its predecessor returns by cycle 3
+     - the pipe takes a request in any cycle, returns a read in the next cycle as the fetch stage does (``a_imem_next_cycle`` of the host checker holds the fetch stage to this), and may drop the return of a read taken while the core reset clears the port; all other inputs free; ``rst_n`` stays high after the first cycle
    * - ``formal-pkt`` ``release``
      - egress reader
      - a release frees the frame of the oldest queued releasing descriptor only, never while ``drain`` is set or an older access is unperformed (``pkt_order_t.perform``), and never before the frame's ``tlast``

@@ -29,6 +29,14 @@ bind bmt_host_rbuf bmt_cover_queue u_cover_fill (
     .empty (count_q == '0)
 );
 
+// The instruction read slot counts as full when it takes a read in the cycle its own returns
+bind bmt_host_mport bmt_cover_queue u_cover_slot (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .full  (imem_return_valid_q && imem_read_accept),
+    .empty (!imem_return_valid_q)
+);
+
 bind bmt_ccu_cmdq bmt_cover_queue u_cover_fill (
     .clk   (clk),
     .rst_n (rst_n),

@@ -625,6 +625,41 @@ void scenario_host_aperture(Testbench& tb, const Program&) {
             << tb.host.rvalid_wait_cycles << "\n";
 }
 
+// Instruction memory read back through the aperture with the host always ready, so
+// that the read buffer prefetches from instruction memory in back-to-back cycles
+void scenario_host_imem_stream(Testbench& tb, const Program&) {
+  tb.block_reset();
+  const size_t count = 512;
+  const uint16_t base = static_cast<uint16_t>(tb.rng.below(4096 - count));
+  std::vector<bmt::Bundle> bundles(count);
+  for (auto& bundle : bundles) {
+    for (auto& syllable : bundle) syllable = static_cast<uint32_t>(tb.rng.next());
+  }
+  std::cout << "  writing " << count << " bundles at bundle " << base << "\n";
+  tb.load_imem(bundles, base);
+
+  auto saved = tb.host.backpressure;
+  tb.host.backpressure.valid_gap_pct = 0;
+  tb.host.backpressure.ready_pct = 100;
+  uint64_t start = tb.cycle();
+  auto seen = tb.aperture_read(kImemSelect | (16ull * base), 2 * count);
+  uint64_t cycles = tb.cycle() - start;
+  tb.host.backpressure = saved;
+
+  // Compare every word with the model's instruction memory
+  check(seen.size() == 2 * count, "instruction memory read returned " + std::to_string(seen.size()) + " words");
+  for (size_t index = 0; index < count; ++index) {
+    auto expect = bundle_words({tb.model.read_imem(static_cast<uint16_t>(base + index))});
+    for (size_t half = 0; half < 2; ++half) {
+      check(seen[2 * index + half] == expect[half],
+            "instruction memory word " + std::to_string(2 * (base + index) + half) + " reads " +
+                hex(seen[2 * index + half], 16) + ", model " + hex(expect[half], 16));
+    }
+  }
+  std::cout << "  read " << 2 * count << " words in " << cycles << " cycles, read-data wait cycles "
+            << tb.host.rvalid_wait_cycles << "\n";
+}
+
 // rst_n alone in mid-program and in mid-burst, then an access in the first cycle
 void first_access_after_block_reset(Testbench& tb) {
   auto saved = tb.host.backpressure;
@@ -770,6 +805,7 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"debug", scenario_debug},           {"doorbell", scenario_doorbell},
       {"dr05", scenario_dr05},             {"host_regs", scenario_host_regs},
       {"host_slverr", scenario_host_slverr}, {"host_aperture", scenario_host_aperture},
+      {"host_imem_stream", scenario_host_imem_stream},
       {"block_reset", scenario_block_reset}, {"core_reset", scenario_core_reset},
       {"power_up", scenario_power_up},     {"halt_resume", scenario_halt_resume},
       {"halts", scenario_halts},           {"div_debug", scenario_div_debug},

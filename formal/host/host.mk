@@ -1,6 +1,6 @@
-# Proofs of the host write order and prefetch freshness
+# Proofs of the host write order, prefetch freshness and instruction read slot
 
-HOST_FORMAL_TASKS := order order_cover
+HOST_FORMAL_TASKS := order order_cover slot slot_cover
 
 .PHONY: formal-host $(addprefix formal-host-,$(HOST_FORMAL_TASKS))
 

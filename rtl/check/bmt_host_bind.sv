@@ -66,7 +66,7 @@ bind bmt_host bmt_host_chk u_host_chk (
   .b_push                (u_axi_wr.b_in_valid),
   .b_push_ready          (u_axi_wr.b_in_ready),
   .slot_push             (u_mport.imem_read_accept),
-  .slot_push_ready       (u_mport.slot_fifo_in_ready),
+  .slot_held             (u_mport.imem_return_valid_q),
   .dbg_start_wr          (awr_runctl_dbg_start),
   .dbg_start_rd          (ard_runctl_dbg_start),
   .dbg_idle              (runctl_all_dbg_idle),

@@ -75,7 +75,7 @@ module bmt_host_chk
   input  logic                   b_push,
   input  logic                   b_push_ready,
   input  logic                   slot_push,
-  input  logic                   slot_push_ready,
+  input  logic                   slot_held,
   input  logic                   dbg_start_wr,
   input  logic                   dbg_start_rd,
   input  logic                   dbg_idle,
@@ -381,9 +381,23 @@ module bmt_host_chk
   a_b_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) b_push |-> b_push_ready)
   else $error("host: write response queue overflow");
-  a_slot_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_push |-> slot_push_ready)
-  else $error("host: instruction read queue overflow");
+
+  // One instruction memory read in flight at most, as the host formal task proves
+  a_slot_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_push && slot_held |-> pipe_host_imem_rvalid)
+  else $error("host: instruction read slot taken while another read is in flight");
+  a_slot_return :
+  assert property (@(posedge clk) disable iff (!rst_n || core_rst_clear)
+    pipe_host_imem_rvalid |-> slot_held)
+  else $error("host: instruction read returned with no slot held");
+
+  // Return each instruction memory read in the next cycle, which the formal task assumes
+  a_imem_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n || core_rst_clear)
+    pipe_host_imem_rvalid == $past(
+      host_pipe_imem_req.valid && !host_pipe_imem_req.write && pipe_host_imem_ready
+  ))
+  else $error("host: instruction read not returned in the next cycle");
 
   // Interrupt from a flop
   a_irq :

@@ -55,9 +55,6 @@ module bmt_host_mport
   logic                  imem_load;
   logic                  ldm_rsp_write;
   logic                  imem_write_done;
-  logic                  slot_fifo_in_ready;
-  logic                  slot_fifo_out_valid;
-  logic [RBUF_IDX_W-1:0] slot_fifo_out_data;
 
   logic                   ldm_valid_q;
   logic                   ldm_write_q;
@@ -72,6 +69,8 @@ module bmt_host_mport
   logic [HOST_DATA_W-1:0] imem_wdata_q;
   logic [RBUF_IDX_W-1:0]  imem_slot_q;
   logic                   imem_read_accept;
+  logic                   imem_return_valid_q;
+  logic [RBUF_IDX_W-1:0]  imem_return_slot_q;
 
   assign clear = runctl_all_core_rst_clear;
   assign ldm_free = !ldm_valid_q || ldm_host_req_ready;
@@ -84,7 +83,7 @@ module bmt_host_mport
   assign fetch_ldm = rbuf_mport_valid && !rbuf_mport_ptr.imem && !wbuf_mport_valid
                      && ldm_free && !clear;
   assign fetch_imem = rbuf_mport_valid && rbuf_mport_ptr.imem && !wbuf_mport_valid
-                      && imem_free && slot_fifo_in_ready && !clear;
+                      && imem_free && !clear;
   assign mport_rbuf_ready = fetch_ldm || fetch_imem;
   assign ldm_load = drain_ldm || fetch_ldm;
   assign imem_load = drain_imem || fetch_imem;
@@ -177,28 +176,29 @@ module bmt_host_mport
   assign host_pipe_imem_req.strb = imem_strb_q;
   assign host_pipe_imem_req.wdata = imem_write_q ? imem_wdata_q : '0;
 
-  // Instruction memory reads return in order, so their slots queue here
+  // Hold the slot of the instruction memory read in flight. The pipe returns a
+  // read in the cycle after it takes it, so one register is enough, and it may
+  // take the next slot in the cycle that its own read returns.
   assign imem_read_accept = imem_valid_q && !imem_write_q && pipe_host_imem_ready && !clear;
 
-  bmt_fifo #(
-    .WIDTH (RBUF_IDX_W),
-    .DEPTH (RBUF_DEPTH)
-  ) u_slot_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .flush     (clear),
-    .in_valid  (imem_read_accept),
-    .in_ready  (slot_fifo_in_ready),
-    .in_data   (imem_slot_q),
-    .out_valid (slot_fifo_out_valid),
-    .out_ready (pipe_host_imem_rvalid),
-    .out_data  (slot_fifo_out_data)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      imem_return_valid_q <= 1'b0;
+    end else begin
+      imem_return_valid_q <= imem_read_accept;
+    end
+  end
 
-  assign mport_rbuf_imem_valid = pipe_host_imem_rvalid && slot_fifo_out_valid && !clear;
-  assign mport_rbuf_imem_slot = slot_fifo_out_data;
+  always_ff @(posedge clk) begin
+    if (imem_read_accept) begin
+      imem_return_slot_q <= imem_slot_q;
+    end
+  end
+
+  assign mport_rbuf_imem_valid = pipe_host_imem_rvalid && imem_return_valid_q && !clear;
+  assign mport_rbuf_imem_slot = imem_return_slot_q;
   assign mport_rbuf_imem_data = pipe_host_imem_rdata;
-  assign mport_all_imem_idle = !imem_valid_q && !slot_fifo_out_valid;
+  assign mport_all_imem_idle = !imem_valid_q && !imem_return_valid_q;
 
   // Performed writes leave the posted-write buffer
   assign imem_write_done = imem_valid_q && imem_write_q && pipe_host_imem_ready;
