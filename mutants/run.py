@@ -25,7 +25,8 @@ KNOWN = ROOT / "dv" / "known_issues.txt"
 TOP_LIST = ROOT / "dv" / "tests" / "test_list.txt"
 COPY = ["Makefile", "rtl", "dv", "tools", "lint", "include", "formal", "model", "syn", "mutants"]
 TOP_PREFIX = "test-top:"
-PROOF = "proof-eqy"
+# Rows proved rather than run: the prover script and the line that it prints on a proof
+PROOFS = {"proof-eqy": ("eqy", "mutants/eqy/prove.py"), "proof-sby": ("sby", "mutants/sby/prove.py")}
 
 # Make variables that pick the tests of a unit testbench, for rows written TARGET:NAME,NAME. A
 # job DMA row runs its tests on both builds of its testbench, and a data memory row runs one
@@ -144,12 +145,13 @@ def kill_cycles(output, work):
 
 
 def run_proof(row, args):
-    """Runs the row's equivalence proof, which passes only when eqy proves every partition"""
+    """Runs the row's equivalence proof, which passes only when the prover proves it whole"""
     start = time.time()
+    prover, script = PROOFS[row["test"]]
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
-    command = shlex.split(args.wrap) + [sys.executable, str(ROOT / "mutants" / "eqy" / "prove.py"), row["id"],
+    command = shlex.split(args.wrap) + [sys.executable, str(ROOT / script), row["id"],
                                         "--build", str(work.relative_to(ROOT)), "--timeout", str(args.timeout)]
-    print(f"mutant {row['id']}: proving equivalence with eqy", flush=True)
+    print(f"mutant {row['id']}: proving equivalence with {prover}", flush=True)
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
@@ -159,15 +161,15 @@ def run_proof(row, args):
     except subprocess.TimeoutExpired:
         return row, "timeout", f"wall-clock limit of {args.timeout} s", time.time() - start
     (work / "run.log").write_text(" ".join(command) + "\n" + proc.stdout)
-    if proc.returncode == 0 and f"PASS eqy: row {row['id']} proved equivalent" in proc.stdout:
-        return row, "proved", "equivalent by eqy", time.time() - start
+    if proc.returncode == 0 and f"PASS {prover}: row {row['id']} proved equivalent" in proc.stdout:
+        return row, "proved", f"equivalent by {prover}", time.time() - start
     failed = [line for line in proc.stdout.splitlines() if line.startswith("FAIL ")]
     detail = failed[-1] if failed else f"exit code {proc.returncode} without a result line"
     return row, "not-proved", detail[:200], time.time() - start
 
 
 def run_one(row, args, survey):
-    if row["test"] == PROOF:
+    if row["test"] in PROOFS:
         return run_proof(row, args)
     start = time.time()
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
