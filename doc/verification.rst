@@ -795,7 +795,7 @@ Each harness was run once by hand on a copy of the tree with one planted fault, 
      - the next head stays on the last entry instead of wrapping to entry 0
      - FAIL, FAIL, FAIL; the traces of ``d16w2`` took 25 and 26 steps in two runs, past the first wrap
 
-Several properties name signals inside the unit, and break when those signals are renamed. The ``axi`` task compares the ID pools (``out_q`` of both ``bmt_dma_idpool`` instances) with the open bursts, and the ``arb`` task compares the arbiter's ``reads_q``, ``writes_q`` and ``drain_q`` with its own counts and core reset state, to make the induction close. For the same reason the ``window`` and ``insert`` tasks compare the window's pending, age and insert state (``block_pend_q``, ``lane_pend_q``, ``merge_pend_q``, ``merge_read_q``, ``merge_held_q``, ``older_q`` and ``lane_merge`` of ``lane_slot_q``), its expanded lane matrices (``lane_hot``, ``lane_prior``, ``lane_same``) and ``slot_meta`` with their own. In simulation, the window checker reads the slot, candidate, grant and pending vectors of the window and its one-hot lane sub-banks (``lane_hot``), and the host checker takes the read buffer's ``head_q`` to know which prefetch a read beat returns.
+Several properties name signals inside the unit, and break when those signals are renamed. The ``axi`` task compares the ID pools (``out_q`` of both ``bmt_dma_idpool`` instances) with the open bursts, and the ``arb`` task compares the arbiter's ``reads_q``, ``writes_q`` and ``drain_q`` with its own counts and core reset state, to make the induction close. The host ``slot`` task reads the master port's read accept (``imem_read_accept``), its slot register (``imem_return_valid_q``, ``imem_return_slot_q``) and the slot of its request register (``imem_slot_q``) for the same reason, and the host checker takes ``imem_return_valid_q`` as well. For the same reason the ``window`` and ``insert`` tasks compare the window's pending, age and insert state (``block_pend_q``, ``lane_pend_q``, ``merge_pend_q``, ``merge_read_q``, ``merge_held_q``, ``older_q`` and ``lane_merge`` of ``lane_slot_q``), its expanded lane matrices (``lane_hot``, ``lane_prior``, ``lane_same``) and ``slot_meta`` with their own. In simulation, the window checker reads the slot, candidate, grant and pending vectors of the window and its one-hot lane sub-banks (``lane_hot``), and the host checker takes the read buffer's ``head_q`` to know which prefetch a read beat returns.
 
 .. list-table::
    :header-rows: 1
