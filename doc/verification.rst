@@ -5,6 +5,8 @@ The design is checked against one instruction-level reference model in C++ (``dv
 
 Assertions are concurrent SVA in bound checker modules under ``rtl/check`` and are on in every simulation. A cycle watchdog ends a test that stops committing.
 
+Every testbench starts ``rst_n``, and every other reset input that it drives, high for one step and then asserts it. The simulator clears a flop under an asynchronous reset only on the falling edge of the reset, where silicon clears it for as long as the reset is low, so a reset held low from time zero would leave the flops at their random initial value until the first clock edge. The reset synchronizers of the top level are inside the design, so the top-level testbench also starts both of them (``bmt_rst_sync``, one for the block reset and one for the core reset) released, and the synchronized resets then fall with ``rst_n`` whatever the seed. From the first cycle of ``rst_n``, before any clock edge, every top-level test requires every ready output low and no valid output, and the four ``power_up`` tests do nothing else.
+
 Suites
 ------
 
@@ -527,7 +529,7 @@ CI runs the formal proofs with ``make formal`` after the coverage report. The pr
 
 Rows 81 to 94 cover the reorder buffer RAM, the register file rows of the RAM wrapper, the payload read-ahead of the load-store queue and the head bypass of the tx queue. They were chosen by hand at the read-ahead pointers, read enables and bypass selects of that code, with the operators of ``draw.py``. A trial draw over the same files put two of its nine picks on elaboration checks, whose fault stops the build and so cannot be killed. The flop form of the RAM wrapper and the functions that split and join a queue entry hold no line that an operator applies to, so they have no row. Both shared modules are in no unit's file list, so the reorder buffer rows carry the unit ``ccu`` (row 94 ``dma``) and the RAM wrapper rows the unit ``ldm``, whose rows ``make mutants`` runs. All 14 rows were killed when ``python3 mutants/run.py --ids 81,82,...,94 --jobs 1 --build-jobs 2 --test-jobs 1`` ran them one after another on the shared machine. The first runs of the rows took 657 s together, and a second run of all 14, with their objects already in the compiler cache, took 320 s. The reorder buffer rows fail the results of the CRC unit tests or the checker's ``a_rob_one_source`` and ``a_rob_head_data``, the RAM wrapper rows fail every register file shape of ``test-ram``, the load-store rows fire ``a_queue_head_entry`` or ``a_queue_payload_read_not_written`` in ``ldst`` and ``vldst``, and the tx queue rows fire ``a_txq_head_desc`` or ``a_txq_read_ahead`` in the ``txq`` group of ``test-pkt``. Row 94 lets the fill of any entry, or a stale fill index equal to the head, replace the kept word of a head that is not popped. The CRC reader pops its head in the cycle after the head's fill, so the fault has no effect there and the CRC unit tests pass. This was reasoned from the reader's code and not proved. The row therefore runs ``dma_random_1`` and ``dma_random_2`` of ``test-dma``, in which write channel stalls hold a filled head while other entries fill.
 
-Row 95 reads the tx queue bank of the entry behind the head also while the queue holds one entry. It was added after a trial run in which it survived the ``txq`` group of ``test-pkt``, and it is listed in ``mutants/pending.txt``, which ``make mutants`` skips, until it is proved. The extra read changes only the descriptor of an empty queue, which egress ignores, and that was reasoned from the code and not proved. Two more faults survived trial runs and are not rows, because ``relocate.py`` allows one row per line and their lines hold rows 86 and 89. The first reads every register file of the RAM wrapper's padded form on each read, and eqy proved it equivalent on the 256 x 64 shape with the read enables left unmatched, while the same setup failed on row 86. The second reloads the load-store queue's side payload register from EX1 while the queue holds one entry and EX1 writes nothing, which changes only the payload fields of an empty queue. It survived ``ldst`` and ``vldst`` and was not proved.
+Row 95 reads the tx queue bank of the entry behind the head also while the queue holds one entry. It was added after a trial run in which it survived the ``txq`` group of ``test-pkt``. The extra read changes the descriptor output only in the cycle after the last entry leaves and until the next push, while ``txq_egr_valid`` is low, and egress acts on no descriptor then, so no test can kill it. An eqy run on the queue left the descriptor undecided, because its partitions cut the head, count and bypass registers apart. The row is instead proved equivalent by a SymbiYosys miter of the queue and its mutant copy, which compares the valid and free outputs in every cycle and the descriptor while it is valid (Mutants, section Equivalence proofs), and its test column reads ``proof-sby``, so ``make mutants`` runs the proof. That egress ignores the descriptor while it is not valid was reasoned from the egress reader's code. Two more faults survived trial runs and are not rows, because ``relocate.py`` allows one row per line and their lines hold rows 86 and 89. The first reads every register file of the RAM wrapper's padded form on each read, and eqy proved it equivalent on the 256 x 64 shape with the read enables left unmatched, while the same setup failed on row 86. The second reloads the load-store queue's side payload register from EX1 while the queue holds one entry and EX1 writes nothing, which changes only the payload fields of an empty queue. It survived ``ldst`` and ``vldst`` and was not proved.
 
 Coverage
 --------
@@ -589,11 +591,14 @@ The probes of ``dv/coverage`` are bound into the design and count ``cover proper
    * - full and empty of every queue and buffer
      - ``u_cover_fill`` (``u_cover_rob_fill``, ``u_cover_tag_fill``, ``u_cover_ring_fill``) in each queue
      - ``cp_full``: cycles at full depth; ``cp_empty``: a cycle that is empty after one that was not. The queues are every ``bmt_fifo``, the host write and read buffers, the CRC command queue and reorder buffer, the load-store queue and queue-instruction queue, the DMA read and write ID pools and tags, the data memory window, the rx and tx queues, the ingress ring (a largest frame no longer fits) and the job slots
+   * - the host master port's instruction read slot taken again in the cycle its read returns
+     - ``u_cover_slot`` in ``bmt_host_mport``
+     - ``cp_full``: a read taken while the slot register holds the one returning, which is the most the register can hold (``formal-host`` ``slot``); ``cp_empty``: the register empty after it held a read
    * - the divergence stack at depth eight
      - ``u_cover_depth8`` in ``bmt_lane_ctrl``
      - cycles with ``depth_q`` equal to ``DIV_DEPTH``
 
-Three programs reach points that the other tests miss. ``cov_udp_zero`` (top-level list, both builds) takes checksums whose folded sum is 0xFFFF, with and without the zero option, and branches to a faulting load unless each result is the one the instruction set specification gives. ``cov_crc_rob`` (top-level list, both builds) holds sub-bank 0 with six gathers of 16 words and then issues a CRC block on that sub-bank followed by fifteen one-block CRCs on the other half of the banks, so the younger blocks are answered first and the reorder buffer fills. ``cov_job_results`` (lookaside list, ``job_program`` scenario) returns 32 short results and drops 32 jobs while the memory takes 3 % of write addresses, which fills the result address queue, the tx queue and the queue-instruction queue. At seed 7 it does not fill the completion queue, which ``job_backlog`` fills. The host takes no completion until the program halts, so 32 of the 64 entries find the 32-entry completion ring full. The test then requires ``CQ_FULL``, the DMA error cause, ``CQ_TAIL`` held at 32, the 32 entries in the ring matching the job model, every result buffer matching the model including those of the dropped entries, and two more jobs completing at the ring's next pass once ``CQ_HEAD`` moves. The ``job_program`` scenario takes its memory channels from ``;! mem_ready_pct AW W AR``, ``;! mem_resp_pct R B`` and ``;! mem_latency MIN MAX``, its job lengths from ``;! job_length MIN MAX`` and its completion ring size from ``;! cq_log2 N``.
+The scenario ``host_imem_stream`` (top-level list, both builds) writes 512 random bundles into instruction memory at a random place, reads them back through the aperture with the host always ready, and compares every word with the model's instruction memory. The read buffer then prefetches from instruction memory in back-to-back cycles, which reaches the full point of the slot register. Three programs reach points that the other tests miss. ``cov_udp_zero`` (top-level list, both builds) takes checksums whose folded sum is 0xFFFF, with and without the zero option, and branches to a faulting load unless each result is the one the instruction set specification gives. ``cov_crc_rob`` (top-level list, both builds) holds sub-bank 0 with six gathers of 16 words and then issues a CRC block on that sub-bank followed by fifteen one-block CRCs on the other half of the banks, so the younger blocks are answered first and the reorder buffer fills. ``cov_job_results`` (lookaside list, ``job_program`` scenario) returns 32 short results and drops 32 jobs while the memory takes 3 % of write addresses, which fills the result address queue, the tx queue and the queue-instruction queue. At seed 7 it does not fill the completion queue, which ``job_backlog`` fills. The host takes no completion until the program halts, so 32 of the 64 entries find the 32-entry completion ring full. The test then requires ``CQ_FULL``, the DMA error cause, ``CQ_TAIL`` held at 32, the 32 entries in the ring matching the job model, every result buffer matching the model including those of the dropped entries, and two more jobs completing at the ring's next pass once ``CQ_HEAD`` moves. The ``job_program`` scenario takes its memory channels from ``;! mem_ready_pct AW W AR``, ``;! mem_resp_pct R B`` and ``;! mem_latency MIN MAX``, its job lengths from ``;! job_length MIN MAX`` and its completion ring size from ``;! cq_log2 N``.
 
 ``job_backlog`` (lookaside list, scenario of its own) fills the four job DMA buffers that no other test fills. The host posts 100 jobs of 4,097 bytes (65 beats, read as four bursts of 16 and one of 1) into a ring of 256 entries before it starts the program, with a memory that is always ready and answers after 24 cycles. The ingress ring stops taking frames at a frame's start once a largest frame no longer fits, after 29 frames at seed 7, so the next job's 65 beats fill the packet beat buffer, and descriptors pile up behind the stalled burst generator until the descriptor buffer holds 33. The host then starts ``job_backlog.s``, which sends every frame back whole with a release of its own, and the memory holds back every write response for 3,000 cycles, so 33 result bursts wait in the write response queue, five for each result. The test requires more than 32 write bursts outstanding at the memory. Then 24 jobs of 1 to 64 bytes arrive while the memory takes no write data for 3,000 cycles, so 16 one-beat result bursts wait in the write length queue of the memory side. Last, 40 malformed jobs arrive while the memory takes no write address for 3,000 cycles, so their completions fill the completion queue. Every result buffer and completion entry is compared with the job model, ``JOB_STATUS`` must hold ``MALFORMED`` alone, and the host halts the program and compares its state with the model. The directives ``;! jobs``, ``;! job_length``, ``;! short_jobs``, ``;! malformed_jobs`` and ``;! hold_cycles`` set the counts, the long jobs' length and the hold.
 
@@ -716,6 +721,11 @@ Each property is also written as concurrent SVA in a checker bound into the unit
      - a register write acts only when every earlier aperture write is performed (DR-05 of the design review), and a read beat of a word returns the host's last write to it
      - bounded, 8 cycles; cover task ``order_cover`` reaches both cases by cycle 5
      - package sizes; a write is performed at its retirement, the latest point allowed; prefetches are answered in any order from the memory word at the request; a core reset drops every prefetch in flight; ``rst_n`` stays high after the first cycle; one word of memory is followed
+   * - ``formal-host`` ``slot``
+     - host master port, instruction read slot
+     - the slot register holds one instruction read at most: it takes a read only while it holds none or in the cycle that the held read returns, every return outside a core reset finds its slot, and the returned slot is that of the read the pipe took in the cycle before
+     - induction, depth 4; cover task ``slot_cover`` reaches a read taken in the cycle its predecessor returns by cycle 3
+     - the pipe takes a request in any cycle, returns a read in the next cycle as the fetch stage does (``a_imem_next_cycle`` of the host checker holds the fetch stage to this), and may drop the return of a read taken while the core reset clears the port; all other inputs free; ``rst_n`` stays high after the first cycle
    * - ``formal-pkt`` ``release``
      - egress reader
      - a release frees the frame of the oldest queued releasing descriptor only, never while ``drain`` is set or an older access is unperformed (``pkt_order_t.perform``), and never before the frame's ``tlast``
@@ -813,7 +823,7 @@ Each harness was run once by hand on a copy of the tree with one planted fault, 
      - the next head stays on the last entry instead of wrapping to entry 0
      - FAIL, FAIL, FAIL; the traces of ``d16w2`` took 25 and 26 steps in two runs, past the first wrap
 
-Several properties name signals inside the unit, and break when those signals are renamed. The ``axi`` task compares the ID pools (``out_q`` of both ``bmt_dma_idpool`` instances) with the open bursts, and the ``arb`` task compares the arbiter's ``reads_q``, ``writes_q`` and ``drain_q`` with its own counts and core reset state, to make the induction close. For the same reason the ``window`` and ``insert`` tasks compare the window's pending, age and insert state (``block_pend_q``, ``lane_pend_q``, ``merge_pend_q``, ``merge_read_q``, ``merge_held_q``, ``older_q`` and ``lane_merge`` of ``lane_slot_q``), its expanded lane matrices (``lane_hot``, ``lane_prior``, ``lane_same``) and ``slot_meta`` with their own. In simulation, the window checker reads the slot, candidate, grant and pending vectors of the window and its one-hot lane sub-banks (``lane_hot``), and the host checker takes the read buffer's ``head_q`` to know which prefetch a read beat returns.
+Several properties name signals inside the unit, and break when those signals are renamed. The ``axi`` task compares the ID pools (``out_q`` of both ``bmt_dma_idpool`` instances) with the open bursts, and the ``arb`` task compares the arbiter's ``reads_q``, ``writes_q`` and ``drain_q`` with its own counts and core reset state, to make the induction close. The host ``slot`` task reads the master port's read accept (``imem_read_accept``), its slot register (``imem_return_valid_q``, ``imem_return_slot_q``) and the slot of its request register (``imem_slot_q``) for the same reason, and the host checker takes ``imem_return_valid_q`` as well. For the same reason the ``window`` and ``insert`` tasks compare the window's pending, age and insert state (``block_pend_q``, ``lane_pend_q``, ``merge_pend_q``, ``merge_read_q``, ``merge_held_q``, ``older_q`` and ``lane_merge`` of ``lane_slot_q``), its expanded lane matrices (``lane_hot``, ``lane_prior``, ``lane_same``) and ``slot_meta`` with their own. In simulation, the window checker reads the slot, candidate, grant and pending vectors of the window and its one-hot lane sub-banks (``lane_hot``), and the host checker takes the read buffer's ``head_q`` to know which prefetch a read beat returns.
 
 .. list-table::
    :header-rows: 1
