@@ -62,6 +62,8 @@ module bmt_ldm_window_prop
   logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0][WAIT_W-1:0] owed;
   logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0][WAIT_W-1:0] ahead;
   logic [NUM_SUBBANKS-1:0][NUM_LANE_SLOTS*NUM_ACCESSES-1:0]  sb_inserts;
+  logic [NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]               lane_first;
+  logic [NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]               lane_need;
   logic [NUM_SUBBANKS-1:0]                                   sb_fresh;
   logic [NUM_SUBBANKS-1:0]                                   sb_held;
   logic [NUM_SUBBANKS-1:0][NUM_WINDOW_SLOTS:0]               sb_users;
@@ -190,6 +192,26 @@ module bmt_ldm_window_prop
           sb_inserts[lane_sb_q[slot][access]][slot*NUM_ACCESSES+access] = 1'b1;
           sb_fresh[lane_sb_q[slot][access]] |= fresh_q[slot][access];
           sb_held[lane_sb_q[slot][access]] |= !fresh_q[slot][access];
+        end
+      end
+    end
+  end
+
+  // Find the first owed access of each sub-bank, in lane order, and the
+  // sub-banks that the lanes of each slot owe
+  always_comb begin
+    lane_need = '0;
+    for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
+      for (int unsigned access = 0; access < NUM_ACCESSES; access++) begin
+        lane_first[slot][access] = lane_q[slot][access] || insert_q[slot][access];
+        if (lane_q[slot][access] || insert_q[slot][access]) begin
+          lane_need[slot][lane_sb_q[slot][access]] = 1'b1;
+        end
+        for (int unsigned other = 0; other < NUM_ACCESSES; other++) begin
+          if ((lane_q[slot][other] || insert_q[slot][other]) && lane_rank(other) < lane_rank(access)
+              && lane_sb_q[slot][other] == lane_sb_q[slot][access]) begin
+            lane_first[slot][access] = 1'b0;
+          end
         end
       end
     end
@@ -408,6 +430,8 @@ module bmt_ldm_window_prop
           assert ((lane_q[slot] & insert_q[slot]) == '0);
           assert ((fresh_q[slot] & ~insert_q[slot]) == '0);
           assert ((insert_q[slot] & ~merge_q[slot]) == '0);
+          assert (u_window.lane_first_q[slot] == lane_first[slot]);
+          assert (u_window.lane_cand_q[slot] == lane_need[slot]);
         end else begin
           assert (u_window.lane_pend_q[slot] == '0);
           assert (u_window.merge_pend_q[slot] == '0);

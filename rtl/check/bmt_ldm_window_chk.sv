@@ -15,7 +15,11 @@ module bmt_ldm_window_chk
   input logic       [ WINDOW_SLOTS-1:0]                    slot_done,
   input logic       [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] slot_grant,
   input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_grant,
+  input logic       [ WINDOW_SLOTS-1:0][LANE_ACCESSES-1:0] lane_pend_q,
   input logic       [ WINDOW_SLOTS-1:0][LANE_ACCESSES-1:0] merge_pend_q,
+  input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_first_q,
+  input logic       [   LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0] lane_cand_q,
+  input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0][LANE_ACCESSES-1:0] lane_prior,
   input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] merge_write,
   input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_held,
   input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0][DMEM_SUBBANKS-1:0] lane_hot,
@@ -29,6 +33,9 @@ module bmt_ldm_window_chk
   logic [   LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0][LANE_ACCESSES-1:0] sb_lane_grants;
   logic [DMEM_SUBBANKS-1:0][   WINDOW_SLOTS-1:0]                   sb_merge_owner;
   logic [ WINDOW_SLOTS-1:0][       WAIT_W-1:0]                wait_q;
+  logic [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0]                    owed;
+  logic [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0]                    owed_first;
+  logic [   LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0]                    owed_sb;
 
   // Gather the grants of every sub-bank
   always_comb begin
@@ -53,6 +60,28 @@ module bmt_ldm_window_chk
       for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
         for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
           sb_merge_owner[sb][slot] |= merge_pend_q[slot][access] && lane_hot[slot][access][sb];
+        end
+      end
+    end
+  end
+
+  // Derive the first owed access of each sub-bank and the owed sub-banks
+  // from the pending state of this cycle
+  always_comb begin
+    owed_sb = '0;
+    for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
+      owed[slot] = lane_pend_q[slot] | merge_pend_q[slot];
+      for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
+        owed_first[slot][access] = owed[slot][access];
+        for (int unsigned other = 0; other < LANE_ACCESSES; other++) begin
+          if (owed[slot][other] && lane_prior[slot][access][other]) begin
+            owed_first[slot][access] = 1'b0;
+          end
+        end
+        for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+          if (owed[slot][access] && lane_hot[slot][access][sb]) begin
+            owed_sb[slot][sb] = 1'b1;
+          end
         end
       end
     end
@@ -102,6 +131,18 @@ module bmt_ldm_window_chk
   end
 
   for (genvar slot = 0; slot < LANE_SLOTS; slot++) begin : g_merge
+    // The grant reads these copies, registered a cycle ahead
+    a_first_registered :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_first_q[slot] == owed_first[slot])
+    else
+      $error(
+          "slot %0d first accesses %h, owed first %h", slot, lane_first_q[slot], owed_first[slot]
+      );
+
+    a_cand_registered :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_cand_q[slot] == owed_sb[slot])
+    else $error("slot %0d candidate sub-banks %h, owed %h", slot, lane_cand_q[slot], owed_sb[slot]);
+
     a_merge_write_after_read :
     assert property (@(posedge clk) disable iff (!rst_n)
       (|merge_write[slot]) |-> ((merge_write[slot] & ~lane_held[slot]) == '0))

@@ -75,6 +75,27 @@ module bmt_ldm_window
     return owner;
   endfunction
 
+  // First owed access of each sub-bank, in lane order
+  function automatic logic [NUM_ACCESSES-1:0] first_owed(
+      input logic [NUM_ACCESSES-1:0] owed, input logic [NUM_ACCESSES-1:0][NUM_ACCESSES-1:0] prior);
+    logic [NUM_ACCESSES-1:0] first;
+    for (int unsigned access = 0; access < NUM_ACCESSES; access ++) begin
+      first[access] = owed[access] && !(|(owed & prior[access]));
+    end
+    return first;
+  endfunction
+
+  // Sub-banks of the owed accesses
+  function automatic logic [NUM_SUBBANKS-1:0] owed_subbanks(
+      input logic [NUM_ACCESSES-1:0] owed, input logic [NUM_ACCESSES-1:0][NUM_SUBBANKS-1:0] hot);
+    logic [NUM_SUBBANKS-1:0] cand;
+    cand = '0;
+    for (int unsigned access = 0; access < NUM_ACCESSES; access ++) begin
+      cand |= owed[access] ? hot[access] : '0;
+    end
+    return cand;
+  endfunction
+
   // Refuse a window larger than the decoded request
   if (SLOT_WORDS > DMEM_SUBBANKS || NUM_ACCESSES > LANE_ACCESSES) begin : g_size_error
     $error(
@@ -98,15 +119,14 @@ module bmt_ldm_window
   logic        [NUM_WINDOW_SLOTS-1:0]                                      slot_valid_q;
   logic                                                                    accept_en_q;
   logic        [NUM_WINDOW_SLOTS-1:0][NUM_WINDOW_SLOTS-1:0]                older_q;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_first_q;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_cand_q;
 
   logic        [NUM_WINDOW_SLOTS-1:0]                                      slot_alloc;
   logic        [NUM_WINDOW_SLOTS-1:0][NUM_REQ-1:0]                         slot_alloc_from;
-  logic        [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_cand;
   logic        [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                    slot_cand;
   logic        [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                    slot_grant;
   logic        [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                    block_grant;
-  logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_owed;
-  logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_first;
   logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_grant;
   logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_held;
   logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    merge_read;
@@ -121,6 +141,14 @@ module bmt_ldm_window
   logic        [NUM_WINDOW_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_pend_next;
   logic        [NUM_WINDOW_SLOTS-1:0][NUM_ACCESSES-1:0]                    merge_pend_next;
   logic        [NUM_WINDOW_SLOTS-1:0]                                      slot_finish;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_owed_next;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_first_next;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_cand_next;
+  logic        [    NUM_ACCESSES-1:0][NUM_ACCESSES-1:0]                    alloc_prior;
+  logic        [    NUM_ACCESSES-1:0][NUM_SUBBANKS-1:0]                    alloc_hot;
+  logic        [    NUM_ACCESSES-1:0]                                      alloc_first;
+  logic        [    NUM_SUBBANKS-1:0]                                      alloc_cand;
+  logic        [    NUM_SUBBANKS-1:0][LANE_W-1:0]                          merge_keep_sb;
   logic        [NUM_WINDOW_SLOTS-1:0]                                      slot_done;
   ldm_sb_req_t [    NUM_SUBBANKS-1:0]                                      ram_req;
 
@@ -140,21 +168,13 @@ module bmt_ldm_window
     end
   end
 
-  // Collect the sub-banks each slot still needs. The write of a field insert
-  // is owed from the moment the insert enters the window, so that no younger
-  // access to its sub-bank passes between its read and its write.
+  // Collect the sub-banks each slot still needs, from flops
   always_comb begin
-    lane_cand = '0;
-    for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
-      lane_owed[slot] = lane_pend_q[slot] | merge_pend_q[slot];
-      for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
-        for (int unsigned access = 0; access < NUM_ACCESSES; access ++) begin
-          lane_cand[slot][sb] |= lane_owed[slot][access] & lane_hot[slot][access][sb];
-        end
-      end
-    end
     for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
-      slot_cand[slot] = block_pend_q[slot] | lane_cand[slot];
+      slot_cand[slot] = block_pend_q[slot];
+      if (slot < NUM_LANE_SLOTS) begin
+        slot_cand[slot] |= lane_cand_q[slot];
+      end
     end
   end
 
@@ -177,9 +197,7 @@ module bmt_ldm_window
   always_comb begin
     for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
       for (int unsigned access = 0; access < NUM_ACCESSES; access ++) begin
-        lane_first[slot][access] = lane_owed[slot][access]
-            && !(|(lane_owed[slot] & lane_prior[slot][access]));
-        lane_grant[slot][access] = lane_first[slot][access]
+        lane_grant[slot][access] = lane_first_q[slot][access]
             && (|(slot_grant[slot] & lane_hot[slot][access]));
         lane_held[slot][access] = |(merge_held_q & lane_hot[slot][access]);
       end
@@ -217,6 +235,31 @@ module bmt_ldm_window
     end
   end
 
+  // Find the first accesses and candidate sub-banks of the next cycle, so
+  // that the grant starts at flops. The write of a field insert is owed from
+  // the moment the insert enters the window, so that no younger access to its
+  // sub-bank passes between its read and its write.
+  always_comb begin
+    for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
+      lane_owed_next[slot]  = lane_pend_next[slot] | merge_pend_next[slot];
+      lane_first_next[slot] = first_owed(lane_owed_next[slot], lane_prior[slot]);
+      lane_cand_next[slot]  = owed_subbanks(lane_owed_next[slot], lane_hot[slot]);
+    end
+  end
+
+  // Take them from the decoded entry for a new load-store request
+  always_comb begin
+    for (int unsigned access = 0; access < NUM_ACCESSES; access ++) begin
+      alloc_hot[access] = decode_window_entry[LDM_REQ_LSU].lane_hot[access][NUM_SUBBANKS-1:0];
+      for (int unsigned other = 0; other < NUM_ACCESSES; other++) begin
+        alloc_prior[access][other] = (lane_order(other, SLOT_LANES) < lane_order(access, SLOT_LANES)
+            ) && decode_window_entry[LDM_REQ_LSU].lane_prior[access][other];
+      end
+    end
+    alloc_first = first_owed(decode_window_entry[LDM_REQ_LSU].lane_pend[NUM_ACCESSES-1:0], alloc_prior);
+    alloc_cand = owed_subbanks(decode_window_entry[LDM_REQ_LSU].lane_pend[NUM_ACCESSES-1:0], alloc_hot);
+  end
+
   // Retire one slot per requester per cycle, the oldest first, so that responses never collide
   always_comb begin
     for (int unsigned req = 0; req < NUM_REQ; req++) begin
@@ -242,7 +285,7 @@ module bmt_ldm_window
         lane_merge_sb[slot][sb] = 1'b0;
         lane_bits_sb[slot][sb] = '0;
         for (int unsigned access = 0; access < NUM_ACCESSES; access ++) begin
-          if (lane_first[slot][access] && lane_hot[slot][access][sb]) begin
+          if (lane_first_q[slot][access] && lane_hot[slot][access][sb]) begin
             lane_ready_sb[slot][sb] |= lane_pend_q[slot][access] || merge_held_q[sb];
             lane_merge_sb[slot][sb] |= merge_pend_q[slot][access];
             lane_word_sb[slot][sb].we |= lane_slot_q[slot].meta.write
@@ -259,6 +302,7 @@ module bmt_ldm_window
 
   // Select the access of each sub-bank
   always_comb begin
+    merge_keep_sb = '0;
     for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
       ram_req[sb] = '0;
       if (ingress_window_take[sb]) begin
@@ -283,13 +327,15 @@ module bmt_ldm_window
             ram_req[sb].we |= lane_word_sb[slot][sb].we;
             ram_req[sb].row |= lane_word_sb[slot][sb].row;
             ram_req[sb].be |= lane_word_sb[slot][sb].be;
+            ram_req[sb].wdata |= lane_word_sb[slot][sb].wdata;
             if (lane_merge_sb[slot][sb]) begin
-              ram_req[sb].wdata |= (ram_window_rdata[sb] & ~lane_bits_sb[slot][sb]) | lane_word_sb[slot][sb].wdata;
-            end else begin
-              ram_req[sb].wdata |= lane_word_sb[slot][sb].wdata;
+              merge_keep_sb[sb] |= ~lane_bits_sb[slot][sb];
             end
           end
         end
+
+        // Merge the read data last, because it comes from the RAM output
+        ram_req[sb].wdata |= ram_window_rdata[sb] & merge_keep_sb[sb];
       end
     end
   end
@@ -361,6 +407,24 @@ module bmt_ldm_window
           block_pend_q[slot] <= block_pend_next[slot];
           lane_pend_q[slot]  <= lane_pend_next[slot];
           merge_pend_q[slot] <= merge_pend_next[slot];
+        end
+      end
+    end
+  end
+
+  // Register the first accesses and candidate sub-banks of the lane slots
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_first_q <= '0;
+      lane_cand_q  <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
+        if (slot_alloc[slot]) begin
+          lane_first_q[slot] <= alloc_first;
+          lane_cand_q[slot]  <= alloc_cand;
+        end else if (slot_valid_q[slot]) begin
+          lane_first_q[slot] <= lane_first_next[slot];
+          lane_cand_q[slot]  <= lane_cand_next[slot];
         end
       end
     end
