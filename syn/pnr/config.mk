@@ -45,5 +45,8 @@ export HOLD_SLACK_MARGIN  = 20
 # Hold repair beyond the buffer limit of the flow's own step
 export POST_CTS_TCL = $(abspath $(dir $(DESIGN_CONFIG))hold.tcl)
 
+# Worst endpoints after global routing, beside the sign-off figures
+export POST_GLOBAL_ROUTE_TCL = $(abspath $(dir $(DESIGN_CONFIG))grt_report.tcl)
+
 # Per-corner slack, unrouted nets and DRC count for the sign-off check
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))signoff.tcl)

@@ -1,0 +1,11 @@
+# Timing after the repairs of global routing
+
+# Write the worst endpoints of each corner on global route parasitics, to
+# set beside the sign-off figures of the routed layout
+foreach corner $::env(CORNERS) {
+  foreach check {max min} {
+    report_checks -path_delay $check -corner $corner -group_path_count 50 \
+      -endpoint_path_count 1 -format end -digits 2 \
+      > $::env(REPORTS_DIR)/5_grt_${corner}_${check}.rpt
+  }
+}
