@@ -63,6 +63,8 @@ module bmt_ldm_window_prop
   logic [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0][WAIT_W-1:0] ahead;
   logic [NUM_SUBBANKS-1:0][NUM_LANE_SLOTS*NUM_ACCESSES-1:0]  sb_inserts;
   logic [NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]               lane_first;
+  logic [NUM_REQ-1:0][NUM_ACCESSES-1:0]                      entry_first;
+  logic [NUM_REQ-1:0][NUM_SUBBANKS-1:0]                      entry_need;
   logic [NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]               lane_need;
   logic [NUM_SUBBANKS-1:0]                                   sb_fresh;
   logic [NUM_SUBBANKS-1:0]                                   sb_held;
@@ -115,6 +117,26 @@ module bmt_ldm_window_prop
     end
   end
 
+  // Find the first pending access of each sub-bank of a decoded request, and
+  // the sub-banks it needs, as the decoder gives them
+  always_comb begin
+    entry_need = '0;
+    for (int unsigned req = 0; req < NUM_REQ; req++) begin
+      for (int unsigned access = 0; access < NUM_ACCESSES; access++) begin
+        entry_first[req][access] = decode_window_entry[req].lane_pend[access];
+        if (decode_window_entry[req].lane_pend[access]) begin
+          entry_need[req][decode_window_entry[req].lane_sb[access]] = 1'b1;
+        end
+        for (int unsigned other = 0; other < NUM_ACCESSES; other++) begin
+          if (decode_window_entry[req].lane_pend[other] && lane_rank(other) < lane_rank(access)
+              && decode_window_entry[req].lane_sb[other] == decode_window_entry[req].lane_sb[access]) begin
+            entry_first[req][access] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // Offer reads and writes, and field inserts where the task asks for them. A
   // request is a block or lanes, lanes come from the first requester, and an
   // insert merges into a pending lane write. Reads of one word are not shared.
@@ -133,6 +155,8 @@ module bmt_ldm_window_prop
       if (req != LDM_REQ_LSU) begin
         assume (decode_window_entry[req].lane_pend[NUM_ACCESSES-1:0] == '0);
       end
+      assume (decode_window_entry[req].lane_first[NUM_ACCESSES-1:0] == entry_first[req]);
+      assume (decode_window_entry[req].lane_cand[NUM_SUBBANKS-1:0] == entry_need[req]);
       for (int unsigned access = 0; access < NUM_ACCESSES; access++) begin
         assume (decode_window_entry[req].lane_sb[access] < SB_W'(NUM_SUBBANKS));
         assume (decode_window_entry[req].lane_hot[access][NUM_SUBBANKS-1:0]

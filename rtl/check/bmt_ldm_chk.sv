@@ -31,8 +31,29 @@ module bmt_ldm_chk
   logic [LDM_NUM_REQ-1:0][   TAGS-1:0][COUNT_W-1:0] owed_q;
   logic [LDM_NUM_REQ-1:0][COUNT_W-1:0]              outstanding_q;
   logic [LDM_NUM_REQ-1:0][  AGE_W-1:0]              rsp_wait_q;
+  logic [LDM_NUM_REQ-1:0][LANE_ACCESSES-1:0]        pend_first;
+  logic [LDM_NUM_REQ-1:0][DMEM_SUBBANKS-1:0]        pend_sb;
 
   assign accept = all_ldm_req_valid & ldm_all_req_ready;
+
+  // Derive the first pending access of each sub-bank and the pending
+  // sub-banks of every decoded request
+  always_comb begin
+    pend_sb = '0;
+    for (int unsigned req = 0; req < LDM_NUM_REQ; req++) begin
+      for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
+        pend_first[req][access] = decode_window_entry[req].lane_pend[access];
+        for (int unsigned other = 0; other < LANE_ACCESSES; other++) begin
+          if (decode_window_entry[req].lane_pend[other] && decode_window_entry[req].lane_prior[access][other]) begin
+            pend_first[req][access] = 1'b0;
+          end
+        end
+        if (decode_window_entry[req].lane_pend[access]) begin
+          pend_sb[req] |= decode_window_entry[req].lane_hot[access];
+        end
+      end
+    end
+  end
 
   // Count responses owed per requester and tag
   always_ff @(posedge clk or negedge rst_n) begin
@@ -85,6 +106,29 @@ module bmt_ldm_chk
     else $error("requests of requester %0d outstanding while not busy", req);
 
     if (REQ_FIRST_SLOT[req] < LANE_SLOTS) begin : g_lanes
+      // The decoder takes both from the lane enables, which must agree
+      a_decode_first :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        all_ldm_req_valid[req] |-> decode_window_entry[req].lane_first == pend_first[req])
+      else
+        $error(
+            "requester %0d decoded first accesses %h, pending first %h",
+            req,
+            decode_window_entry[req].lane_first,
+            pend_first[req]
+        );
+
+      a_decode_cand :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        all_ldm_req_valid[req] |-> decode_window_entry[req].lane_cand == pend_sb[req])
+      else
+        $error(
+            "requester %0d decoded sub-banks %h, pending %h",
+            req,
+            decode_window_entry[req].lane_cand,
+            pend_sb[req]
+        );
+
       for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
         // Write nothing for a lane that is off
         a_no_inactive_write :

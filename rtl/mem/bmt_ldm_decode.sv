@@ -28,6 +28,7 @@ module bmt_ldm_decode
   logic      [     NUM_LANES-1:0][      NUM_LANES-1:0] first_equal;
   logic      [     NUM_LANES-1:0][      NUM_LANES-1:0] next_equal;
   logic      [ LANE_ACCESSES-1:0]                      access_leader;
+  logic      [ LANE_ACCESSES-1:0]                      access_need;
 
   // Insert bits of each access
   logic      [        LANE_W-1:0]                      width_ones;
@@ -125,6 +126,7 @@ module bmt_ldm_decode
     entry.meta.rotate = block_word[SB_W-1:0];
     entry.meta.offset = req.addr[1:0];
     access_leader = '0;
+    access_need = '0;
     if (LANES && req.kind == LDM_LANES) begin
       entry.meta.rsp_mask = req.write ? '0 : lane_byte_en;
       entry.meta.field = req.field.valid;
@@ -170,6 +172,18 @@ module bmt_ldm_decode
         end else begin
           entry.lane_pend[access] = access_leader[access];
         end
+      end
+
+      // Find the first pending access of each sub-bank and the sub-banks
+      // pending. The first enabled access of a sub-bank always leads its word,
+      // so a read takes both from the lane enables and skips the word compares,
+      // which come too late for the window's registers.
+      for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
+        access_need[access] = access_en[access] && (!req.write || (|entry.words[access].be));
+      end
+      for (int unsigned access = 0; access < LANE_ACCESSES; access ++) begin
+        entry.lane_first[access] = access_need[access] && !(|(access_need & entry.lane_prior[access]));
+        entry.lane_cand |= access_need[access] ? entry.lane_hot[access] : '0;
       end
     end else begin
       entry.meta.rsp_mask = req.write ? '0 : block_strb;

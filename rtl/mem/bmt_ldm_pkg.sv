@@ -53,6 +53,8 @@ package bmt_ldm_pkg;
     logic [LANE_ACCESSES-1:0][DMEM_SUBBANKS-1:0] lane_hot;
     logic [LANE_ACCESSES-1:0][LANE_ACCESSES-1:0] lane_prior;
     logic [LANE_ACCESSES-1:0][LANE_ACCESSES-1:0] lane_same;
+    logic [LANE_ACCESSES-1:0]                    lane_first;
+    logic [DMEM_SUBBANKS-1:0]                    lane_cand;
   } ldm_entry_t;
 
   // Requesters that send write data. A window slot of any other requester

@@ -144,10 +144,6 @@ module bmt_ldm_window
   logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_owed_next;
   logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_first_next;
   logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_cand_next;
-  logic        [    NUM_ACCESSES-1:0][NUM_ACCESSES-1:0]                    alloc_prior;
-  logic        [    NUM_ACCESSES-1:0][NUM_SUBBANKS-1:0]                    alloc_hot;
-  logic        [    NUM_ACCESSES-1:0]                                      alloc_first;
-  logic        [    NUM_SUBBANKS-1:0]                                      alloc_cand;
   logic        [    NUM_SUBBANKS-1:0][LANE_W-1:0]                          merge_keep_sb;
   logic        [NUM_WINDOW_SLOTS-1:0]                                      slot_done;
   ldm_sb_req_t [    NUM_SUBBANKS-1:0]                                      ram_req;
@@ -245,19 +241,6 @@ module bmt_ldm_window
       lane_first_next[slot] = first_owed(lane_owed_next[slot], lane_prior[slot]);
       lane_cand_next[slot]  = owed_subbanks(lane_owed_next[slot], lane_hot[slot]);
     end
-  end
-
-  // Take them from the decoded entry for a new load-store request
-  always_comb begin
-    for (int unsigned access = 0; access < NUM_ACCESSES; access ++) begin
-      alloc_hot[access] = decode_window_entry[LDM_REQ_LSU].lane_hot[access][NUM_SUBBANKS-1:0];
-      for (int unsigned other = 0; other < NUM_ACCESSES; other++) begin
-        alloc_prior[access][other] = (lane_order(other, SLOT_LANES) < lane_order(access, SLOT_LANES)
-            ) && decode_window_entry[LDM_REQ_LSU].lane_prior[access][other];
-      end
-    end
-    alloc_first = first_owed(decode_window_entry[LDM_REQ_LSU].lane_pend[NUM_ACCESSES-1:0], alloc_prior);
-    alloc_cand = owed_subbanks(decode_window_entry[LDM_REQ_LSU].lane_pend[NUM_ACCESSES-1:0], alloc_hot);
   end
 
   // Retire one slot per requester per cycle, the oldest first, so that responses never collide
@@ -412,7 +395,8 @@ module bmt_ldm_window
     end
   end
 
-  // Register the first accesses and candidate sub-banks of the lane slots
+  // Register the first accesses and candidate sub-banks of the lane slots;
+  // a new request brings them decoded
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_first_q <= '0;
@@ -420,8 +404,8 @@ module bmt_ldm_window
     end else begin
       for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
         if (slot_alloc[slot]) begin
-          lane_first_q[slot] <= alloc_first;
-          lane_cand_q[slot]  <= alloc_cand;
+          lane_first_q[slot] <= decode_window_entry[LDM_REQ_LSU].lane_first[NUM_ACCESSES-1:0];
+          lane_cand_q[slot]  <= decode_window_entry[LDM_REQ_LSU].lane_cand[NUM_SUBBANKS-1:0];
         end else if (slot_valid_q[slot]) begin
           lane_first_q[slot] <= lane_first_next[slot];
           lane_cand_q[slot]  <= lane_cand_next[slot];
