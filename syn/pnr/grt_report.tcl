@@ -9,3 +9,6 @@ foreach corner $::env(CORNERS) {
       > $::env(REPORTS_DIR)/5_grt_${corner}_${check}.rpt
   }
 }
+
+source [file join [file dirname [info script]] ram_paths.tcl]
+report_ram_data_paths $::env(REPORTS_DIR)/5_grt_ram_data

@@ -61,3 +61,7 @@ close $summary
 
 # Run the router's rule check on the final layout
 drt::check_drc -output_file $signoff_dir/6_signoff_drc.rpt
+
+# Worst path from the RAM read data, beside the sign-off figures
+source [file join [file dirname [info script]] ram_paths.tcl]
+report_ram_data_paths $signoff_dir/6_signoff_ram_data
