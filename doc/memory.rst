@@ -140,6 +140,23 @@ Accepted requests wait in a window of sixteen fixed slots, each owned by one req
 
 A request is decoded in the cycle it is accepted: its words are rotated into sub-bank order, and for a lane request the sub-bank of every access, the order of accesses within a sub-bank and the groups of accesses that read the same word are computed. The grant loop therefore only has to pick, for every sub-bank, the oldest slot that still needs it. The access that a lane slot would make in each sub-bank, with its row, data and merge bits, is chosen from flops alongside the grant, so the grant selects among slots only.
 
+Each lane slot also keeps two registered copies of what its pending state implies, so that the grant starts at flops. They are computed a cycle ahead from the pending state of the next cycle, after this cycle's grants. When the slot takes a new request, the decoder gives both. It derives them from the lane enables and byte enables rather than from the pending accesses, because the first enabled access of a sub-bank always leads its word, and the word compares that pick the leaders of a read arrive too late. The window checker asserts in every cycle that each copy equals its definition from the present pending state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits per lane slot
+     - Holds
+   * - ``lane_first_q``
+     - 32
+     - the owed accesses (pending, or an insert's write still owed) with no owed access before them in lane order in the same sub-bank
+   * - ``lane_cand_q``
+     - 32
+     - the sub-banks of the owed accesses, which make the slot a candidate there
+
+The loop from a grant through the next pending state back to the candidates of the next grant is inherent to one grant per sub-bank and cycle. With the copies registered, a cycle holds the grant, the pending update and the recomputed copies, and the path into the sub-bank word registers holds only the grant and the select of each sub-bank's access. The read data of a merge enters that select last: the kept bits of the granted insert are gathered first, and the RAM output is masked with them and ORed into the write data just ahead of the register.
+
 Each slot holds only what its requester can send. A load-store slot holds a block or a lane request: a word, its byte enables and its merge bits for each of the 32 accesses, the sub-bank of each access in binary and one-hot form, and the field metadata. In lane order its prior matrix is zero on and above the diagonal and its same-word matrix is symmetric, so it keeps one triangle of each (496 bits) and the same-word diagonal as a lane enable. A block slot holds the tag, the response mask, the rotation, the byte offset and the first row of its block. The row of each sub-bank is the first row, or the next row for a sub-bank below the rotation, and is formed from the slot's flops alongside the grant. Only the block slots of the host and DMA fill ports also hold the write data and byte enables of every sub-bank.
 
 .. list-table::
@@ -355,6 +372,8 @@ Checkers
      - every strobed ingress word is written, with its data and strobes, two cycles after it is presented
    * - Slot allocation
      - a slot is allocated only when empty
+   * - Registered copies
+     - the first owed accesses and the candidate sub-banks of each lane slot equal their definitions from the pending state of the cycle
    * - Age order
      - any two valid slots are ordered one way
    * - One grant
@@ -371,6 +390,8 @@ Checkers
      - a lane write request gives no access to a lane that is off
    * - Two-word lane
      - a field lane that reaches the next word gets an access to it
+   * - Decoded first accesses
+     - the first pending accesses and the pending sub-banks that the decoder gives a lane request equal their definitions from its pending accesses
    * - Read only
      - the CRC, egress and DMA ports send no write
 

@@ -705,7 +705,7 @@ Each property is also written as concurrent SVA in a checker bound into the unit
      - data memory window
      - oldest first among slots that need one sub-bank, the lanes of a slot in lane order within a sub-bank, each access granted once, none lost, one user per sub-bank with ingress first, no sub-bank left idle that a slot needs and ingress leaves free, every access granted within the bound N below, retirement within two cycles of the last grant, and return ports that show exactly the grants of reads
      - induction, depth 4; cover task ``window_cover`` reaches a sub-bank conflict resolved by age by cycle 5 and a wait of N - 1 cycles ended by the grant at cycle 14
-     - four slots of two requesters (two load-store slots, two block slots); ``window`` with 4 sub-banks and 4 lane accesses (N = 10), ``window_a6`` with 2 sub-banks and 6 lane accesses (N = 14); reads and writes without field inserts; lane requests from the first requester only, one access per word, in the decoder's lane order; ``rst_n`` free after the first cycle; the grants are taken from the window's ``slot_grant``, ``block_grant`` and ``lane_grant``
+     - four slots of two requesters (two load-store slots, two block slots); ``window`` with 4 sub-banks and 4 lane accesses (N = 10), ``window_a6`` with 2 sub-banks and 6 lane accesses (N = 14); reads and writes without field inserts; lane requests from the first requester only, one access per word, in the decoder's lane order, with the first pending accesses and pending sub-banks that the decoder gives; ``rst_n`` free after the first cycle; the grants are taken from the window's ``slot_grant``, ``block_grant`` and ``lane_grant``
    * - ``formal-ldm`` ``insert``
      - data memory window with writes and field inserts
      - the properties of the ``window`` tasks with the insert bound below, and a field insert keeps its sub-bank from its read to its write against every other slot and every other access of its own slot, is written only once its read data is held and is never dropped at retirement
@@ -721,7 +721,7 @@ All tasks of ``make -j2 formal`` passed in one run on a machine shared with othe
 
 The window takes its size from parameters whose defaults are the package sizes (16 slots, of which three are load-store slots, 32 sub-banks, 32 lane accesses), so the built design keeps these sizes, and the proof builds a window of four slots. In every cycle that ingress leaves a sub-bank free, the window grants it to the oldest slot that needs it, and a load-store slot makes one access there. An access therefore waits only for the accesses that older slots and its own slot owe in its sub-bank, because every slot that enters later is younger. With L load-store slots of A lane accesses and S slots in all, an access is granted by the last of N = L x A + S - L cycles that ingress leaves its sub-bank free, counted from the cycle after its slot is allocated and including the cycle of the grant. N is 109 at the package sizes. The ``window`` tasks prove the bound at their two sizes, and ``window_cover`` reaches it at the first one, so the bound is exact there. At the package sizes the bound follows from the same argument and is checked only in simulation. A field insert holds its sub-bank for its read, the cycle that the read data takes and its write, so an access in a sub-bank where an insert was pending during its wait may take up to 3 x L x A + S - L cycles (301 at the package sizes). The ``insert`` task proves this bound at its size, and its cover task reaches it there. The checker assertion ``a_window_grant_bound`` of ``bmt_window_order_chk`` checks both bounds in every simulation, and ``a_starvation`` of ``bmt_ldm_window_chk`` checks a looser bound per slot that counts only cycles without any ingress write.
 
-``make formal-ldm`` ran its five tasks one after another in 89 s of wall time and 95 s of processor time on a machine shared with other jobs, and sby reports processor times of 13 s for ``window``, 12 s for ``window_a6``, 12 s for ``window_cover``, 17 s for ``insert`` and 39 s for ``insert_cover``. The run of ``make -j2 formal`` above was made before the window tasks joined the target.
+``make formal-ldm`` ran its five tasks one after another in 229 s of wall time on a machine shared with other jobs, and sby reports processor times of 31 s for ``window``, 28 s for ``window_a6``, 21 s for ``window_cover``, 29 s for ``insert`` and 92 s for ``insert_cover``. The decoder's rule for the first pending accesses and sub-banks of a lane request is not proved: a bounded check of ``bmt_ldm_decode`` alone did not finish within the 600 s limit, so the rule is checked in simulation only (``a_decode_first``, ``a_decode_cand``). The run of ``make -j2 formal`` above was made before the window tasks joined the target.
 
 ``make formal-rob`` ran its four tasks one after another in 3 s of wall time on a machine shared with other jobs, and sby reports under 1 s of processor time for each. A task of 16 entries of 64 bits, run once by hand, also passed, in 98 s of wall time, and is left out of the target for its time. The reorder buffer's checker states its properties with implications, which the proof's front end does not read, so the ``formal-rob`` harness keeps its own copy of every fill and asserts ``a_rob_head_data`` and ``a_rob_one_source`` of ``bmt_rob_ram_chk`` as immediate assertions. The checker's ``a_rob_fill_free`` and ``a_rob_pop_filled`` are assumptions of the harness. The proof also covers the head's bypass flag, which stays set when the head moves onto an entry that is not yet filled. Its data is never given while the entry holds a fill, because the entry's fill sets the bypass register again. The harness reads the unit's ``read`` and ``capture`` and the RAM wrapper's ports by name, so it breaks when they are renamed. The macro form of the RAM wrapper (``BMT_ASAP7``) is not proved.
 
@@ -785,7 +785,7 @@ Each harness was run once by hand on a copy of the tree with one planted fault, 
      - the next head stays on the last entry instead of wrapping to entry 0
      - FAIL, FAIL, FAIL; the traces of ``d16w2`` took 25 and 26 steps in two runs, past the first wrap
 
-Several properties name signals inside the unit, and break when those signals are renamed. The ``axi`` task compares the ID pools (``out_q`` of both ``bmt_dma_idpool`` instances) with the open bursts, and the ``arb`` task compares the arbiter's ``reads_q``, ``writes_q`` and ``drain_q`` with its own counts and core reset state, to make the induction close. For the same reason the ``window`` and ``insert`` tasks compare the window's pending, age and insert state (``block_pend_q``, ``lane_pend_q``, ``merge_pend_q``, ``merge_read_q``, ``merge_held_q``, ``older_q`` and ``lane_merge`` of ``lane_slot_q``), its expanded lane matrices (``lane_hot``, ``lane_prior``, ``lane_same``) and ``slot_meta`` with their own. In simulation, the window checker reads the slot, candidate, grant and pending vectors of the window and its one-hot lane sub-banks (``lane_hot``), and the host checker takes the read buffer's ``head_q`` to know which prefetch a read beat returns.
+Several properties name signals inside the unit, and break when those signals are renamed. The ``axi`` task compares the ID pools (``out_q`` of both ``bmt_dma_idpool`` instances) with the open bursts, and the ``arb`` task compares the arbiter's ``reads_q``, ``writes_q`` and ``drain_q`` with its own counts and core reset state, to make the induction close. For the same reason the ``window`` and ``insert`` tasks compare the window's pending, age and insert state (``block_pend_q``, ``lane_pend_q``, ``merge_pend_q``, ``merge_read_q``, ``merge_held_q``, ``older_q`` and ``lane_merge`` of ``lane_slot_q``), its registered first accesses and candidate sub-banks (``lane_first_q``, ``lane_cand_q``), its expanded lane matrices (``lane_hot``, ``lane_prior``, ``lane_same``) and ``slot_meta`` with their own. In simulation, the window checker reads the slot, grant and pending vectors of the window, its registered first accesses and candidate sub-banks, its one-hot lane sub-banks (``lane_hot``) and its prior matrix (``lane_prior``), and the host checker takes the read buffer's ``head_q`` to know which prefetch a read beat returns.
 
 .. list-table::
    :header-rows: 1
