@@ -51,7 +51,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Byte-wide columns for 256 KB need 512 macros, and the plan gave no count.
      - high
      - Byte columns kept for single-cycle unaligned stores, and the count stated (128 macros at the 64 KB layout size).
-     - memory guide; ``make pnr-core-pipe``, on the RTL before the split of the issue stage, placed and routed the 128 instruction memory macros of the layout size with every net routed and no rule violation; ``make pnr-core-ldm`` placed and routed the 128 data memory macros of the layout size with every net routed and no rule violation, at 30 % utilization, and misses setup inside the window (doc/layout.rst, Misses)
+     - memory guide; ``make pnr-core-pipe``, on the RTL before the split of the issue stage, placed and routed the 128 instruction memory macros of the layout size with every net routed and no rule violation; ``make pnr-core-ldm``, on the RTL before CR-18, placed and routed the 128 data memory macros of the layout size with every net routed and no rule violation, at 30 % utilization, and missed setup inside the window; on the present RTL its global routing failed with congestion beside the macros (the layout guide, Misses)
    * - DR-09
      - The bank arbiter's grant loop is about 23 logic levels, more than 2.5 ns.
      - high
@@ -197,3 +197,8 @@ The architecture was reviewed before design work by reviewers who had no part in
      - high
      - The EX1 payload of the vector ALU loads whenever slot 2 of the ID bundle holds an operation, which the op field of the syllable register gives, and only ``valid_ex1`` follows the issue. Nothing reads the payload while ``valid_ex1`` is clear, because EX1 takes one cycle and the EX2 registers load on ``valid_ex1``, so the unit's ports behave cycle for cycle as before. The vector ALU's checker compares the EX1 payload with the micro-op and operands of the last issue.
      - No behaviour changes at the unit's ports, so no test fails without it: the 215 tests of ``make test-top`` whose programs use vector ALU operations, with seeds 7 and 11, ``make test-parse`` and ``make test-crc`` with unchanged rates, and the ``valu`` task of ``make formal-lane``; a proof by hand (k-induction to depth 4) that the unit before and after the change holds equal EX1 registers whenever ``valid_ex1`` is set; mutant rows 10 and 45 moved to their new lines with unchanged meaning. ``make synth-inline`` then meets the clock with 68.2 ps to spare and no failing endpoint, the worst path into the vector ALU having 183.8 ps, and ``make synth-lookaside`` with 67.6 ps, its worst path now in the job DMA's descriptor FIFO
+   * - CR-18
+     - ``make pnr-core-ldm`` at 30 % utilization missed setup at the slow corner by 151.70 ps (239 endpoints) inside the data memory window. Each path ran from the insert state through the owed accesses, the first access of each sub-bank, the candidate sets, the age compare over 16 slots and the select of each sub-bank's access into the sub-bank word registers, across a die laid out for routing room. The same run missed hold at the fast corner by 10.48 ps at one macro write data pin.
+     - high
+     - Each lane slot registers its first owed accesses and candidate sub-banks, computed a cycle ahead from the next pending state, and the decoder gives them for a new request from the lane enables, so the grant starts at flops. The RAM read data of a merge is masked and ORed into the write data last. Each copy equals the expression that it replaces in every cycle, which ``make formal-ldm`` proves at its sizes and the checker asserts in simulation, so no grant moves and no latency or rate changes. The hold miss was not addressed, because the layout on this RTL stopped in global routing.
+     - ``make test-ldm`` (all tests, gather 1.31 cycles, field extract 1.00); ``make formal-ldm`` (``window``, ``window_a6``, ``insert`` and both covers, with the copies compared with the followed state); the checker assertions ``a_first_registered``, ``a_cand_registered``, ``a_decode_first`` and ``a_decode_cand``; ``make test-parse``, ``make test-crc`` and ``make test-fwd`` with the README's figures; mutant rows 96 to 100, all killed. ``make pnr-core-ldm`` synthesized the unit with 89.27 ps to spare and met setup after the clock tree (74.38 ps on placement parasitics), then failed in global routing with congestion beside the macros (the layout guide, Misses), so the fix is not shown on a routed layout

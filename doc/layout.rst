@@ -45,7 +45,7 @@ The hook reports, for each corner, the worst endpoint and every failing endpoint
 * an unrouted net;
 * a rule violation.
 
-It prints one line per unit with the figures of the table below.
+It prints one line per unit with the figures of the table below. The hook also writes the worst setup path through the read data pins of the RAM macros at each corner (``6_signoff_ram_data_WC.rpt``, ``6_signoff_ram_data_BC.rpt``), which the check does not read.
 
 Configuration
 -------------
@@ -83,6 +83,9 @@ Configuration
    * - ``POST_CTS_TCL``
      - ``syn/pnr/hold.tcl``
      - hold repair after the clock tree with a buffer limit of 60 % of the cells
+   * - ``POST_GLOBAL_ROUTE_TCL``
+     - ``syn/pnr/grt_report.tcl``
+     - the worst endpoints of each corner and the worst path from the RAM read data after the repairs of global routing, to set beside the sign-off figures
    * - ``POST_FINAL_REPORT_TCL``
      - ``syn/pnr/signoff.tcl``
      - the reports of the sign-off check
@@ -90,9 +93,9 @@ Configuration
 Results
 -------
 
-The table gives the run of each unit by ``make pnr-BUILD-UNIT`` on the RTL and constraints of this release, as ``check.py`` printed it, with the result of its proof. Minutes are those of synthesis and layout on a machine that other jobs shared, among them a run of ``.ci/run`` on two cores, and each proof took up to three minutes more. ``lookaside-job`` and ``core-ldm`` ran with ``NUM_CORES=4`` on four cores, the other units with ``NUM_CORES=2`` on two. No reference of a proof holds an unknown value, so every proof ran with the reference's values as they are (``golden_x: free``).
+The table gives the run of each unit by ``make pnr-BUILD-UNIT`` on the RTL and constraints of this release, as ``check.py`` printed it, with the result of its proof. Minutes are those of synthesis and layout on a machine that other jobs shared, among them a run of ``.ci/run`` on two cores, and each proof took up to three minutes more. ``lookaside-job`` ran with ``NUM_CORES=4`` on four cores, ``core-ldm`` with ``NUM_CORES=3`` on three, and the other units with ``NUM_CORES=2`` on two. No reference of a proof holds an unknown value, so every proof ran with the reference's values as they are (``golden_x: free``).
 
-Every unit but ``core-ldm`` passes. The thinnest setup margin at the slow corner is the 101.39 ps of ``core-vrf``. The thinnest hold margin at the fast corner is the 5.60 ps of ``core-pipe``, above zero but below the 20 ps that the repairs aim for.
+Every unit but ``core-ldm`` passes. The layout of ``core-ldm`` on the present RTL stopped in global routing, so its row gives no routed figures (see Misses). The thinnest setup margin at the slow corner is the 101.39 ps of ``core-vrf``. The thinnest hold margin at the fast corner is the 5.60 ps of ``core-pipe``, above zero but below the 20 ps that the repairs aim for.
 
 .. list-table::
    :header-rows: 1
@@ -266,17 +269,17 @@ Every unit but ``core-ldm`` passes. The thinnest setup margin at the slow corner
      - proved
      - pass
    * - ``core-ldm``
-     - 735,630
+     - not reached
      - 128
-     - 107,937
-     - -151.70 / -10182.84
-     - 643.44 / 0.00
-     - 32.66 / 0.00
-     - -10.48 / -10.48
-     - 0
-     - 39
-     - proved
-     - fail
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - 89
+     - not run
+     - fail (global routing)
 
 Misses
 ------
@@ -288,6 +291,10 @@ Earlier runs, with the port delays counted from the ideal clock edge, missed in 
 * ``core-ldm`` was stopped after 43 minutes in the repairs after global routing, with 147,953 hold buffers added after the clock tree.
 * ``inline-host`` and ``lookaside-host`` missed hold at both corners (worst -54.63 ps and -42.02 ps at WC), because the flow's hold repair stopped at its buffer limit. The hold step after the clock tree (``syn/pnr/hold.tcl``) was added for this.
 
-``core-ldm`` misses in its third run, the one in the table. Its second run, at 45 % utilization and with the present port timing, stopped in global routing: 33,204 nets had to cross a band in the middle of the die where the router counted 29,912 tracks, and 57 % of the die asked for more than detailed routing can fill. At 30 % the unit routes with no rule violation and no unrouted net, but misses setup at the slow corner by 151.70 ps (total -10,182.84 ps over 239 endpoints), all inside the window from the merge state (``u_window.merge_pend_q``) into the word and slot registers (``window_ram_word_q``, ``lane_slot_q``) on the longer wires of the larger die, and misses hold at the fast corner by 10.48 ps at one macro write data pin. The synthesis of the unit meets the clock by 182.52 ps. Closing these paths needs a change to the window's RTL, which was not made, so this run is the best figure of the unit and ``make pnr`` does not pass.
+``core-ldm`` missed in its third run, on the RTL before the window registered its first accesses and candidate sub-banks. Its second run, at 45 % utilization and with the present port timing, stopped in global routing: 33,204 nets had to cross a band in the middle of the die where the router counted 29,912 tracks, and 57 % of the die asked for more than detailed routing can fill. At 30 % the third run routed with no rule violation and no unrouted net, but missed setup at the slow corner by 151.70 ps (total -10,182.84 ps over 239 endpoints), all inside the window from the merge state (``u_window.merge_pend_q``) into the word and slot registers (``window_ram_word_q``, ``lane_slot_q``) on the longer wires of the larger die, and missed hold at the fast corner by 10.48 ps at one macro write data pin. The synthesis of the unit met the clock by 182.52 ps.
+
+The window now registers each lane slot's first owed accesses and candidate sub-banks a cycle ahead (the memory guide, Arbitration), so that the grant starts at flops, and merges the RAM read data last. A first run on this change, with the copies of a new request computed inside the window from the decoded pending accesses, was stopped after its synthesis, which missed the clock by 147.33 ps from the request port through the decoder's word compares into ``u_window.lane_cand_q``. The decoder now gives these copies from the lane enables.
+
+The fourth run, on the present RTL with ``NUM_CORES=3``, synthesized the unit with 89.27 ps to spare (454,237 cells), against 182.52 ps before, its worst path now from the request port into ``u_window.lane_cand_q``. After the clock tree and its repairs, on placement parasitics, setup was met with 74.38 ps at the slow corner (from the request port into ``u_window.lane_first_q``) and 98.15 ps from register to register (``u_window.lane_first_q`` into ``window_ram_word_q``), and no hold violation was left after 72,757 hold buffers. Global routing then failed with congestion: 28.9 % of the die asked for more than detailed routing can fill, up to 157 % near (51.3, 314.6) um, where 1,415 nets must cross an edge of 1,768 tracks beside the macros of sub-banks 12 and 21. The run took 89 minutes to that point (global placement alone 30 minutes on a machine with a load of about 13 on 8 cores), so no second run fitted. The routed setup figure of the new RTL and the hold miss at the macro pin are therefore not measured, and the hold miss was not addressed. The hold repair after the clock tree found 40,304 endpoints with hold violations at its 20 ps margin, and the skew report of that step gives 484.78 ps of clock latency at a macro's clock pin against 426.77 ps at a register of the return buffer. Closing the unit needs a macro placement with wider channels between the sub-bank columns or a lower placement density around them, and then a routed run that shows the setup and hold figures. ``make pnr`` does not pass.
 
 Counting the port delays from a register's clock pin (see Port timing) removed most of the input padding. Hold padding is still needed where a unit's own tree has skew: the tree of ``lookaside-job`` reaches its registers between 245 ps and 471 ps after the clock edge at the slow corner, and its hold repairs added about 90,000 buffers, against 163,348 before.
