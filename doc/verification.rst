@@ -527,7 +527,7 @@ CI runs the formal proofs with ``make formal`` after the coverage report. The pr
 
 Rows 81 to 94 cover the reorder buffer RAM, the register file rows of the RAM wrapper, the payload read-ahead of the load-store queue and the head bypass of the tx queue. They were chosen by hand at the read-ahead pointers, read enables and bypass selects of that code, with the operators of ``draw.py``. A trial draw over the same files put two of its nine picks on elaboration checks, whose fault stops the build and so cannot be killed. The flop form of the RAM wrapper and the functions that split and join a queue entry hold no line that an operator applies to, so they have no row. Both shared modules are in no unit's file list, so the reorder buffer rows carry the unit ``ccu`` (row 94 ``dma``) and the RAM wrapper rows the unit ``ldm``, whose rows ``make mutants`` runs. All 14 rows were killed when ``python3 mutants/run.py --ids 81,82,...,94 --jobs 1 --build-jobs 2 --test-jobs 1`` ran them one after another on the shared machine. The first runs of the rows took 657 s together, and a second run of all 14, with their objects already in the compiler cache, took 320 s. The reorder buffer rows fail the results of the CRC unit tests or the checker's ``a_rob_one_source`` and ``a_rob_head_data``, the RAM wrapper rows fail every register file shape of ``test-ram``, the load-store rows fire ``a_queue_head_entry`` or ``a_queue_payload_read_not_written`` in ``ldst`` and ``vldst``, and the tx queue rows fire ``a_txq_head_desc`` or ``a_txq_read_ahead`` in the ``txq`` group of ``test-pkt``. Row 94 lets the fill of any entry, or a stale fill index equal to the head, replace the kept word of a head that is not popped. The CRC reader pops its head in the cycle after the head's fill, so the fault has no effect there and the CRC unit tests pass. This was reasoned from the reader's code and not proved. The row therefore runs ``dma_random_1`` and ``dma_random_2`` of ``test-dma``, in which write channel stalls hold a filled head while other entries fill.
 
-Rows 96 to 100 cover the data memory window's registered first accesses, candidate sub-banks and merge mask, and the decoder's first accesses and sub-banks of a lane request. All five were killed when ``python3 mutants/run.py --ids 96,97,98,99,100 --jobs 1 --build-jobs 2`` ran them one after another against the whole data memory testbench, in 2,084 s together on the shared machine.
+Rows 96 to 100 cover the data memory window's registered first accesses, candidate sub-banks and merge mask, and the decoder's first accesses and sub-banks of a lane request. All five were killed when ``python3 mutants/run.py --ids 96,97,98,99,100 --jobs 1 --build-jobs 2`` ran them one after another against the whole data memory testbench, in 2,084 s together on the shared machine. Each row then names a group of tests that failed in that run, and the same command with the groups named killed all five again in 138 s, with the mutant objects already in the compiler cache. The table gives the tests and assertions that failed in the second run.
 
 .. list-table::
    :header-rows: 1
@@ -535,29 +535,27 @@ Rows 96 to 100 cover the data memory window's registered first accesses, candida
    * - Row
      - Line
      - Fault
-     - Failed first
+     - Failed in the second run
    * - 96
      - the lane word that a lane slot offers a sub-bank
      - taken from any first access or any access of the sub-bank
-     - wrong read data (``ldm_lane_conflicts`` and nine more)
+     - ``ldm_lane_conflicts``, wrong read data
    * - 97
      - the first owed access of a sub-bank, computed for the next cycle
      - any owed access, or any access with nothing owed before it
-     - 26 assertion failures (``ldm_smoke`` and 13 more)
+     - ``ldm_smoke``, 26 failures of ``a_first_registered``
    * - 98
      - the bits of a merge kept from the RAM read data
      - the inserted bits kept instead of the others
-     - wrong read data (``ldm_field_sweep`` and eight more)
+     - ``ldm_field_sweep``, ``ldm_field_latency`` and ``ldm_field_race``, wrong read data
    * - 99
      - the decoded accesses of a lane request that count for its first accesses and sub-banks
      - an access counted when it is enabled, belongs to a read or has a byte enable
-     - 5 assertion failures (``ldm_smoke`` and 12 more)
+     - ``ldm_smoke``, ``a_decode_first``, ``a_decode_cand``, ``a_first_registered``, ``a_cand_registered`` and ``a_window_lane_owed``
    * - 100
      - the decoded first access of a sub-bank
      - any pending access, or any access with nothing pending before it
-     - 12 assertion failures (``ldm_smoke`` and 12 more)
-
-The rows name the groups ``conflicts``, ``smoke`` and ``field`` of ``test-ldm``, chosen from these runs, and were not run again with the group alone. The run printed the number of assertion failures of each row but not their names, and its copies were deleted afterwards.
+     - ``ldm_smoke``, ``a_decode_first``, ``a_first_registered``, ``a_window_lane_owed`` and nine failures of ``a_one_lane``
 
 Row 95 reads the tx queue bank of the entry behind the head also while the queue holds one entry. It was added after a trial run in which it survived the ``txq`` group of ``test-pkt``, and it is listed in ``mutants/pending.txt``, which ``make mutants`` skips, until it is proved. The extra read changes only the descriptor of an empty queue, which egress ignores, and that was reasoned from the code and not proved. Two more faults survived trial runs and are not rows, because ``relocate.py`` allows one row per line and their lines hold rows 86 and 89. The first reads every register file of the RAM wrapper's padded form on each read, and eqy proved it equivalent on the 256 x 64 shape with the read enables left unmatched, while the same setup failed on row 86. The second reloads the load-store queue's side payload register from EX1 while the queue holds one entry and EX1 writes nothing, which changes only the payload fields of an empty queue. It survived ``ldst`` and ``vldst`` and was not proved.
 
