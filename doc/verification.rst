@@ -529,6 +529,36 @@ CI runs the formal proofs with ``make formal`` after the coverage report. The pr
 
 Rows 81 to 94 cover the reorder buffer RAM, the register file rows of the RAM wrapper, the payload read-ahead of the load-store queue and the head bypass of the tx queue. They were chosen by hand at the read-ahead pointers, read enables and bypass selects of that code, with the operators of ``draw.py``. A trial draw over the same files put two of its nine picks on elaboration checks, whose fault stops the build and so cannot be killed. The flop form of the RAM wrapper and the functions that split and join a queue entry hold no line that an operator applies to, so they have no row. Both shared modules are in no unit's file list, so the reorder buffer rows carry the unit ``ccu`` (row 94 ``dma``) and the RAM wrapper rows the unit ``ldm``, whose rows ``make mutants`` runs. All 14 rows were killed when ``python3 mutants/run.py --ids 81,82,...,94 --jobs 1 --build-jobs 2 --test-jobs 1`` ran them one after another on the shared machine. The first runs of the rows took 657 s together, and a second run of all 14, with their objects already in the compiler cache, took 320 s. The reorder buffer rows fail the results of the CRC unit tests or the checker's ``a_rob_one_source`` and ``a_rob_head_data``, the RAM wrapper rows fail every register file shape of ``test-ram``, the load-store rows fire ``a_queue_head_entry`` or ``a_queue_payload_read_not_written`` in ``ldst`` and ``vldst``, and the tx queue rows fire ``a_txq_head_desc`` or ``a_txq_read_ahead`` in the ``txq`` group of ``test-pkt``. Row 94 lets the fill of any entry, or a stale fill index equal to the head, replace the kept word of a head that is not popped. The CRC reader pops its head in the cycle after the head's fill, so the fault has no effect there and the CRC unit tests pass. This was reasoned from the reader's code and not proved. The row therefore runs ``dma_random_1`` and ``dma_random_2`` of ``test-dma``, in which write channel stalls hold a filled head while other entries fill.
 
+Rows 96 to 100 cover the data memory window's registered first accesses, candidate sub-banks and merge mask, and the decoder's first accesses and sub-banks of a lane request. All five were killed when ``python3 mutants/run.py --ids 96,97,98,99,100 --jobs 1 --build-jobs 2`` ran them one after another against the whole data memory testbench, in 2,084 s together on the shared machine. Each row then names a group of tests that failed in that run, and the same command with the groups named killed all five again in 138 s, with the mutant objects already in the compiler cache. The table gives the tests and assertions that failed in the second run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Failed in the second run
+   * - 96
+     - the lane word that a lane slot offers a sub-bank
+     - taken from any first access or any access of the sub-bank
+     - ``ldm_lane_conflicts``, wrong read data
+   * - 97
+     - the first owed access of a sub-bank, computed for the next cycle
+     - any owed access, or any access with nothing owed before it
+     - ``ldm_smoke``, 26 failures of ``a_first_registered``
+   * - 98
+     - the bits of a merge kept from the RAM read data
+     - the inserted bits kept instead of the others
+     - ``ldm_field_sweep``, ``ldm_field_latency`` and ``ldm_field_race``, wrong read data
+   * - 99
+     - the decoded accesses of a lane request that count for its first accesses and sub-banks
+     - an access counted when it is enabled, belongs to a read or has a byte enable
+     - ``ldm_smoke``, ``a_decode_first``, ``a_decode_cand``, ``a_first_registered``, ``a_cand_registered`` and ``a_window_lane_owed``
+   * - 100
+     - the decoded first access of a sub-bank
+     - any pending access, or any access with nothing pending before it
+     - ``ldm_smoke``, ``a_decode_first``, ``a_first_registered``, ``a_window_lane_owed`` and nine failures of ``a_one_lane``
+
 Row 95 reads the tx queue bank of the entry behind the head also while the queue holds one entry. It was added after a trial run in which it survived the ``txq`` group of ``test-pkt``. The extra read changes the descriptor output only in the cycle after the last entry leaves and until the next push, while ``txq_egr_valid`` is low, and egress acts on no descriptor then, so no test can kill it. An eqy run on the queue left the descriptor undecided, because its partitions cut the head, count and bypass registers apart. The row is instead proved equivalent by a SymbiYosys miter of the queue and its mutant copy, which compares the valid and free outputs in every cycle and the descriptor while it is valid (Mutants, section Equivalence proofs), and its test column reads ``proof-sby``, so ``make mutants`` runs the proof. That egress ignores the descriptor while it is not valid was reasoned from the egress reader's code. Two more faults survived trial runs and are not rows, because ``relocate.py`` allows one row per line and their lines hold rows 86 and 89. The first reads every register file of the RAM wrapper's padded form on each read, and eqy proved it equivalent on the 256 x 64 shape with the read enables left unmatched, while the same setup failed on row 86. The second reloads the load-store queue's side payload register from EX1 while the queue holds one entry and EX1 writes nothing, which changes only the payload fields of an empty queue. It survived ``ldst`` and ``vldst`` and was not proved.
 
 Coverage
@@ -735,7 +765,7 @@ Each property is also written as concurrent SVA in a checker bound into the unit
      - data memory window
      - oldest first among slots that need one sub-bank, the lanes of a slot in lane order within a sub-bank, each access granted once, none lost, one user per sub-bank with ingress first, no sub-bank left idle that a slot needs and ingress leaves free, every access granted within the bound N below, retirement within two cycles of the last grant, and return ports that show exactly the grants of reads
      - induction, depth 4; cover task ``window_cover`` reaches a sub-bank conflict resolved by age by cycle 5 and a wait of N - 1 cycles ended by the grant at cycle 14
-     - four slots of two requesters (two load-store slots, two block slots); ``window`` with 4 sub-banks and 4 lane accesses (N = 10), ``window_a6`` with 2 sub-banks and 6 lane accesses (N = 14); reads and writes without field inserts; lane requests from the first requester only, one access per word, in the decoder's lane order; ``rst_n`` free after the first cycle; the grants are taken from the window's ``slot_grant``, ``block_grant`` and ``lane_grant``
+     - four slots of two requesters (two load-store slots, two block slots); ``window`` with 4 sub-banks and 4 lane accesses (N = 10), ``window_a6`` with 2 sub-banks and 6 lane accesses (N = 14); reads and writes without field inserts; lane requests from the first requester only, one access per word, in the decoder's lane order, with the first pending accesses and pending sub-banks that the decoder gives; ``rst_n`` free after the first cycle; the grants are taken from the window's ``slot_grant``, ``block_grant`` and ``lane_grant``
    * - ``formal-ldm`` ``insert``
      - data memory window with writes and field inserts
      - the properties of the ``window`` tasks with the insert bound below, and a field insert keeps its sub-bank from its read to its write against every other slot and every other access of its own slot, is written only once its read data is held and is never dropped at retirement
@@ -753,7 +783,7 @@ The release queue of the job DMA has one entry for each job of the frame-order q
 
 The window takes its size from parameters whose defaults are the package sizes (16 slots, of which three are load-store slots, 32 sub-banks, 32 lane accesses), so the built design keeps these sizes, and the proof builds a window of four slots. In every cycle that ingress leaves a sub-bank free, the window grants it to the oldest slot that needs it, and a load-store slot makes one access there. An access therefore waits only for the accesses that older slots and its own slot owe in its sub-bank, because every slot that enters later is younger. With L load-store slots of A lane accesses and S slots in all, an access is granted by the last of N = L x A + S - L cycles that ingress leaves its sub-bank free, counted from the cycle after its slot is allocated and including the cycle of the grant. N is 109 at the package sizes. The ``window`` tasks prove the bound at their two sizes, and ``window_cover`` reaches it at the first one, so the bound is exact there. At the package sizes the bound follows from the same argument and is checked only in simulation. A field insert holds its sub-bank for its read, the cycle that the read data takes and its write, so an access in a sub-bank where an insert was pending during its wait may take up to 3 x L x A + S - L cycles (301 at the package sizes). The ``insert`` task proves this bound at its size, and its cover task reaches it there. The checker assertion ``a_window_grant_bound`` of ``bmt_window_order_chk`` checks both bounds in every simulation, and ``a_starvation`` of ``bmt_ldm_window_chk`` checks a looser bound per slot that counts only cycles without any ingress write.
 
-``make formal-ldm`` ran its five tasks one after another in 89 s of wall time and 95 s of processor time on a machine shared with other jobs, and sby reports processor times of 13 s for ``window``, 12 s for ``window_a6``, 12 s for ``window_cover``, 17 s for ``insert`` and 39 s for ``insert_cover``. The run of ``make -j2 formal`` above was made before the window tasks joined the target.
+``make formal-ldm`` ran its five tasks one after another in 229 s of wall time on a machine shared with other jobs, and sby reports processor times of 31 s for ``window``, 28 s for ``window_a6``, 21 s for ``window_cover``, 29 s for ``insert`` and 92 s for ``insert_cover``. The decoder's rule for the first pending accesses and sub-banks of a lane request is not proved: a bounded check of ``bmt_ldm_decode`` alone did not finish within the 600 s limit, so the rule is checked in simulation only (``a_decode_first``, ``a_decode_cand``). The run of ``make -j2 formal`` above was made before the window tasks joined the target.
 
 ``make formal-rob`` ran its four tasks one after another in 3 s of wall time on a machine shared with other jobs, and sby reports under 1 s of processor time for each. A task of 16 entries of 64 bits, run once by hand, also passed, in 98 s of wall time, and is left out of the target for its time. The reorder buffer's checker states its properties with implications, which the proof's front end does not read, so the ``formal-rob`` harness keeps its own copy of every fill and asserts ``a_rob_head_data`` and ``a_rob_one_source`` of ``bmt_rob_ram_chk`` as immediate assertions. The checker's ``a_rob_fill_free`` and ``a_rob_pop_filled`` are assumptions of the harness. The proof also covers the head's bypass flag, which stays set when the head moves onto an entry that is not yet filled. Its data is never given while the entry holds a fill, because the entry's fill sets the bypass register again. The harness reads the unit's ``read`` and ``capture`` and the RAM wrapper's ports by name, so it breaks when they are renamed. The macro form of the RAM wrapper (``BMT_ASAP7``) is not proved.
 
@@ -823,7 +853,7 @@ Each harness was run once by hand on a copy of the tree with one planted fault, 
      - the next head stays on the last entry instead of wrapping to entry 0
      - FAIL, FAIL, FAIL; the traces of ``d16w2`` took 25 and 26 steps in two runs, past the first wrap
 
-Several properties name signals inside the unit, and break when those signals are renamed. The ``axi`` task compares the ID pools (``out_q`` of both ``bmt_dma_idpool`` instances) with the open bursts, and the ``arb`` task compares the arbiter's ``reads_q``, ``writes_q`` and ``drain_q`` with its own counts and core reset state, to make the induction close. The host ``slot`` task reads the master port's read accept (``imem_read_accept``), its slot register (``imem_return_valid_q``, ``imem_return_slot_q``) and the slot of its request register (``imem_slot_q``) for the same reason, and the host checker takes ``imem_return_valid_q`` as well. For the same reason the ``window`` and ``insert`` tasks compare the window's pending, age and insert state (``block_pend_q``, ``lane_pend_q``, ``merge_pend_q``, ``merge_read_q``, ``merge_held_q``, ``older_q`` and ``lane_merge`` of ``lane_slot_q``), its expanded lane matrices (``lane_hot``, ``lane_prior``, ``lane_same``) and ``slot_meta`` with their own. In simulation, the window checker reads the slot, candidate, grant and pending vectors of the window and its one-hot lane sub-banks (``lane_hot``), and the host checker takes the read buffer's ``head_q`` to know which prefetch a read beat returns.
+Several properties name signals inside the unit, and break when those signals are renamed. The ``axi`` task compares the ID pools (``out_q`` of both ``bmt_dma_idpool`` instances) with the open bursts, and the ``arb`` task compares the arbiter's ``reads_q``, ``writes_q`` and ``drain_q`` with its own counts and core reset state, to make the induction close. The host ``slot`` task reads the master port's read accept (``imem_read_accept``), its slot register (``imem_return_valid_q``, ``imem_return_slot_q``) and the slot of its request register (``imem_slot_q``) for the same reason, and the host checker takes ``imem_return_valid_q`` as well. For the same reason the ``window`` and ``insert`` tasks compare the window's pending, age and insert state (``block_pend_q``, ``lane_pend_q``, ``merge_pend_q``, ``merge_read_q``, ``merge_held_q``, ``older_q`` and ``lane_merge`` of ``lane_slot_q``), its registered first accesses and candidate sub-banks (``lane_first_q``, ``lane_cand_q``), its expanded lane matrices (``lane_hot``, ``lane_prior``, ``lane_same``) and ``slot_meta`` with their own. In simulation, the window checker reads the slot, grant and pending vectors of the window, its registered first accesses and candidate sub-banks, its one-hot lane sub-banks (``lane_hot``) and its prior matrix (``lane_prior``), and the host checker takes the read buffer's ``head_q`` to know which prefetch a read beat returns.
 
 .. list-table::
    :header-rows: 1
