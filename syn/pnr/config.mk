@@ -10,6 +10,12 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# Leave wider channels between the data memory's 128 macro columns, because
+# with 2 um on each side global routing ran out of tracks beside them
+ifeq ($(DESIGN_NAME),bmt_ldm)
+export MACRO_PLACE_HALO = 4 4
+endif
 export MACRO_PLACEMENT_TCL = $(abspath $(dir $(DESIGN_CONFIG))macro_place.tcl)
 
 # Slow corner for setup, fast corner for hold
