@@ -847,7 +847,7 @@ The table DMA and the job DMA share the master through an arbiter. Each address 
 Resets
 ~~~~~~
 
-The core reset drops every job in flight without a completion entry, clears ``JOB_CTRL.ENABLE`` and sets ``JQ_PROD``, ``JQ_CONS``, ``CQ_HEAD`` and ``CQ_TAIL`` to zero. The bases, the sizes and the sticky bits of ``JOB_STATUS`` are kept. Result bytes and completion entries of dropped jobs may be partly written. The memory side of the job DMA runs on ``rst_n`` and keeps the rules of the memory master section through the core reset. A descriptor, packet, result or completion request held in the job DMA's address registers, which the arbiter has not taken, is dropped in the first cycle of the reset and never issued, and a request in the arbiter's register is issued. A write burst already issued gets its remaining beats with ``wstrb`` zero, the responses of earlier requests are taken and dropped, and no new request is issued until every earlier one has been answered. A host write to a job register waits until the core reset has ended. ``rst_n`` resets the job DMA and the arbiter with no regard to open bursts.
+The core reset drops every job in flight without a completion entry, clears ``JOB_CTRL.ENABLE``, sets ``JQ_PROD``, ``JQ_CONS``, ``CQ_HEAD`` and ``CQ_TAIL`` to zero and clears the generation of every slot, so the first job in each slot after it has generation 1. The bases, the sizes and the sticky bits of ``JOB_STATUS`` are kept. Result bytes and completion entries of dropped jobs may be partly written. The memory side of the job DMA runs on ``rst_n`` and keeps the rules of the memory master section through the core reset. A descriptor, packet, result or completion request held in the job DMA's address registers, which the arbiter has not taken, is dropped in the first cycle of the reset and never issued, and a request in the arbiter's register is issued. A write burst already issued gets its remaining beats with ``wstrb`` zero, the responses of earlier requests are taken and dropped, and no new request is issued until every earlier one has been answered. A host write to a job register waits until the core reset has ended. ``rst_n`` resets the job DMA and the arbiter with no regard to open bursts.
 
 .. list-table::
    :header-rows: 1
