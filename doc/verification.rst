@@ -969,7 +969,7 @@ The testbench answers the memory master as host memory, in 64-byte lines loaded 
 - every completion entry, found by its job index, against the model's end of that job: status, bytes written, phase and metadata, and the entry after the last still clear
 - every line of every result buffer and the line after it: the model's result bytes, and the random bytes elsewhere, except in a line written with an error response, whose bytes the interface leaves undefined
 - ``CQ_TAIL`` and ``JQ_CONS`` at the job count, ``JOB_STATUS`` with ``BUSY`` clear and the sticky bits that the statuses of both rounds imply, and ``IRQ_STATUS`` with the job completion and DMA error causes
-- the generation in the tag of each result. It must have moved on by one from the slot's result before, or by up to one more for each released job in between, because such a job may have held the slot. A slot's first job after ``rst_n`` has generation 1, and a result there is checked in the same way. After a core reset the first result of a slot is not checked, because the specification does not say whether the core reset clears the generations
+- the generation in the tag of each result. It must have moved on by one from the slot's result before, or by up to one more for each released job in between, because such a job may have held the slot. A slot's first job after ``rst_n`` or a core reset has generation 1, and a result there is checked in the same way.
 
 It then halts the program as the forwarding run does. Between the rounds it writes ``CTRL.CORE_RESET`` and requires the core halted at ``PC`` 0, the four ring indices and ``ENABLE`` clear, and the ring bases and sticky bits kept.
 

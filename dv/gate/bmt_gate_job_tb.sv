@@ -384,7 +384,8 @@ module bmt_gate_job_tb;
   endtask
 
   // A job that takes a slot moves its generation on by one. Released jobs show no tag, so each
-  // may have taken any slot in between; the first slot of a job after rst_n has generation 1.
+  // may have taken any slot in between; the first job of a slot after rst_n or a core reset has
+  // generation 1.
   function automatic void check_generations(int unsigned round, int unsigned jobs, logic [7:0] tags[int unsigned]);
     int unsigned released = 0;
     int unsigned released_at[int unsigned];
@@ -409,7 +410,7 @@ module bmt_gate_job_tb;
           fail($sformatf("job %0d took slot %0d with generation %0d after generation %0d, with %0d released between",
                          index, slot, generation, generation_at[slot], hidden));
         end
-      end else if (round == 0 && released < GENERATIONS - 1 && (generation + GENERATIONS - 1) % GENERATIONS > released)
+      end else if (released < GENERATIONS - 1 && (generation + GENERATIONS - 1) % GENERATIONS > released)
       begin
         fail($sformatf("job %0d took slot %0d first with generation %0d", index, slot, generation));
       end
