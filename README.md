@@ -123,11 +123,11 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Forwarding program | the lane-0 digest (a CRC over bytes not yet written) is off in the line-rate tests, where its operands delay the `txpush` and the rate drops to about 5.2 cycles per frame; the program assumes frames of at least 64 bytes, does not pad a frame that a tag pop shortens below 64 bytes, and trusts lane 0's IPv4 total length for the digest (doc/programs.rst) |
 | Frames before a core reset | the core reset drops every frame accepted before it (doc/interface.rst, Packet port, Resets), so an ingress write in the two cycles before the reset that is lost belongs to a dropped frame; no test shows a loss after the reset |
 | Memory master through a core reset | one request can still rise on the port in the first cycle of a core reset, from the register that drives the port, which took it in the cycle before (doc/interface.rst, Memory master); removing it would need the core reset announced a cycle ahead. In the lookaside build each master waits for the other's requests from before the reset, because the arbiter drains the port as a whole. The drop mode of the shared drain module is covered by simulation only, since the `axi` proof covers its inline setting |
-| Job results | the slot generation has two bits, so a result held back while its slot passes through four more jobs is taken as a later job's result (doc/interface.rst, Job DMA, Results); the first beat of a result waits while a release queued ahead of its descriptor is still pending in the port, a wait that is not measured at the top level; the 16-entry release queue of the job DMA rests on a bound that was reasoned and not proved (its checker would fire on an overflow) |
+| Job results | the slot generation has two bits, so a result held back while its slot passes through four more jobs is taken as a later job's result (doc/interface.rst, Job DMA, Results); the first beat of a result waits while a release queued ahead of its descriptor is still pending in the port, a wait that is not measured at the top level. The release queue has an entry for each of the 64 queued jobs, so it cannot overflow; `make formal` proves that bound with 8 of each (`release_queue_d8`), and the proof at 16 and 64 did not finish within 15 and 25 minutes. That proof assumes that the port takes only releases of rising frames of started jobs, and the write length proof (`wlen`) that the memory side takes write data only for bursts whose address it took; both are checked in simulation and not proved on the port and the arbiter |
 | Timing margin | `make synth` meets the 2,500 ps clock in both builds (+98.9 ps inline, +142.6 ps lookaside), after the vector ALU's EX1 registers were given an early enable (doc/design_review.rst, CR-17). Synthesis moves paths that an RTL change did not touch by up to about 330 ps between runs, so a margin of this size can be lost by an unrelated change. Routing adds delay that synthesis does not see |
 | Lookaside programs | job packets carry no FCS, so end kind 2 sends the whole packet and end kind 1 drops four bytes; a program that stages metadata with `txmeta` must copy the job tag in bits 15:8 |
 | Arrays over 4,096 bits | every such array that is a RAM is behind `bmt_ram_1r1w`; the job DMA's three arrays and the two reorder buffers map to 51 register files (the job DMA's write response FIFO is now 3,360 bits and stays flops), and the tx queue banks, the queue instruction buffer and the load-store queue's payload stay flops under the wrapper's shape rule (fewer than 16 words). The data memory's return buffer (16,384 data and 8,640 metadata bits) and window slots (20,583) stay flops, because up to 32 sub-banks write or read them in one cycle (doc/memory.rst). The 16-word reorder buffers use half the rows of their register files |
-| Lookaside tests | the job stream tests do not check the table DMA region after resets, a completion write error while other jobs are in flight, a full completion ring (which `cov_job_results` checks apart from the stream) or a result held back through four generations; the job model accepts any generation for the first job of a slot after a reset |
+| Lookaside tests | the job stream tests do not check the table DMA region after resets, a completion write error while other jobs are in flight, a full completion ring (which `cov_job_results` checks apart from the stream) or a result held back through four generations; the job model accepts any generation for the first job of a slot after a reset, which the gate-level job run checks (generation 1, doc/interface.rst, Job DMA) |
 | Lookaside table DMA | the memory master arbiter adds one cycle to every table DMA request |
 | Ring protocol model | `make model` is not in CI. It finishes within its 300 s limit (561,480 states, doc/protocol_model.rst), does not check livelock, and its issue hold is tighter than the design's. It works on words, has no FCS, error frames, rx queue limit, reset or multi-frame release, and its DMA reads only a frame's first word, so the DMA's wait for ring bytes not yet written, the EX1 cycle of a command and the DMA's late view of the ring are not in it |
 | Unperformed-access tracker | the CRC read ages that set the release age are a conservative snapshot, with no formal proof |
@@ -139,15 +139,15 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Insert with a partly covered byte | holds the sub-banks of its merged words for three cycles, so 16 lanes inserting into one such word take 48 cycles |
 | Lane writes to one word | lanes of one scatter or insert that write the same word are served one after the other rather than merged |
 | Mutants 16 and 28 | survive and are waived in `mutants/waived.txt`, with reasons that were reasoned from the code and not proved (eqy did not complete on the issue stage) |
-| Mutant rows | rows 71 to 95 cover the RAM FIFO, the shared drain module, the release order, the tx queue, the queue instruction buffer, the reorder buffer RAM, the RAM wrapper's register file rows and the load-store queue's payload read-ahead; row 71 is proved equivalent rather than killed, and rows 69, 72, 75, 78, 80 and most of 81 to 94 are killed by assertions before any result check is reached, and row 66 by the watchdog of `field_free_wrap`. Row 95 (the tx queue's read of the entry behind the head) survives `test-pkt`, is reasoned to change only the descriptor of an empty queue, and waits in `mutants/pending.txt`, outside `make mutants`, because its equivalence check stayed undecided. Two more faults survived and are not in the table, because their lines hold rows already: reading every register file of the wrapper's padded form on each read (proved equivalent with eqy on the 256 x 64 shape) and reloading the load-store queue's side payload register with one entry queued (reasoned only). The wrapper's flop form and the load-store queue's entry split and join functions have no line that the mutant operators apply to |
-| Formal proofs | the window proof runs at four slots with two requesters and two or four sub-banks, where it proves the grant bound of L×A + S − L cycles (3×L×A + S − L with field inserts); at the package sizes (109 and 301 cycles) the bounds are derived and checked in simulation only, and the proof assumes that no two lanes read the same word. The host order proof is bounded at 8 cycles and the ring release proof at 12; the arbiter's 32-read proof assumes that the job DMA never reuses an open ID, which the design does; the job DMA proofs cover the slot table and the FIFOs alone, and the RAM FIFO proofs take the RAM as flops |
+| Mutant rows | rows 71 to 95 cover the RAM FIFO, the shared drain module, the release order, the tx queue, the queue instruction buffer, the reorder buffer RAM, the RAM wrapper's register file rows and the load-store queue's payload read-ahead; rows 96 to 100 the data memory window's registered first accesses, candidate sub-banks and merge mask and the decoder's copies of them. Rows 71 and 95 are proved equivalent rather than killed, and rows 69, 72, 75, 78, 80, 97, 99, 100 and most of 81 to 94 are killed by assertions before any result check is reached, and row 66 by the watchdog of `field_free_wrap`. Row 95 (the tx queue's read of the entry behind the head) changes the descriptor only while the queue is empty, and a SymbiYosys miter of the queue and its faulty copy, which `make mutants` runs, proves the outputs equal; that egress ignores the descriptor of an empty queue was reasoned from its code. Two more faults survived and are not in the table, because their lines hold rows already: reading every register file of the wrapper's padded form on each read (proved equivalent with eqy on the 256 x 64 shape) and reloading the load-store queue's side payload register with one entry queued (reasoned only). The wrapper's flop form and the load-store queue's entry split and join functions have no line that the mutant operators apply to |
+| Formal proofs | the window proof runs at four slots with two requesters and two or four sub-banks, where it proves the grant bound of L×A + S − L cycles (3×L×A + S − L with field inserts); at the package sizes (109 and 301 cycles) the bounds are derived and checked in simulation only, and the proof assumes that no two lanes read the same word. The host order proof is bounded at 8 cycles and the ring release proof at 12; the arbiter's 32-read proof assumes that the job DMA never reuses an open ID, which the design does; the job DMA proofs cover the slot table, the FIFOs, the release queue at 8 entries and the write length FIFO beside the result writer, and the RAM FIFO proofs take the RAM as flops. The host slot proof assumes that the pipe returns an instruction memory read in the next cycle, which `a_imem_next_cycle` checks in simulation only. The data memory decoder's rule for the first accesses and sub-banks of a lane request, taken from the lane enables, is checked in simulation only (`a_decode_first`, `a_decode_cand`), because its bounded proof did not finish in 600 s |
 | CRC unit sweep | the unit testbench's memory keeps up to 16 blocks outstanding, one per reorder-buffer tag, where the data memory gives the reader three window slots; the reference model's CRCs are compared with the expected values before each simulation, not inside it |
 | Cover points not hit | nine points listed in `dv/known_issues.txt`: a CRC over job bytes not yet written in the lookaside list, the host master port slot FIFO full (both builds), the data memory window with all 16 slots in use (both builds), and the job write length FIFO, packet beat buffer, descriptor FIFO and write response queue full |
 | CI time | the two-core run of this release did not finish, because the machine's disk filled up during its mutant step (see Using the repository); up to that point it took about 109 minutes, and the remaining rows would have brought it to about 119 minutes, at the edge of the 120 minutes that CI allows, while layouts shared the machine. No run on eight cores was made, so the 30-minute target is not measured |
 | RAM read-ahead tests | the queues moved behind the wrapper are checked against flop copies in their bound checkers, and some faults are seen only there: a wrong tx queue head in the cycle after a pop reaches only the age output (`pkt_txq_stream` fails on the checker alone), the load-store queue's payload read while its head waits is reached only by tests whose head waits for ring bytes (`pkt_cut_through`), `a_queue_payload_read_not_written` has not been seen to fire, the DMA write path's reorder buffer has no cover point, and a push and pop in the same cycle is not measured for any queue. `bmt_rob_ram` is proved (`make formal`, task `rob`) in its flop form only, with 2 or 3 bits a word, and the checker's fill and pop rules are assumptions there. The CRC unit's register file build runs 21 tests without the every-length sweep, and the DMA's runs at 64 KB only |
 | Macro model runs | `make test-top-macros` (39 top-level, 1 forwarding and 3 parse tests) and `make test-top-lookaside-macros` (20 tests) pass on this release but are outside CI |
-| Second simulator | `make test-top-sim2` is outside CI and was not run in this release |
+| Second simulator | `make test-top-sim2` is outside CI and was not run in this release. The top-level harness now starts the two reset synchronizers released through the simulator's public signal access (`dv/tb/bmt_tb.vlt`), so that the reset gives every flop behind them a falling edge, and that access was not tried in the second simulator |
 | Layout | `make pnr` lays out the builds unit by unit (doc/layout.rst), with the port delays counted from the clock at a register of each unit. Thirteen of the fourteen units pass every check on this release's RTL with their equivalence proofs, the thinnest at 101.39 ps of setup (vector register file) and 5.60 ps of hold at the fast corner (pipeline). The data memory (`core-ldm`) misses after three runs: its best, at 30 % utilization, routes with no rule violation but misses setup by 151.70 ps inside the window (merge state into the window's word and slot registers, 239 endpoints) and hold by 10.48 ps at one macro pin, and a fix needs a change to the window's RTL. So `make pnr` does not pass and release 1.0 is not reached. The glue logic between units and the wires between them are not laid out |
-| Gate level | the checks run on synthesized netlists at zero delay, not on routed ones. The reset check sees only unreset flops that show at idle or in four register accesses (a planted missing reset of `rx_drop_q` passed it). The program run tries a core reset only with no frame in flight, no program runs on the lookaside netlist, and the DMA, CRC commands and job DMA are not run at gate level |
+| Gate level | the checks run on synthesized netlists at zero delay, not on routed ones. The reset check sees only unreset flops that show at idle or in four register accesses (a planted missing reset of `rx_drop_q` passed it). The forwarding program runs on both netlists, on frames in the inline build and on two rounds of eight jobs in the lookaside build, and the core reset between rounds comes only with no frame or job in flight. The lookaside run neither wraps nor fills a ring and answers memory in order at a fixed latency, and the table DMA, the CRC commands, a completion write error and a stray result are not run at gate level |
 | Formatter version | the Verible build on the machine reports version `head` and is not pinned, so another build may format differently and fail `make lint` |
 | Cycle-by-cycle protocol model of the load-store queue and window | not written; the ring model covers the messages only |
