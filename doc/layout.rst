@@ -113,13 +113,13 @@ Every unit but ``core-ldm`` passes. The layout of ``core-ldm`` on the present RT
      - Equivalence
      - Result
    * - ``lookaside-arb``
-     - 4,850
+     - 4,834
      - 0
-     - 500
-     - 686.45 / 0.00
-     - 823.82 / 0.00
-     - 42.38 / 0.00
-     - 19.79 / 0.00
+     - 499
+     - 681.71 / 0.00
+     - 815.84 / 0.00
+     - 42.96 / 0.00
+     - 19.62 / 0.00
      - 0
      - 1
      - proved
@@ -149,27 +149,27 @@ Every unit but ``core-ldm`` passes. The layout of ``core-ldm`` on the present RT
      - proved
      - pass
    * - ``inline-host``
-     - 16,109
+     - 15,867
      - 0
-     - 1,954
-     - 681.45 / 0.00
-     - 819.55 / 0.00
-     - 43.67 / 0.00
-     - 17.75 / 0.00
+     - 1,930
+     - 647.21 / 0.00
+     - 805.99 / 0.00
+     - 50.19 / 0.00
+     - 18.64 / 0.00
      - 0
-     - 1
+     - 2
      - proved
      - pass
    * - ``lookaside-host``
-     - 16,161
+     - 16,052
      - 0
-     - 1,961
-     - 683.66 / 0.00
-     - 817.72 / 0.00
-     - 44.35 / 0.00
-     - 19.01 / 0.00
+     - 1,941
+     - 642.31 / 0.00
+     - 795.98 / 0.00
+     - 43.94 / 0.00
+     - 18.11 / 0.00
      - 0
-     - 1
+     - 2
      - proved
      - pass
    * - ``core-pipe``
@@ -185,15 +185,15 @@ Every unit but ``core-ldm`` passes. The layout of ``core-ldm`` on the present RT
      - proved
      - pass
    * - ``core-dma``
-     - 113,749
+     - 113,582
      - 12
-     - 15,031
-     - 424.92 / 0.00
-     - 1088.76 / 0.00
-     - 34.23 / 0.00
-     - 16.98 / 0.00
+     - 15,022
+     - 375.88 / 0.00
+     - 1059.69 / 0.00
+     - 32.82 / 0.00
+     - 15.78 / 0.00
      - 0
-     - 4
+     - 5
      - proved
      - pass
    * - ``core-ccu``
@@ -209,15 +209,15 @@ Every unit but ``core-ldm`` passes. The layout of ``core-ldm`` on the present RT
      - proved
      - pass
    * - ``inline-pkt``
-     - 280,853
+     - 283,558
      - 0
-     - 34,193
-     - 266.60 / 0.00
-     - 661.26 / 0.00
-     - 25.60 / 0.00
-     - 13.32 / 0.00
+     - 34,395
+     - 343.34 / 0.00
+     - 669.18 / 0.00
+     - 23.63 / 0.00
+     - 15.22 / 0.00
      - 0
-     - 14
+     - 21
      - proved
      - pass
    * - ``core-lsu``
