@@ -5,6 +5,10 @@ BUILDS := inline lookaside
 BUILD_DIR := build
 JOBS ?= $(shell nproc)
 
+# Under make -j every simulation build compiles in the job slots of that make,
+# which its other builds share. A make without -j gives each build JOBS jobs.
+SIM_JOBS := $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS))
+
 # Compiler cache of every simulation build, kept in the build folder. The
 # mutant copies under build/mutants use the same cache and base folder, and
 # ccache hashes the paths below the base folder relative to each build's own
@@ -23,6 +27,10 @@ flat_list = $(shell awk '$$1=="-f"{while((getline l < $$2)>0) print l; next} {pr
 include tools/tools.mk
 include tools/pnr.mk
 include tools/gate.mk
+
+# The two top-level testbenches take longest to build, so they start first
+test-build: tb-build tb-build-lookaside
+
 include dv/model/model.mk
 include dv/unit/ldm/ldm.mk
 include dv/unit/ccu/ccu.mk

@@ -88,16 +88,10 @@ def runnable_below(pids):
 
 def build(target, jobs):
     """Builds every suite's programs first, so that suites that share one do not build it together"""
-    builds = max(1, jobs // 2)
-    compile_jobs = max(1, jobs // builds)
-
-    # The two top-level testbenches take longest, so each gets half the cores
-    top_jobs = max(compile_jobs, jobs // 2)
-    say(f"== build {target}: {builds} builds at once, {compile_jobs} compile jobs each, "
-        f"{top_jobs} for a top-level testbench\n")
+    # One make runs every build, and their compile jobs share its job slots
+    say(f"== build {target}: {jobs} job slots shared by every build\n")
     start = time.time()
-    command = ["make", "--no-print-directory", f"-j{builds}", f"JOBS={compile_jobs}",
-               f"TB_BUILD_JOBS={top_jobs}", target]
+    command = ["make", "--no-print-directory", f"-j{jobs}", target]
     proc = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     for line in proc.stdout:
         say(f"[build] {line}")

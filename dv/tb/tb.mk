@@ -39,15 +39,18 @@ TB_HDRS := $(wildcard $(TB_DIR)/*.h)
 
 # Random initial state comes from the seed given to the simulator at run time.
 # The run-once initialisation code is compiled without optimisation, because
-# it is large and compiles slowly; four compile jobs keep the memory in bounds.
+# it is large and compiles slowly. Under make -j the testbench compiles in the
+# job slots of that make; alone it takes TB_BUILD_JOBS, four of which keep the
+# memory in bounds.
 # Small output files and functions spread the compile evenly over the jobs.
 # Every output file is compiled on its own (--output-groups 0). Verilator
 # otherwise joins them into as many files as there are compile jobs, so that a
 # one-line change of the RTL recompiles half the model and the compiler cache
 # misses whenever the job count differs.
 TB_OPT ?= -O1
+TB_SIM_JOBS := $(if $(filter -j%,$(MAKEFLAGS)),,-j $(TB_BUILD_JOBS))
 TB_SPLIT ?= 5000
-TB_VFLAGS := --cc --exe --build -j $(TB_BUILD_JOBS) --assert --x-assign unique --x-initial unique \
+TB_VFLAGS := --cc --exe --build $(TB_SIM_JOBS) --assert --x-assign unique --x-initial unique \
              --top-module bmt_dsp_inline --Mdir $(TB_OBJ) -o bmt_tb \
              --output-split $(TB_SPLIT) --output-split-cfuncs $(TB_SPLIT) --output-groups 0 \
              -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(TB_OPT)" \

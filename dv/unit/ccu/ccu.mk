@@ -25,7 +25,7 @@ CCU_SWEEP ?= 1
 $(CCU_SIM): $(CCU_SOURCES) dv/unit/ccu/tb_ccu.cpp $(CCU_MODEL) $(CCU_MODEL_HDRS) dv/unit/ccu/ccu.mk
 	@echo "test-ccu: building the unit simulation"
 	@mkdir -p $(CCU_BUILD)
-	verilator --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
+	verilator --cc --exe --build $(SIM_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module bmt_ccu -Mdir $(CCU_BUILD)/obj -CFLAGS "-O2 -std=c++17 -I$(abspath dv/model)" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
 	  $(CCU_SOURCES) dv/unit/ccu/tb_ccu.cpp $(CCU_MODEL) > $(CCU_BUILD)/build.log 2>&1 || \
@@ -36,7 +36,7 @@ $(CCU_MACRO_SIM): $(CCU_SOURCES) rtl/mem/macros.f $(call flat_list,rtl/mem/macro
                   $(CCU_MODEL) $(CCU_MODEL_HDRS) dv/unit/ccu/ccu.mk
 	@echo "test-ccu: building the unit simulation with the register file models"
 	@mkdir -p $(CCU_BUILD)
-	verilator --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
+	verilator --cc --exe --build $(SIM_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique -DBMT_ASAP7 \
 	  --top-module bmt_ccu -Mdir $(CCU_BUILD)/macros -CFLAGS "-O2 -std=c++17 -DCCU_MACROS -I$(abspath dv/model)" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \

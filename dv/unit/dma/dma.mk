@@ -15,7 +15,7 @@ DMA_TESTS ?=
 $(DMA_BUILD)/%/Vbmt_dma: $(DMA_SOURCES) $(DMA_TB) dv/unit/bmt_wide_bits.h dv/unit/dma/dma.mk
 	@echo "test-dma: building the unit simulation, $* bytes of data memory"
 	@mkdir -p $(DMA_BUILD)/$*
-	verilator --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
+	verilator --cc --exe --build $(SIM_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique --top-module bmt_dma -GDMEM_BYTES=$* \
 	  -Mdir $(DMA_BUILD)/$* -CFLAGS "-O2 -std=c++17 -DDMA_DMEM_BYTES=$*" \
 	  $(foreach list,$(DMA_LISTS),-f $(list)) $(abspath $(DMA_TB)) > $(DMA_BUILD)/build-$*.log 2>&1 || \
@@ -26,7 +26,7 @@ $(DMA_MACRO_SIM): $(DMA_SOURCES) rtl/mem/macros.f $(call flat_list,rtl/mem/macro
                   dv/unit/dma/dma.mk
 	@echo "test-dma: building the unit simulation with the register file models"
 	@mkdir -p $(DMA_BUILD)/macros
-	verilator --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
+	verilator --cc --exe --build $(SIM_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique --top-module bmt_dma -GDMEM_BYTES=65536 -DBMT_ASAP7 \
 	  -Mdir $(DMA_BUILD)/macros -CFLAGS "-O2 -std=c++17 -DDMA_DMEM_BYTES=65536 -DDMA_MACROS" \
 	  -f rtl/mem/macros.f $(foreach list,$(DMA_LISTS),-f $(list)) $(abspath $(DMA_TB)) > $(DMA_BUILD)/build-macros.log 2>&1 || \

@@ -6,7 +6,7 @@ LDM_LISTS := rtl/common/common.f rtl/mem/ldm.f rtl/check/ldm_chk.f
 LDM_SOURCES := $(foreach list,$(LDM_LISTS),$(call flat_list,$(list))) rtl/mem/macros/fakeram_512x8.sv
 LDM_VFLAGS := --cc --exe --build --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --top-module bmt_ldm \
-  -CFLAGS "-O1 -std=c++17" -j $(JOBS)
+  -CFLAGS "-O1 -std=c++17" $(SIM_JOBS)
 
 .PHONY: test-ldm
 

@@ -8,7 +8,7 @@ PKT_FRAMES := $(PKT_BUILD)/frames.txt
 PKT_TESTS ?= all
 PKT_VFLAGS := --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --top-module bmt_pkt_port \
-  -CFLAGS "-O1 -std=c++17" -LDFLAGS -lz -j $(JOBS)
+  -CFLAGS "-O1 -std=c++17" -LDFLAGS -lz $(SIM_JOBS)
 
 .PHONY: test-pkt
 

@@ -4,7 +4,7 @@ RAM_BUILD := $(BUILD_DIR)/ram
 RAM_TB := dv/unit/ram/tb_ram_1r1w.cpp
 RAM_SOURCES := rtl/mem/bmt_ram_1r1w.sv
 RAM_MACRO_SOURCES := $(call flat_list,rtl/mem/macros.f)
-RAM_VFLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
+RAM_VFLAGS := --cc --exe --build $(SIM_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --top-module bmt_ram_1r1w -CFLAGS "-O1 -std=c++17"
 
 # Every shape with the register file models and as plain flops
