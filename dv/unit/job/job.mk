@@ -38,6 +38,8 @@ $(JOB_BUILD)/alone/Vbmt_job_unit: $(JOB_SOURCES) $(JOB_LISTS) $(JOB_TB) dv/unit/
 	verilator $(JOB_VFLAGS) -GARBITER=0 -Mdir $(JOB_BUILD)/alone $(foreach list,$(JOB_LISTS),-f $(list)) $(JOB_TOP) \
 	  $(abspath $(JOB_TB)) > $(JOB_BUILD)/alone.log 2>&1 || { tail -30 $(JOB_BUILD)/alone.log; exit 1; }
 
+test-build: $(JOB_BUILD)/macros/Vbmt_job_unit $(JOB_BUILD)/alone/Vbmt_job_unit
+
 test-job: $(JOB_BUILD)/Vbmt_job_unit $(JOB_BUILD)/macros/Vbmt_job_unit $(JOB_BUILD)/alone/Vbmt_job_unit
 	@echo "test-job: running $<"
 	$< $(JOB_TESTS)
