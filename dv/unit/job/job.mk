@@ -10,9 +10,11 @@ JOB_SOURCES := $(foreach list,$(JOB_LISTS),$(call flat_list,$(list))) $(JOB_TOP)
 JOB_TESTS ?= all
 JOB_MACRO_TESTS ?= job_basic job_stress job_rate_128 job_rate_1500 job_core_reset job_drop_random
 JOB_ALONE_TESTS ?= job_basic job_rate_128 job_rate_1500
+# The run-once initialisation code compiles without optimisation, as in the top-level testbench
 JOB_VFLAGS = --cc --exe --build $(SIM_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --top-module bmt_job_unit -GDMEM_BYTES=65536 \
-  -CFLAGS "-O2 -std=c++17 -DJOB_DMEM_BYTES=65536 -I$(abspath include)" -LDFLAGS -lz
+  -CFLAGS "-std=c++17 -DJOB_DMEM_BYTES=65536 -I$(abspath include)" \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" -LDFLAGS -lz
 
 .PHONY: test-job
 

@@ -6,9 +6,10 @@ PKT_LISTS := rtl/common/common.f rtl/pkt/pkt.f rtl/check/pkt_chk.f
 PKT_SOURCES := $(foreach list,$(PKT_LISTS),$(call flat_list,$(list)))
 PKT_FRAMES := $(PKT_BUILD)/frames.txt
 PKT_TESTS ?= all
+# The run-once initialisation code compiles without optimisation, as in the top-level testbench
 PKT_VFLAGS := --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --top-module bmt_pkt_port \
-  -CFLAGS "-O1 -std=c++17" -LDFLAGS -lz $(SIM_JOBS)
+  -CFLAGS "-std=c++17" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lz $(SIM_JOBS)
 
 .PHONY: test-pkt
 
