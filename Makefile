@@ -108,9 +108,11 @@ formal:
 mutants:
 	python3 dv/run_suites.py mutants-run
 
-# Mutants built at once, two compile jobs each, with the flags of the test
-# build so that they share its compiler cache
-MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
+# One mutant a core is built and run at once, with two compile jobs each and
+# the flags of the test build, so that they share its compiler cache. Much of
+# a row goes to steps that use one core (translation, link, a lone test), and
+# the other rows fill the cores meanwhile.
+MUTANT_JOBS ?= $(JOBS)
 MUTANT_OPTIONS ?=
 
 mutants-run:

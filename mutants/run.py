@@ -10,6 +10,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
@@ -24,6 +25,7 @@ PENDING = ROOT / "mutants" / "pending.txt"
 KNOWN = ROOT / "dv" / "known_issues.txt"
 TOP_LIST = ROOT / "dv" / "tests" / "test_list.txt"
 COPY = ["Makefile", "rtl", "dv", "tools", "lint", "include", "formal", "model", "syn", "mutants"]
+LOGS = ROOT / "build" / "mutants" / "logs"
 TOP_PREFIX = "test-top:"
 PROOF = "proof-eqy"
 
@@ -36,6 +38,11 @@ UNIT_MUTANT_TARGETS = {"test-ldm": "mutant-ldm"}
 
 # Failing top-level tests of each surveyed row, quickest first
 SURVEYS = {}
+
+# Rough seconds of a row of each kind on two cores, from the build times of its simulations.
+# The rows start longest first, so that the last rows to finish are short ones.
+ROW_SECONDS = {"test-ldm": 450, "test-job": 250, "mutant-ldm": 150, "test-dma": 110, "test-top": 90, "test-pkt": 90,
+               "test-ccu": 60, "test-ram": 60, PROOF: 40}
 
 # Top-level results that say the check could not run, which is no kill
 NOT_RUN = ("wall-clock time-out", "could not build the program", "testbench ended with code", "testbench error:")
@@ -61,9 +68,18 @@ def top_tests(row):
     return None
 
 
+def row_kind(row):
+    """The make target that a row runs"""
+    target, _, names = row["test"].partition(":")
+    return UNIT_MUTANT_TARGETS[target] if target in UNIT_MUTANT_TARGETS and names else target
+
+
 def command_for(row, args, survey):
-    # Every suite builds with the mutant options; a top-level row runs only its own tests
-    make = ["make", "--no-print-directory", "-f", "Makefile", "-f", "mutants/build.mk", f"JOBS={args.build_jobs}",
+    # Every suite builds with the mutant options; a top-level row runs only its own tests. The
+    # row's make gets its own -j, because an outer make's -j1 reaches it through MAKEFLAGS
+    # and would leave its builds at one compile job.
+    make = ["make", "--no-print-directory", f"-j{args.build_jobs}", "-f", "Makefile", "-f", "mutants/build.mk",
+            f"JOBS={args.build_jobs}",
             f"TB_BUILD_JOBS={args.build_jobs}", f"TB_JOBS={args.test_jobs}"]
     tests = top_tests(row)
     target, _, names = row["test"].partition(":")
@@ -166,18 +182,49 @@ def run_proof(row, args):
     return row, "not-proved", detail[:200], time.time() - start
 
 
+def stream(proc, lines, first_result):
+    """Collects the row's output and the time of its first test result"""
+    for line in proc.stdout:
+        lines.append(line)
+        if not first_result and line.startswith(("PASS ", "FAIL ")):
+            first_result.append(time.time())
+
+
+def finish(row, work, args, outcome):
+    """Moves the row's log out of its copy and removes the copy of a killed row"""
+    LOGS.mkdir(parents=True, exist_ok=True)
+    log = work / "run.log"
+    if log.exists():
+        shutil.copy2(log, LOGS / f"m{row['id']}.log")
+    if args.keep:
+        return
+
+    # A row that was not killed keeps its faulty copy and test logs for a look, without the objects
+    if outcome in ("killed", "proved"):
+        shutil.rmtree(work, ignore_errors=True)
+        return
+    for path in work.glob("build/**/*"):
+        if path.is_file() and path.suffix in (".o", ".a", ".gch"):
+            path.unlink()
+    shutil.rmtree(work / "build" / "tb" / "obj", ignore_errors=True)
+
+
 def run_one(row, args, survey):
     if row["test"] == PROOF:
-        return run_proof(row, args)
+        result = run_proof(row, args)
+        finish(row, ROOT / "build" / "mutants" / f"m{row['id']}", args, result[1])
+        return result
     start = time.time()
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
     copy_tree(work)
+    copied = time.time() - start
 
     # Apply the one-line fault to the copy
     target = work / row["file"]
     lines = target.read_text().split("\n")
     number = int(row["line"])
     if number > len(lines) or lines[number - 1] != row["old"]:
+        finish(row, work, args, "line-gone")
         return row, "line-gone", "", time.time() - start
     lines[number - 1] = row["new"]
     target.write_text("\n".join(lines))
@@ -189,12 +236,21 @@ def run_one(row, args, survey):
     # Run in a session of its own, so that a time-out ends the compilers and simulators too
     proc = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             start_new_session=True)
+    collected = []
+    first_result = []
+    reader = threading.Thread(target=stream, args=(proc, collected, first_result))
+    reader.start()
     try:
-        output, _ = proc.communicate(timeout=args.timeout)
+        proc.wait(timeout=args.timeout)
     except subprocess.TimeoutExpired:
         os.killpg(proc.pid, signal.SIGKILL)
-        proc.communicate()
+        proc.wait()
+        reader.join()
+        (work / "run.log").write_text(" ".join(command) + "\n" + "".join(collected))
+        finish(row, work, args, "timeout")
         return row, "timeout", f"wall-clock limit of {args.timeout} s", time.time() - start
+    reader.join()
+    output = "".join(collected)
     (work / "run.log").write_text(" ".join(command) + "\n" + output)
     if survey:
         # A listed test fails without the fault, so its failure kills nothing
@@ -214,9 +270,11 @@ def run_one(row, args, survey):
         if walltime:
             detail += f", build {walltime[-1].split('Walltime', 1)[1].split(';')[0].strip()}"
 
-    # Keep the logs and drop the objects of a finished build
-    if not args.keep:
-        shutil.rmtree(work / "build" / "tb" / "obj", ignore_errors=True)
+    # Time of the copy and of the build up to the first test result
+    detail += f", copy {copied:.0f} s"
+    if first_result:
+        detail += f", first result at {first_result[0] - start:.0f} s"
+    finish(row, work, args, outcome)
     return row, outcome, detail, time.time() - start
 
 
@@ -285,6 +343,9 @@ def main():
             bad += 1
         else:
             runnable.append(row)
+
+    # Start the longest rows first
+    runnable.sort(key=lambda row: -ROW_SECONDS.get(row_kind(row), 0))
 
     start = time.time()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
