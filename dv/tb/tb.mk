@@ -64,15 +64,20 @@ $(TB_SLAVE_TEST): $(TB_DIR)/test_mem_slave.cpp $(TB_DIR)/bmt_mem_slave.cpp $(TB_
 	@mkdir -p $(TB_BUILD)
 	g++ -std=c++17 -O1 -Wall -Wextra -I$(TB_DIR) -o $@ $(TB_DIR)/test_mem_slave.cpp $(TB_DIR)/bmt_mem_slave.cpp
 
-# A change of COVERAGE rebuilds both testbenches
-$(BUILD_DIR)/%.flag:
-	@mkdir -p $(@D)
-	@rm -f $(@D)/coverage-*.flag
-	@touch $@
+# A change of COVERAGE rebuilds both testbenches. Each build leaves a flag of
+# its setting, and a testbench without the flag of the present setting is made
+# again. The flag has no rule of its own, because make -j would then start the
+# testbench only after every other build of test-build.
+tb_stale = $(if $(wildcard $(1)/coverage-$(COVERAGE).flag),,tb-stale)
+tb_flag = rm -f $(1)/coverage-*.flag && touch $(1)/coverage-$(COVERAGE).flag
 
-$(TB_BIN): $(TB_RTL) $(TB_SV) $(TB_COV_SV) $(TB_BUILD)/coverage-$(COVERAGE).flag
+.PHONY: tb-stale
+tb-stale:
+
+$(TB_BIN): $(TB_RTL) $(TB_SV) $(TB_COV_SV) $(call tb_stale,$(TB_BUILD))
 $(TB_BIN): $(addprefix $(TB_DIR)/,$(TB_CPP)) $(TB_HDRS) $(MODEL_SRCS) $(TB_CHECK_LISTS) rtl/bmt_inline.f
 	@mkdir -p $(TB_OBJ)
+	@$(call tb_flag,$(TB_BUILD))
 	@echo "test-top: building the testbench$(if $(TB_COV_FLAGS), with coverage)"
 	verilator $(TB_VFLAGS) $(TB_COV_FLAGS) -f rtl/bmt_inline.f $(addprefix -f ,$(TB_CHECK_LISTS)) $(TB_SV) $(TB_COV_SV) \
 	  $(abspath $(addprefix $(TB_DIR)/,$(TB_CPP))) $(abspath $(MODEL_SRCS)) > $(TB_BUILD)/build.log 2>&1 \
@@ -102,9 +107,10 @@ TB_LA_VFLAGS := $(subst bmt_dsp_inline,bmt_dsp_lookaside,$(subst $(TB_OBJ),$(TB_
 
 .PHONY: test-top-lookaside tb-build-lookaside
 
-$(TB_LA_BIN): $(TB_LA_RTL) $(TB_SV) $(TB_LA_SV) $(TB_LA_COV_SV) $(TB_LA_BUILD)/coverage-$(COVERAGE).flag
+$(TB_LA_BIN): $(TB_LA_RTL) $(TB_SV) $(TB_LA_SV) $(TB_LA_COV_SV) $(call tb_stale,$(TB_LA_BUILD))
 $(TB_LA_BIN): $(addprefix $(TB_DIR)/,$(TB_CPP)) $(TB_HDRS) $(MODEL_SRCS) $(TB_LA_CHECK_LISTS) rtl/bmt_lookaside.f
 	@mkdir -p $(TB_LA_OBJ)
+	@$(call tb_flag,$(TB_LA_BUILD))
 	@echo "test-top-lookaside: building the testbench on the lookaside build$(if $(TB_COV_FLAGS), with coverage)"
 	verilator $(TB_LA_VFLAGS) $(TB_COV_FLAGS) -f rtl/bmt_lookaside.f $(addprefix -f ,$(TB_LA_CHECK_LISTS)) $(TB_SV) \
 	  $(TB_LA_SV) $(TB_LA_COV_SV) \
