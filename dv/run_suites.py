@@ -156,7 +156,7 @@ def run_pooled(order, jobs, results, record):
 def main():
     parser = argparse.ArgumentParser(description="Runs test suites side by side and sums their results.")
     parser.add_argument("suites", nargs="+")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="simulation slots to fill")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)), help="simulation slots to fill")
     parser.add_argument("--build", help="make target that builds every suite's programs first")
     parser.add_argument("--record", help="file that gets one line per finished suite")
     parser.add_argument("--serial", action="store_true", help="run the suites one after the other")
