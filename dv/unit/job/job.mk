@@ -42,6 +42,13 @@ $(JOB_BUILD)/alone/Vbmt_job_unit: $(JOB_SOURCES) $(JOB_LISTS) $(JOB_TB) dv/unit/
 
 test-build: $(JOB_BUILD)/macros/Vbmt_job_unit $(JOB_BUILD)/alone/Vbmt_job_unit
 
+# Build one at a time. The other two builds sit inside the folder of the
+# first, and two mutant rows whose three builds ran side by side under make -j2
+# failed on a missing precompiled header in the register file build, for a
+# cause that was not found.
+$(JOB_BUILD)/macros/Vbmt_job_unit: | $(JOB_BUILD)/Vbmt_job_unit
+$(JOB_BUILD)/alone/Vbmt_job_unit: | $(JOB_BUILD)/macros/Vbmt_job_unit
+
 test-job: $(JOB_BUILD)/Vbmt_job_unit $(JOB_BUILD)/macros/Vbmt_job_unit $(JOB_BUILD)/alone/Vbmt_job_unit
 	@echo "test-job: running $<"
 	$< $(JOB_TESTS)
