@@ -5,6 +5,10 @@ BUILDS := inline lookaside
 BUILD_DIR := build
 JOBS ?= $(shell nproc)
 
+# Under make -j every simulation build compiles in the job slots of that make,
+# which its other builds share. A make without -j gives each build JOBS jobs.
+SIM_JOBS := $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS))
+
 # Compiler cache of every simulation build, kept in the build folder. The
 # mutant copies under build/mutants use the same cache and base folder, and
 # ccache hashes the paths below the base folder relative to each build's own
@@ -23,6 +27,10 @@ flat_list = $(shell awk '$$1=="-f"{while((getline l < $$2)>0) print l; next} {pr
 include tools/tools.mk
 include tools/pnr.mk
 include tools/gate.mk
+
+# The two top-level testbenches take longest to build, so they start first
+test-build: tb-build tb-build-lookaside
+
 include dv/model/model.mk
 include dv/unit/ldm/ldm.mk
 include dv/unit/ccu/ccu.mk
@@ -100,9 +108,11 @@ formal:
 mutants:
 	python3 dv/run_suites.py mutants-run
 
-# Mutants built at once, two compile jobs each, with the flags of the test
-# build so that they share its compiler cache
-MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
+# One mutant a core is built and run at once, with two compile jobs each and
+# the flags of the test build, so that they share its compiler cache. Much of
+# a row goes to steps that use one core (translation, link, a lone test), and
+# the other rows fill the cores meanwhile.
+MUTANT_JOBS ?= $(JOBS)
 MUTANT_OPTIONS ?=
 
 mutants-run:

@@ -10,9 +10,11 @@ JOB_SOURCES := $(foreach list,$(JOB_LISTS),$(call flat_list,$(list))) $(JOB_TOP)
 JOB_TESTS ?= all
 JOB_MACRO_TESTS ?= job_basic job_stress job_rate_128 job_rate_1500 job_core_reset job_drop_random
 JOB_ALONE_TESTS ?= job_basic job_rate_128 job_rate_1500
-JOB_VFLAGS = --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
+# The run-once initialisation code compiles without optimisation, as in the top-level testbench
+JOB_VFLAGS = --cc --exe --build $(SIM_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --top-module bmt_job_unit -GDMEM_BYTES=65536 \
-  -CFLAGS "-O2 -std=c++17 -DJOB_DMEM_BYTES=65536 -I$(abspath include)" -LDFLAGS -lz
+  -CFLAGS "-std=c++17 -DJOB_DMEM_BYTES=65536 -I$(abspath include)" \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" -LDFLAGS -lz
 
 .PHONY: test-job
 
@@ -37,6 +39,15 @@ $(JOB_BUILD)/alone/Vbmt_job_unit: $(JOB_SOURCES) $(JOB_LISTS) $(JOB_TB) dv/unit/
 	@mkdir -p $(JOB_BUILD)/alone
 	verilator $(JOB_VFLAGS) -GARBITER=0 -Mdir $(JOB_BUILD)/alone $(foreach list,$(JOB_LISTS),-f $(list)) $(JOB_TOP) \
 	  $(abspath $(JOB_TB)) > $(JOB_BUILD)/alone.log 2>&1 || { tail -30 $(JOB_BUILD)/alone.log; exit 1; }
+
+test-build: $(JOB_BUILD)/macros/Vbmt_job_unit $(JOB_BUILD)/alone/Vbmt_job_unit
+
+# Build one at a time. The other two builds sit inside the folder of the
+# first, and two mutant rows whose three builds ran side by side under make -j2
+# failed on a missing precompiled header in the register file build, for a
+# cause that was not found.
+$(JOB_BUILD)/macros/Vbmt_job_unit: | $(JOB_BUILD)/Vbmt_job_unit
+$(JOB_BUILD)/alone/Vbmt_job_unit: | $(JOB_BUILD)/macros/Vbmt_job_unit
 
 test-job: $(JOB_BUILD)/Vbmt_job_unit $(JOB_BUILD)/macros/Vbmt_job_unit $(JOB_BUILD)/alone/Vbmt_job_unit
 	@echo "test-job: running $<"
