@@ -43,7 +43,7 @@ SURVEYS = {}
 # Rough seconds of a row of each kind on two cores, from the build times of its simulations.
 # The rows start longest first, so that the last rows to finish are short ones.
 ROW_SECONDS = {"test-ldm": 450, "test-job": 250, "mutant-ldm": 150, "test-dma": 110, "test-top": 90, "test-pkt": 90,
-               "test-ccu": 60, "test-ram": 60, PROOF: 40}
+               "test-ccu": 60, "test-ram": 60, "proof-eqy": 40, "proof-sby": 450}
 
 # Top-level results that say the check could not run, which is no kill
 NOT_RUN = ("wall-clock time-out", "could not build the program", "testbench ended with code", "testbench error:")
