@@ -102,8 +102,8 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | job rate, job DMA through the memory arbiter beside the table DMA's port, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 5.93 / 44.82 cycles per job (69.0 / 107.1 Gb/s); the 32-read limit of the arbiter bounds the 128-byte rate | `make test-job` (`job_rate_128`, `job_rate_1500`) |
 | job rate through the forwarding program, whole lookaside build, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 6.37 / 44.74 cycles per job (64.3 / 107.3 Gb/s) | `make test-top-lookaside` (`job_stream_rate`) |
 | jobs streamed while the program runs, with drops, errors on every transfer kind and completions taken on the interrupt and by polling, checked against the job model | 10,000 per program | 10,000 through the forwarding program (503 ended with `NO_RESULT`) and 10,000 through the CRC and checksum program, every completion as the model's | `make test-top-lookaside` (`job_stream_fwd`, `job_stream_crc`) |
-| worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | +98.9 ps, no failing endpoint, worst path from the rx queue's release register into the CRC reader; worst path into the vector ALU +112.8 ps; 1,268,677 cells, 143,938 registers, 11,869 register bits constant | `make synth-inline` |
-| worst setup slack, lookaside build | no negative slack | +142.6 ps, no failing endpoint, worst path in the vector ALU's result; 1,323,992 cells, 166,466 registers, 13,075 register bits constant | `make synth-lookaside` |
+| worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | +151.6 ps, no failing endpoint, worst path in the vector ALU's result (byte controls of EX1 into the EX2 result); 1,253,044 cells, 144,092 registers, 11,869 register bits constant | `make synth-inline` |
+| worst setup slack, lookaside build | no negative slack | +5.9 ps, no failing endpoint, worst path from the job result writer's first-beat register into the write pointer of its data FIFO; 1,321,311 cells, 167,333 registers, 13,011 register bits constant | `make synth-lookaside` |
 | line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.7 % of 1,024 line points and 99.4 % of 1,295 branch points; lookaside 99.6 % of 1,114 and 99.1 % of 1,493; the cover points not hit are listed in `dv/known_issues.txt` | `make coverage` |
 | formal proofs | every task passes | 25 of 25 tasks passed in one run of the target, in 365 s (within the two-core run of `.ci/run`) | `make formal` |
 
@@ -124,7 +124,7 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Frames before a core reset | the core reset drops every frame accepted before it (doc/interface.rst, Packet port, Resets), so an ingress write in the two cycles before the reset that is lost belongs to a dropped frame; no test shows a loss after the reset |
 | Memory master through a core reset | one request can still rise on the port in the first cycle of a core reset, from the register that drives the port, which took it in the cycle before (doc/interface.rst, Memory master); removing it would need the core reset announced a cycle ahead. In the lookaside build each master waits for the other's requests from before the reset, because the arbiter drains the port as a whole. The drop mode of the shared drain module is covered by simulation only, since the `axi` proof covers its inline setting |
 | Job results | the slot generation has two bits, so a result held back while its slot passes through four more jobs is taken as a later job's result (doc/interface.rst, Job DMA, Results); the first beat of a result waits while a release queued ahead of its descriptor is still pending in the port, a wait that is not measured at the top level. The release queue has an entry for each of the 64 queued jobs, so it cannot overflow; `make formal` proves that bound with 8 of each (`release_queue_d8`), and the proof at 16 and 64 did not finish within 15 and 25 minutes. That proof assumes that the port takes only releases of rising frames of started jobs, and the write length proof (`wlen`) that the memory side takes write data only for bursts whose address it took; both are checked in simulation and not proved on the port and the arbiter |
-| Timing margin | `make synth` meets the 2,500 ps clock in both builds (+98.9 ps inline, +142.6 ps lookaside), after the vector ALU's EX1 registers were given an early enable (doc/design_review.rst, CR-17). Synthesis moves paths that an RTL change did not touch by up to about 330 ps between runs, so a margin of this size can be lost by an unrelated change. Routing adds delay that synthesis does not see |
+| Timing margin | `make synth` meets the 2,500 ps clock in both builds (+151.6 ps inline, +5.9 ps lookaside). The lookaside margin, on a path from the job result writer's first-beat register into its write data FIFO, was +142.6 ps in the previous release, before the job DMA's release queue grew from 16 to 64 entries and its read credits changed; the path was not traced through those changes. Synthesis moves paths that an RTL change did not touch by up to about 330 ps between runs, so a margin of this size can be lost by an unrelated change. Routing adds delay that synthesis does not see |
 | Lookaside programs | job packets carry no FCS, so end kind 2 sends the whole packet and end kind 1 drops four bytes; a program that stages metadata with `txmeta` must copy the job tag in bits 15:8 |
 | Arrays over 4,096 bits | every such array that is a RAM is behind `bmt_ram_1r1w`; the job DMA's three arrays and the two reorder buffers map to 51 register files (the job DMA's write response FIFO is now 3,360 bits and stays flops), and the tx queue banks, the queue instruction buffer and the load-store queue's payload stay flops under the wrapper's shape rule (fewer than 16 words). The data memory's return buffer (16,384 data and 8,640 metadata bits) and window slots (20,583) stay flops, because up to 32 sub-banks write or read them in one cycle (doc/memory.rst). The 16-word reorder buffers use half the rows of their register files |
 | Lookaside tests | the job stream tests do not check the table DMA region after resets, a completion write error while other jobs are in flight, a full completion ring (which `cov_job_results` checks apart from the stream) or a result held back through four generations; the job model accepts any generation for the first job of a slot after a reset, which the gate-level job run checks (generation 1, doc/interface.rst, Job DMA) |
