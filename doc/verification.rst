@@ -988,44 +988,44 @@ The runs below were made on the netlists of this release, on a shared 8-core mac
      - Wall time (processor time)
      - Peak memory
      - Make target
-   * - synthesis of the inline build, 1,268,677 cells
+   * - synthesis of the inline build, 1,253,044 cells
      - netlist written
-     - 10.8 minutes, timed around the target, which prints no time
+     - not timed
      - not measured
-     - ``make synth-inline SYNTH_THREADS=2``
-   * - synthesis of the lookaside build, 1,323,992 cells
+     - ``make synth-inline SYNTH_THREADS=3``
+   * - synthesis of the lookaside build, 1,321,311 cells
      - netlist written
-     - about 8.3 minutes, from the times of the files it wrote
+     - not timed
      - not measured
-     - ``make synth-lookaside SYNTH_THREADS=2``
+     - ``make synth-lookaside SYNTH_THREADS=3``
    * - reset, inline netlist
      - passed, with 640 of 1,280 data output bits unknown after the release and the register accesses done by cycle 216
-     - 17.1 s (8.6 s)
-     - 1.6 GB
+     - 13.2 s (16.5 s)
+     - 1.8 GB
      - ``make gate-reset-inline``
    * - reset, lookaside netlist
      - passed, with 576 of 704 data output bits unknown after the release and the register accesses done by cycle 216
-     - 10.8 s (7.9 s)
+     - 13.4 s (17.7 s)
      - 1.8 GB
      - ``make gate-reset-lookaside``
    * - forwarding program, inline netlist
      - passed, 17 frames in and 15 out as expected in each of two rounds, with the core reset between them, halted after 2,400 cycles
-     - 77.2 s (69.6 s)
-     - 2.5 GB
+     - 59.6 s (66.9 s)
+     - 2.4 GB
      - ``make gate-program-inline``
-   * - the same with two other patterns of ``tx_tready``, in an earlier run of this release
+   * - the same with two other patterns of ``tx_tready``, on the netlist of the previous release
      - passed in 2,402 and 2,398 cycles
      - 35.6 s (46.6 s) and 44.1 s (50.0 s)
      - 2.6 and 2.8 GB
      - ``make gate-program GATE_SEED=2``, ``GATE_SEED=3``, when that target ran the inline build only
    * - job stream, lookaside netlist
      - passed, two rounds of eight jobs with the core reset between them, every completion and result as the model's, halted after 2,519 cycles
-     - 56.3 s (70.9 s)
-     - 2.4 GB
+     - 81.7 s (79.9 s)
+     - 3.0 GB
      - ``make gate-program-lookaside``
    * - the four runs on the RTL
      - passed, and the program runs also took 2,400 and 2,519 cycles, the job run with the same tags as on the netlist
-     - 1.3 to 4.5 s each
+     - 2.2 to 6.0 s each
      - 0.1 to 0.3 GB
      - ``make gate-rtl``
 

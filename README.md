@@ -66,7 +66,7 @@ The instruction set is in [doc/isa.rst](doc/isa.rst), the ports, registers and o
 | `make mutants` | the deliberate one-line faults of `mutants/table.csv`, each on a copy of the tree, for the units in `mutants/ci_units.txt` |
 | `make synth` | synthesis of both builds at the slow corner, with the worst paths per unit |
 | `make pnr` | layout of each unit at the layout size with its sign-off check and equivalence proof (doc/layout.rst), outside CI |
-| `make gate-reset`, `make gate-program` | the synthesized netlist of each build released from reset from unknown state, and the forwarding program run on the inline netlist (doc/verification.rst, Gate-level simulation); both read the netlists of `make synth` and are outside CI |
+| `make gate-reset`, `make gate-program` | the synthesized netlist of each build released from reset from unknown state, and the forwarding program run on each netlist, on frames in the inline build and on a job stream checked against the job model in the lookaside build (doc/verification.rst, Gate-level simulation); both read the netlists of `make synth` and are outside CI |
 | `make test-top-macros`, `make test-top-lookaside-macros` | top-level tests on builds with the PDK macro models behind every RAM wrapper, outside CI |
 | `make model` | the Murphi ring model, outside CI |
 
