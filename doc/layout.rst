@@ -257,15 +257,15 @@ Every unit but ``core-ldm`` passes. The layout of ``core-ldm`` on the present RT
      - proved
      - pass
    * - ``lookaside-job``
-     - 399,943
+     - 396,714
      - 27
-     - 52,966
-     - 255.76 / 0.00
-     - 650.76 / 0.00
-     - 32.30 / 0.00
-     - 10.50 / 0.00
+     - 53,451
+     - 299.24 / 0.00
+     - 640.01 / 0.00
+     - 35.81 / 0.00
+     - 15.91 / 0.00
      - 0
-     - 13
+     - 27
      - proved
      - pass
    * - ``core-ldm``
