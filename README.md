@@ -98,14 +98,14 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | DMA 16-lane table read | lane requests within about 16 cycles | 16 cycles; complete 70 to 86 cycles after commit with a 40-cycle memory | `make test-dma` (`dma_rate_table`) |
 | DMA reads outstanding, whole inline build | 32 | 32 | `make test-top` (`random_dma_3`, `random_dma_6`, `random_dma_9`) |
 | reads outstanding across the table DMA and the job DMA, lookaside build | at most 32 | 32 at most, 32 reached while both read | `make test-top-lookaside` (`job_dma_both`) |
-| job rate, job DMA alone, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 3.34 / 44.40 cycles per job (122.8 / 108.1 Gb/s) | `make test-job` (`job_rate_128_alone`, `job_rate_1500_alone`) |
-| job rate, job DMA through the memory arbiter beside the table DMA's port, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 5.93 / 44.82 cycles per job (69.0 / 107.1 Gb/s); the 32-read limit of the arbiter bounds the 128-byte rate | `make test-job` (`job_rate_128`, `job_rate_1500`) |
-| job rate through the forwarding program, whole lookaside build, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 6.37 / 44.74 cycles per job (64.3 / 107.3 Gb/s) | `make test-top-lookaside` (`job_stream_rate`) |
-| jobs streamed while the program runs, with drops, errors on every transfer kind and completions taken on the interrupt and by polling, checked against the job model | 10,000 per program | 10,000 through the forwarding program (503 ended with `NO_RESULT`) and 10,000 through the CRC and checksum program, every completion as the model's | `make test-top-lookaside` (`job_stream_fwd`, `job_stream_crc`) |
+| job rate, job DMA alone, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 3.34 / 44.00 cycles per job (122.8 / 109.1 Gb/s) | `make test-job` (`job_rate_128_alone`, `job_rate_1500_alone`) |
+| job rate, job DMA through the memory arbiter beside the table DMA's port, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 5.92 / 44.40 cycles per job (69.2 / 108.1 Gb/s); the 32-read limit of the arbiter bounds the 128-byte rate | `make test-job` (`job_rate_128`, `job_rate_1500`) |
+| job rate through the forwarding program, whole lookaside build, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 6.38 / 44.37 cycles per job (64.2 / 108.2 Gb/s) | `make test-top-lookaside` (`job_stream_rate`) |
+| jobs streamed while the program runs, with drops, errors on every transfer kind and completions taken on the interrupt and by polling, checked against the job model | 10,000 per program | 10,000 through the forwarding program (473 ended with `NO_RESULT`) and 10,000 through the CRC and checksum program, every completion as the model's | `make test-top-lookaside` (`job_stream_fwd`, `job_stream_crc`) |
 | worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | +151.6 ps, no failing endpoint, worst path in the vector ALU's result (byte controls of EX1 into the EX2 result); 1,253,044 cells, 144,092 registers, 11,869 register bits constant | `make synth-inline` |
 | worst setup slack, lookaside build | no negative slack | +5.9 ps, no failing endpoint, worst path from the job result writer's first-beat register into the write pointer of its data FIFO; 1,321,311 cells, 167,333 registers, 13,011 register bits constant | `make synth-lookaside` |
-| line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.7 % of 1,024 line points and 99.4 % of 1,295 branch points; lookaside 99.6 % of 1,114 and 99.1 % of 1,493; the cover points not hit are listed in `dv/known_issues.txt` | `make coverage` |
-| formal proofs | every task passes | 25 of 25 tasks passed in one run of the target, in 365 s (within the two-core run of `.ci/run`) | `make formal` |
+| line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.6 % of 1,034 line points and 99.4 % of 1,305 branch points; lookaside 99.5 % of 1,124 and 99.1 % of 1,503; every cover point of the test plan hit in each build that requires it | `make coverage` |
+| formal proofs | every task passes | 29 of 29 tasks passed in one run of the target, in 162 s, tasks side by side on six cores (within the run of `.ci/run` below) | `make formal` |
 
 A packet pays for its partly filled last 64-byte block, so a stream of single lengths just above a multiple of 64 runs below 60 bytes per cycle (513 bytes: 56.7 in `make test-ccu`; `crc.rate_sweep_512_576` in `make test-crc` reports the same sweep on the whole build). This follows from one block per cycle and is expected. The rate figures count from the first descriptor load to the last result store, including the fill and drain of the loop.
 
@@ -142,7 +142,6 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Mutant rows | rows 71 to 95 cover the RAM FIFO, the shared drain module, the release order, the tx queue, the queue instruction buffer, the reorder buffer RAM, the RAM wrapper's register file rows and the load-store queue's payload read-ahead; rows 96 to 100 the data memory window's registered first accesses, candidate sub-banks and merge mask and the decoder's copies of them. Rows 71 and 95 are proved equivalent rather than killed, and rows 69, 72, 75, 78, 80, 97, 99, 100 and most of 81 to 94 are killed by assertions before any result check is reached, and row 66 by the watchdog of `field_free_wrap`. Row 95 (the tx queue's read of the entry behind the head) changes the descriptor only while the queue is empty, and a SymbiYosys miter of the queue and its faulty copy, which `make mutants` runs, proves the outputs equal; that egress ignores the descriptor of an empty queue was reasoned from its code. Two more faults survived and are not in the table, because their lines hold rows already: reading every register file of the wrapper's padded form on each read (proved equivalent with eqy on the 256 x 64 shape) and reloading the load-store queue's side payload register with one entry queued (reasoned only). The wrapper's flop form and the load-store queue's entry split and join functions have no line that the mutant operators apply to |
 | Formal proofs | the window proof runs at four slots with two requesters and two or four sub-banks, where it proves the grant bound of L×A + S − L cycles (3×L×A + S − L with field inserts); at the package sizes (109 and 301 cycles) the bounds are derived and checked in simulation only, and the proof assumes that no two lanes read the same word. The host order proof is bounded at 8 cycles and the ring release proof at 12; the arbiter's 32-read proof assumes that the job DMA never reuses an open ID, which the design does; the job DMA proofs cover the slot table, the FIFOs, the release queue at 8 entries and the write length FIFO beside the result writer, and the RAM FIFO proofs take the RAM as flops. The host slot proof assumes that the pipe returns an instruction memory read in the next cycle, which `a_imem_next_cycle` checks in simulation only. The data memory decoder's rule for the first accesses and sub-banks of a lane request, taken from the lane enables, is checked in simulation only (`a_decode_first`, `a_decode_cand`), because its bounded proof did not finish in 600 s |
 | CRC unit sweep | the unit testbench's memory keeps up to 16 blocks outstanding, one per reorder-buffer tag, where the data memory gives the reader three window slots; the reference model's CRCs are compared with the expected values before each simulation, not inside it |
-| Cover points not hit | nine points listed in `dv/known_issues.txt`: a CRC over job bytes not yet written in the lookaside list, the host master port slot FIFO full (both builds), the data memory window with all 16 slots in use (both builds), and the job write length FIFO, packet beat buffer, descriptor FIFO and write response queue full |
 | CI time | the two-core run of this release did not finish, because the machine's disk filled up during its mutant step (see Using the repository); up to that point it took about 109 minutes, and the remaining rows would have brought it to about 119 minutes, at the edge of the 120 minutes that CI allows, while layouts shared the machine. No run on eight cores was made, so the 30-minute target is not measured |
 | RAM read-ahead tests | the queues moved behind the wrapper are checked against flop copies in their bound checkers, and some faults are seen only there: a wrong tx queue head in the cycle after a pop reaches only the age output (`pkt_txq_stream` fails on the checker alone), the load-store queue's payload read while its head waits is reached only by tests whose head waits for ring bytes (`pkt_cut_through`), `a_queue_payload_read_not_written` has not been seen to fire, the DMA write path's reorder buffer has no cover point, and a push and pop in the same cycle is not measured for any queue. `bmt_rob_ram` is proved (`make formal`, task `rob`) in its flop form only, with 2 or 3 bits a word, and the checker's fill and pop rules are assumptions there. The CRC unit's register file build runs 21 tests without the every-length sweep, and the DMA's runs at 64 KB only |
 | Macro model runs | `make test-top-macros` (39 top-level, 1 forwarding and 3 parse tests) and `make test-top-lookaside-macros` (20 tests) are outside CI; they passed on the previous release and were not run on this one |
