@@ -643,7 +643,7 @@ The two tests were run with coverage on the testbench builds of ``make test`` at
 Continuous integration
 ----------------------
 
-``.ci/run`` installs its packages and then runs ``make lint`` and ``make elab`` side by side, ``make test``, ``make coverage``, ``make formal`` and ``make mutants``. A step that fails does not stop the later ones, and the run fails at the end with the names of the failed steps. Every step uses the cores that ``nproc`` reports, which is two under ``taskset -c 0,1``. The run must take at most 30 minutes on eight cores and at most 100 minutes on two, and lint, elab and test aim at ten minutes on eight cores. Two runs of ``.ci/run`` were made at the same time on clean clones with an empty HOME, on an 8-core machine that also ran a mutant survey, one under ``taskset -c 2-7`` and one under ``taskset -c 0,1``. On six cores the run took 42.2 minutes (test 18.5, formal 6.5 and mutants 17.0 minutes), and on two cores 92.9 minutes (test 41.7, formal 5.7 and mutants 45.3 minutes). The target on eight cores was not measured, and lint, elab and test took 19 minutes on six.
+``.ci/run`` installs its packages and then runs ``make lint`` and ``make elab`` side by side, ``make test``, ``make coverage``, ``make formal`` and ``make mutants``. A step that fails does not stop the later ones, and the run fails at the end with the names of the failed steps. Every step uses the cores that ``nproc`` reports, which is two under ``taskset -c 0,1``. The run must take at most 30 minutes on eight cores and at most 80 minutes on two, and lint, elab and test aim at ten minutes on eight cores. Two runs of ``.ci/run`` were made at the same time on clean clones with an empty HOME, on an 8-core machine that also ran a mutant survey, one under ``taskset -c 2-7`` and one under ``taskset -c 0,1``. On six cores the run took 42.2 minutes (test 18.5, formal 6.5 and mutants 17.0 minutes), and on two cores 92.9 minutes (test 41.7, formal 5.7 and mutants 45.3 minutes). The target on eight cores was not measured, and lint, elab and test took 19 minutes on six.
 
 ``make test`` builds the programs of every suite first, so that the suites that share the inline testbench (``test-top``, ``test-crc``, ``test-parse``, ``test-fwd``) do not build it together. One ``make -j`` with as many job slots as there are cores runs every build, and Verilator's compile of each build takes its jobs from the same slots, so that a build in its single-threaded translation or link leaves its cores to the others. The two top-level testbenches start first, because they take longest. A build started by a make without ``-j`` compiles with ``JOBS`` jobs (``TB_BUILD_JOBS`` for a top-level testbench). ``dv/run_suites.py`` then runs the suites from one pool of simulation slots, as many as there are cores. It starts the suites longest first and starts the next one whenever fewer processes below the running suites are runnable than there are slots, so that the cores that a suite leaves in its last simulations go to the next suite. A started suite may use every slot through its jobs variable (``TB_JOBS``, ``CRC_JOBS``, ``PARSE_JOBS``, ``FWD_JOBS``, ``CCU_JOBS``), and a suite without one runs one simulation at a time. A suite that exits with an error or reports no test fails the run, as does a failed build.
 
