@@ -201,4 +201,4 @@ The architecture was reviewed before design work by reviewers who had no part in
      - ``make pnr-core-ldm`` at 30 % utilization missed setup at the slow corner by 151.70 ps (239 endpoints) inside the data memory window. Each path ran from the insert state through the owed accesses, the first access of each sub-bank, the candidate sets, the age compare over 16 slots and the select of each sub-bank's access into the sub-bank word registers, across a die laid out for routing room. The same run missed hold at the fast corner by 10.48 ps at one macro write data pin.
      - high
      - Each lane slot registers its first owed accesses and candidate sub-banks, computed a cycle ahead from the next pending state, and the decoder gives them for a new request from the lane enables, so the grant starts at flops. The RAM read data of a merge is masked and ORed into the write data last. Each copy equals the expression that it replaces in every cycle, which ``make formal-ldm`` proves at its sizes and the checker asserts in simulation, so no grant moves and no latency or rate changes. The hold miss was not addressed, because the layout on this RTL stopped in global routing.
-     - ``make test-ldm`` (all tests, gather 1.31 cycles, field extract 1.00); ``make formal-ldm`` (``window``, ``window_a6``, ``insert`` and both covers, with the copies compared with the followed state); the checker assertions ``a_first_registered``, ``a_cand_registered``, ``a_decode_first`` and ``a_decode_cand``; ``make test-parse``, ``make test-crc`` and ``make test-fwd`` with the README's figures; mutant rows 96 to 100, all killed. ``make pnr-core-ldm`` synthesized the unit with 89.27 ps to spare and met setup after the clock tree (74.38 ps on placement parasitics), then failed in global routing with congestion beside the macros (the layout guide, Misses), so the fix is not shown on a routed layout
+     - ``make test-ldm`` (all tests, gather 1.31 cycles, field extract 1.00); ``make formal-ldm`` (``window``, ``window_a6``, ``insert`` and both covers, with the copies compared with the followed state); the checker assertions ``a_first_registered``, ``a_cand_registered``, ``a_decode_first`` and ``a_decode_cand``; ``make test-parse``, ``make test-crc`` and ``make test-fwd`` with the README's figures; mutant rows 96 to 100, all killed. ``make pnr-core-ldm`` synthesized the unit with 89.27 ps to spare and met setup after the clock tree (74.38 ps on placement parasitics), then failed in global routing with congestion beside the macros; a second run with wider macro channels completed global routing and missed setup there by 341.75 ps from ``lane_first_q`` into ``window_ram_word_q`` (the layout guide, Misses), so the fix is not shown on a routed layout

@@ -93,9 +93,9 @@ Configuration
 Results
 -------
 
-The table gives the run of each unit by ``make pnr-BUILD-UNIT`` on the RTL and constraints of this release, as ``check.py`` printed it, with the result of its proof. Minutes are those of synthesis and layout on a machine that other jobs shared, among them a run of ``.ci/run`` on two cores, and each proof took up to three minutes more. ``lookaside-job`` ran with ``NUM_CORES=4`` on four cores, ``core-ldm`` with ``NUM_CORES=3`` on three, and the other units with ``NUM_CORES=2`` on two. No reference of a proof holds an unknown value, so every proof ran with the reference's values as they are (``golden_x: free``).
+The table gives the run of each unit by ``make pnr-BUILD-UNIT`` on the RTL and constraints of this release, as ``check.py`` printed it, with the result of its proof. Minutes are those of synthesis and layout on a machine that other jobs shared, among them a run of ``.ci/run`` on two cores, and each proof took up to three minutes more. ``core-ldm`` ran with ``NUM_CORES=4``, the units laid out again on this release's RTL (``lookaside-arb``, both hosts, ``core-dma``, ``inline-pkt`` and ``lookaside-job``) one after another with ``NUM_CORES=3``, and the units whose RTL did not change keep the rows of their runs on the previous release, ``lookaside-job`` then with ``NUM_CORES=4`` and the others with ``NUM_CORES=2``. No reference of a proof holds an unknown value, so every proof ran with the reference's values as they are (``golden_x: free``).
 
-Every unit but ``core-ldm`` passes. The layout of ``core-ldm`` on the present RTL stopped in global routing, so its row gives no routed figures (see Misses). The thinnest setup margin at the slow corner is the 101.39 ps of ``core-vrf``. The thinnest hold margin at the fast corner is the 5.60 ps of ``core-pipe``, above zero but below the 20 ps that the repairs aim for.
+Every unit but ``core-ldm`` passes. The layouts of ``core-ldm`` on the present RTL did not finish, so its row gives the figures after global routing of its last run (see Misses). The thinnest setup margin at the slow corner is the 101.39 ps of ``core-vrf``. The thinnest hold margin at the fast corner is the 5.60 ps of ``core-pipe``, above zero but below the 20 ps that the repairs aim for.
 
 .. list-table::
    :header-rows: 1
@@ -272,14 +272,14 @@ Every unit but ``core-ldm`` passes. The layout of ``core-ldm`` on the present RT
      - not reached
      - 128
      - not reached
+     - -341.75 / -24218.22 after global routing
      - not reached
      - not reached
      - not reached
      - not reached
-     - not reached
-     - 89
+     - over 65
      - not run
-     - fail (global routing)
+     - fail (setup after global routing)
 
 Misses
 ------
@@ -295,6 +295,10 @@ Earlier runs, with the port delays counted from the ideal clock edge, missed in 
 
 The window now registers each lane slot's first owed accesses and candidate sub-banks a cycle ahead (the memory guide, Arbitration), so that the grant starts at flops, and merges the RAM read data last. A first run on this change, with the copies of a new request computed inside the window from the decoded pending accesses, was stopped after its synthesis, which missed the clock by 147.33 ps from the request port through the decoder's word compares into ``u_window.lane_cand_q``. The decoder now gives these copies from the lane enables.
 
-The fourth run, on the present RTL with ``NUM_CORES=3``, synthesized the unit with 89.27 ps to spare (454,237 cells), against 182.52 ps before, its worst path now from the request port into ``u_window.lane_cand_q``. After the clock tree and its repairs, on placement parasitics, setup was met with 74.38 ps at the slow corner (from the request port into ``u_window.lane_first_q``) and 98.15 ps from register to register (``u_window.lane_first_q`` into ``window_ram_word_q``), and no hold violation was left after 72,757 hold buffers. Global routing then failed with congestion: 28.9 % of the die asked for more than detailed routing can fill, up to 157 % near (51.3, 314.6) um, where 1,415 nets must cross an edge of 1,768 tracks beside the macros of sub-banks 12 and 21. The run took 89 minutes to that point (global placement alone 30 minutes on a machine with a load of about 13 on 8 cores), so no second run fitted. The routed setup figure of the new RTL and the hold miss at the macro pin are therefore not measured, and the hold miss was not addressed. The hold repair after the clock tree found 40,304 endpoints with hold violations at its 20 ps margin, and the skew report of that step gives 484.78 ps of clock latency at a macro's clock pin against 426.77 ps at a register of the return buffer. Closing the unit needs a macro placement with wider channels between the sub-bank columns or a lower placement density around them, and then a routed run that shows the setup and hold figures. ``make pnr`` does not pass.
+The fourth run, on the present RTL with ``NUM_CORES=3``, synthesized the unit with 89.27 ps to spare (454,237 cells), against 182.52 ps before, its worst path now from the request port into ``u_window.lane_cand_q``. After the clock tree and its repairs, on placement parasitics, setup was met with 74.38 ps at the slow corner (from the request port into ``u_window.lane_first_q``) and 98.15 ps from register to register (``u_window.lane_first_q`` into ``window_ram_word_q``), and no hold violation was left after 72,757 hold buffers. Global routing then failed with congestion: 28.9 % of the die asked for more than detailed routing can fill, up to 157 % near (51.3, 314.6) um, where 1,415 nets must cross an edge of 1,768 tracks beside the macros of sub-banks 12 and 21. The run took 89 minutes to that point (global placement alone 30 minutes on a machine with a load of about 13 on 8 cores), so no second run fitted. The hold repair after the clock tree found 40,304 endpoints with hold violations at its 20 ps margin, and the skew report of that step gives 484.78 ps of clock latency at a macro's clock pin against 426.77 ps at a register of the return buffer.
+
+The fifth run, on the same RTL with ``NUM_CORES=4``, gave the data memory's macros a halo of 4 um instead of 2 um (``MACRO_PLACE_HALO`` in ``syn/pnr/config.mk``), so that the channels between the macro columns hold twice the tracks. Synthesis met the clock with 89.27 ps to spare again, and after the clock tree setup was met with 81.46 ps on placement parasitics after 69,307 hold buffers. Global routing then completed, with 182 gcell edges still short of tracks after its last pass against 2,010 in the run before. On its parasitics, after the repairs of that step, setup missed at the slow corner by 341.75 ps (total -24,218.22 ps), on the path from ``u_window.lane_first_q`` through each sub-bank's lane word select and grant into ``window_ram_word_q``, whose wires now cross the wider die from the lane slot registers to the registers beside each sub-bank's macros. Detailed routing was still running when this release was made, so the routed setup and hold figures of the present RTL, and the hold miss at the macro pin, are not measured, and the hold miss was not addressed. The best routed figure of the unit stays that of the third run, on the RTL before the registered candidates.
+
+Closing the unit needs the next step in the window's RTL: each lane slot registers, a cycle ahead, the word it would offer each sub-bank (the select by ``lane_first_q`` and the lane's sub-bank), so that the path into ``window_ram_word_q`` holds only the grant and the slot select, and the word registers can be duplicated beside each column of macros. ``make pnr`` does not pass.
 
 Counting the port delays from a register's clock pin (see Port timing) removed most of the input padding. Hold padding is still needed where a unit's own tree has skew: the tree of ``lookaside-job`` reaches its registers between 245 ps and 471 ps after the clock edge at the slow corner, and its hold repairs added about 90,000 buffers, against 163,348 before.
