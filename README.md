@@ -70,7 +70,7 @@ The instruction set is in [doc/isa.rst](doc/isa.rst), the ports, registers and o
 | `make test-top-macros`, `make test-top-lookaside-macros` | top-level tests on builds with the PDK macro models behind every RAM wrapper, outside CI |
 | `make model` | the Murphi ring model, outside CI |
 
-The commands of the synthesis, layout, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, each step to its end, and fails if any step failed. One run of `.ci/run` was made on a clean clone of this release with an empty HOME, limited to cores 0 and 1 of an 8-core machine with `taskset`, while unit layouts ran on the other six cores. Lint and elab passed in 23 s, test in 40.6 minutes (of which the build of every test program 13.8 minutes), coverage in 11 s and formal in 6.1 minutes. The mutant step had killed 69 rows after about 62 minutes when the machine's disk filled up (the layouts' results beside the copies that the mutant run keeps), and it stopped with a build error on row 77 and an error of its own on row 78, so this run failed and has no total. Rows 77 to 94 were then run from the same clone with the options of `make mutants` on six cores, three rows at once, and all 18 were killed in 199 s (row 95, which `make mutants` leaves out, survived as listed). No run on six or eight cores was made.
+The commands of the synthesis, layout, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint` and `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, each step to its end, and fails if any step failed. One run of `.ci/run` was made on a clean clone of this release with an empty HOME, limited to cores 2 to 7 of the 8-core machine with `taskset`, so on six cores, while the data memory's layout on four threads, the layouts of the other changed units and the gate-level runs shared the machine (a load average of 10 to 19). Every step passed, in 59.8 minutes: lint and elab in 31 s, test in 30.6 minutes (of which the build of every test program 10.3 minutes), coverage in 18 s, formal in 2.7 minutes with its tasks side by side, and mutants in 25.5 minutes for 93 rows, six at once. No run on two cores or on eight cores of an otherwise idle machine was made, so neither of the figures that CI must keep (80 minutes on two cores, 30 minutes on eight) is measured on this release (see Known issues).
 
 ## Measured results
 
@@ -142,7 +142,7 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Mutant rows | rows 71 to 95 cover the RAM FIFO, the shared drain module, the release order, the tx queue, the queue instruction buffer, the reorder buffer RAM, the RAM wrapper's register file rows and the load-store queue's payload read-ahead; rows 96 to 100 the data memory window's registered first accesses, candidate sub-banks and merge mask and the decoder's copies of them. Rows 71 and 95 are proved equivalent rather than killed, and rows 69, 72, 75, 78, 80, 97, 99, 100 and most of 81 to 94 are killed by assertions before any result check is reached, and row 66 by the watchdog of `field_free_wrap`. Row 95 (the tx queue's read of the entry behind the head) changes the descriptor only while the queue is empty, and a SymbiYosys miter of the queue and its faulty copy, which `make mutants` runs, proves the outputs equal; that egress ignores the descriptor of an empty queue was reasoned from its code. Two more faults survived and are not in the table, because their lines hold rows already: reading every register file of the wrapper's padded form on each read (proved equivalent with eqy on the 256 x 64 shape) and reloading the load-store queue's side payload register with one entry queued (reasoned only). The wrapper's flop form and the load-store queue's entry split and join functions have no line that the mutant operators apply to |
 | Formal proofs | the window proof runs at four slots with two requesters and two or four sub-banks, where it proves the grant bound of L×A + S − L cycles (3×L×A + S − L with field inserts); at the package sizes (109 and 301 cycles) the bounds are derived and checked in simulation only, and the proof assumes that no two lanes read the same word. The host order proof is bounded at 8 cycles and the ring release proof at 12; the arbiter's 32-read proof assumes that the job DMA never reuses an open ID, which the design does; the job DMA proofs cover the slot table, the FIFOs, the release queue at 8 entries and the write length FIFO beside the result writer, and the RAM FIFO proofs take the RAM as flops. The host slot proof assumes that the pipe returns an instruction memory read in the next cycle, which `a_imem_next_cycle` checks in simulation only. The data memory decoder's rule for the first accesses and sub-banks of a lane request, taken from the lane enables, is checked in simulation only (`a_decode_first`, `a_decode_cand`), because its bounded proof did not finish in 600 s |
 | CRC unit sweep | the unit testbench's memory keeps up to 16 blocks outstanding, one per reorder-buffer tag, where the data memory gives the reader three window slots; the reference model's CRCs are compared with the expected values before each simulation, not inside it |
-| CI time | the two-core run of this release did not finish, because the machine's disk filled up during its mutant step (see Using the repository); up to that point it took about 109 minutes, and the remaining rows would have brought it to about 119 minutes, at the edge of the 120 minutes that CI allows, while layouts shared the machine. No run on eight cores was made, so the 30-minute target is not measured |
+| CI time | not measured on two or eight cores of an idle machine. The run of this release took 59.8 minutes on six cores of a loaded machine (see Using the repository). A two-core run of the changed build and mutant scheme, on a machine that other jobs loaded to 11 to 13, built the test programs in 31.5 minutes and ran two mutant rows at once in half the time of one at a time, and was stopped before its end; the run of the previous release took 96.0 minutes on two cores. On two cores the build of the test programs is limited by the compiler (each top-level testbench compiles about 84 MB of C++), so the 80-minute figure may need less generated code rather than a better order. Mutant rows 52 and 54 failed to build once while the three job DMA builds of a row ran side by side, for a reason not found, and these builds now run one after another |
 | RAM read-ahead tests | the queues moved behind the wrapper are checked against flop copies in their bound checkers, and some faults are seen only there: a wrong tx queue head in the cycle after a pop reaches only the age output (`pkt_txq_stream` fails on the checker alone), the load-store queue's payload read while its head waits is reached only by tests whose head waits for ring bytes (`pkt_cut_through`), `a_queue_payload_read_not_written` has not been seen to fire, the DMA write path's reorder buffer has no cover point, and a push and pop in the same cycle is not measured for any queue. `bmt_rob_ram` is proved (`make formal`, task `rob`) in its flop form only, with 2 or 3 bits a word, and the checker's fill and pop rules are assumptions there. The CRC unit's register file build runs 21 tests without the every-length sweep, and the DMA's runs at 64 KB only |
 | Macro model runs | `make test-top-macros` (39 top-level, 1 forwarding and 3 parse tests) and `make test-top-lookaside-macros` (20 tests) are outside CI; they passed on the previous release and were not run on this one |
 | Second simulator | `make test-top-sim2` is outside CI and was not run in this release. The top-level harness now starts the two reset synchronizers released through the simulator's public signal access (`dv/tb/bmt_tb.vlt`), so that the reset gives every flop behind them a falling edge, and that access was not tried in the second simulator |
