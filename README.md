@@ -105,7 +105,7 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | +151.6 ps, no failing endpoint, worst path in the vector ALU's result (byte controls of EX1 into the EX2 result); 1,253,044 cells, 144,092 registers, 11,869 register bits constant | `make synth-inline` |
 | worst setup slack, lookaside build | no negative slack | +5.9 ps, no failing endpoint, worst path from the job result writer's first-beat register into the write pointer of its data FIFO; 1,321,311 cells, 167,333 registers, 13,011 register bits constant | `make synth-lookaside` |
 | line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.6 % of 1,034 line points and 99.4 % of 1,305 branch points; lookaside 99.5 % of 1,124 and 99.1 % of 1,503; every cover point of the test plan hit in each build that requires it | `make coverage` |
-| formal proofs | every task passes | 29 of 29 tasks passed in one run of the target, in 162 s, tasks side by side on six cores (within the run of `.ci/run` below) | `make formal` |
+| formal proofs | every task passes | 29 of 29 tasks passed in one run of the target, in 162 s, tasks side by side on six cores (within the run of `.ci/run` described above) | `make formal` |
 
 A packet pays for its partly filled last 64-byte block, so a stream of single lengths just above a multiple of 64 runs below 60 bytes per cycle (513 bytes: 56.7 in `make test-ccu`; `crc.rate_sweep_512_576` in `make test-crc` reports the same sweep on the whole build). This follows from one block per cycle and is expected. The rate figures count from the first descriptor load to the last result store, including the fill and drain of the loop.
 
