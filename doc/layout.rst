@@ -275,7 +275,7 @@ Every unit but ``core-ldm`` passes. The layouts of ``core-ldm`` on the present R
      - -341.75 / -24218.22 after global routing
      - not reached
      - not reached
-     - not reached
+     - 5.10 / 0.00 after global routing
      - not reached
      - over 65
      - not run
@@ -297,7 +297,7 @@ The window now registers each lane slot's first owed accesses and candidate sub-
 
 The fourth run, on the present RTL with ``NUM_CORES=3``, synthesized the unit with 89.27 ps to spare (454,237 cells), against 182.52 ps before, its worst path now from the request port into ``u_window.lane_cand_q``. After the clock tree and its repairs, on placement parasitics, setup was met with 74.38 ps at the slow corner (from the request port into ``u_window.lane_first_q``) and 98.15 ps from register to register (``u_window.lane_first_q`` into ``window_ram_word_q``), and no hold violation was left after 72,757 hold buffers. Global routing then failed with congestion: 28.9 % of the die asked for more than detailed routing can fill, up to 157 % near (51.3, 314.6) um, where 1,415 nets must cross an edge of 1,768 tracks beside the macros of sub-banks 12 and 21. The run took 89 minutes to that point (global placement alone 30 minutes on a machine with a load of about 13 on 8 cores), so no second run fitted. The hold repair after the clock tree found 40,304 endpoints with hold violations at its 20 ps margin, and the skew report of that step gives 484.78 ps of clock latency at a macro's clock pin against 426.77 ps at a register of the return buffer.
 
-The fifth run, on the same RTL with ``NUM_CORES=4``, gave the data memory's macros a halo of 4 um instead of 2 um (``MACRO_PLACE_HALO`` in ``syn/pnr/config.mk``), so that the channels between the macro columns hold twice the tracks. Synthesis met the clock with 89.27 ps to spare again, and after the clock tree setup was met with 81.46 ps on placement parasitics after 69,307 hold buffers. Global routing then completed, with 182 gcell edges still short of tracks after its last pass against 2,010 in the run before. On its parasitics, after the repairs of that step, setup missed at the slow corner by 341.75 ps (total -24,218.22 ps), on the path from ``u_window.lane_first_q`` through each sub-bank's lane word select and grant into ``window_ram_word_q``, whose wires now cross the wider die from the lane slot registers to the registers beside each sub-bank's macros. Detailed routing was still running when this release was made, so the routed setup and hold figures of the present RTL, and the hold miss at the macro pin, are not measured, and the hold miss was not addressed. The best routed figure of the unit stays that of the third run, on the RTL before the registered candidates.
+The fifth run, on the same RTL with ``NUM_CORES=4``, gave the data memory's macros a halo of 4 um instead of 2 um (``MACRO_PLACE_HALO`` in ``syn/pnr/config.mk``), so that the channels between the macro columns hold twice the tracks. Synthesis met the clock with 89.27 ps to spare again, and after the clock tree setup was met with 81.46 ps on placement parasitics after 69,307 hold buffers. Global routing then completed, with 182 gcell edges still short of tracks after its last pass against 2,010 in the run before. On its parasitics, after the repairs of that step, setup missed at the slow corner by 341.75 ps (total -24,218.22 ps), on the path from ``u_window.lane_first_q`` through each sub-bank's lane word select and grant into ``window_ram_word_q``, whose wires now cross the wider die from the lane slot registers to the registers beside each sub-bank's macros. Hold at the fast corner was met after global routing (worst +5.10 ps, at ``u_window.lane_first_q``), with no violation at a macro pin, although no setting was changed for the hold miss of the third run. Detailed routing was still running when this release was made, so the routed setup and hold figures of the present RTL are not measured. The best routed figure of the unit stays that of the third run, on the RTL before the registered candidates.
 
 Closing the unit needs the next step in the window's RTL: each lane slot registers, a cycle ahead, the word it would offer each sub-bank (the select by ``lane_first_q`` and the lane's sub-bank), so that the path into ``window_ram_word_q`` holds only the grant and the slot select, and the word registers can be duplicated beside each column of macros. ``make pnr`` does not pass.
 
