@@ -2,16 +2,14 @@
 # Prove a mutant row equivalent with a SymbiYosys miter
 
 import argparse
-import csv
 import os
 import shutil
-import signal
-import subprocess
 import sys
 from pathlib import Path
 
-ROOT = Path(__file__).resolve().parent.parent.parent
-TABLE = ROOT / "mutants" / "table.csv"
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+from prove_row import ROOT, apply_fault, load_row, run_bounded  # noqa: E402
+
 TEMPLATES = ROOT / "mutants" / "sby"
 
 
@@ -28,11 +26,9 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of the proof in seconds")
     args = parser.parse_args()
 
-    with TABLE.open() as handle:
-        rows = [row for row in csv.DictReader(handle) if row["id"] == args.id]
-    if len(rows) != 1:
+    row = load_row(args.id)
+    if row is None:
         return fail(f"row {args.id} is not in the table")
-    row = rows[0]
     module = Path(row["file"]).stem
     template = TEMPLATES / f"{module}.sby.in"
     miter = TEMPLATES / f"{module}_miter.sv"
@@ -48,10 +44,9 @@ def main():
         shutil.rmtree(work)
     work.mkdir(parents=True)
     lines = (ROOT / row["file"]).read_text().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1] != row["old"]:
-        return fail(f"line {number} of {row['file']} no longer reads as the row's old text")
-    lines[number - 1] = row["new"]
+    error = apply_fault(lines, row)
+    if error:
+        return fail(error)
     header = f"module {module}"
     heads = [index for index, line in enumerate(lines) if line.rstrip() == header]
     if len(heads) != 1:
@@ -67,22 +62,10 @@ def main():
 
     print(f"sby: proving row {row['id']} ({row['file']}:{row['line']}, {row['operator']}) against {module}",
           flush=True)
-    proc = subprocess.Popen(["sby", "-f", "-d", str(work / "run"), str(config)], cwd=work,
-                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, start_new_session=True)
-    try:
-        output, _ = proc.communicate(timeout=args.timeout)
-    except subprocess.TimeoutExpired:
-        # The solvers run in sessions of their own, so end the proof's session and then theirs
-        os.killpg(proc.pid, signal.SIGKILL)
-        for entry in Path("/proc").iterdir():
-            if entry.name.isdigit():
-                try:
-                    if Path(f"/proc/{entry.name}/cwd").resolve().is_relative_to(work):
-                        os.kill(int(entry.name), signal.SIGKILL)
-                except (OSError, ValueError):
-                    pass
-        proc.communicate()
+    result = run_bounded(["sby", "-f", "-d", str(work / "run"), str(config)], work, args.timeout)
+    if result is None:
         return fail(f"no result within {args.timeout} s")
+    returncode, output = result
     (work / "sby.log").write_text(output)
 
     # Only a full proof passes: a failed or undecided step, or a crash, fails
@@ -90,8 +73,8 @@ def main():
         print(f"  {line.split('] ', 1)[-1].strip()}")
     status_file = work / "run" / "status"
     status = status_file.read_text().split()[0] if status_file.exists() else "MISSING"
-    if proc.returncode != 0 or status != "PASS":
-        return fail(f"row {row['id']} not proved equivalent (status {status}, sby exit code {proc.returncode}, "
+    if returncode != 0 or status != "PASS":
+        return fail(f"row {row['id']} not proved equivalent (status {status}, sby exit code {returncode}, "
                     f"log {work / 'sby.log'})")
     print(f"PASS sby: row {row['id']} proved equivalent", flush=True)
     return 0
