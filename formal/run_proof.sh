@@ -17,9 +17,11 @@ log="${workdir}.log"
 mkdir -p "$(dirname "$prefix")"
 command -v sby > /dev/null || { echo "formal: sby not found, $task FAILED"; exit 1; }
 
-# Run in the folder of the .sby file, so that its [files] paths resolve
+# Run in the folder of the .sby file, so that its [files] paths resolve. Each
+# task gets its own work folder and status database, because tasks of one file
+# run side by side and a shared database is removed by the next task to start.
 start=$(date +%s)
-(cd "$(dirname "$sby_file")" && sby -f --prefix "$prefix" "$(basename "$sby_file")" "$task") > "$log" 2>&1
+(cd "$(dirname "$sby_file")" && sby -f -d "$workdir" "$(basename "$sby_file")" "$task") > "$log" 2>&1
 code=$?
 elapsed=$(( $(date +%s) - start ))
 
