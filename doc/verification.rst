@@ -203,6 +203,9 @@ Data memory is compared in the regions that ``;! check`` names. At the end of ev
    * - ``dma_table_span``
      - ``test-top``
      - one 16-lane table read with the ``fast`` profile; prints the cycles from the first lane request to the last, and to the last beat, and requires 16 cycles at most
+   * - ``dma_table_overlap``, ``dma_table_overlap_3``
+     - ``test-top``
+     - one 16-lane table read whose lane destinations overlap, on two seeds of the ``random`` profile: four lanes 40 bytes apart, three lanes on one destination, four lanes one byte apart, three lanes that overlap downwards, and two lanes that share one byte across a 128-byte row. A second table read places the same host bytes of each lane apart from the others. The instruction set lets either lane win a shared byte, and the model keeps the highest, so ``;! check_lanes`` requires every shared byte to hold the byte of one of the lanes over it, as the model's copies give it, and every other byte to equal the model. The test prints how many shared bytes hold only the highest lane's byte and how many only a lower lane's
 
 The reset sweeps (``dv/tb/bmt_reset_scenarios.cpp``) place every core reset by cycle. The first reset of a sweep is written when the transfer is seen to start, which measures the cycles from the trigger (``RUN``, or the ``JQ_PROD`` write of the job sweeps) to that start and from the ``CTRL.CORE_RESET`` write to the first cycle of the reset. Each later reset is written that much ahead of its offset, and the sweep fails unless a reset started at every offset of its window. An offset that would need the reset written before the trigger is left out, and the test prints it. The sweep with ready held low must find a request held valid at the port at one reset at least, and the sweep with slow ready must find requests outstanding. Before the address registers ahead of the arbiter dropped their requests at a core reset, every sweep failed, because a request rose on the port up to the sixth cycle of a core reset.
 

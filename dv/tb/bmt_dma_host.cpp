@@ -86,6 +86,79 @@ void setup_host_memory(Testbench& tb, const Program& program) {
   }
 }
 
+// ";! check_lanes ADDR LEN COPY STRIDE DEST...": lane i of a table read wrote
+// its 64 bytes at DEST i, and another command of the program placed the same
+// host bytes at COPY + i * STRIDE, apart from every other lane. The model
+// keeps the highest lane on a shared byte, while the instruction set lets
+// either lane win, so a shared byte only has to hold the byte of one of the
+// lanes over it, taken from the model's copies. Every other byte of the
+// region must equal the model.
+void check_shared_lanes(Testbench& tb, const Program& program) {
+  constexpr uint32_t kLaneBytes = 64;
+  for (auto it = program.directives.equal_range("check_lanes"); it.first != it.second; ++it.first) {
+    const auto& args = it.first->second;
+    check(args.size() >= 5 && args.size() <= 20,
+          "testbench: ;! check_lanes needs a region, a copy base, a copy stride and 1 to 16 lane destinations");
+    const uint32_t addr = static_cast<uint32_t>(parse_number(args[0]));
+    const uint32_t len = static_cast<uint32_t>(parse_number(args[1]));
+    const uint32_t copy = static_cast<uint32_t>(parse_number(args[2]));
+    const uint32_t stride = static_cast<uint32_t>(parse_number(args[3]));
+    std::vector<uint32_t> dests;
+    for (size_t index = 4; index < args.size(); ++index) {
+      dests.push_back(static_cast<uint32_t>(parse_number(args[index])));
+      check(dests.back() >= addr && dests.back() + kLaneBytes <= addr + len,
+            "testbench: ;! check_lanes destination " + args[index] + " lies outside its region");
+    }
+
+    // Read the region from the design
+    const uint32_t first = addr & ~7u;
+    const uint32_t last = (addr + len + 7) & ~7u;
+    const auto seen = words_to_bytes(tb.aperture_read(first, (last - first) / 8));
+    std::vector<uint8_t> expect(last - first);
+    tb.model.read_dmem(first, expect.data(), expect.size());
+
+    unsigned shared = 0;
+    unsigned highest = 0;
+    unsigned lower = 0;
+    for (uint32_t byte_addr = addr; byte_addr < addr + len; ++byte_addr) {
+      const uint8_t value = seen[byte_addr - first];
+      std::vector<unsigned> lanes;
+      for (unsigned lane = 0; lane < dests.size(); ++lane) {
+        if (byte_addr >= dests[lane] && byte_addr < dests[lane] + kLaneBytes) lanes.push_back(lane);
+      }
+      if (lanes.size() < 2) {
+        check(value == expect[byte_addr - first], "data memory at " + hex(byte_addr) + ": design " + hex(value, 2) +
+                                                      ", model " + hex(expect[byte_addr - first], 2));
+        continue;
+      }
+
+      // Match the byte against the copy of each lane over it
+      ++shared;
+      std::string choices;
+      bool found = false;
+      std::vector<uint8_t> candidates;
+      for (unsigned lane : lanes) {
+        uint8_t candidate = 0;
+        tb.model.read_dmem(copy + lane * stride + (byte_addr - dests[lane]), &candidate, 1);
+        candidates.push_back(candidate);
+        found = found || candidate == value;
+        choices += " lane " + std::to_string(lane) + " " + hex(candidate, 2);
+      }
+      check(found, "data memory at " + hex(byte_addr) + ", shared by " + std::to_string(lanes.size()) +
+                       " lanes: design " + hex(value, 2) + ", the lanes hold" + choices);
+
+      // Count the bytes that show which lane won
+      const bool is_highest = value == candidates.back();
+      const bool is_lower = std::find(candidates.begin(), candidates.end() - 1, value) != candidates.end() - 1;
+      if (is_highest && !is_lower) ++highest;
+      if (is_lower && !is_highest) ++lower;
+    }
+    check(shared > 0, "testbench: ;! check_lanes at " + hex(addr) + " names no byte that two lanes share");
+    std::cout << "  shared lane bytes at " << hex(addr) << ": " << shared << " bytes, " << highest
+              << " hold the highest lane's byte only, " << lower << " a lower lane's only" << std::endl;
+  }
+}
+
 void finish_host_memory(Testbench& tb, const Program& program) {
   MemSlave& mem = tb.mem;
   if (!uses_dma(program.bundles)) return;

@@ -651,6 +651,7 @@ void Testbench::finish(const Program& program, const std::string& expect_overrid
   check((c2h & 0xFFFFFFFF) == model.db_c2h(), "DB_C2H reads " + hex(c2h, 8) + ", model " + hex(model.db_c2h(), 8));
   check_irq(lockstep.last_halt, faulted);
   for (const auto& region : program.checks) compare_dmem(region.addr, region.len);
+  check_shared_lanes(*this, program);
   finish_host_memory(*this, program);
   if (uses_divergence(program.bundles)) {
     reg_write(reg::kDbgSel, 3);

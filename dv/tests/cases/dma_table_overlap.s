@@ -1,0 +1,29 @@
+; Table read whose lane destinations overlap: a chain of lanes 40 bytes
+; apart, three lanes on one destination, four lanes one byte apart, lanes
+; that overlap downwards, and two lanes that share one byte across a
+; 128-byte row. A second table read of the same host bytes places each lane
+; apart from the others, and each shared byte must hold the byte of one of
+; the lanes over it.
+;! data 0x400 64 words:0x1,0x108,0x20F,0x316,0x41D,0x524,0x62B,0x732,0x839,0x940,0xA47,0xB4E,0xC55,0xD5C,0xE63,0xF6A
+;! data 0x440 64 words:0x10003,0x1002B,0x10053,0x1007B,0x10101,0x10101,0x10101,0x10201,0x10202,0x10203,0x10204,0x10378,0x10340,0x10308,0x1047F,0x10440
+;! data 0x10000 0x800 zero
+;! data 0x12000 0x800 zero
+;! check 0x12000 0x800
+;! check_lanes 0x10000 0x500 0x12000 0x80 0x10003 0x1002B 0x10053 0x1007B 0x10101 0x10101 0x10101 0x10201 0x10202 0x10203 0x10204 0x10378 0x10340 0x10308 0x1047F 0x10440
+;! host 0x800000000 0x1000 random
+        vld v2, 0x400(r0)
+        vld v3, 0x440(r0)
+        viota.32 v1
+        li r6, 0x12000
+        vbcst.32 v5, r6
+        vslli.32 v4, v1, 7
+        vadd.32 v4, v4, v5
+        li r2, 0x0
+        li r3, 0x8
+
+; overlapping lanes, then the same host bytes to lanes 128 bytes apart
+        dmtrd t0, r2, v2, v3
+        dmtrd t1, r2, v2, v4
+        dmwait r7, t0
+        dmwait r8, t1
+        halt
