@@ -274,6 +274,9 @@ The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`
    * - ``pkt_forward``, ``pkt_core_reset``, ``pkt_block_reset``
      - ``test-top``
      - a forwarding loop over ten frames, run plain, across two core resets (in the middle of a frame with egress held back, and as a frame ends with the next first beat waiting on the bus), and across ``rst_n`` with the stream peers reset at the same points
+   * - ``pkt_staged_reset``
+     - ``test-top``
+     - staged words across a core reset (``packet_halt_reset`` scenario). A first run stages a segment and metadata on lanes 0 to 3, sends lane 0 with both and halts. The core reset follows with the core halted, and ``RUN`` comes in the first cycle after it. The second run stages a new segment on lane 1, new metadata on lane 2 and both on lane 3, then sends lanes 0 to 3 with end kind 3 and both staged words, so each lane shows whether a word staged before the reset is still used. A known issue: the model clears the staged words at a core reset, while the design keeps them, which is what the interface specification states (Packet port, Queue instructions: a staged word stays until the same lane stages another one)
    * - ``pkt_release_dmwr_*``, ``pkt_release_crc_*``, ``pkt_release_vld_*``
      - ``test-top``
      - 14 frames of 9,000 bytes fill the ring, a block write, a CRC-32 or a vector load reads frame 0, and a drop of frames 0 and 1 follows in the next bundle or up to three bundles later, while frame 14 waits for their space; the host must hold frame 0, the CRC must equal the residue 0x2144DF1C, and the load the bytes as received

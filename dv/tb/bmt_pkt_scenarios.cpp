@@ -267,6 +267,43 @@ void scenario_packet_reset_run(Testbench& tb, const Program& program) {
   report(tb);
 }
 
+// The program runs to a halt on the frames before ";! frames_before_reset N",
+// then a core reset comes with the core halted, RUN follows in the first cycle
+// after it, and the program runs again from PC 0 on the frames after them
+void scenario_packet_halt_reset(Testbench& tb, const Program& program) {
+  tb.block_reset();
+  configure(tb, program);
+  auto frames = program_frames(tb, program);
+  const size_t before = program.number("frames_before_reset", 0);
+  check(before <= frames.size(), "testbench: ;! frames_before_reset names more frames than the source has");
+  tb.setup(program);
+
+  // Run on the first frames, then let egress send what the run queued
+  for (size_t index = 0; index < before; ++index) tb.streams.offer(frames[index].first, frames[index].second);
+  wait_arrival(tb, "before the first run");
+  tb.run();
+  tb.wait_halted();
+  tb.tick(4);
+  check(tb.lockstep.last_halt, "the first run did not end on a halt bundle");
+  const uint64_t start = tb.cycle();
+  while (tb.streams.tx_busy()) {
+    check(tb.cycle() - start < kArrivalLimit, "egress did not send the frames of the first run");
+    tb.tick();
+  }
+  std::string pending = tb.lockstep.undrained();
+  check(pending.empty(), "register writes expected but never seen before the core reset:" + pending);
+  std::cout << "  first run halted, " << tb.streams.tx_matched() << " egress frames matched the model" << std::endl;
+
+  // Core reset, RUN right after it, then the remaining frames
+  core_reset_then_run(tb);
+  for (size_t index = before; index < frames.size(); ++index) {
+    tb.streams.offer(frames[index].first, frames[index].second);
+  }
+  tb.finish(program);
+  check(tb.streams.rx_idle(), "the program ended before ingress took every frame");
+  report(tb);
+}
+
 // Host halts at random points while frames arrive and leave: each stop
 // compares the whole register state through debug access, then the program
 // runs on from where it stopped

@@ -814,6 +814,7 @@ bool run_scenario(Testbench& tb, const std::string& name, const Program& program
       {"debug_mask_range", scenario_debug_mask_range},
       {"job_dma_both", scenario_job_dma_both},
       {"packet_reset_run", scenario_packet_reset_run},
+      {"packet_halt_reset", scenario_packet_halt_reset},
       {"packet_release", scenario_packet_release},
       {"dma_resets", scenario_dma_resets},
       {"dma_reset_sweep", scenario_dma_reset_sweep},
