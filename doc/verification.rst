@@ -204,7 +204,7 @@ Data memory is compared in the regions that ``;! check`` names. At the end of ev
      - ``test-top``
      - one 16-lane table read with the ``fast`` profile; prints the cycles from the first lane request to the last, and to the last beat, and requires 16 cycles at most
    * - ``dma_table_overlap``, ``dma_table_overlap_3``
-     - ``test-top``
+     - ``test-top``, ``test-top-lookaside``
      - one 16-lane table read whose lane destinations overlap, on two seeds of the ``random`` profile: four lanes 40 bytes apart, three lanes on one destination, four lanes one byte apart, three lanes that overlap downwards, and two lanes that share one byte across a 128-byte row. A second table read places the same host bytes of each lane apart from the others. The instruction set lets either lane win a shared byte, and the model keeps the highest, so ``;! check_lanes`` requires every shared byte to hold the byte of one of the lanes over it, as the model's copies give it, and every other byte to equal the model. The test prints how many shared bytes hold only the highest lane's byte and how many only a lower lane's
 
 The reset sweeps (``dv/tb/bmt_reset_scenarios.cpp``) place every core reset by cycle. The first reset of a sweep is written when the transfer is seen to start, which measures the cycles from the trigger (``RUN``, or the ``JQ_PROD`` write of the job sweeps) to that start and from the ``CTRL.CORE_RESET`` write to the first cycle of the reset. Each later reset is written that much ahead of its offset, and the sweep fails unless a reset started at every offset of its window. An offset that would need the reset written before the trigger is left out, and the test prints it. The sweep with ready held low must find a request held valid at the port at one reset at least, and the sweep with slow ready must find requests outstanding. Before the address registers ahead of the arbiter dropped their requests at a core reset, every sweep failed, because a request rose on the port up to the sixth cycle of a core reset.
@@ -281,7 +281,7 @@ The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`
      - ``test-top``
      - 14 frames of 9,000 bytes fill the ring, a block write, a CRC-32 or a vector load reads frame 0, and a drop of frames 0 and 1 follows in the next bundle or up to three bundles later, while frame 14 waits for their space; the host must hold frame 0, the CRC must equal the residue 0x2144DF1C, and the load the bytes as received
 
-Each counterexample of the ring protocol model has a test: ``START_FULL`` in ``pkt_drop`` and ``pkt_rxq_full``, ``RELEASE_ALL`` in the scatter before the drop of ``pkt_drop``, and ``LSU_WAITS`` and ``ENGINE_AGE`` in the two stores of ``pkt_cut_through``. ``DMA_AGE`` has ``pkt_dma_drain`` and the ``pkt_release_dmwr`` tests, and ``PERFORM_CRC`` has ``pkt_dr03`` and the ``pkt_release_crc`` tests. A queue instruction in the first cycle after a core reset is not tested, because no program can place one there. The core reset empties the queue of queue instructions in the load-store unit and releases the core halted, so the first queue instruction after it follows a host ``RUN``, the fetch of its bundle and the two cycles from issue to the port (pipeline specification, Packet queue instructions). With ``RUN`` in the first cycle after the reset, the first bundle commits 12 cycles after the reset ends in ``pkt_reset_rxpop`` and 11 cycles after in ``pkt_reset_txpush``. The packet port's unit testbench (``make test-pkt``) drives commands after a core reset without checking the cycle in which the port takes the first one.
+Each counterexample of the ring protocol model has a test: ``START_FULL`` in ``pkt_drop`` and ``pkt_rxq_full``, ``RELEASE_ALL`` in the scatter before the drop of ``pkt_drop``, and ``LSU_WAITS`` and ``ENGINE_AGE`` in the two stores of ``pkt_cut_through``. ``DMA_AGE`` has ``pkt_dma_drain`` and the ``pkt_release_dmwr`` tests, and ``PERFORM_CRC`` has ``pkt_dr03`` and the ``pkt_release_crc`` tests. A queue instruction in the first cycle after a core reset is not tested, because no program can place one there. The core reset empties the queue of queue instructions in the load-store unit and releases the core halted, so the first queue instruction after it follows a host ``RUN``, the fetch of its bundle and the two cycles from issue to the port (pipeline specification, Packet queue instructions). With ``RUN`` in the first cycle after the reset, the first bundle commits 12 cycles after the reset ends in ``pkt_reset_rxpop`` and 11 cycles after in ``pkt_reset_txpush`` (``make test-top``). The packet port's unit testbench (``make test-pkt``) drives commands after a core reset without checking the cycle in which the port takes the first one.
 
 The ``packet_release`` scenario runs the release tests. Each source lists its variants as ``;! release_variant gap=G older=yes|no offer=before|CYCLES`` lines, and the seed of the test list line picks one, counting from 1. The testbench writes the gap and the older flag to the data memory word at ``;! release_select`` for the program, which branches to the matching code. In the older variant the command of the same kind over frame 13's last 64 bytes goes first, while frame 13 arrives with seven idle cycles between beats (``;! slow_frame``), so the command on frame 0 waits behind it. Otherwise the program waits for frame 13's ``tlast``, so that frame 14 waits at the port. Frames from ``;! release_hold`` on are offered with the others, or the given number of cycles after the first ``txpush`` commits. The offer times of the ``_offer`` tests were chosen from the runs with frame 14 offered early, so that the offer falls in the cycles around the first one in which ingress can take it. ``;! write_stall`` holds ``AWREADY`` and ``WREADY`` low from the start until that many cycles after the ``txpush``, and the profile of ``;! mem_profile`` applies after that (``fast`` in ``pkt_release_dmwr``). With a gap of 0 the ``txpush`` is in ID while the command is in EX1, before the command has an age at the DMA or the CRC unit. The scenario fails when the ``txpush`` commits other than the gap plus one cycle after the command, and, with frame 14 offered early, when frame 14 never waited for ring space. The ``txpush`` cannot share a bundle with a ``dmwr`` or a ``vld``, which are slot-1 syllables as it is. A CRC command in its bundle would be younger than the ``txpush`` (slot 1 comes before slot 3), and the interface specification does not allow a CRC younger than a releasing ``txpush`` to read the released frames, so no test places them together.
 
