@@ -500,7 +500,7 @@ The load-store unit hands the queue instructions of slot 1 to the port as a ``pk
      - queues one tx descriptor per active lane, lower lanes first
      - zero
 
-``RXSTAT`` and ``RXMETA`` return zero for a frame that is released or has not arrived. A staged segment or metadata word stays until the same lane stages another one.
+``RXSTAT`` and ``RXMETA`` return zero for a frame that is released or has not arrived. A staged segment or metadata word stays until the same lane stages another one, and neither the core reset nor ``rst_n`` clears it. After power-up the staged words of a lane are undefined until the lane stages them.
 
 .. list-table::
    :header-rows: 1

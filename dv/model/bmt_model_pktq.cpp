@@ -45,9 +45,12 @@ uint32_t ethernet_crc(const uint8_t* data, size_t len) {
 }
 
 PacketQueue::PacketQueue(std::vector<uint8_t>* dmem, uint32_t ring_base) : dmem_(dmem), ring_base_(ring_base) {
+  staged_segment_.assign(kNumLanes, 0);
+  staged_meta_.assign(kNumLanes, 0);
   reset();
 }
 
+// Keep the staged words, which no reset clears
 void PacketQueue::reset() {
   records_.clear();
   held_from_ = 0;
@@ -56,8 +59,6 @@ void PacketQueue::reset() {
   releases.clear();
   popped_ = 0;
   descriptors_ = 0;
-  staged_segment_.assign(kNumLanes, 0);
-  staged_meta_.assign(kNumLanes, 0);
   window_ = RxWindow{};
   note.clear();
 }
