@@ -5,12 +5,16 @@
 # alone is the same and the compiler cache supplies its objects.
 MUTANT_TESTS ?=
 
-.PHONY: mutant-top mutant-ldm
+.PHONY: mutant-top mutant-top-build mutant-ldm
 
 # Run the row's tests, or every top-level test when none is named
 mutant-top: $(TB_BIN) | coverage-dirs
 	python3 $(TB_DIR)/run_top.py --bin $(TB_BIN) --list dv/tests/test_list.txt --build $(TB_BUILD) \
 	  --jobs $(TB_JOBS) --seed $(TB_SEED) $(if $(strip $(MUTANT_TESTS)),--only $(MUTANT_TESTS))
+
+# Shared build of the guarded top-level rows, which run the tests themselves
+mutant-top-build: $(TB_BIN)
+	@echo "mutant-top-build: testbench $(abspath $(TB_BIN)) seed $(TB_SEED)"
 
 # Data memory rows: the flop build at the layout size alone, running one
 # group of tests of the unit testbench (smoke, mix, conflicts, starvation,
