@@ -12,9 +12,10 @@ import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
+import schema
 from draw import write_table
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -26,6 +27,8 @@ KNOWN = ROOT / "dv" / "known_issues.txt"
 TOP_LIST = ROOT / "dv" / "tests" / "test_list.txt"
 COPY = ["Makefile", "rtl", "dv", "tools", "lint", "include", "formal", "model", "syn", "mutants"]
 LOGS = ROOT / "build" / "mutants" / "logs"
+# Copy that holds the guarded faults of the top-level rows, each behind its own selector value
+SHARED = ROOT / "build" / "mutants" / "shared"
 TOP_PREFIX = "test-top:"
 # Rows proved rather than run: the prover script and the line that it prints on a proof
 PROOFS = {"proof-eqy": ("eqy", "mutants/eqy/prove.py"), "proof-sby": ("sby", "mutants/sby/prove.py")}
@@ -192,6 +195,32 @@ def stream(proc, lines, first_result):
             first_result.append(time.time())
 
 
+def run_command(command, cwd, work, args, env=None):
+    """Runs one command of a row and logs it in work/run.log, returning (output, code, first result time),
+    with None as output on a time-out"""
+    # Run in a session of its own, so that a time-out ends the compilers and simulators too
+    proc = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True, env=env)
+    collected = []
+    first_result = []
+    reader = threading.Thread(target=stream, args=(proc, collected, first_result))
+    reader.start()
+    timed_out = False
+    try:
+        proc.wait(timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.wait()
+        timed_out = True
+    reader.join()
+    output = "".join(collected)
+    with (work / "run.log").open("a") as log:
+        log.write(" ".join(command) + "\n" + output)
+    if timed_out:
+        return None, None, None
+    return output, proc.returncode, first_result[0] if first_result else None
+
+
 def finish(row, work, args, outcome):
     """Moves the row's log out of its copy and removes the copy of a killed row"""
     LOGS.mkdir(parents=True, exist_ok=True)
@@ -209,6 +238,16 @@ def finish(row, work, args, outcome):
         if path.is_file() and path.suffix in (".o", ".a", ".gch"):
             path.unlink()
     shutil.rmtree(work / "build" / "tb" / "obj", ignore_errors=True)
+
+
+def build_walltime(work):
+    """Verilator's report of the top-level testbench build in a copy"""
+    build_log = work / "build" / "tb" / "build.log"
+    if build_log.exists():
+        walltime = [line for line in build_log.read_text().splitlines() if "Walltime" in line]
+        if walltime:
+            return f", build {walltime[-1].split('Walltime', 1)[1].split(';')[0].strip()}"
+    return ""
 
 
 def run_one(row, args, survey):
@@ -235,30 +274,15 @@ def run_one(row, args, survey):
     scope = f" ({len(args.survey_tests)} surveyed tests)" if survey and args.survey_tests else \
         " (every top-level test)" if survey else ""
     print(f"mutant {row['id']}: running {row['test']}{scope}", flush=True)
-    # Run in a session of its own, so that a time-out ends the compilers and simulators too
-    proc = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                            start_new_session=True)
-    collected = []
-    first_result = []
-    reader = threading.Thread(target=stream, args=(proc, collected, first_result))
-    reader.start()
-    try:
-        proc.wait(timeout=args.timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
-        proc.wait()
-        reader.join()
-        (work / "run.log").write_text(" ".join(command) + "\n" + "".join(collected))
+    output, returncode, first_result = run_command(command, work, work, args)
+    if output is None:
         finish(row, work, args, "timeout")
         return row, "timeout", f"wall-clock limit of {args.timeout} s", time.time() - start
-    reader.join()
-    output = "".join(collected)
-    (work / "run.log").write_text(" ".join(command) + "\n" + output)
     if survey:
         # A listed test fails without the fault, so its failure kills nothing
         output = "\n".join(line for line in output.splitlines()
                            if not (line.startswith("FAIL ") and line[5:].partition(":")[0] in args.known))
-    outcome, detail = judge(output, proc.returncode)
+    outcome, detail = judge(output, returncode)
     if survey and (top_tests(row) is not None or row["test"] == "test-top"):
         ranked = kill_cycles(output, work) if outcome == "killed" else []
         quickest = ", ".join(f"{name} ({'cycle ' + str(cycle) if cycle is not None else 'no cycle'})"
@@ -266,16 +290,123 @@ def run_one(row, args, survey):
         print(f"mutant {row['id']} survey: {len(ranked)} top-level tests failed, quickest first: {quickest or 'none'}",
               flush=True)
         SURVEYS[row["id"]] = [name for cycle, name in ranked]
-    build_log = work / "build" / "tb" / "build.log"
-    if build_log.exists():
-        walltime = [line for line in build_log.read_text().splitlines() if "Walltime" in line]
-        if walltime:
-            detail += f", build {walltime[-1].split('Walltime', 1)[1].split(';')[0].strip()}"
+    detail += build_walltime(work)
 
     # Time of the copy and of the build up to the first test result
     detail += f", copy {copied:.0f} s"
     if first_result:
-        detail += f", first result at {first_result[0] - start:.0f} s"
+        detail += f", first result at {first_result - start:.0f} s"
+    finish(row, work, args, outcome)
+    return row, outcome, detail, time.time() - start
+
+
+def guarded_errors(work, guards):
+    """Rows whose guarded lines the failed build reports, or None when any error lies elsewhere"""
+    build_log = work / "build" / "tb" / "build.log"
+    text = build_log.read_text() if build_log.exists() else ""
+    errors = re.findall(r"^%Error[^:]*: ([^:\s]+):(\d+):", text, re.M)
+    if not errors:
+        return None
+    rows = set()
+    for path, line in errors:
+        file = path[len(str(work)) + 1:] if path.startswith(str(work) + "/") else path
+        hit = [guard.row for guard in guards.values()
+               if guard.file == file and guard.first_line <= int(line) <= guard.last_line]
+        if not hit:
+            return None
+        rows.update(hit)
+    return rows
+
+
+def run_top_command(info, work, tests, args):
+    return shlex.split(args.wrap) + [sys.executable, str(SHARED / "dv" / "tb" / "run_top.py"), "--bin", info["binary"],
+                                     "--list", str(SHARED / "dv" / "tests" / "test_list.txt"), "--build", str(work),
+                                     "--jobs", str(args.test_jobs), "--seed", info["seed"], "--only"] + tests
+
+
+def run_tests_at(selector, work, tests, info, args):
+    """Runs top-level tests of the shared copy with the given selector, in a folder of its own"""
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    (work / schema.SELECT_FILE).write_text(f"{selector}\n")
+    # The row's runs add nothing to the coverage of the test build
+    env = dict(os.environ, BMT_COVERAGE_DIR="")
+    return run_command(run_top_command(info, work, tests, args), work, work, args, env)
+
+
+def build_shared(rows, guards, args):
+    """Builds the copy that holds every guarded fault, and runs the union of the rows' tests on it with
+    the selector at 0. Returns the build, the rows that fall back to their own copies and a failure."""
+    start = time.time()
+    info = {"rows": [], "own": {}, "failure": None, "detail": ""}
+    by_id = {row["id"]: row for row in rows}
+    copy_tree(SHARED)
+    make = ["make", "--no-print-directory", f"-j{args.build_jobs}", "-f", "Makefile", "-f", "mutants/build.mk",
+            f"JOBS={args.build_jobs}", f"TB_BUILD_JOBS={args.build_jobs}", "mutant-top-build"]
+    output = None
+    while guards:
+        shutil.rmtree(SHARED / "rtl")
+        shutil.copytree(ROOT / "rtl", SHARED / "rtl", ignore=shutil.ignore_patterns("build", "__pycache__"))
+        schema.apply(SHARED, guards)
+        print(f"mutants: building the shared copy with {len(guards)} guarded top-level rows", flush=True)
+        output, code, _ = run_command(shlex.split(args.wrap) + make, SHARED, SHARED, args)
+        if output is not None and code == 0:
+            break
+
+        # Drop the rows whose guarded lines fail to translate, and build again without them
+        failing = guarded_errors(SHARED, guards) if output is not None else None
+        if not failing:
+            reason = "the shared copy timed out in its build" if output is None else \
+                "the shared copy failed to build outside the guarded lines"
+            print(f"mutants: {reason}, so every guarded row runs on its own copy", flush=True)
+            info["own"].update(dict.fromkeys(guards, reason))
+            guards = {}
+            break
+        for row_id in sorted(failing, key=int):
+            print(f"mutants: row {row_id} fails to translate on the shared copy and runs on its own copy", flush=True)
+            info["own"][row_id] = "its guarded line failed to translate on the shared copy"
+            del guards[row_id]
+    info["rows"] = [by_id[row_id] for row_id in guards]
+    if not guards:
+        return info
+    found = re.search(r"^mutant-top-build: testbench (\S+) seed (\S+)$", output, re.M)
+    if not found:
+        info["failure"] = "the shared build named no testbench"
+        return info
+    info["binary"], info["seed"] = found.groups()
+    info["detail"] = build_walltime(SHARED) + f", {time.time() - start:.0f} s with the copy"
+
+    # With the selector at 0 the shared copy must pass every test that its rows name
+    tests = sorted({name for row in info["rows"] for name in top_tests(row)})
+    check = SHARED / "check"
+    output, code, _ = run_tests_at(0, check, tests, info, args)
+    passed = {line.split()[1][len("top."):] for line in (output or "").splitlines() if line.startswith("PASS top.")}
+    failed = [line for line in (output or "").splitlines() if line.startswith("FAIL ")]
+    if output is None:
+        info["failure"] = f"its check at selector 0 ran past the wall-clock limit of {args.timeout} s"
+    elif failed or passed != set(tests):
+        missing = sorted(set(tests) - passed)
+        info["failure"] = f"its check at selector 0 did not pass ({(failed or ['no result for ' + ' '.join(missing)])[0][:200]})"
+    else:
+        print(f"mutants: the shared copy passes all {len(tests)} tests of its rows at selector 0", flush=True)
+    shutil.copy2(check / "run.log", SHARED / "check.log")
+    return info
+
+
+def run_shared(row, info, args):
+    """Runs a guarded row's tests on the shared copy with its selector"""
+    start = time.time()
+    work = ROOT / "build" / "mutants" / f"m{row['id']}"
+    print(f"mutant {row['id']}: running {row['test']} on the shared copy", flush=True)
+    output, returncode, first_result = run_tests_at(int(row["id"]), work, top_tests(row), info, args)
+    if output is None:
+        finish(row, work, args, "timeout")
+        return row, "timeout", f"wall-clock limit of {args.timeout} s", time.time() - start
+    outcome, detail = judge(output, returncode)
+    detail += f", shared copy{info['detail']}"
+    if first_result:
+        detail += f", first result at {first_result - start:.0f} s"
     finish(row, work, args, outcome)
     return row, outcome, detail, time.time() - start
 
@@ -297,6 +428,8 @@ def main():
                         help="with --survey, name this many of the quickest failing tests in each killed row")
     parser.add_argument("--wrap", default="", help="command put in front of each mutant's make, such as a job slot")
     parser.add_argument("--keep", action="store_true", help="keep each mutant's simulation objects")
+    parser.add_argument("--own-copies", action="store_true",
+                        help="give every top-level row its own copy instead of the shared one")
     args = parser.parse_args()
 
     # Every copy compiles through the cache of this tree, with paths taken relative to it
@@ -346,27 +479,74 @@ def main():
         else:
             runnable.append(row)
 
-    # Start the longest rows first
-    runnable.sort(key=lambda row: -ROW_SECONDS.get(row_kind(row), 0))
+    # Guard the faults of the top-level rows in one shared copy, and give the rest their own copies
+    guards = {}
+    if not args.survey and not args.own_copies:
+        top_rows = [row for row in runnable if top_tests(row)]
+        guards, own = schema.plan(top_rows)
+        for row in top_rows:
+            if row["id"] in own:
+                print(f"mutant {row['id']}: runs on its own copy, because {own[row['id']]}", flush=True)
+        print(f"mutants: {len(guards)} top-level rows share one copy, {len(top_rows) - len(guards)} have their own",
+              flush=True)
+    shared_rows = [row for row in runnable if row["id"] in guards]
+    own_rows = [row for row in runnable if row["id"] not in guards]
+
+    # Start the shared build and then the longest rows
+    own_rows.sort(key=lambda row: -ROW_SECONDS.get(row_kind(row), 0))
 
     start = time.time()
+    shared_failed = False
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, args, args.survey) for row in runnable]
-        for future in as_completed(futures):
-            row, outcome, detail, elapsed = future.result()
-            label = f"mutant{row['id']}"
-            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: "
-                  f"{outcome} {detail} [{elapsed:.0f} s]", flush=True)
-            if outcome == "killed":
-                print(f"PASS {label}", flush=True)
-            elif outcome == "proved":
-                print(f"PASS {label}: proved equivalent", flush=True)
-            elif outcome == "survived" and label in waived:
-                print(f"PASS {label}: waived, {waived[label]}", flush=True)
-            else:
-                print(f"FAIL {label}: {outcome}", flush=True)
-                bad += 1
+        futures = set()
+        if guards:
+            futures.add(pool.submit(build_shared, shared_rows, guards, args))
+        futures.update(pool.submit(run_one, row, args, args.survey) for row in own_rows)
+        while futures:
+            done, futures = wait(futures, return_when=FIRST_COMPLETED)
+            for future in done:
+                result = future.result()
+                if isinstance(result, dict):
+                    # The shared copy is built: run its rows, and give the dropped rows their own copies
+                    info = result
+                    rows_by_id = {row["id"]: row for row in shared_rows}
+                    futures.update(pool.submit(run_one, rows_by_id[row_id], args, False) for row_id in info["own"])
+                    if info["failure"]:
+                        shared_failed = True
+                        print(f"FAIL mutants: the shared copy of the top-level rows changed the design, because "
+                              f"{info['failure']}, so none of its {len(info['rows'])} rows counts", flush=True)
+                        for row in info["rows"]:
+                            print(f"FAIL mutant{row['id']}: not run, the shared copy failed its check", flush=True)
+                            bad += 1
+                    else:
+                        futures.update(pool.submit(run_shared, row, info, args) for row in info["rows"])
+                    continue
+                row, outcome, detail, elapsed = result
+                label = f"mutant{row['id']}"
+                print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: "
+                      f"{outcome} {detail} [{elapsed:.0f} s]", flush=True)
+                if outcome == "killed":
+                    print(f"PASS {label}", flush=True)
+                elif outcome == "proved":
+                    print(f"PASS {label}: proved equivalent", flush=True)
+                elif outcome == "survived" and label in waived:
+                    print(f"PASS {label}: waived, {waived[label]}", flush=True)
+                else:
+                    print(f"FAIL {label}: {outcome}", flush=True)
+                    bad += 1
     print(f"mutants: {len(rows) - bad} of {len(rows)} rows killed, proved or waived in {time.time() - start:.0f} s", flush=True)
+
+    # Keep the shared copy's logs, and its faulty sources while a row of it failed
+    if guards:
+        LOGS.mkdir(parents=True, exist_ok=True)
+        for name in ("run.log", "check.log"):
+            if (SHARED / name).exists():
+                shutil.copy2(SHARED / name, LOGS / f"shared-{name}")
+        if not args.keep:
+            if bad or shared_failed:
+                shutil.rmtree(SHARED / "build" / "tb" / "obj", ignore_errors=True)
+            else:
+                shutil.rmtree(SHARED, ignore_errors=True)
 
     # Name the quickest failing tests in the surveyed rows, leaving out tests that fail without a fault
     if args.survey and args.pick:
