@@ -40,6 +40,8 @@ UNIT_TESTS = {"test-ccu": ["CCU_TESTS"], "test-dma": ["DMA_TESTS"], "test-pkt": 
               "test-job": ["JOB_TESTS", "JOB_MACRO_TESTS"]}
 UNIT_MUTANT_TARGETS = {"test-ldm": "mutant-ldm"}
 
+SAY_LOCK = threading.Lock()
+
 # Failing top-level tests of each surveyed row, quickest first
 SURVEYS = {}
 
@@ -50,6 +52,13 @@ ROW_SECONDS = {"test-ldm": 450, "test-job": 250, "mutant-ldm": 150, "test-dma": 
 
 # Top-level results that say the check could not run, which is no kill
 NOT_RUN = ("wall-clock time-out", "could not build the program", "testbench ended with code", "testbench error:")
+
+
+def say(text):
+    """Prints a whole line at once, because the rows report from several threads"""
+    with SAY_LOCK:
+        sys.stdout.write(text + "\n")
+        sys.stdout.flush()
 
 
 def listed(path):
@@ -170,7 +179,7 @@ def run_proof(row, args):
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
     command = shlex.split(args.wrap) + [sys.executable, str(ROOT / script), row["id"],
                                         "--build", str(work.relative_to(ROOT)), "--timeout", str(args.timeout)]
-    print(f"mutant {row['id']}: proving equivalence with {prover}", flush=True)
+    say(f"mutant {row['id']}: proving equivalence with {prover}")
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
@@ -273,7 +282,7 @@ def run_one(row, args, survey):
     command = shlex.split(args.wrap) + command_for(row, args, survey)
     scope = f" ({len(args.survey_tests)} surveyed tests)" if survey and args.survey_tests else \
         " (every top-level test)" if survey else ""
-    print(f"mutant {row['id']}: running {row['test']}{scope}", flush=True)
+    say(f"mutant {row['id']}: running {row['test']}{scope}")
     output, returncode, first_result = run_command(command, work, work, args)
     if output is None:
         finish(row, work, args, "timeout")
@@ -287,8 +296,7 @@ def run_one(row, args, survey):
         ranked = kill_cycles(output, work) if outcome == "killed" else []
         quickest = ", ".join(f"{name} ({'cycle ' + str(cycle) if cycle is not None else 'no cycle'})"
                              for cycle, name in ranked[:6])
-        print(f"mutant {row['id']} survey: {len(ranked)} top-level tests failed, quickest first: {quickest or 'none'}",
-              flush=True)
+        say(f"mutant {row['id']} survey: {len(ranked)} top-level tests failed, quickest first: {quickest or 'none'}")
         SURVEYS[row["id"]] = [name for cycle, name in ranked]
     detail += build_walltime(work)
 
@@ -349,7 +357,7 @@ def build_shared(rows, guards, args):
         shutil.rmtree(SHARED / "rtl")
         shutil.copytree(ROOT / "rtl", SHARED / "rtl", ignore=shutil.ignore_patterns("build", "__pycache__"))
         schema.apply(SHARED, guards)
-        print(f"mutants: building the shared copy with {len(guards)} guarded top-level rows", flush=True)
+        say(f"mutants: building the shared copy with {len(guards)} guarded top-level rows")
         output, code, _ = run_command(shlex.split(args.wrap) + make, SHARED, SHARED, args)
         if output is not None and code == 0:
             break
@@ -359,12 +367,12 @@ def build_shared(rows, guards, args):
         if not failing:
             reason = "the shared copy timed out in its build" if output is None else \
                 "the shared copy failed to build outside the guarded lines"
-            print(f"mutants: {reason}, so every guarded row runs on its own copy", flush=True)
+            say(f"mutants: {reason}, so every guarded row runs on its own copy")
             info["own"].update(dict.fromkeys(guards, reason))
             guards = {}
             break
         for row_id in sorted(failing, key=int):
-            print(f"mutants: row {row_id} fails to translate on the shared copy and runs on its own copy", flush=True)
+            say(f"mutants: row {row_id} fails to translate on the shared copy and runs on its own copy")
             info["own"][row_id] = "its guarded line failed to translate on the shared copy"
             del guards[row_id]
     info["rows"] = [by_id[row_id] for row_id in guards]
@@ -389,7 +397,7 @@ def build_shared(rows, guards, args):
         missing = sorted(set(tests) - passed)
         info["failure"] = f"its check at selector 0 did not pass ({(failed or ['no result for ' + ' '.join(missing)])[0][:200]})"
     else:
-        print(f"mutants: the shared copy passes all {len(tests)} tests of its rows at selector 0", flush=True)
+        say(f"mutants: the shared copy passes all {len(tests)} tests of its rows at selector 0")
     shutil.copy2(check / "run.log", SHARED / "check.log")
     return info
 
@@ -398,7 +406,7 @@ def run_shared(row, info, args):
     """Runs a guarded row's tests on the shared copy with its selector"""
     start = time.time()
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
-    print(f"mutant {row['id']}: running {row['test']} on the shared copy", flush=True)
+    say(f"mutant {row['id']}: running {row['test']} on the shared copy")
     output, returncode, first_result = run_tests_at(int(row["id"]), work, top_tests(row), info, args)
     if output is None:
         finish(row, work, args, "timeout")
@@ -441,7 +449,7 @@ def main():
     args.survey_tests = [name for name in args.survey_tests.split(",") if name]
     unknown = [name for name in args.survey_tests if name not in listed_tests]
     if unknown:
-        print(f"FAIL mutants: survey tests {' '.join(unknown)} are not in {TOP_LIST.relative_to(ROOT)}")
+        say(f"FAIL mutants: survey tests {' '.join(unknown)} are not in {TOP_LIST.relative_to(ROOT)}")
         return 1
 
     enabled = listed(ENABLED)
@@ -463,10 +471,10 @@ def main():
         for row in rows:
             label = f"mutant{row['id']}"
             if label in pending:
-                print(f"SKIP {label}: not run, {pending[label]}", flush=True)
+                say(f"SKIP {label}: not run, {pending[label]}")
         rows = [row for row in rows if f"mutant{row['id']}" not in pending]
-    print(f"mutants: {len(rows)} rows to run on {args.jobs} at once "
-          f"(these are deliberate test bugs, applied to copies)", flush=True)
+    say(f"mutants: {len(rows)} rows to run on {args.jobs} at once "
+        f"(these are deliberate test bugs, applied to copies)")
 
     # Refuse a row whose test fails without the fault
     bad = 0
@@ -474,7 +482,7 @@ def main():
     for row in rows:
         stale = [name for name in (top_tests(row) or []) if f"top.{name}" in known]
         if stale:
-            print(f"FAIL mutant{row['id']}: its test {' '.join(stale)} is a listed known issue, so it cannot judge")
+            say(f"FAIL mutant{row['id']}: its test {' '.join(stale)} is a listed known issue, so it cannot judge")
             bad += 1
         else:
             runnable.append(row)
@@ -486,9 +494,8 @@ def main():
         guards, own = schema.plan(top_rows)
         for row in top_rows:
             if row["id"] in own:
-                print(f"mutant {row['id']}: runs on its own copy, because {own[row['id']]}", flush=True)
-        print(f"mutants: {len(guards)} top-level rows share one copy, {len(top_rows) - len(guards)} have their own",
-              flush=True)
+                say(f"mutant {row['id']}: runs on its own copy, because {own[row['id']]}")
+        say(f"mutants: {len(guards)} top-level rows share one copy, {len(top_rows) - len(guards)} have their own")
     shared_rows = [row for row in runnable if row["id"] in guards]
     own_rows = [row for row in runnable if row["id"] not in guards]
 
@@ -513,28 +520,28 @@ def main():
                     futures.update(pool.submit(run_one, rows_by_id[row_id], args, False) for row_id in info["own"])
                     if info["failure"]:
                         shared_failed = True
-                        print(f"FAIL mutants: the shared copy of the top-level rows changed the design, because "
-                              f"{info['failure']}, so none of its {len(info['rows'])} rows counts", flush=True)
+                        say(f"FAIL mutants: the shared copy of the top-level rows changed the design, because "
+                            f"{info['failure']}, so none of its {len(info['rows'])} rows counts")
                         for row in info["rows"]:
-                            print(f"FAIL mutant{row['id']}: not run, the shared copy failed its check", flush=True)
+                            say(f"FAIL mutant{row['id']}: not run, the shared copy failed its check")
                             bad += 1
                     else:
                         futures.update(pool.submit(run_shared, row, info, args) for row in info["rows"])
                     continue
                 row, outcome, detail, elapsed = result
                 label = f"mutant{row['id']}"
-                print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: "
-                      f"{outcome} {detail} [{elapsed:.0f} s]", flush=True)
+                say(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: "
+                    f"{outcome} {detail} [{elapsed:.0f} s]")
                 if outcome == "killed":
-                    print(f"PASS {label}", flush=True)
+                    say(f"PASS {label}")
                 elif outcome == "proved":
-                    print(f"PASS {label}: proved equivalent", flush=True)
+                    say(f"PASS {label}: proved equivalent")
                 elif outcome == "survived" and label in waived:
-                    print(f"PASS {label}: waived, {waived[label]}", flush=True)
+                    say(f"PASS {label}: waived, {waived[label]}")
                 else:
-                    print(f"FAIL {label}: {outcome}", flush=True)
+                    say(f"FAIL {label}: {outcome}")
                     bad += 1
-    print(f"mutants: {len(rows) - bad} of {len(rows)} rows killed, proved or waived in {time.time() - start:.0f} s", flush=True)
+    say(f"mutants: {len(rows) - bad} of {len(rows)} rows killed, proved or waived in {time.time() - start:.0f} s")
 
     # Keep the shared copy's logs, and its faulty sources while a row of it failed
     if guards:
@@ -556,7 +563,7 @@ def main():
             names = SURVEYS.get(row["id"], [])[:args.pick]
             if names:
                 row["test"] = TOP_PREFIX + ",".join(names)
-                print(f"mutants: row {row['id']} now runs {row['test']}", flush=True)
+                say(f"mutants: row {row['id']} now runs {row['test']}")
         write_table(table)
     return 1 if bad else 0
 
