@@ -647,7 +647,7 @@ Continuous integration
 
 ``make test`` builds the programs of every suite first, so that the suites that share the inline testbench (``test-top``, ``test-crc``, ``test-parse``, ``test-fwd``) do not build it together. One ``make -j`` with as many job slots as there are cores runs every build, and Verilator's compile of each build takes its jobs from the same slots, so that a build in its single-threaded translation or link leaves its cores to the others. The two top-level testbenches start first, because they take longest. A build started by a make without ``-j`` compiles with ``JOBS`` jobs (``TB_BUILD_JOBS`` for a top-level testbench). ``dv/run_suites.py`` then runs the suites from one pool of simulation slots, as many as there are cores. It starts the suites longest first and starts the next one whenever fewer processes below the running suites are runnable than there are slots, so that the cores that a suite leaves in its last simulations go to the next suite. A started suite may use every slot through its jobs variable (``TB_JOBS``, ``CRC_JOBS``, ``PARSE_JOBS``, ``FWD_JOBS``, ``CCU_JOBS``), and a suite without one runs one simulation at a time. A suite that exits with an error or reports no test fails the run, as does a failed build.
 
-Every Verilator build compiles through ccache, which ``.ci/run`` installs. The cache is kept in ``build/ccache`` with the tree as its base folder, so it needs nothing in the home folder, and ``.ci/run`` prints its hit counts at the end. The top-level testbenches compile each of Verilator's output files on its own (``--output-groups 0``). Verilator would otherwise join them into as many files as there are compile jobs, and a one-line change of the RTL would then recompile half the model. ``make mutants`` runs ``nproc`` mutants at once, the kinds of row that take longest first, each built with two compile jobs and with the flags of the test build, coverage counters included, so that only the files of the changed module miss the cache. Most of a top-level row is Verilator's translation of the whole design, which runs on one core, so a second row on the same cores costs little. The copy of a killed row is removed when the row ends.
+Every Verilator build compiles through ccache, which ``.ci/run`` installs. The cache is kept in ``build/ccache`` with the tree as its base folder, so it needs nothing in the home folder, and ``.ci/run`` prints its hit counts at the end. The top-level testbenches compile each of Verilator's output files on its own (``--output-groups 0``). Verilator would otherwise join them into as many files as there are compile jobs, and a one-line change of the RTL would then recompile half the model. ``make mutants`` runs ``nproc`` mutants at once, the kinds of row that take longest first, each built with two compile jobs and with the flags of the test build, coverage counters included, so that only the files of the changed module miss the cache. The top-level rows share one copy in which each row's fault sits behind a selector that the simulation reads at start, so the whole design is translated and compiled once for all of them, and each row then runs only its tests on that build. Before any of them runs, the union of their tests must pass on the shared build with the selector at 0, or the step fails (Mutants, section Shared copy of the top-level rows). The selector adds a variable to every guarded module, so the shared build compiles most of the model again instead of taking it from the cache. A row whose line cannot take a guard, or whose guard fails to translate, is built on a copy of its own. The copy of a killed row is removed when the row ends.
 
 The unit rows of the mutant table name the quick tests of their unit testbench that failed when the row ran against the whole testbench (``test-ccu:ccu_crc32c,ccu_checksum``, ``test-pkt:placement``, ``test-ldm:smoke`` and so on), instead of the whole testbench. The rows of the pipeline, host, vector and load-store units keep their top-level tests, because no unit testbench contains their modules. Row 28, which is waived, keeps the whole data memory testbench. No test left ``make test`` and no test list of ``make test`` changed.
 
@@ -676,6 +676,14 @@ The figures below were measured on the shared 8-core machine while other builds 
      - not measured
      - 1,995 s: 22 rows took 32 to 48 s, and 8 rows took 79 to 174 s, where the fault changed many generated files or the tests ran longer
      - ``python3 mutants/run.py --ids ... --jobs 1``
+   * - the 44 top-level rows under ``taskset -c 0,1``, with an empty compiler cache
+     - each row on its own copy, 6,223 s of row time in the last CI run of ``make mutants`` on six cores, where 8 rows compiled for 330 to 430 s
+     - 511 s on the shared copy, 307 s of it its build (257 s of compile), and every row with the outcome and failing tests of that CI run
+     - ``python3 mutants/run.py --ids 1,3,5,...,93 --jobs 2 --build-jobs 2 --test-jobs 2``
+   * - ``make mutants`` under ``taskset -c 0,1``, all 93 rows killed, proved or waived
+     - estimated at 60 to 75 minutes
+     - 2,264 s (37.7 minutes), with the shared build's objects already in the cache (53 s build)
+     - ``make mutants JOBS=2``
 
 The top-level testbench stays at ``-O1`` for its simulation code. Built at ``-O2`` (``make BUILD_DIR=build-o2 TB_OPT=-O2 build-o2/tb/obj/bmt_tb``), it took 443 s of processor time against 327 s, and ran the testbench of ``fwd_line_rate`` (48,921 cycles) in 21.8 to 25.6 s in three runs against 22.3 to 23.4 s at ``-O1``, with the same line, branch and cover point counts. Most of that time is spent in the sequential and combinational blocks of the design. Verilator's ``-O3`` writes the same C++ as its default, so it gains nothing. ``--x-assign fast`` and ``--x-initial fast`` are not used, because they would drop the random initial state.
 
