@@ -507,7 +507,7 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = set()
         if guards:
-            futures.add(pool.submit(build_shared, shared_rows, guards, args))
+            futures.add(pool.submit(build_shared, shared_rows, dict(guards), args))
         futures.update(pool.submit(run_one, row, args, args.survey) for row in own_rows)
         while futures:
             done, futures = wait(futures, return_when=FIRST_COMPLETED)
