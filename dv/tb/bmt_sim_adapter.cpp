@@ -10,7 +10,12 @@
 #include <string>
 
 #include "verilated.h"
+// The second simulator has no scope table, and reaches the public variables through VPI
+#ifdef BMT_TB_VPI
+#include "verilated_vpi.h"
+#else
 #include "verilated_syms.h"
+#endif
 #if VM_COVERAGE
 #include "verilated_cov.h"
 #endif
@@ -53,6 +58,45 @@ SimAdapter::SimAdapter(const std::vector<std::string>& plusargs, uint32_t seed)
 // Start every reset synchronizer released, so that its output falls with rst_n.
 // The simulator acts on edges only, so a synchronizer that powers up asserted
 // would leave the flops behind it at their random value until the first clock.
+#ifdef BMT_TB_VPI
+static void set_reset_sync(vpiHandle var, const std::string& path, unsigned& found) {
+  const int bits = vpi_get(vpiSize, var);
+  if (bits < 1 || bits > 8) throw std::runtime_error("testbench: unexpected sync_q in " + path);
+  s_vpi_value value;
+  value.format = vpiIntVal;
+  value.value.integer = (1 << bits) - 1;
+  vpi_put_value(var, &value, nullptr, vpiNoDelay);
+
+  // Read back, so that a write the simulator ignores is seen
+  s_vpi_value check;
+  check.format = vpiIntVal;
+  vpi_get_value(var, &check);
+  if (check.value.integer != value.value.integer) {
+    throw std::runtime_error("testbench: sync_q in " + path + " did not take its release value");
+  }
+  ++found;
+}
+
+static void find_reset_syncs(vpiHandle module, unsigned& found) {
+  const char* type = vpi_get_str(vpiDefName, module);
+  if (type && std::string(type) == "bmt_rst_sync") {
+    const std::string path = vpi_get_str(vpiFullName, module);
+    vpiHandle vars = vpi_iterate(vpiReg, module);
+    while (vpiHandle var = vars ? vpi_scan(vars) : nullptr) {
+      if (std::string(vpi_get_str(vpiName, var)) == "sync_q") set_reset_sync(var, path, found);
+    }
+  }
+  vpiHandle children = vpi_iterate(vpiModule, module);
+  while (vpiHandle child = children ? vpi_scan(children) : nullptr) find_reset_syncs(child, found);
+}
+
+void SimAdapter::release_reset_syncs() {
+  unsigned found = 0;
+  vpiHandle tops = vpi_iterate(vpiModule, nullptr);
+  while (vpiHandle top = tops ? vpi_scan(tops) : nullptr) find_reset_syncs(top, found);
+  if (found < 2) throw std::runtime_error("testbench: reset synchronizers not found, " + std::to_string(found) + " seen");
+}
+#else
 void SimAdapter::release_reset_syncs() {
   unsigned found = 0;
   for (const auto& scope : *impl_->context.scopeNameMap()) {
@@ -66,6 +110,7 @@ void SimAdapter::release_reset_syncs() {
   }
   if (found < 2) throw std::runtime_error("testbench: reset synchronizers not found, " + std::to_string(found) + " seen");
 }
+#endif
 
 SimAdapter::~SimAdapter() = default;
 
