@@ -31,10 +31,13 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 .PHONY: test-top-sim2
 
 # Build the top-level harness with the second simulator and run the top-level list
+# Poppy's model has no scope table, so the harness sets the reset synchronizers
+# through VPI, which Poppy gives only to public variables and only with --vpi.
 POPPY_TB_OBJ := $(BUILD_DIR)/tb-poppy/obj
+POPPY_TB_VFLAGS = $(subst $(TB_OBJ),$(POPPY_TB_OBJ),$(TB_VFLAGS)) --vpi -CFLAGS -DBMT_TB_VPI
 test-top-sim2:
 	@mkdir -p $(POPPY_TB_OBJ)
-	$(POPPY) verilate $(subst $(TB_OBJ),$(POPPY_TB_OBJ),$(TB_VFLAGS)) -f rtl/bmt_inline.f \
+	$(POPPY) verilate $(POPPY_TB_VFLAGS) -f rtl/bmt_inline.f \
 	  $(addprefix -f ,$(TB_CHECK_LISTS)) $(TB_SV) $(abspath $(addprefix $(TB_DIR)/,$(TB_CPP))) $(abspath $(MODEL_SRCS))
 	python3 $(TB_DIR)/run_top.py --bin $(POPPY_TB_OBJ)/bmt_tb --list dv/tests/test_list.txt \
 	  --build $(BUILD_DIR)/tb-poppy --jobs $(TB_JOBS) --seed $(TB_SEED)
