@@ -522,6 +522,33 @@ Each test was run once with a coverage build of the inline testbench on its own,
 
 To show that each test fails on a wrong result, a scratch copy of the tree was built for ``make test-top-macros`` with three expected values broken in the model: one byte of the sixth egress frame, the first result of the third CRC or checksum command, and the first host byte of the fourth DMA write. Every test of the table failed on that build, the tx and ``queue_lsq_vector`` tests on the egress frame and the others on the CRC result. With only the host byte broken, ``queue_lsq_vector``, ``queue_dma_write`` and ``queue_dma_write_9`` failed on host memory. ``queue_crc_rob`` and ``queue_lsq_ring`` also failed on the unchanged build when one of their ``;! expect_word`` values was changed in a copy of the source.
 
+Runs outside CI
+---------------
+
+Three top-level runs are not part of ``make test``: the two macro model targets of the section above and ``make test-top-sim2``, which builds the top-level harness with the second simulator (Tools, section Second simulator) and runs the whole top-level list on the inline build. That simulator's model has no scope table, so its build defines ``BMT_TB_VPI``, and the harness then releases the two reset synchronizers through VPI. The Verilator builds still set them through the scope table. As with ``make test-top``, a failing test does not fail these targets, so read their counts.
+
+The runs of this release were made on two cores of the shared 8-core machine with ``taskset -c 5,6 make TB_JOBS=2 JOBS=2 TB_BUILD_JOBS=2 TARGET``, while other jobs loaded the remaining cores. The macro model testbenches were built first with ``make tb-build-macros`` and ``make tb-build-lookaside-macros`` (314.6 s and 323.8 s of processor time), so the times below leave the builds out. The macro model runs shared their two cores with the second simulator's run, which also makes its time longer than the simulator alone needs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Wall time (processor time)
+     - Make target
+   * - 39 tests of the top-level list, ``fwd_corpus`` and ``parse_51`` (on the model and the design) and ``gather_rate``, with the macro models
+     - 43 passed, 0 failed
+     - 216.0 s (217.6 s)
+     - ``make test-top-macros``
+   * - 20 lookaside tests with the macro models, among them ``job_stream_crc``
+     - 20 passed, 0 failed
+     - 315.3 s (246.8 s)
+     - ``make test-top-lookaside-macros``
+   * - the 260 tests of the top-level list with the second simulator, build included
+     - 259 passed, 1 failed (``dma_rate_both``, 0.883 read beats per cycle, as listed in ``dv/known_issues.txt``)
+     - 5,722 s (processor time not recorded)
+     - ``make test-top-sim2``
+
 Coverage, formal proofs and mutants
 -----------------------------------
 
