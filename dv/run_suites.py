@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import resource
 import re
 import subprocess
 import sys
@@ -12,7 +13,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 KNOWN_FILE = ROOT / "dv" / "known_issues.txt"
-RESULT = re.compile(r"^(PASS|FAIL) (\S+?)(:.*)?$")
+RESULT = re.compile(r"^(PASS|FAIL) (\S+?)(:.*?)?(?: \((\d+\.\d) s\))?$")
 
 # Make variables that set how many simulations a suite runs at once. A suite
 # not named here runs one simulation at a time.
@@ -43,6 +44,9 @@ SUITE_MINUTES = {
 
 # Seconds that a started suite gets to start its simulations before the slots are counted again
 RAMP_SECONDS = 30
+
+# Recipe lines of the build that run at least this long print their times
+TIMED_SECONDS = 5.0
 
 print_lock = threading.Lock()
 
@@ -86,12 +90,38 @@ def runnable_below(pids):
     return count
 
 
+def recipe_name(command):
+    """A short name for a recipe line: its log file, object folder or first words"""
+    for pattern in (r">\s*(\S+\.log)", r"--?Mdir\s+(\S+)", r"-o\s+(\S+)"):
+        match = re.search(pattern, command)
+        if match:
+            return match.group(1)
+    return " ".join(command.split()[:3])[:80]
+
+
+def timed_shell(command):
+    """Runs one recipe line in bash, as make's shell, and prints its wall and processor time"""
+    # Keep the makes that a recipe starts, such as Verilator's compile, on their own shell
+    environment = dict(os.environ)
+    environment["MAKEFLAGS"] = re.sub(r" ?(SHELL|\.SHELLFLAGS)=\S+", "", environment.get("MAKEFLAGS", ""))
+    start = time.time()
+    code = subprocess.run(["/bin/bash", "-c", command], env=environment).returncode
+    wall = time.time() - start
+    if wall >= TIMED_SECONDS:
+        usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+        sys.stderr.write(f"build time: {recipe_name(command)}: {wall:.0f} s wall, "
+                         f"{usage.ru_utime + usage.ru_stime:.0f} s processor\n")
+    return code
+
+
 def build(target, jobs):
     """Builds every suite's programs first, so that suites that share one do not build it together"""
-    # One make runs every build, and their compile jobs share its job slots
+    # One make runs every build, and their compile jobs share its job slots.
+    # Every recipe line runs through this script, which times it.
     say(f"== build {target}: {jobs} job slots shared by every build\n")
     start = time.time()
-    command = ["make", "--no-print-directory", f"-j{jobs}", target]
+    command = ["make", "--no-print-directory", f"-j{jobs}", target,
+               f"SHELL={Path(__file__).resolve()}", ".SHELLFLAGS=--timed-shell"]
     proc = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     for line in proc.stdout:
         say(f"[build] {line}")
@@ -110,7 +140,7 @@ def run_suite(target, jobs, results, record, running):
     running[target] = proc.pid
     found = []
     for line in proc.stdout:
-        say(f"[{target}] {line}")
+        say(f"[{target} {time.time() - start:.0f} s] {line}")
         match = RESULT.match(line.strip())
         if match:
             found.append((target, match.group(1), match.group(2), (match.group(3) or "")[1:].strip()))
@@ -154,6 +184,8 @@ def run_pooled(order, jobs, results, record):
 
 
 def main():
+    if len(sys.argv) == 3 and sys.argv[1] == "--timed-shell":
+        return timed_shell(sys.argv[2])
     parser = argparse.ArgumentParser(description="Runs test suites side by side and sums their results.")
     parser.add_argument("suites", nargs="+")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)), help="simulation slots to fill")

@@ -135,11 +135,12 @@ def main():
         futures = {pool.submit(run_one, t, binary, build, args.seed, args.prefix): t for t in tests}
         for future in concurrent.futures.as_completed(futures):
             name, passed, reason, elapsed = future.result()
+            # Print the wall time of each test, which the CI logs keep
             if passed:
-                print(f"PASS {name}", flush=True)
+                print(f"PASS {name} ({elapsed:.1f} s)", flush=True)
             else:
                 failures += 1
-                print(f"FAIL {name}: {reason}", flush=True)
+                print(f"FAIL {name}: {reason} ({elapsed:.1f} s)", flush=True)
     print(f"{label}: {len(tests) - failures} passed, {failures} failed", flush=True)
     return 0
 
