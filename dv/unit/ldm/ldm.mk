@@ -4,8 +4,10 @@ LDM_BUILD := $(BUILD_DIR)/ldm
 LDM_TB := dv/unit/ldm/tb_ldm.cpp
 LDM_LISTS := rtl/common/common.f rtl/mem/ldm.f rtl/check/ldm_chk.f
 LDM_SOURCES := $(foreach list,$(LDM_LISTS),$(call flat_list,$(list))) rtl/mem/macros/fakeram_512x8.sv
-# The run-once initialisation code compiles without optimisation, as in the top-level testbench
-LDM_VFLAGS := --cc --exe --build --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+# The run-once initialisation code compiles without optimisation, as in the top-level testbench.
+# Loops are unrolled up to four iterations only. Full unrolling turned 1.3 MB of RTL into
+# 30 MB of C++, whose compile cost more than the slower simulation of rolled loops.
+LDM_VFLAGS := --cc --exe --build --assert --timing -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
   --x-assign unique --x-initial unique --top-module bmt_ldm \
   -CFLAGS "-std=c++17" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" $(SIM_JOBS)
 
