@@ -16,6 +16,18 @@ CASES = ROOT / "dv" / "tests" / "cases"
 DMA_GENERATOR = ROOT / "dv" / "tests" / "dma" / "gen_dma.py"
 TIMEOUT_SECONDS = 600
 
+# Wall seconds of the longest tests in a two-core run of make test, two suites
+# side by side. These start first, longest first, so that none of them is left
+# running alone on one core at the end of a suite.
+LONG_TESTS = {
+    "job_stream_crc": 374, "job_stream_fwd": 325, "mreset_dmwr": 146, "random_div_step_12": 119,
+    "mreset_dmrd": 108, "random_dma_6": 99, "random_dma_3": 94, "random_dma_4": 91, "random_dma_10": 88,
+    "random_dma_9": 86, "random_dma_step_4": 81, "random_dma_5": 79, "job_stream_resets": 79,
+    "dma_resets": 79, "mreset_dmtwr": 76, "job_stream_resets_5": 72, "random_dma_1": 71,
+    "queue_dma_write": 59, "cov_window_full": 59, "queue_dma_write_9": 58, "dma_align": 58,
+    "random_dma_2": 56, "job_stream_stray": 55, "dma_4k": 54, "dma_age_wrap": 52, "mreset_dmtrd": 50,
+}
+
 
 def read_list(path):
     """Each line: name kind scenario source [seed] [bp=LEVEL]; '-' for no source"""
@@ -127,6 +139,7 @@ def main():
     if args.only:
         tests = [t for t in tests if t["name"] in args.only]
     tests = [t for t in tests if t["kind"] not in args.skip_kind]
+    tests.sort(key=lambda test: -LONG_TESTS.get(test["name"], 0))
     label = "test-top" if args.prefix == "top" else f"test-top ({args.prefix})"
     print(f"{label}: {len(tests)} tests on {args.jobs} jobs, logs in {build / 'logs'}", flush=True)
 
