@@ -681,6 +681,86 @@ The top-level testbench stays at ``-O1`` for its simulation code. Built at ``-O2
 
 The coverage counters slow every simulation down, and the coverage build of a testbench compiles more code than the plain one, but one counted run of the lists still costs less than a plain run followed by a counted one.
 
+Time of make test on two cores
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/run_suites.py`` runs every recipe line of the build through itself as make's shell and prints the wall and processor time of each line that takes 5 s or longer (``build time:``). ``dv/tb/run_top.py`` prints the wall seconds of each top-level test on its result line, and every suite line of the log carries the seconds since its suite started.
+
+One run of ``taskset -c 3,4 make test JOBS=2`` was made on an empty build folder with an empty compiler cache, on two cores of the 8-core machine while other jobs used its other cores. Every suite passed (1,006 results, with the two listed ``dma_rate_both`` failures). The run took 3,932 s (65.5 minutes) without four stops of 508 s in all, during which the same two cores timed the trial builds below. The build of every test program took 1,163 s (19.4 minutes) and the suites 2,769 s (46.2 minutes). Both cores were busy through the build, because its steps took at least 2,250 s of processor time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build or suite
+     - Wall time
+     - Processor time
+   * - inline testbench with coverage (47 s of it Verilator's translation)
+     - 507 s
+     - 504 s
+   * - lookaside testbench with coverage
+     - 524 s
+     - 522 s
+   * - data memory unit, 64 KB, 256 KB and macro models
+     - 159, 176 and 161 s
+     - 156, 175 and 164 s
+   * - job DMA unit, plain, macro models and without the arbiter
+     - 80, 90 and 45 s
+     - 104, 90 and 77 s
+   * - DMA unit, 64 KB, 256 KB and macro models
+     - 43, 35 and 53 s
+     - 43, 38 and 53 s
+   * - CRC unit, plain and macro models
+     - 33 and 48 s
+     - 37 and 48 s
+   * - packet port unit, small and full
+     - 51 and 39 s
+     - 52 and 45 s
+   * - model, runner, forwarding model and memory slave test
+     - 34, 14, 17 and 8 s
+     - 34, 14, 17 and 8 s
+   * - ``test-top`` (290 results)
+     - 1,649 s
+     -
+   * - ``test-top-lookaside`` (200 results)
+     - 1,855 s
+     -
+   * - ``test-ccu``, ``test-crc``, ``test-fwd``, ``test-ldm``
+     - 402, 392, 161 and 128 s
+     -
+   * - ``test-parse``, ``test-dma``, ``test-job``, ``test-model``, ``test-pkt``, ``test-ram``
+     - 47, 22, 11, 4, 4 and 3 s
+     -
+
+The two top-level suites ran side by side for most of the suites' time, each with two simulations at once. Of the wall seconds of their tests, the random DMA programs (20 runs) took 19 %, the job streams (7 runs) 14 %, the reset sweeps of the memory master (12 runs) 11 % and the other DMA tests 9 %. ``job_stream_crc`` and ``job_stream_fwd`` ran 374 and 325 s, and no other test over 146 s. These tests now start first in their suites, longest first, from the two-core times in ``dv/tb/run_top.py``. The effect of that order has not been measured.
+
+Each trial below was timed on the same two cores with the run above stopped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trial
+     - Build
+     - Simulation
+     - Outcome
+   * - inline testbench with ``--unroll-count 8``
+     - 32.5 MB of C++ instead of 80.4 MB, 19 s of translation and 274 s of compile instead of 53 s and about 450 s
+     - ``random_step_9`` alone on one core in 24.3 s instead of 14.7 s
+     - not taken, because the top-level suites spend far more time simulating than building
+   * - data memory unit at 64 KB with ``--unroll-count 4``
+     - 5.3 MB of C++ instead of 30.4 MB, 66 s of compile instead of about 135 s
+     - every test in 94.7 s instead of 56.2 s, with the same output
+     - taken for the three data memory builds and the RAM shapes of ``test-ldm``
+   * - the same with ``--unroll-stmts 3000``
+     - 17.0 MB, 95 s of processor time
+     - 74.7 s
+     - not taken
+   * - job DMA unit with every optimisation level at ``-O0``
+     - 42 s of processor time instead of 104 s
+     - all tests in 61.7 s instead of 6.3 s
+     - not taken
+
+A two-core ``make test`` is bound by processor time and not by the order of its steps. The two top-level testbenches take 1,026 s of it to build and their suites most of the 46 minutes of simulation, so the aim of 40 minutes needs fewer simulated cycles in the top-level lists or a faster top-level simulation.
+
 Formal proofs
 -------------
 
