@@ -759,6 +759,8 @@ Each trial below was timed on the same two cores with the run above stopped.
      - all tests in 61.7 s instead of 6.3 s
      - not taken
 
+With the data memory builds at ``--unroll-count 4``, a second run of the same command on an empty build folder and cache built every test program in 952 s, with 61, 60 and 51 s of processor time for the three data memory builds. Its suites were stopped before their end, so the whole command was not timed again.
+
 A two-core ``make test`` is bound by processor time and not by the order of its steps. The two top-level testbenches take 1,026 s of it to build and their suites most of the 46 minutes of simulation, so the aim of 40 minutes needs fewer simulated cycles in the top-level lists or a faster top-level simulation.
 
 Formal proofs
