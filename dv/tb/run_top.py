@@ -15,6 +15,7 @@ GENERATOR = ROOT / "dv" / "tests" / "gen_random.py"
 CASES = ROOT / "dv" / "tests" / "cases"
 DMA_GENERATOR = ROOT / "dv" / "tests" / "dma" / "gen_dma.py"
 TIMEOUT_SECONDS = 600
+KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 
 # Wall seconds of the longest tests in a two-core run of make test, two suites
 # side by side. These start first, longest first, so that none of them is left
@@ -27,6 +28,15 @@ LONG_TESTS = {
     "queue_dma_write": 59, "cov_window_full": 59, "queue_dma_write_9": 58, "dma_align": 58,
     "random_dma_2": 56, "job_stream_stray": 55, "dma_4k": 54, "dma_age_wrap": 52, "mreset_dmtrd": 50,
 }
+
+
+def known_issues():
+    """Names of the tests that fail and stay in the suite"""
+    names = set()
+    for line in KNOWN_ISSUES.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            names.add(line.split()[0])
+    return names
 
 
 def read_list(path):
@@ -144,6 +154,7 @@ def main():
     print(f"{label}: {len(tests)} tests on {args.jobs} jobs, logs in {build / 'logs'}", flush=True)
 
     failures = 0
+    unlisted = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(run_one, t, binary, build, args.seed, args.prefix): t for t in tests}
         for future in concurrent.futures.as_completed(futures):
@@ -153,8 +164,15 @@ def main():
                 print(f"PASS {name} ({elapsed:.1f} s)", flush=True)
             else:
                 failures += 1
+                if name not in known_issues():
+                    unlisted.append(name)
                 print(f"FAIL {name}: {reason} ({elapsed:.1f} s)", flush=True)
     print(f"{label}: {len(tests) - failures} passed, {failures} failed", flush=True)
+
+    # Fail on a test that the known issues do not list
+    if unlisted:
+        print(f"{label}: {len(unlisted)} failed tests not listed in {KNOWN_ISSUES.relative_to(ROOT)}", flush=True)
+        return 1
     return 0
 
 
