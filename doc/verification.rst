@@ -276,7 +276,7 @@ The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`
      - a forwarding loop over ten frames, run plain, across two core resets (in the middle of a frame with egress held back, and as a frame ends with the next first beat waiting on the bus), and across ``rst_n`` with the stream peers reset at the same points
    * - ``pkt_staged_reset``
      - ``test-top``
-     - staged words across a core reset (``packet_halt_reset`` scenario). A first run stages a segment and metadata on lanes 0 to 3, sends lane 0 with both and halts. The core reset follows with the core halted, and ``RUN`` comes in the first cycle after it. The second run stages a new segment on lane 1, new metadata on lane 2 and both on lane 3, then sends lanes 0 to 3 with end kind 3 and both staged words, so each lane shows whether a word staged before the reset is still used. A known issue: the model clears the staged words at a core reset, while the design keeps them, which is what the interface specification states (Packet port, Queue instructions: a staged word stays until the same lane stages another one)
+     - staged words across a core reset (``packet_halt_reset`` scenario). A first run stages a segment and metadata on lanes 0 to 3, sends lane 0 with both and halts. The core reset follows with the core halted, and ``RUN`` comes in the first cycle after it. The second run stages a new segment on lane 1, new metadata on lane 2 and both on lane 3, then sends lanes 0 to 3 with end kind 3 and both staged words, so each lane shows whether a word staged before the reset is still used. The model keeps the staged words through the reset, as the interface specification states (Packet port, Queue instructions)
    * - ``pkt_release_dmwr_*``, ``pkt_release_crc_*``, ``pkt_release_vld_*``
      - ``test-top``
      - 14 frames of 9,000 bytes fill the ring, a block write, a CRC-32 or a vector load reads frame 0, and a drop of frames 0 and 1 follows in the next bundle or up to three bundles later, while frame 14 waits for their space; the host must hold frame 0, the CRC must equal the residue 0x2144DF1C, and the load the bytes as received
@@ -531,7 +531,7 @@ To show that each test fails on a wrong result, a scratch copy of the tree was b
 Runs outside CI
 ---------------
 
-Three top-level runs are not part of ``make test``: the two macro model targets of the section above and ``make test-top-sim2``, which builds the top-level harness with the second simulator (Tools, section Second simulator) and runs the whole top-level list on the inline build. That simulator's model has no scope table, so its build defines ``BMT_TB_VPI``, and the harness then releases the two reset synchronizers through VPI. The Verilator builds still set them through the scope table. As with ``make test-top``, a failing test does not fail these targets, so read their counts.
+Three top-level runs are not part of ``make test``: the two macro model targets of the section above and ``make test-top-sim2``, which builds the top-level harness with the second simulator (Tools, section Second simulator) and runs the whole top-level list on the inline build. That simulator's model has no scope table, so its build defines ``BMT_TB_VPI``, and the harness then releases the two reset synchronizers through VPI. The Verilator builds still set them through the scope table. As in ``make test-top``, a failing test that ``dv/known_issues.txt`` does not list fails the target, and a listed one is printed only.
 
 The runs of this release were made on two cores of the shared 8-core machine with ``taskset -c 5,6 make TB_JOBS=2 JOBS=2 TB_BUILD_JOBS=2 TARGET``, while other jobs loaded the remaining cores. The macro model testbenches were built first with ``make tb-build-macros`` and ``make tb-build-lookaside-macros`` (314.6 s and 323.8 s of processor time), so the times below leave the builds out. The macro model runs shared their two cores with the second simulator's run, which also makes its time longer than the simulator alone needs.
 
@@ -795,7 +795,7 @@ Each trial below was timed on the same two cores with the run above stopped.
      - 17.0 MB, 95 s of processor time
      - 74.7 s
      - not taken
-   * - job DMA unit with every optimisation level at ``-O0``
+   * - job DMA unit with every optimization level at ``-O0``
      - 42 s of processor time instead of 104 s
      - all tests in 61.7 s instead of 6.3 s
      - not taken
