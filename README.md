@@ -63,7 +63,7 @@ The instruction set is in [doc/isa.rst](doc/isa.rst), the ports, registers and o
 | `make test` | unit and top-level tests with assertions on, suites side by side, top-level testbenches counting coverage; this is the test command that CI runs |
 | `make coverage` | line, branch and cover point report of the last `make test`, failing below 90 % or on a cover point not hit (doc/verification.rst) |
 | `make formal` | the SymbiYosys proofs, failing on any result but a pass |
-| `make mutants` | the deliberate one-line faults of `mutants/table.csv`, each on a copy of the tree, for the units in `mutants/ci_units.txt` |
+| `make mutants` | the deliberate one-line faults of `mutants/table.csv` for the units in `mutants/ci_units.txt`: each unit row on a copy of the tree, and the top-level rows together on one copy, each behind a selector that the simulation reads at start (mutants/README.rst) |
 | `make synth` | synthesis of both builds at the slow corner, with the worst paths per unit |
 | `make pnr` | layout of each unit at the layout size with its sign-off check and equivalence proof (doc/layout.rst), outside CI |
 | `make gate-reset`, `make gate-program` | the synthesized netlist of each build released from reset from unknown state, and the forwarding program run on each netlist, on frames in the inline build and on a job stream checked against the job model in the lookaside build (doc/verification.rst, Gate-level simulation); both read the netlists of `make synth` and are outside CI |
@@ -131,7 +131,7 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Lookaside table DMA | the memory master arbiter adds one cycle to every table DMA request |
 | Ring protocol model | `make model` is not in CI. It finishes within its 300 s limit (561,480 states, doc/protocol_model.rst), does not check livelock, and its issue hold is tighter than the design's. It works on words, has no FCS, error frames, rx queue limit, reset or multi-frame release, and its DMA reads only a frame's first word, so the DMA's wait for ring bytes not yet written, the EX1 cycle of a command and the DMA's late view of the ring are not in it |
 | Unperformed-access tracker | the CRC read ages that set the release age are a conservative snapshot, with no formal proof |
-| Untested corners | overlapping table-lane destinations; staged segment and metadata words across a core reset; a queue instruction in exactly the first cycle after a core reset (the closest test issues it 11 cycles after, because the core starts on a host `RUN`) |
+| Untested corners | a queue instruction in exactly the first cycle after a core reset, which no program can place, because the core leaves the reset halted and its first bundle commits 11 cycles after the reset at the earliest (`pkt_reset_txpush`); the packet port's unit testbench does not check the cycle in which the port takes its first command after a core reset. Overlapping table-lane destinations (`dma_table_overlap`) and staged words across a core reset (`pkt_staged_reset`) are tested in `make test-top`. Overlapping host destinations of a `dmtwr` are not tested |
 | Parse-and-rewrite program | does not check IPv4 fragments, an IHL below 5 or the IPv4 total length (stated in doc/programs.rst); its figure rests on a schedule for the measured latencies, with slot 2 in 51 of 58 bundles per batch and every mask register in use |
 | Path switch cost | a switch to a second path costs two bundles instead of one when the bundle just ahead of the join is a `dpop`, a reconvergence step or a divergent branch that can push |
 | Divergence stack proof | the restore-mask proof of `make formal` is bounded at 20 cycles |
@@ -140,12 +140,13 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Lane writes to one word | lanes of one scatter or insert that write the same word are served one after the other rather than merged |
 | Mutants 16 and 28 | survive and are waived in `mutants/waived.txt`, with reasons that were reasoned from the code and not proved (eqy did not complete on the issue stage) |
 | Mutant rows | rows 71 to 95 cover the RAM FIFO, the shared drain module, the release order, the tx queue, the queue instruction buffer, the reorder buffer RAM, the RAM wrapper's register file rows and the load-store queue's payload read-ahead; rows 96 to 100 the data memory window's registered first accesses, candidate sub-banks and merge mask and the decoder's copies of them. Rows 71 and 95 are proved equivalent rather than killed, and rows 69, 72, 75, 78, 80, 97, 99, 100 and most of 81 to 94 are killed by assertions before any result check is reached, and row 66 by the watchdog of `field_free_wrap`. Row 95 (the tx queue's read of the entry behind the head) changes the descriptor only while the queue is empty, and a SymbiYosys miter of the queue and its faulty copy, which `make mutants` runs, proves the outputs equal; that egress ignores the descriptor of an empty queue was reasoned from its code. Two more faults survived and are not in the table, because their lines hold rows already: reading every register file of the wrapper's padded form on each read (proved equivalent with eqy on the 256 x 64 shape) and reloading the load-store queue's side payload register with one entry queued (reasoned only). The wrapper's flop form and the load-store queue's entry split and join functions have no line that the mutant operators apply to |
+| Shared mutant copy | each top-level row's guard is shown to be its fault by parsing the guarded expression from the row's new line, with the same bounds and parent as in the old one, not by elaboration, so a fault that changed the width or signedness of its expression would not be exact inside the guard (no operator of the table does). The unit rows still build a copy each |
 | Formal proofs | the window proof runs at four slots with two requesters and two or four sub-banks, where it proves the grant bound of L×A + S − L cycles (3×L×A + S − L with field inserts); at the package sizes (109 and 301 cycles) the bounds are derived and checked in simulation only, and the proof assumes that no two lanes read the same word. The host order proof is bounded at 8 cycles and the ring release proof at 12; the arbiter's 32-read proof assumes that the job DMA never reuses an open ID, which the design does; the job DMA proofs cover the slot table, the FIFOs, the release queue at 8 entries and the write length FIFO beside the result writer, and the RAM FIFO proofs take the RAM as flops. The host slot proof assumes that the pipe returns an instruction memory read in the next cycle, which `a_imem_next_cycle` checks in simulation only. The data memory decoder's rule for the first accesses and sub-banks of a lane request, taken from the lane enables, is checked in simulation only (`a_decode_first`, `a_decode_cand`), because its bounded proof did not finish in 600 s |
 | CRC unit sweep | the unit testbench's memory keeps up to 16 blocks outstanding, one per reorder-buffer tag, where the data memory gives the reader three window slots; the reference model's CRCs are compared with the expected values before each simulation, not inside it |
 | CI time | not measured on two or eight cores of an idle machine. The run of this release took 59.8 minutes on six cores of a loaded machine (see Using the repository). A two-core run of the changed build and mutant scheme, on a machine that other jobs loaded to 11 to 13, built the test programs in 31.5 minutes and ran two mutant rows at once in half the time of one at a time, and was stopped before its end; the run of the previous release took 96.0 minutes on two cores. On two cores the build of the test programs is limited by the compiler (each top-level testbench compiles about 84 MB of C++), so the 80-minute figure may need less generated code rather than a better order. Mutant rows 52 and 54 failed to build once while the three job DMA builds of a row ran side by side, for a reason not found, and these builds now run one after another |
 | RAM read-ahead tests | the queues moved behind the wrapper are checked against flop copies in their bound checkers, and some faults are seen only there: a wrong tx queue head in the cycle after a pop reaches only the age output (`pkt_txq_stream` fails on the checker alone), the load-store queue's payload read while its head waits is reached only by tests whose head waits for ring bytes (`pkt_cut_through`), `a_queue_payload_read_not_written` has not been seen to fire, the DMA write path's reorder buffer has no cover point, and a push and pop in the same cycle is not measured for any queue. `bmt_rob_ram` is proved (`make formal`, task `rob`) in its flop form only, with 2 or 3 bits a word, and the checker's fill and pop rules are assumptions there. The CRC unit's register file build runs 21 tests without the every-length sweep, and the DMA's runs at 64 KB only |
-| Macro model runs | `make test-top-macros` (39 top-level, 1 forwarding and 3 parse tests) and `make test-top-lookaside-macros` (20 tests) are outside CI; they passed on the previous release and were not run on this one |
-| Second simulator | `make test-top-sim2` is outside CI and was not run in this release. The top-level harness now starts the two reset synchronizers released through the simulator's public signal access (`dv/tb/bmt_tb.vlt`), so that the reset gives every flop behind them a falling edge, and that access was not tried in the second simulator |
+| Macro model runs | `make test-top-macros` (39 top-level, 1 forwarding and 3 parse tests) and `make test-top-lookaside-macros` (20 tests) are outside CI. On this release's RTL they passed 43 of 43 and 20 of 20 (doc/verification.rst, Runs outside CI) |
+| Second simulator | `make test-top-sim2` is outside CI. Its harness releases the two reset synchronizers through VPI, because that simulator has no scope table, and the VPI path runs in that build only. On this release's RTL 259 of the 260 tests passed and `dma_rate_both` failed as listed, in 95 minutes on two shared cores; its `dma_resets` and `mreset_dm*` tests took 7 to 9 minutes each, close to the runner's 600 s limit |
 | Layout | `make pnr` lays out the builds unit by unit (doc/layout.rst), with the port delays counted from the clock at a register of each unit. Thirteen of the fourteen units pass every check with their equivalence proofs, the six whose RTL changed in this release laid out again on it, the thinnest at 101.39 ps of setup (vector register file) and 5.60 ps of hold at the fast corner (pipeline). The data memory (`core-ldm`) misses. Its best routed run, on the RTL before the window registered its first accesses and candidate sub-banks, missed setup by 151.70 ps inside the window and hold by 10.48 ps at one macro pin. On this release's RTL one run stopped in global routing on congestion, and a second with wider macro channels missed setup by 341.75 ps after global routing (from the registered first accesses into the sub-bank word registers, across the wider die) and had not finished detailed routing; hold at the fast corner was met after global routing (+5.10 ps), with no change made for the earlier hold miss, and is not measured on a routed layout. The next step is to register each lane slot's word for each sub-bank a cycle ahead. So `make pnr` does not pass and release 1.0 is not reached. The glue logic between units and the wires between them are not laid out |
 | Gate level | the checks run on synthesized netlists at zero delay, not on routed ones. The reset check sees only unreset flops that show at idle or in four register accesses (a planted missing reset of `rx_drop_q` passed it). The forwarding program runs on both netlists, on frames in the inline build and on two rounds of eight jobs in the lookaside build, and the core reset between rounds comes only with no frame or job in flight. The lookaside run neither wraps nor fills a ring and answers memory in order at a fixed latency, and the table DMA, the CRC commands, a completion write error and a stray result are not run at gate level |
 | Formatter version | the Verible build on the machine reports version `head` and is not pinned, so another build may format differently and fail `make lint` |
