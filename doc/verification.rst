@@ -804,6 +804,8 @@ With the data memory builds at ``--unroll-count 4``, a second run of the same co
 
 A two-core ``make test`` is bound by processor time and not by the order of its steps. The two top-level testbenches take 1,026 s of it to build and their suites most of the 46 minutes of simulation, so the aim of 40 minutes needs fewer simulated cycles in the top-level lists or a faster top-level simulation.
 
+A run of ``.ci/run`` on a clean clone with an empty HOME under ``taskset -c 0,1``, with nothing else running on the machine, passed every step in 4,995 s (83.3 minutes). Lint and elab took 29 s, ``make test`` 3,396 s (a build of 965 s, then the suites, among them ``test-top`` in 906 s and ``test-top-lookaside`` in 895 s side by side), ``make coverage`` 17 s, ``make formal`` 284 s and ``make mutants`` 1,263 s. In the mutant step the shared copy took 371 s to build and to pass its 36 tests at selector 0, and every one of the 93 rows was killed, proved or waived.
+
 Formal proofs
 -------------
 
