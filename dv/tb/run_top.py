@@ -9,13 +9,15 @@ import sys
 import time
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+from run_suites import KNOWN_FILE, load_known  # noqa: E402
+
 ROOT = Path(__file__).resolve().parent.parent.parent
 ASSEMBLER = ROOT / "dv" / "asm" / "bmt_asm.py"
 GENERATOR = ROOT / "dv" / "tests" / "gen_random.py"
 CASES = ROOT / "dv" / "tests" / "cases"
 DMA_GENERATOR = ROOT / "dv" / "tests" / "dma" / "gen_dma.py"
 TIMEOUT_SECONDS = 600
-KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 
 # Wall seconds of the longest tests in a two-core run of make test, two suites
 # side by side. These start first, longest first, so that none of them is left
@@ -28,15 +30,6 @@ LONG_TESTS = {
     "queue_dma_write": 59, "cov_window_full": 59, "queue_dma_write_9": 58, "dma_align": 58,
     "random_dma_2": 56, "job_stream_stray": 55, "dma_4k": 54, "dma_age_wrap": 52, "mreset_dmtrd": 50,
 }
-
-
-def known_issues():
-    """Names of the tests that fail and stay in the suite"""
-    names = set()
-    for line in KNOWN_ISSUES.read_text().splitlines():
-        if line.strip() and not line.startswith("#"):
-            names.add(line.split()[0])
-    return names
 
 
 def read_list(path):
@@ -155,6 +148,7 @@ def main():
 
     failures = 0
     unlisted = []
+    known = load_known()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(run_one, t, binary, build, args.seed, args.prefix): t for t in tests}
         for future in concurrent.futures.as_completed(futures):
@@ -164,14 +158,14 @@ def main():
                 print(f"PASS {name} ({elapsed:.1f} s)", flush=True)
             else:
                 failures += 1
-                if name not in known_issues():
+                if name not in known:
                     unlisted.append(name)
                 print(f"FAIL {name}: {reason} ({elapsed:.1f} s)", flush=True)
     print(f"{label}: {len(tests) - failures} passed, {failures} failed", flush=True)
 
     # Fail on a test that the known issues do not list
     if unlisted:
-        print(f"{label}: {len(unlisted)} failed tests not listed in {KNOWN_ISSUES.relative_to(ROOT)}", flush=True)
+        print(f"{label}: {len(unlisted)} failed tests not listed in {KNOWN_FILE.relative_to(ROOT)}", flush=True)
         return 1
     return 0
 
