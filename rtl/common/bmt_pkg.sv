@@ -192,10 +192,11 @@ package bmt_pkg;
 
   // Slot 3 opcodes
   typedef enum logic [5:0] {
-    OP3_NOP   = 6'h00,
-    OP3_CCMD  = 6'h01,
-    OP3_CCTX  = 6'h02,
-    OP3_VCUPD = 6'h03
+    OP3_NOP    = 6'h00,
+    OP3_CCMD   = 6'h01,
+    OP3_CCTX   = 6'h02,
+    OP3_VCUPD  = 6'h03,
+    OP3_VGUARD = 6'h04
   } op3_e;
 
   typedef enum logic [1:0] {
@@ -299,6 +300,7 @@ package bmt_pkg;
     ccu_mode_e             mode;
     logic                  zero_ffff;
     logic [4:0]            field;
+    logic [3:0]            count;
     logic [VBYTES-1:0]     mask;
     logic [NUM_LANES-1:0]  exec;
     logic [SEQ_W-1:0]      seq;

@@ -557,6 +557,7 @@ module bmt_issue
     pipe_ccu_uop.mode = ccu_mode_e'(syl3_id[3:2]);
     pipe_ccu_uop.zero_ffff = syl3_id[1];
     pipe_ccu_uop.field = {1'b0, syl3_id[24:21]};
+    pipe_ccu_uop.count = syl3_id[3:0];
     pipe_ccu_uop.mask = vrf_pipe_mrd_data[MRD_S3];
     pipe_ccu_uop.exec = lane_issue_exec_id;
     pipe_ccu_uop.seq = seq_q;

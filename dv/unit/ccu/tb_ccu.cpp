@@ -27,9 +27,9 @@ constexpr int kOpCctx = 2;
 constexpr int kOpVcupd = 3;
 
 // Field positions of the packed ports, least significant bit first
-constexpr int kUopSeq = 0, kUopExec = 8, kUopMask = 24, kUopField = 88, kUopZero = 93, kUopMode = 94,
-              kUopCtx = 96, kUopOpndC = 98, kUopOpndB = 130, kUopOpndA = 162, kUopDst = 194, kUopOp = 199,
-              kUopValid = 205;
+constexpr int kUopSeq = 0, kUopExec = 8, kUopMask = 24, kUopCount = 88, kUopField = 92, kUopZero = 97,
+              kUopMode = 98, kUopCtx = 100, kUopOpndC = 102, kUopOpndB = 134, kUopOpndA = 166, kUopDst = 198,
+              kUopOp = 203, kUopValid = 209, kUopBits = 210;
 constexpr int kReqTag = 0, kReqAddr = 852;
 constexpr int kRspData = 0, kRspTag = 512, kRspValid = 516;
 constexpr int kSregData = 0, kSregIdx = 32, kSregValid = 37, kSregW = 38;
@@ -281,13 +281,13 @@ void Bench::load(const std::string& dir) {
   rng_.seed(std::hash<std::string>{}(name_) & 0xFFFFFFFF);
 }
 
-void Bench::drive_idle_uop() { clear_all(dut_->pipe_ccu_uop, 206); }
+void Bench::drive_idle_uop() { clear_all(dut_->pipe_ccu_uop, kUopBits); }
 
 bool Bench::try_issue(const Op& op) {
   if (op.kind == kOpCcmd && !dut_->ccu_pipe_ready) return false;
   if (op.kind == kOpCctx && ((dut_->ccu_pipe_ctx_inuse >> op.ctx) & 1)) return false;
   auto& u = dut_->pipe_ccu_uop;
-  clear_all(u, 206);
+  clear_all(u, kUopBits);
   set_bits(u, kUopValid, 1, 1);
   set_bits(u, kUopOp, 6, op.kind);
   set_bits(u, kUopDst, 5, op.dst);
