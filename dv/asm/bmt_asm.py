@@ -116,6 +116,7 @@ def _build_table():
     _define("ccrcsum", 3, 0x01, "ccrcsum")
     _define("cctx", 3, 0x02, "cctx")
     _define("vcupd", 3, 0x03, "vcupd")
+    _define("vguard", 3, 0x04, "vguard")
 
 
 _build_table()
@@ -499,6 +500,13 @@ def _encode_vcupd(ops, op, fn, _):
             | _field(ops.register(1, "v"), 20, 16) | _field(ops.mask(2), 10, 8))
 
 
+def _encode_vguard(ops, op, fn, _):
+    ops.count(6)
+    return (_field(op, 31, 26) | _field(ops.register(0, "v"), 25, 21) | _field(ops.register(1, "r"), 20, 16)
+            | _field(ops.register(2, "r"), 15, 11) | _field(ops.register(3, "r"), 10, 6)
+            | _field(ops.context(4), 5, 4) | _field(ops.immediate(5, 0, 15), 3, 0))
+
+
 # Packet queue
 def _queue(op, vd=0, va=0, vb=0, mk=0, half=0):
     return _field(op, 31, 26) | _field(vd, 25, 21) | _field(va, 20, 16) | _field(vb, 15, 11) | _field(mk, 10, 8) | half
@@ -542,6 +550,7 @@ ENCODERS = {
     "viota": _encode_viota, "vext": _encode_vext, "mlog": _encode_mlog, "mnot": _encode_mnot,
     "msetl": _encode_msetl, "mgetl": _encode_mgetl, "ccrc": _encode_ccrc, "csum": _encode_csum,
     "ccrcsum": _encode_ccrcsum, "cctx": _encode_cctx, "vcupd": _encode_vcupd,
+    "vguard": _encode_vguard,
     "queue_pop": _encode_queue_pop, "queue_read": _encode_queue_read, "queue_meta": _encode_queue_meta,
     "queue_stage": _encode_queue_stage, "queue_pair": _encode_queue_pair,
 }
@@ -1083,6 +1092,7 @@ def disassemble_syllable(slot, syllable, pc=None):
         "mgetl": lambda: f"mgetl r{rd}, m{ra & 7}",
         "cctx": lambda: f"cctx ctx{(syllable >> 4) & 3}, {(syllable >> 21) & 15}, r{ra}, r{rb}",
         "vcupd": lambda: f"vcupd v{rd}, v{ra}, m{mk}",
+        "vguard": lambda: f"vguard v{rd}, r{ra}, r{rb}, r{(syllable >> 6) & 31}, ctx{(syllable >> 4) & 3}, {syllable & 15}",
         "queue_pop": lambda: f"rxpop v{rd}, m{mk}",
         "queue_read": lambda: f"{name} v{rd}, v{ra}, m{mk}",
         "queue_meta": lambda: f"rxmeta v{rd}, v{ra}, {syllable & 1}, m{mk}",

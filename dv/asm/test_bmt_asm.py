@@ -56,6 +56,8 @@ HAND_ENCODINGS = [
     ("csum.z r4, r1, r2, r3", 0, 3, 0x048110CA),
     ("cctx ctx0, 5, r1, r2", 0, 3, 0x08A11000),
     ("vcupd v1, v2, m1", 0, 3, 0x0C220100),
+    ("vguard v3, r1, r2, r3, ctx2, 8", 0, 3, 0x106110E8),
+    ("vguard v31, r31, r0, r4, ctx0, 15", 0, 3, 0x13FF010F),
     ("ccrcsum.z r30, r1, r2, r31, ctx3", 0, 3, 0x07C117FE),
     ("dbany m3, 10, 20", 0, 0, 0xA060A00A),
     ("dball.t m1, 0, 2", 5, 0, 0xA53FEFFB),
@@ -229,6 +231,7 @@ def _random_operand_text(rng, fmt, name, pc):
         "ccrcsum": lambda: f"ccrcsum{rng.choice(['', '.z'])} {r()}, {r()}, {r()}, {r()}, ctx{rng.randrange(4)}",
         "cctx": lambda: f"cctx ctx{rng.randrange(4)}, {rng.randrange(16)}, {r()}, {r()}",
         "vcupd": lambda: f"vcupd {v()}, {v()}, {m()}",
+        "vguard": lambda: f"vguard {v()}, {r()}, {r()}, {r()}, ctx{rng.randrange(4)}, {rng.randrange(16)}",
         "queue_pop": lambda: f"rxpop {v()}, {m()}",
         "queue_read": lambda: f"{name} {v()}, {v()}, {m()}",
         "queue_meta": lambda: f"rxmeta {v()}, {v()}, {rng.randrange(2)}, {m()}",
@@ -266,7 +269,7 @@ def test_unknown_encodings():
     cases = [(0, 0x04000000 | 14), (0, 0x3F << 26), (1, 0x0D << 26), (1, (0x0E << 26) | (33 << 7)),
              (1, (0x0D << 26) | (63 << 7) | 5), (2, (0x01 << 26) | 13),
              (2, (0x01 << 26) | (3 << 6)), (2, (0x03 << 26) | 6), (2, (0x0C << 26) | 5),
-             (3, 0x04000000), (3, 0x04 << 26), (1, 0x16 << 26), (1, 0x17 << 26)]
+             (3, 0x04000000), (3, 0x05 << 26), (1, 0x16 << 26), (1, 0x17 << 26)]
     failures = []
     for slot, word in cases:
         try:
