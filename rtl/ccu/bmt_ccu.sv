@@ -16,6 +16,7 @@ module bmt_ccu
   output logic                       ccu_pipe_ready,
   output logic     [NUM_CRC_CTX-1:0] ccu_pipe_ctx_inuse,
   output logic     [NUM_CRC_CTX-1:0] ccu_pipe_ctx_wide,
+  output logic                       ccu_pipe_vwr_due,
   output fault_t                     ccu_pipe_fault,
 
   output sreg_wr_t [1:0] ccu_pipe_sreg_wr,
@@ -302,6 +303,8 @@ module bmt_ccu
       vcupd_data_ex2    <= incr_result_ex1;
     end
   end
+
+  assign ccu_pipe_vwr_due = 1'b0;
 
   assign ccu_vrf_wr = '{
           valid: vcupd_valid_ex2,

@@ -136,6 +136,7 @@ module bmt_issue
   input  logic                                 guard_issue_hold,
   input  logic [NUM_CRC_CTX-1:0]               ccu_pipe_ctx_inuse,
   input  logic [NUM_CRC_CTX-1:0]               ccu_pipe_ctx_wide,
+  input  logic                                 ccu_pipe_vwr_due,
   input  fault_t                               lsu_pipe_fault,
   input  fault_t                               ccu_pipe_fault,
   input  logic                                 lsu_pipe_store_pending,

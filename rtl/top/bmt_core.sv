@@ -136,6 +136,7 @@ module bmt_core
   logic                                 ccu_pipe_ready;
   logic [NUM_CRC_CTX-1:0]               ccu_pipe_ctx_inuse;
   logic [NUM_CRC_CTX-1:0]               ccu_pipe_ctx_wide;
+  logic                                 ccu_pipe_vwr_due;
   fault_t                               lsu_pipe_fault;
   fault_t                               ccu_pipe_fault;
   logic                                 lsu_pipe_store_pending;
@@ -353,6 +354,7 @@ module bmt_core
     .guard_pipe_hold        (guard_pipe_hold),
     .ccu_pipe_ctx_inuse     (ccu_pipe_ctx_inuse),
     .ccu_pipe_ctx_wide      (ccu_pipe_ctx_wide),
+    .ccu_pipe_vwr_due       (ccu_pipe_vwr_due),
     .lsu_pipe_fault         (lsu_pipe_fault),
     .ccu_pipe_fault         (ccu_pipe_fault),
     .lsu_pipe_store_pending (lsu_pipe_store_pending),
@@ -436,6 +438,7 @@ module bmt_core
     .ccu_pipe_ready        (ccu_pipe_ready),
     .ccu_pipe_ctx_inuse    (ccu_pipe_ctx_inuse),
     .ccu_pipe_ctx_wide     (ccu_pipe_ctx_wide),
+    .ccu_pipe_vwr_due      (ccu_pipe_vwr_due),
     .ccu_pipe_fault        (ccu_pipe_fault),
     .ccu_pipe_sreg_wr      (ccu_pipe_sreg_wr),
     .ccu_vrf_wr            (ccu_vrf_wr),
