@@ -35,7 +35,8 @@ module bmt_ccu
   output logic ccu_busy
 );
 
-  localparam int unsigned SUM_W = XLEN + 1;
+  localparam int unsigned LOW_W = $clog2(DMEM_BYTES) + 1;
+  localparam int unsigned SUM_W = LOW_W + 4;
 
   // EX1 operands
   ccu_uop_t                            uop_ex1;
@@ -43,9 +44,22 @@ module bmt_ccu
   logic          [           VLEN-1:0] va_ex1;
   logic                                cmd_ex1;
   logic                                cmd_crc_ex1;
+  logic                                guard_ex1;
+  logic                                queue_ex1;
+  logic                                crc_ex1;
   logic                                len_bad_ex1;
+  logic                                count_bad_ex1;
+  logic                                guard_bad_ex1;
   logic                                range_bad_ex1;
   logic                                width_bad_ex1;
+  logic          [  CCU_ELEMENT_W-1:0] element_last_ex1;
+  logic          [          LOW_W-1:0] start_low_ex1;
+  logic          [          LOW_W-1:0] size_low_ex1;
+  logic          [          LOW_W-1:0] distance_low_ex1;
+  logic                                high_bad_ex1;
+  logic          [  CCU_ELEMENT_W-1:0][SUM_W-1:0] stride_ex1;
+  logic          [          SUM_W-1:0] csa_sum_ex1;
+  logic          [          SUM_W-1:0] csa_carry_ex1;
   logic          [          SUM_W-1:0] end_ex1;
   logic                                push_ex1;
   ccu_cmd_t                            cmd_entry_ex1;
@@ -66,6 +80,7 @@ module bmt_ccu
   logic          [ CCU_CMDQ_DEPTH-1:0] cmdq_all_valid;
   logic                                rd_cmdq_advance;
   logic          [ CCU_CMDQ_IDX_W-1:0] rd_cmdq_advance_idx;
+  logic                                rd_cmdq_advance_block;
   logic                                rd_cmdq_release;
   logic          [ CCU_CMDQ_IDX_W-1:0] rd_cmdq_release_idx;
   logic                                rd_cmdq_null_release;
@@ -92,7 +107,18 @@ module bmt_ccu
   logic                                acc_all_busy;
   logic                                red_ctx_done_valid;
   logic          [  CCU_CTX_IDX_W-1:0] red_ctx_done_idx;
+  logic                                red_guard_due_r5;
+  logic                                red_guard_valid_r7;
+  logic          [  CCU_ELEMENT_W-1:0] red_guard_element_r7;
+  logic                                red_guard_last_r7;
+  logic          [     VREG_IDX_W-1:0] red_guard_dst_r7;
+  ccu_config_t                         red_guard_config_r7;
+  logic          [      CCU_CRC_W-1:0] red_guard_rem_r7;
   logic                                red_all_busy;
+  logic                                guard_vrf_wr_valid;
+  logic          [     VREG_IDX_W-1:0] guard_vrf_wr_idx;
+  logic          [           VLEN-1:0] guard_vrf_wr_data;
+  logic                                guard_all_busy;
 
   // Capture the issuing micro-op and its vector operands
   always_ff @(posedge clk or negedge rst_n) begin
@@ -110,65 +136,111 @@ module bmt_ccu
     end
   end
 
-  // Check length and range
-  assign cmd_ex1       = uop_ex1.valid && (uop_ex1.op == OP3_CCMD);
-  assign cmd_crc_ex1   = cmd_ex1 && uop_ex1.mode[0];
-  assign end_ex1       = SUM_W'(uop_ex1.opnd_a) + SUM_W'(uop_ex1.opnd_b);
-  assign len_bad_ex1   = uop_ex1.opnd_b > CCU_MAX_LEN;
-  assign range_bad_ex1 = end_ex1 > SUM_W'(DMEM_BYTES);
+  // Decode the queued commands
+  assign cmd_ex1     = uop_ex1.valid && (uop_ex1.op == OP3_CCMD);
+  assign cmd_crc_ex1 = cmd_ex1 && uop_ex1.mode[0];
+  assign guard_ex1   = uop_ex1.valid && (uop_ex1.op == OP3_VGUARD);
+  assign queue_ex1   = cmd_ex1 || guard_ex1;
+  assign crc_ex1     = cmd_crc_ex1 || guard_ex1;
+
+  // Check the length, or the guard command's count, size and distance
+  assign len_bad_ex1      = uop_ex1.opnd_b > CCU_MAX_LEN;
+  assign count_bad_ex1    = (uop_ex1.count == '0)
+                            || (uop_ex1.count > CCU_COUNT_W'(CCU_GUARD_MAX));
+  assign guard_bad_ex1    = count_bad_ex1 || (uop_ex1.opnd_b == '0)
+                            || (uop_ex1.opnd_c < uop_ex1.opnd_b);
+  assign element_last_ex1 = guard_ex1 ? CCU_ELEMENT_W'(uop_ex1.count - 1'b1) : '0;
+
+  // A term of twice DMEM_BYTES or more is out of range on its own, so only the
+  // low bits of start, size and up to seven distances are added. The result
+  // equals the check of the end formed on 36 bits.
+  assign start_low_ex1    = uop_ex1.opnd_a[LOW_W-1:0];
+  assign size_low_ex1     = uop_ex1.opnd_b[LOW_W-1:0];
+  assign distance_low_ex1 = uop_ex1.opnd_c[LOW_W-1:0];
+  assign high_bad_ex1     = (uop_ex1.opnd_a[XLEN-1:LOW_W] != '0)
+                            || (uop_ex1.opnd_b[XLEN-1:LOW_W] != '0)
+                            || ((element_last_ex1 != '0) && (uop_ex1.opnd_c[XLEN-1:LOW_W] != '0));
+
+  // Take one, two and four distances by the bits of N - 1
+  for (genvar b = 0; b < CCU_ELEMENT_W; b++) begin : g_stride
+    assign stride_ex1[b] = element_last_ex1[b] ? (SUM_W'(distance_low_ex1) << b) : '0;
+  end
+
+  // Add five terms in carry-save form, then once
+  always_comb begin
+    csa_sum_ex1   = SUM_W'(start_low_ex1) ^ SUM_W'(size_low_ex1) ^ stride_ex1[0];
+    csa_carry_ex1 = ((SUM_W'(start_low_ex1) & SUM_W'(size_low_ex1))
+                     | (SUM_W'(start_low_ex1) & stride_ex1[0])
+                     | (SUM_W'(size_low_ex1) & stride_ex1[0])) << 1;
+    for (int unsigned b = 1; b < CCU_ELEMENT_W; b++) begin
+      {csa_sum_ex1, csa_carry_ex1} = {
+        csa_sum_ex1 ^ csa_carry_ex1 ^ stride_ex1[b],
+        ((csa_sum_ex1 & csa_carry_ex1) | (csa_sum_ex1 & stride_ex1[b])
+         | (csa_carry_ex1 & stride_ex1[b])) << 1
+      };
+    end
+  end
+
+  assign end_ex1       = csa_sum_ex1 + csa_carry_ex1;
+  assign range_bad_ex1 = high_bad_ex1 || (end_ex1 > SUM_W'(DMEM_BYTES));
 
   // Refuse a CRC on a context whose width is not 1 to 64
-  assign width_bad_ex1 = cmd_crc_ex1
+  assign width_bad_ex1 = crc_ex1
       && ((ctx_all_config[uop_ex1.ctx].width == '0)
       || (ctx_all_config[uop_ex1.ctx].width > CCU_WIDTH_W'(64)));
 
   always_comb begin
     ccu_pipe_fault = '{valid: 1'b0, cause: FAULT_NONE};
-    if ((cmd_ex1 && len_bad_ex1) || width_bad_ex1) begin
+    if ((queue_ex1 && len_bad_ex1) || (guard_ex1 && guard_bad_ex1) || width_bad_ex1) begin
       ccu_pipe_fault = '{valid: 1'b1, cause: FAULT_COMMAND};
-    end else if (cmd_ex1 && range_bad_ex1) begin
+    end else if (queue_ex1 && range_bad_ex1) begin
       ccu_pipe_fault = '{valid: 1'b1, cause: FAULT_RANGE};
     end
   end
 
   // Queue a committed command
-  assign push_ex1 = cmd_ex1 && pipe_all_commit;
+  assign push_ex1 = queue_ex1 && pipe_all_commit;
 
   always_comb begin
     cmd_entry_ex1                = '0;
     cmd_entry_ex1.info.ctx       = uop_ex1.ctx;
-    cmd_entry_ex1.info.mode      = uop_ex1.mode;
+    cmd_entry_ex1.info.mode      = guard_ex1 ? CMODE_CRC : uop_ex1.mode;
     cmd_entry_ex1.info.dst       = uop_ex1.dst;
-    cmd_entry_ex1.info.zero_ffff = uop_ex1.zero_ffff;
-    cmd_entry_ex1.info.seed      = uop_ex1.opnd_c;
+    cmd_entry_ex1.info.zero_ffff = uop_ex1.zero_ffff && !guard_ex1;
+    cmd_entry_ex1.info.seed      = guard_ex1 ? '0 : uop_ex1.opnd_c;
     cmd_entry_ex1.info.short_len = uop_ex1.opnd_b < (CCU_CRC_W / 8);
     cmd_entry_ex1.info.len_low   = uop_ex1.opnd_b[2:0];
+    cmd_entry_ex1.info.guard     = guard_ex1;
+    cmd_entry_ex1.info.cmd_last  = 1'b1;
     cmd_entry_ex1.seq            = uop_ex1.seq;
     cmd_entry_ex1.lo             = uop_ex1.opnd_a[DMEM_ADDR_W-1:0];
     cmd_entry_ex1.len            = uop_ex1.opnd_b[CCU_LEN_W:0];
+    cmd_entry_ex1.distance       = uop_ex1.opnd_c[DMEM_ADDR_W-1:0];
+    cmd_entry_ex1.element_last   = element_last_ex1;
   end
 
   // Leave room for the command in EX1 and the one issuing now
-  assign ccu_pipe_ready = (cmdq_all_count + (CCU_CMDQ_IDX_W + 1)'(cmd_ex1))
+  assign ccu_pipe_ready = (cmdq_all_count + (CCU_CMDQ_IDX_W + 1)'(queue_ex1))
                           < (CCU_CMDQ_IDX_W + 1)'(CCU_CMDQ_DEPTH);
 
   bmt_ccu_cmdq u_cmdq (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .ex1_cmdq_push       (push_ex1),
-    .ex1_cmdq_cmd        (cmd_entry_ex1),
-    .ex1_cmdq_end        (end_ex1[DMEM_ADDR_W:0]),
-    .rd_cmdq_advance     (rd_cmdq_advance),
-    .rd_cmdq_advance_idx (rd_cmdq_advance_idx),
-    .rd_cmdq_release     (rd_cmdq_release),
-    .rd_cmdq_release_idx (rd_cmdq_release_idx),
-    .rd_cmdq_null_release(rd_cmdq_null_release),
-    .rd_cmdq_null_idx    (rd_cmdq_null_idx),
-    .cmdq_rd_entry       (cmdq_rd_entry),
-    .cmdq_rd_wr_ptr      (cmdq_rd_wr_ptr),
-    .cmdq_all_count      (cmdq_all_count),
-    .cmdq_all_valid      (cmdq_all_valid),
-    .cmdq_lsu_unread     (ccu_lsu_unread)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .ex1_cmdq_push        (push_ex1),
+    .ex1_cmdq_cmd         (cmd_entry_ex1),
+    .ex1_cmdq_end         ((DMEM_ADDR_W + 1)'(end_ex1)),
+    .rd_cmdq_advance      (rd_cmdq_advance),
+    .rd_cmdq_advance_idx  (rd_cmdq_advance_idx),
+    .rd_cmdq_advance_block(rd_cmdq_advance_block),
+    .rd_cmdq_release      (rd_cmdq_release),
+    .rd_cmdq_release_idx  (rd_cmdq_release_idx),
+    .rd_cmdq_null_release (rd_cmdq_null_release),
+    .rd_cmdq_null_idx     (rd_cmdq_null_idx),
+    .cmdq_rd_entry        (cmdq_rd_entry),
+    .cmdq_rd_wr_ptr       (cmdq_rd_wr_ptr),
+    .cmdq_all_count       (cmdq_all_count),
+    .cmdq_all_valid       (cmdq_all_valid),
+    .cmdq_lsu_unread      (ccu_lsu_unread)
   );
 
   bmt_ccu_reader #(
@@ -180,6 +252,7 @@ module bmt_ccu
     .cmdq_rd_wr_ptr       (cmdq_rd_wr_ptr),
     .rd_cmdq_advance      (rd_cmdq_advance),
     .rd_cmdq_advance_idx  (rd_cmdq_advance_idx),
+    .rd_cmdq_advance_block(rd_cmdq_advance_block),
     .rd_cmdq_release      (rd_cmdq_release),
     .rd_cmdq_release_idx  (rd_cmdq_release_idx),
     .rd_cmdq_null_release (rd_cmdq_null_release),
@@ -207,9 +280,9 @@ module bmt_ccu
     .ex1_ctx_wr_idx   (uop_ex1.ctx),
     .ex1_ctx_wr_field (uop_ex1.field[CCU_FIELD_W-1:0]),
     .ex1_ctx_wr_data  ({uop_ex1.opnd_b, uop_ex1.opnd_a}),
-    .ex1_ctx_use_valid(cmd_crc_ex1),
+    .ex1_ctx_use_valid(crc_ex1),
     .ex1_ctx_use_idx  (uop_ex1.ctx),
-    .ex1_ctx_inc_valid(cmd_crc_ex1 && pipe_all_commit),
+    .ex1_ctx_inc_valid(crc_ex1 && pipe_all_commit),
     .out_ctx_dec_valid(red_ctx_done_valid),
     .out_ctx_dec_idx  (red_ctx_done_idx),
     .ctx_all_config   (ctx_all_config),
@@ -258,19 +331,43 @@ module bmt_ccu
   );
 
   bmt_ccu_reduce u_reduce (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .acc_red_valid_r1  (acc_red_valid_r1),
-    .acc_red_high_r1   (acc_red_high_r1),
-    .acc_red_low_r1    (acc_red_low_r1),
-    .acc_red_shift_r1  (acc_red_shift_r1),
-    .acc_red_tag_r1    (acc_red_tag_r1),
-    .ctx_all_config    (ctx_all_config),
-    .ctx_all_kset      (ctx_all_kset),
-    .red_pipe_sreg_wr  (ccu_pipe_sreg_wr),
-    .red_ctx_done_valid(red_ctx_done_valid),
-    .red_ctx_done_idx  (red_ctx_done_idx),
-    .red_all_busy      (red_all_busy)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .acc_red_valid_r1    (acc_red_valid_r1),
+    .acc_red_high_r1     (acc_red_high_r1),
+    .acc_red_low_r1      (acc_red_low_r1),
+    .acc_red_shift_r1    (acc_red_shift_r1),
+    .acc_red_tag_r1      (acc_red_tag_r1),
+    .ctx_all_config      (ctx_all_config),
+    .ctx_all_kset        (ctx_all_kset),
+    .red_pipe_sreg_wr    (ccu_pipe_sreg_wr),
+    .red_ctx_done_valid  (red_ctx_done_valid),
+    .red_ctx_done_idx    (red_ctx_done_idx),
+    .red_guard_due_r5    (red_guard_due_r5),
+    .red_guard_valid_r7  (red_guard_valid_r7),
+    .red_guard_element_r7(red_guard_element_r7),
+    .red_guard_last_r7   (red_guard_last_r7),
+    .red_guard_dst_r7    (red_guard_dst_r7),
+    .red_guard_config_r7 (red_guard_config_r7),
+    .red_guard_rem_r7    (red_guard_rem_r7),
+    .red_all_busy        (red_all_busy)
+  );
+
+  bmt_ccu_guard u_guard (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .red_guard_due_r5    (red_guard_due_r5),
+    .red_guard_valid_r7  (red_guard_valid_r7),
+    .red_guard_element_r7(red_guard_element_r7),
+    .red_guard_last_r7   (red_guard_last_r7),
+    .red_guard_dst_r7    (red_guard_dst_r7),
+    .red_guard_config_r7 (red_guard_config_r7),
+    .red_guard_rem_r7    (red_guard_rem_r7),
+    .guard_pipe_vwr_due  (ccu_pipe_vwr_due),
+    .guard_vrf_wr_valid  (guard_vrf_wr_valid),
+    .guard_vrf_wr_idx    (guard_vrf_wr_idx),
+    .guard_vrf_wr_data   (guard_vrf_wr_data),
+    .guard_all_busy      (guard_all_busy)
   );
 
   // Update sixteen checksums and write them in the next cycle
@@ -304,16 +401,23 @@ module bmt_ccu
     end
   end
 
-  assign ccu_pipe_vwr_due = 1'b0;
-
-  assign ccu_vrf_wr = '{
+  // Share the write port with the guard collector, which never waits. The
+  // pipeline holds a vcupd in ID while a guard write is due, so the two never meet.
+  always_comb begin
+    if (guard_vrf_wr_valid) begin
+      ccu_vrf_wr = '{valid: 1'b1, idx: guard_vrf_wr_idx, byte_en: '1, data: guard_vrf_wr_data};
+    end else begin
+      ccu_vrf_wr = '{
           valid: vcupd_valid_ex2,
           idx: vcupd_idx_ex2,
           byte_en: vcupd_byte_en_ex2,
           data: vcupd_data_ex2
       };
+    end
+  end
 
   assign ccu_busy = uop_ex1.valid || (cmdq_all_valid != '0) || rd_all_busy || acc_all_busy
-                    || red_all_busy || ccu_pipe_sreg_wr[0].valid || ccu_vrf_wr.valid;
+                    || red_all_busy || guard_all_busy || ccu_pipe_sreg_wr[0].valid
+                    || ccu_vrf_wr.valid;
 
 endmodule

@@ -24,6 +24,9 @@ package bmt_ccu_pkg;
   localparam int unsigned CCU_FIELD_W = 4;
   localparam int unsigned CCU_CTX_IDX_W = 2;
   localparam int unsigned CCU_CTX_USE_W = 5;
+  localparam int unsigned CCU_GUARD_MAX = 8;
+  localparam int unsigned CCU_ELEMENT_W = 3;
+  localparam int unsigned CCU_COUNT_W = 4;
 
   // Context field numbers
   localparam logic [CCU_FIELD_W-1:0] CCU_FIELD_CONFIG = 4'd0;
@@ -50,7 +53,8 @@ package bmt_ccu_pkg;
 
   typedef logic [CCU_NUM_K-1:0][CCU_CRC_W-1:0] ccu_kset_t;
 
-  // Command facts that travel with every block and into the reducer
+  // Command facts that travel with every block and into the reducer. A guard
+  // command returns one result per logical block, numbered by element.
   typedef struct packed {
     logic [CCU_CTX_IDX_W-1:0] ctx;
     ccu_mode_e                mode;
@@ -59,14 +63,19 @@ package bmt_ccu_pkg;
     logic [XLEN-1:0]          seed;
     logic                     short_len;
     logic [2:0]               len_low;
+    logic                     guard;
+    logic [CCU_ELEMENT_W-1:0] element;
+    logic                     cmd_last;
   } ccu_info_t;
 
   // Command queue entry as the reader sees it
   typedef struct packed {
-    ccu_info_t              info;
-    logic [SEQ_W-1:0]       seq;
-    logic [DMEM_ADDR_W-1:0] lo;
-    logic [CCU_LEN_W:0]     len;
+    ccu_info_t                info;
+    logic [SEQ_W-1:0]         seq;
+    logic [DMEM_ADDR_W-1:0]   lo;
+    logic [CCU_LEN_W:0]       len;
+    logic [DMEM_ADDR_W-1:0]   distance;
+    logic [CCU_ELEMENT_W-1:0] element_last;
   } ccu_cmd_t;
 
   // Block descriptor in the reorder buffer

@@ -13,6 +13,7 @@ module bmt_ccu_reader
   input  logic     [  CCU_CMDQ_IDX_W:0] cmdq_rd_wr_ptr,
   output logic                          rd_cmdq_advance,
   output logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_advance_idx,
+  output logic                          rd_cmdq_advance_block,
   output logic                          rd_cmdq_release,
   output logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_release_idx,
   output logic                          rd_cmdq_null_release,
@@ -46,18 +47,27 @@ module bmt_ccu_reader
   // Block generation state
   logic          [  CCU_CMDQ_IDX_W:0]                  cand_ptr_q;
   logic                                                cand_fresh_q;
+  logic                                                cand_begin_q;
   logic          [        ADDR_W-1:0]                  cand_addr_q;
   logic          [       CCU_LEN_W:0]                  cand_rem_q;
+  logic          [        ADDR_W-1:0]                  cand_block_q;
+  logic          [ CCU_ELEMENT_W-1:0]                  cand_element_q;
 
   ccu_cmd_t                                            gen_cmd;
   logic                                                gen_valid;
   logic          [        ADDR_W-1:0]                  gen_addr;
   logic          [       CCU_LEN_W:0]                  gen_rem;
+  logic          [        ADDR_W-1:0]                  gen_block;
+  logic          [        ADDR_W-1:0]                  gen_block_next;
+  logic          [ CCU_ELEMENT_W-1:0]                  gen_element;
+  logic                                                gen_block_last;
+  logic                                                gen_cmd_last;
   logic                                                gen_last;
   logic                                                gen_null;
   logic          [    CCU_FILL_W-1:0]                  gen_fill;
   logic          [        ADDR_W-1:0]                  gen_end_last;
   logic                                                gen_move;
+  ccu_info_t                                           gen_info;
 
   // Check stage
   logic                                                chk_valid_q;
@@ -66,6 +76,7 @@ module bmt_ccu_reader
   logic          [        ADDR_W-1:0]                  chk_end_last_q;
   logic          [    CCU_FILL_W-1:0]                  chk_fill_q;
   logic                                                chk_first_q;
+  logic                                                chk_block_last_q;
   logic                                                chk_last_q;
   logic                                                chk_null_q;
   logic          [         SEQ_W-1:0]                  chk_seq_q;
@@ -88,6 +99,7 @@ module bmt_ccu_reader
   logic          [        ADDR_W-1:0]                  req_addr_q;
   logic          [     LDM_TAG_W-1:0]                  req_tag_q;
   logic          [CCU_CMDQ_IDX_W-1:0]                  req_idx_q;
+  logic                                                req_next_block_q;
   logic                                                req_last_q;
   logic                                                req_accept;
   logic                                                req_free;
@@ -103,34 +115,58 @@ module bmt_ccu_reader
   logic                                                rob_pop;
 
   // Generate the next block of the oldest command not fully generated
-  assign gen_cmd      = cmdq_rd_entry[cand_ptr_q[CCU_CMDQ_IDX_W-1:0]];
-  assign gen_valid    = cand_ptr_q != cmdq_rd_wr_ptr;
-  assign gen_addr     = cand_fresh_q ? gen_cmd.lo : cand_addr_q;
-  assign gen_rem      = cand_fresh_q ? gen_cmd.len : cand_rem_q;
-  assign gen_last     = gen_rem <= (CCU_LEN_W + 1)'(CCU_BLOCK_BYTES);
-  assign gen_null     = gen_rem == '0;
-  assign gen_fill     = gen_last ? gen_rem[CCU_FILL_W-1:0] : CCU_FILL_W'(CCU_BLOCK_BYTES);
-  assign gen_end_last = gen_addr + ADDR_W'(gen_fill) - 1'b1;
-  assign gen_move     = gen_valid && (!chk_valid_q || chk_move);
+  assign gen_cmd        = cmdq_rd_entry[cand_ptr_q[CCU_CMDQ_IDX_W-1:0]];
+  assign gen_valid      = cand_ptr_q != cmdq_rd_wr_ptr;
+  assign gen_addr       = cand_fresh_q ? gen_cmd.lo : cand_addr_q;
+  assign gen_rem        = cand_fresh_q ? gen_cmd.len : cand_rem_q;
+  assign gen_block      = cand_fresh_q ? gen_cmd.lo : cand_block_q;
+  assign gen_element    = cand_fresh_q ? '0 : cand_element_q;
+  assign gen_block_next = gen_block + gen_cmd.distance;
+  assign gen_block_last = gen_rem <= (CCU_LEN_W + 1)'(CCU_BLOCK_BYTES);
+  assign gen_cmd_last   = !gen_cmd.info.guard || (gen_element == gen_cmd.element_last);
+  assign gen_last       = gen_block_last && gen_cmd_last;
+  assign gen_null       = gen_rem == '0;
+  assign gen_fill = gen_block_last ? gen_rem[CCU_FILL_W-1:0] : CCU_FILL_W'(CCU_BLOCK_BYTES);
+  assign gen_end_last   = gen_addr + ADDR_W'(gen_fill) - 1'b1;
+  assign gen_move       = gen_valid && (!chk_valid_q || chk_move);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_ptr_q   <= '0;
       cand_fresh_q <= 1'b1;
+      cand_begin_q <= 1'b0;
     end else if (gen_move) begin
       cand_ptr_q   <= gen_last ? cand_ptr_q + 1'b1 : cand_ptr_q;
       cand_fresh_q <= gen_last;
+      cand_begin_q <= gen_block_last && !gen_last;
     end
   end
 
+  // Step through a block, then restart at the next block of a guard command
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_addr_q <= '0;
-      cand_rem_q  <= '0;
+      cand_addr_q    <= '0;
+      cand_rem_q     <= '0;
+      cand_block_q   <= '0;
+      cand_element_q <= '0;
+    end else if (gen_move && gen_block_last && !gen_last) begin
+      cand_addr_q    <= gen_block_next;
+      cand_rem_q     <= gen_cmd.len;
+      cand_block_q   <= gen_block_next;
+      cand_element_q <= gen_element + 1'b1;
     end else if (gen_move && !gen_last) begin
-      cand_addr_q <= gen_addr + ADDR_W'(CCU_BLOCK_BYTES);
-      cand_rem_q  <= gen_rem - (CCU_LEN_W + 1)'(CCU_BLOCK_BYTES);
+      cand_addr_q    <= gen_addr + ADDR_W'(CCU_BLOCK_BYTES);
+      cand_rem_q     <= gen_rem - (CCU_LEN_W + 1)'(CCU_BLOCK_BYTES);
+      cand_block_q   <= gen_block;
+      cand_element_q <= gen_element;
     end
+  end
+
+  // Number the block's result within its command
+  always_comb begin
+    gen_info          = gen_cmd.info;
+    gen_info.element  = gen_element;
+    gen_info.cmd_last = gen_cmd_last;
   end
 
   // Load the check stage
@@ -148,11 +184,12 @@ module bmt_ccu_reader
       chk_addr_q     <= gen_addr;
       chk_end_last_q <= gen_end_last;
       chk_fill_q     <= gen_fill;
-      chk_first_q    <= cand_fresh_q;
-      chk_last_q     <= gen_last;
-      chk_null_q     <= gen_null;
-      chk_seq_q      <= gen_cmd.seq;
-      chk_info_q     <= gen_cmd.info;
+      chk_first_q      <= cand_fresh_q || cand_begin_q;
+      chk_block_last_q <= gen_block_last;
+      chk_last_q       <= gen_last;
+      chk_null_q       <= gen_null;
+      chk_seq_q        <= gen_cmd.seq;
+      chk_info_q       <= gen_info;
     end
   end
 
@@ -191,15 +228,17 @@ module bmt_ccu_reader
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_addr_q <= '0;
-      req_tag_q  <= '0;
-      req_idx_q  <= '0;
-      req_last_q <= 1'b0;
+      req_addr_q       <= '0;
+      req_tag_q        <= '0;
+      req_idx_q        <= '0;
+      req_next_block_q <= 1'b0;
+      req_last_q       <= 1'b0;
     end else if (chk_req_load) begin
-      req_addr_q <= chk_addr_q;
-      req_tag_q  <= rob_wr_q[ROB_IDX_W-1:0];
-      req_idx_q  <= chk_idx_q;
-      req_last_q <= chk_last_q;
+      req_addr_q       <= chk_addr_q;
+      req_tag_q        <= rob_wr_q[ROB_IDX_W-1:0];
+      req_idx_q        <= chk_idx_q;
+      req_next_block_q <= chk_block_last_q && !chk_last_q;
+      req_last_q       <= chk_last_q;
     end
   end
 
@@ -216,6 +255,7 @@ module bmt_ccu_reader
   // Move the unread bound and release the command after its last block
   assign rd_cmdq_advance      = req_accept;
   assign rd_cmdq_advance_idx  = req_idx_q;
+  assign rd_cmdq_advance_block = req_next_block_q;
   assign rd_cmdq_release      = req_accept && req_last_q;
   assign rd_cmdq_release_idx  = req_idx_q;
   assign rd_cmdq_null_release = chk_null_move;
@@ -235,7 +275,7 @@ module bmt_ccu_reader
       rob_meta_q[rob_wr_q[ROB_IDX_W-1:0]] <= '{
           info: chk_info_q,
           first: chk_first_q,
-          last: chk_last_q,
+          last: chk_block_last_q,
           fill: chk_fill_q
       };
     end

@@ -18,7 +18,16 @@ module bmt_ccu_reduce
   output sreg_wr_t [              1:0] red_pipe_sreg_wr,
   output logic                         red_ctx_done_valid,
   output logic     [CCU_CTX_IDX_W-1:0] red_ctx_done_idx,
-  output logic                         red_all_busy
+
+  output logic                            red_guard_due_r5,
+  output logic                            red_guard_valid_r7,
+  output logic        [CCU_ELEMENT_W-1:0] red_guard_element_r7,
+  output logic                            red_guard_last_r7,
+  output logic        [   VREG_IDX_W-1:0] red_guard_dst_r7,
+  output ccu_config_t                     red_guard_config_r7,
+  output logic        [    CCU_CRC_W-1:0] red_guard_rem_r7,
+
+  output logic red_all_busy
 );
 
   localparam int unsigned W = CCU_CRC_W;
@@ -257,7 +266,7 @@ module bmt_ccu_reduce
   // Write rd, and rd+1 for a wide CRC or for both results
   always_comb begin
     result_wr          = '0;
-    result_wr[0].valid = rem_valid_r7;
+    result_wr[0].valid = rem_valid_r7 && !rem_tag_r7.info.guard;
     result_wr[0].idx   = rem_tag_r7.info.dst;
     result_wr[1].idx   = rem_tag_r7.info.dst + 1'b1;
     case (rem_tag_r7.info.mode)
@@ -266,12 +275,12 @@ module bmt_ccu_reduce
       end
       CMODE_BOTH: begin
         result_wr[0].data  = crc_value[XLEN-1:0];
-        result_wr[1].valid = rem_valid_r7;
+        result_wr[1].valid = result_wr[0].valid;
         result_wr[1].data  = XLEN'(csum_value);
       end
       default: begin
         result_wr[0].data  = crc_value[XLEN-1:0];
-        result_wr[1].valid = rem_valid_r7 && (cfg_r7.width > CCU_WIDTH_W'(NARROW_MAX));
+        result_wr[1].valid = result_wr[0].valid && (cfg_r7.width > CCU_WIDTH_W'(NARROW_MAX));
         result_wr[1].data  = crc_value[W-1:XLEN];
       end
     endcase
@@ -284,10 +293,20 @@ module bmt_ccu_reduce
       red_ctx_done_idx   <= '0;
     end else begin
       red_pipe_sreg_wr   <= result_wr;
-      red_ctx_done_valid <= rem_valid_r7 && rem_tag_r7.info.mode[0];
+      red_ctx_done_valid <= rem_valid_r7 && rem_tag_r7.info.mode[0] && rem_tag_r7.info.cmd_last;
       red_ctx_done_idx   <= rem_tag_r7.info.ctx;
     end
   end
+
+  // Hand guard results to the collector, and tell it of a write two cycles ahead
+  assign red_guard_due_r5     = wide_valid_r5 && wide_tag_r5.info.guard
+                                && wide_tag_r5.info.cmd_last;
+  assign red_guard_valid_r7   = rem_valid_r7 && rem_tag_r7.info.guard;
+  assign red_guard_element_r7 = rem_tag_r7.info.element;
+  assign red_guard_last_r7    = rem_tag_r7.info.cmd_last;
+  assign red_guard_dst_r7     = rem_tag_r7.info.dst;
+  assign red_guard_config_r7  = cfg_r7;
+  assign red_guard_rem_r7     = rem_r7;
 
   assign red_all_busy = acc_red_valid_r1 || (stage_valid_q != '0);
 

@@ -8,5 +8,6 @@ rtl/ccu/bmt_ccu_reader.sv
 rtl/ccu/bmt_ccu_prep.sv
 rtl/ccu/bmt_ccu_accum.sv
 rtl/ccu/bmt_ccu_reduce.sv
+rtl/ccu/bmt_ccu_guard.sv
 rtl/ccu/bmt_ccu_incr.sv
 rtl/ccu/bmt_ccu.sv
