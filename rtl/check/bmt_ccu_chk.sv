@@ -9,6 +9,8 @@ module bmt_ccu_chk
 
   // Queue
   input logic                      push_ex1,
+  input logic                      push_guard_ex1,
+  input logic [   CCU_COUNT_W-1:0] push_count_ex1,
   input logic [CCU_CMDQ_DEPTH-1:0] cmdq_all_valid,
   input logic [  CCU_CMDQ_IDX_W:0] cmdq_rd_wr_ptr,
   input logic                      rd_cmdq_release,
@@ -38,13 +40,35 @@ module bmt_ccu_chk
 
   // Results
   input sreg_wr_t [1:0] ccu_pipe_sreg_wr,
-  input logic           ccu_busy
+  input logic           ccu_busy,
+
+  // Guard results and the shared vector write
+  input logic                           guard_result_valid,
+  input logic       [CCU_ELEMENT_W-1:0] guard_result_element,
+  input logic                           guard_result_last,
+  input logic       [CCU_CTX_IDX_W-1:0] guard_result_ctx,
+  input logic                           guard_wr_valid,
+  input logic                           vcupd_wr_valid,
+  input logic                           ccu_pipe_vwr_due,
+  input ccu_uop_t                       pipe_ccu_uop,
+  input logic       [  NUM_CRC_CTX-1:0] ccu_pipe_ctx_inuse
 );
 
   localparam int unsigned OUTSTANDING_W = 8;
+  localparam int unsigned GUARD_FIFO_W = 5;
+  localparam int unsigned GUARD_FIFO_DEPTH = 2 ** GUARD_FIFO_W;
 
   logic [OUTSTANDING_W-1:0] outstanding_q;
+  logic [OUTSTANDING_W-1:0] guard_outstanding_q;
+  logic                     push_crc;
   logic [CCU_ROB_DEPTH-1:0] rob_allocated;
+
+  // Counts of queued guard commands in issue order, and the next element due
+  logic [GUARD_FIFO_DEPTH-1:0][CCU_COUNT_W-1:0] guard_count_q;
+  logic [GUARD_FIFO_W:0]                        guard_wr_ptr_q;
+  logic [GUARD_FIFO_W:0]                        guard_rd_ptr_q;
+  logic [CCU_COUNT_W-1:0]                       guard_head_count;
+  logic [CCU_ELEMENT_W-1:0]                     guard_element_q;
 
   // Remainder of a polynomial modulo x^64 + poly, one bit at a time
   function automatic logic [CCU_CRC_W-1:0] remainder(input logic [2*CCU_BLOCK_W-1:0] value,
@@ -62,12 +86,58 @@ module bmt_ccu_chk
     return register;
   endfunction
 
-  // Count commands between queueing and result
+  // Count scalar-result commands between queueing and result
+  assign push_crc = push_ex1 && !push_guard_ex1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding_q <= '0;
-    end else if (push_ex1 != ccu_pipe_sreg_wr[0].valid) begin
-      outstanding_q <= push_ex1 ? outstanding_q + 1'b1 : outstanding_q - 1'b1;
+    end else if (push_crc != ccu_pipe_sreg_wr[0].valid) begin
+      outstanding_q <= push_crc ? outstanding_q + 1'b1 : outstanding_q - 1'b1;
+    end
+  end
+
+  // Count guard commands between queueing and vector write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_outstanding_q <= '0;
+    end else if (push_guard_ex1 != guard_wr_valid) begin
+      guard_outstanding_q <= push_guard_ex1 ? guard_outstanding_q + 1'b1
+                             : guard_outstanding_q - 1'b1;
+    end
+  end
+
+  // Keep each guard command's block count until its write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_wr_ptr_q <= '0;
+    end else if (push_guard_ex1) begin
+      guard_wr_ptr_q <= guard_wr_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_guard_ex1) begin
+      guard_count_q[guard_wr_ptr_q[GUARD_FIFO_W-1:0]] <= push_count_ex1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_rd_ptr_q <= '0;
+    end else if (guard_wr_valid) begin
+      guard_rd_ptr_q <= guard_rd_ptr_q + 1'b1;
+    end
+  end
+
+  assign guard_head_count = guard_count_q[guard_rd_ptr_q[GUARD_FIFO_W-1:0]];
+
+  // Expect elements 0 to N - 1 in order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_element_q <= '0;
+    end else if (guard_result_valid) begin
+      guard_element_q <= guard_result_last ? '0 : guard_result_element + 1'b1;
     end
   end
 
@@ -109,8 +179,68 @@ module bmt_ccu_chk
 
   result_has_command :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ccu_pipe_sreg_wr[0].valid |-> (outstanding_q != '0) || push_ex1)
+    ccu_pipe_sreg_wr[0].valid |-> (outstanding_q != '0) || push_crc)
   else $error("result written with no command outstanding");
+
+  guard_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push_guard_ex1 |-> (guard_wr_ptr_q - guard_rd_ptr_q) < (GUARD_FIFO_W + 1)'(GUARD_FIFO_DEPTH))
+  else $error("more guard commands in flight than the checker tracks");
+
+  guard_write_has_command :
+  assert property (@(posedge clk) disable iff (!rst_n) guard_wr_valid |-> guard_outstanding_q != '0)
+  else $error("guard write with no guard command outstanding");
+
+  guard_result_has_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    guard_result_valid |-> guard_wr_ptr_q != guard_rd_ptr_q)
+  else $error("guard block result with no guard command outstanding");
+
+  guard_element_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    guard_result_valid |-> guard_result_element == guard_element_q)
+  else $error("guard block result out of order, lost or repeated");
+
+  guard_last_at_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    guard_result_valid |-> guard_result_last
+                           == ((CCU_COUNT_W'(guard_result_element) + 1'b1) == guard_head_count))
+  else $error("guard command closed at the wrong block");
+
+  guard_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n) guard_wr_valid |-> $past(
+      guard_result_valid && guard_result_last
+  ))
+  else $error("guard write without the last block's result");
+
+  guard_write_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    guard_result_valid && guard_result_last |=> guard_wr_valid)
+  else $error("last guard block result without its write");
+
+  guard_context_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    guard_result_valid |-> ccu_pipe_ctx_inuse[guard_result_ctx])
+  else $error("guard command's context not marked in use");
+
+  write_due_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) ccu_pipe_vwr_due |-> ##2 guard_wr_valid)
+  else $error("guard write announced but not made");
+
+  write_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) guard_wr_valid |-> $past(
+      ccu_pipe_vwr_due, 2
+  ))
+  else $error("guard write not announced two cycles ahead");
+
+  vcupd_held_while_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ccu_pipe_vwr_due |-> !(pipe_ccu_uop.valid && (pipe_ccu_uop.op == OP3_VCUPD)))
+  else $error("vcupd issued while a guard write is due");
+
+  vector_writes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(guard_wr_valid && vcupd_wr_valid))
+  else $error("guard write and vcupd write in the same cycle");
 
   result_pairs :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -119,7 +249,8 @@ module bmt_ccu_chk
   else $error("second result without its first");
 
   idle_means_done :
-  assert property (@(posedge clk) disable iff (!rst_n) !ccu_busy |-> (outstanding_q == '0))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !ccu_busy |-> (outstanding_q == '0) && (guard_outstanding_q == '0))
   else $error("unit idle with a command that produced no result");
 
   fold_matches_bitwise :
@@ -136,6 +267,8 @@ bind bmt_ccu bmt_ccu_chk u_ccu_chk (
   .clk                  (clk),
   .rst_n                (rst_n),
   .push_ex1             (push_ex1),
+  .push_guard_ex1       (guard_ex1 && pipe_all_commit),
+  .push_count_ex1       (uop_ex1.count),
   .cmdq_all_valid       (cmdq_all_valid),
   .cmdq_rd_wr_ptr       (cmdq_rd_wr_ptr),
   .rd_cmdq_release      (rd_cmdq_release),
@@ -159,5 +292,14 @@ bind bmt_ccu bmt_ccu_chk u_ccu_chk (
   .fold_result          (u_accum.acc_next),
   .fold_poly            (ctx_all_kset[prep_acc_meta_d2.info.ctx][K_BARRETT_POLY]),
   .ccu_pipe_sreg_wr     (ccu_pipe_sreg_wr),
-  .ccu_busy             (ccu_busy)
+  .ccu_busy             (ccu_busy),
+  .guard_result_valid   (red_guard_valid_r7),
+  .guard_result_element (red_guard_element_r7),
+  .guard_result_last    (red_guard_last_r7),
+  .guard_result_ctx     (u_reduce.rem_tag_r7.info.ctx),
+  .guard_wr_valid       (guard_vrf_wr_valid),
+  .vcupd_wr_valid       (vcupd_valid_ex2),
+  .ccu_pipe_vwr_due     (ccu_pipe_vwr_due),
+  .pipe_ccu_uop         (pipe_ccu_uop),
+  .ccu_pipe_ctx_inuse   (ccu_pipe_ctx_inuse)
 );
