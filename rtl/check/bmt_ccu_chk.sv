@@ -107,7 +107,7 @@ module bmt_ccu_chk
     end
   end
 
-  // Keep each guard command's block count until its write
+  // Keep each guard command's block count until its last block's result
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       guard_wr_ptr_q <= '0;
@@ -125,7 +125,7 @@ module bmt_ccu_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       guard_rd_ptr_q <= '0;
-    end else if (guard_wr_valid) begin
+    end else if (guard_result_valid && guard_result_last) begin
       guard_rd_ptr_q <= guard_rd_ptr_q + 1'b1;
     end
   end
