@@ -1,9 +1,9 @@
 CRC and checksum unit
 =====================
 
-The CRC and checksum unit executes the slot-3 instructions ``ccrc``, ``csum``, ``ccrcsum``, ``cctx`` and ``vcupd``. A CRC or checksum command reads its region of data memory as a stream of 64-byte blocks, one block per cycle, and computes a CRC of any width from 1 to 64 bits, the Internet checksum, or both in the same pass. Results return to the scalar registers through the scoreboard, so your program never needs to know the unit's latency.
+The CRC and checksum unit executes the slot-3 instructions ``ccrc``, ``csum``, ``ccrcsum``, ``vguard``, ``cctx`` and ``vcupd``. A CRC or checksum command reads its region of data memory as a stream of 64-byte blocks, one block per cycle, and computes a CRC of any width from 1 to 64 bits, the Internet checksum, or both in the same pass. ``vguard`` computes the CRCs of up to eight logical blocks in one command and writes them to a vector register. Results return to the registers through the scoreboard, so your program never needs to know the unit's latency.
 
-The unit is ``bmt_ccu``. It is built from a command queue, a stream reader with a reorder buffer, a preparation stage, the fold accumulator with the checksum accumulator beside it, a reduction pipeline and the context registers. ``vcupd`` has a short path of its own.
+The unit is ``bmt_ccu``. It is built from a command queue, a stream reader with a reorder buffer, a preparation stage, the fold accumulator with the checksum accumulator beside it, a reduction pipeline, the guard collector and the context registers. ``vcupd`` has a short path of its own.
 
 .. list-table::
    :header-rows: 1
@@ -22,6 +22,8 @@ The unit is ``bmt_ccu``. It is built from a command queue, a stream reader with 
      - fold accumulator and checksum accumulator
    * - ``bmt_ccu_reduce``
      - tail fold, 512 to 128 bits, Barrett reduction, result formatting
+   * - ``bmt_ccu_guard``
+     - guard collector, guard write and its notice
    * - ``bmt_ccu_ctx``
      - context registers and their use counts
    * - ``bmt_ccu_fold``, ``bmt_ccu_clmul``
@@ -52,7 +54,7 @@ Ports
      - a command may issue now
    * - ``ccu_pipe_ctx_inuse``
      - out
-     - a queued or running CRC command uses the context
+     - a queued or running CRC or guard command uses the context
    * - ``ccu_pipe_ctx_wide``
      - out
      - the context is wider than 32 bits
@@ -64,7 +66,10 @@ Ports
      - result writes to ``rd`` and ``rd+1``
    * - ``ccu_vrf_wr``
      - out
-     - ``vcupd`` result write
+     - ``vcupd`` result write and guard write
+   * - ``ccu_pipe_vwr_due``
+     - out
+     - a guard write will be on ``ccu_vrf_wr`` two cycles later
    * - ``ccu_ldm_req_valid``, ``ccu_ldm_req``, ``ldm_ccu_req_ready``
      - out, out, in
      - block reads to data memory
@@ -82,23 +87,25 @@ Ports
      - ingress ring write pointer and free end
    * - ``ccu_busy``
      - out
-     - a command, block, result or vector update is in flight
+     - a command, block, result, guard write or vector update is in flight
 
 Command flow
 ------------
 
-The unit registers the micro-op, and for ``vcupd`` both vector operands, at the end of the ID cycle. In the following cycle, EX1, it reports a fault for a ``ccmd`` whose length is above 65,535 (``COMMAND``) or whose start plus length is above ``DMEM_BYTES`` (``RANGE``). ``COMMAND`` takes precedence. The sum is formed on 33 bits, so a start near 2^32 cannot wrap into range. The pipeline raises the other slot-3 faults itself, using ``ccu_pipe_ctx_wide`` for a ``ccrcsum`` on a wide context.
+The unit registers the micro-op, and for ``vcupd`` both vector operands, at the end of the ID cycle. In the following cycle, EX1, it reports a fault for a ``ccmd`` whose length is above 65,535 (``COMMAND``) or whose start plus length is above ``DMEM_BYTES`` (``RANGE``). ``COMMAND`` takes precedence. The faults of ``vguard`` are given in its own section below. The pipeline raises the other slot-3 faults itself, using ``ccu_pipe_ctx_wide`` for a ``ccrcsum`` on a wide context.
 
-Nothing changes in the unit unless ``pipe_all_commit`` is set in EX1. On commit a ``ccmd`` enters the command queue, a ``cctx`` writes its field, and a ``vcupd`` computes and writes its result in the next cycle. EX1 never stalls.
+The end check is exact for any 32-bit operands, so a start near 2^32 cannot wrap into range. A single term of ``2 * DMEM_BYTES`` or more is out of range by itself, so the unit adds only the low ``log2(DMEM_BYTES) + 1`` bits of each term, in carry-save form for the guard command's five terms, and flags any higher bit separately.
 
-``ccu_pipe_ready`` is set while the queue has room for the command in EX1 and for one more, that is while the number of queued commands plus one for a command in EX1 is below four. A ``ccmd`` must issue only with ``ccu_pipe_ready`` set. ``cctx`` and ``vcupd`` do not need it.
+Nothing changes in the unit unless ``pipe_all_commit`` is set in EX1. On commit a ``ccmd`` or ``vguard`` enters the command queue, a ``cctx`` writes its field, and a ``vcupd`` computes and writes its result in the next cycle. EX1 never stalls.
 
-``ccu_pipe_ctx_inuse[c]`` is set from the EX1 cycle of a CRC command on context *c* (before it is known to commit) until its results have been written. A use count per context is incremented on commit and decremented with the result write. The pipeline holds a ``cctx`` to context *c* in ID while the bit is set, so a context never changes under a command that uses it. A checksum-only command does not use its context.
+``ccu_pipe_ready`` is set while the queue has room for the command in EX1 and for one more, that is while the number of queued commands plus one for a command in EX1 is below four. A ``ccmd`` or ``vguard`` must issue only with ``ccu_pipe_ready`` set. ``cctx`` and ``vcupd`` do not need it.
+
+``ccu_pipe_ctx_inuse[c]`` is set from the EX1 cycle of a CRC or guard command on context *c* (before it is known to commit) until its results have been written. A use count per context is incremented on commit and decremented with the result write. The pipeline holds a ``cctx`` to context *c* in ID while the bit is set, so a context never changes under a command that uses it. A checksum-only command does not use its context.
 
 Results
 ~~~~~~~
 
-Every command writes its results in one cycle, through ``ccu_pipe_sreg_wr[0]`` for ``rd`` and ``ccu_pipe_sreg_wr[1]`` for ``rd+1``. Each destination register receives exactly one write event. Commands complete in the order they were issued.
+Every ``ccmd`` writes its results in one cycle, through ``ccu_pipe_sreg_wr[0]`` for ``rd`` and ``ccu_pipe_sreg_wr[1]`` for ``rd+1``. Each destination register receives exactly one write event. A ``vguard`` writes its vector register instead, as described in its own section. Commands complete in the order they were issued, guard writes included.
 
 .. list-table::
    :header-rows: 1
@@ -128,7 +135,7 @@ A command is tracked in three places on its way through the unit:
 
 * The command queue holds up to four commands from commit until the memory has accepted the last block read of the command. Each entry drives one ``ccu_lsu_unread`` range.
 * The reorder buffer holds up to 16 blocks between request and fold, each with a copy of its command's destination, mode, context, seed and option.
-* The reduction pipeline holds one command per stage, six stages and the result register, each with its own destination tag.
+* The reduction pipeline holds one result per stage, six stages and the result register, each with its own destination tag. A guard command has one result per logical block.
 
 A command leaves the queue as soon as its reads are issued, so the queue never waits for a result, and back-to-back short commands stream without a gap.
 
@@ -325,6 +332,58 @@ Incremental update
 
 ``vcupd`` computes, for every lane, ``~(~HC + ~m + m')`` with a three-input 18-bit add and two end-around folds, where ``HC`` is bits 15:0 of the ``vd`` lane, ``m`` bits 15:0 and ``m'`` bits 31:16 of the ``va`` lane. The write in the cycle after EX1 enables bytes 0 and 1 of every active lane (lane *i* active when ``exec[i]`` and ``mask[4i]`` are set), so bits 31:16 and inactive lanes keep their value. The write is presented once even when no lane is active.
 
+Guard command
+-------------
+
+``vguard vd, ra, rb, rc, ctxC, n`` computes the CRCs of *N* logical blocks with context *C* and writes them to the vector register ``vd`` in one write. Block *k* holds the *S* bytes from ``A + k * D``, where ``A``, ``S`` and ``D`` are the values of ``ra``, ``rb`` and ``rc`` and *N* is the count field. Each block is a message of its own, so CRC *k* equals the result of a ``ccrc`` of block *k* with the same context. For NVMe protection information you load CRC-64/NVME into the context, and ``D`` is ``S + 16`` for the extended layout or ``S`` when the tuples sit in a separate buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Condition
+   * - ``COMMAND``
+     - *N* is 0 or above 8, *S* is 0 or above 65,535, ``D`` is below *S*, or the context width is 0 or above 64
+   * - ``RANGE``
+     - ``A + (N - 1) * D + S`` is above ``DMEM_BYTES``
+
+``COMMAND`` takes precedence, and a block that ends exactly at ``DMEM_BYTES`` is in range. The command takes one queue entry and needs ``ccu_pipe_ready`` like a ``ccmd``.
+
+Block walk
+~~~~~~~~~~
+
+The reader walks the blocks in order. Block *k* is read at ``A + k * D``, ``A + k * D + 64`` and so on, ``ceil(S / 64)`` reads, and the first read of block *k + 1* follows the last read of block *k* in the next cycle. Every block gets the first-block clear, the initial value and, when *S* is not a multiple of 64, the tail path, exactly as a ``ccrc`` of the block would. A run of guard commands therefore streams one 64-byte read per cycle across block and command boundaries.
+
+The load-store order check and the ring check apply to every read, as for ``ccrc``. The unread range of the command runs from the first read that the memory has not yet accepted to ``A + (N - 1) * D + S``. After the last read of a block is accepted, ``lo`` moves to the start of the next block, and the gaps between later blocks stay inside the range, so a younger store into a gap also waits until the run has been read.
+
+Collector
+~~~~~~~~~
+
+The reduction pipeline returns one result per block, in order, with the element number *k* and a flag on the last block. Guard results go to the collector instead of the scalar write ports. The collector holds eight 64-bit elements, element *k* being bytes ``8k`` to ``8k + 7`` of ``vd``. With *w* the context width, it places CRC *k* zero-extended and big-endian in the first ``ceil(w / 8)`` bytes of element *k* and sets the other bytes of the element to zero. Element 0 also clears elements 1 to 7, so elements *N* to 7 are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CRC
+     - Value
+     - Bytes ``8k`` to ``8k + 7``
+   * - CRC-64/NVME
+     - 0x1122334455667788
+     - 11 22 33 44 55 66 77 88
+   * - CRC-32C
+     - 0xE3069283
+     - E3 06 92 83 00 00 00 00
+   * - CRC-16/T10-DIF
+     - 0xD0DB
+     - D0 DB 00 00 00 00 00 00
+
+In the cycle after the last block's result the collector writes ``vd`` on ``ccu_vrf_wr`` with all 64 byte enables. This is the cycle in which a ``ccmd`` result would have been written, so guard writes and scalar results leave the unit in issue order. The context stays in use and ``ccu_busy`` stays set until the write.
+
+Sharing the vector write port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Guard writes share ``ccu_vrf_wr`` with ``vcupd``, which writes two cycles after its ID cycle. A guard write never waits. Instead ``ccu_pipe_vwr_due`` is set in cycle *t* exactly when a guard write will be on ``ccu_vrf_wr`` in cycle *t + 2*, and the pipeline must hold a bundle with ``vcupd`` in ID while it is set. The notice comes from a flop, loaded from the reduction stage that is three cycles ahead of the write. If a ``vcupd`` write met a guard write, the guard write would be presented and the ``vcupd`` write lost. The bound checker reports that case as an error.
+
 Latency and throughput
 ----------------------
 
@@ -389,11 +448,29 @@ Back-to-back CRC-32C and checksum commands (mode both) stream one block per cycl
 
 A command pays for its partly filled last block, so a stream of one length just above a multiple of 64 bytes stays below 60 bytes per cycle even at one block per cycle.
 
+A guard command of *N* blocks of *S* bytes takes ``14 + N * ceil(S / 64)`` cycles plus the memory latency, counted from its ID cycle to its write. The figures below were measured in a unit simulation with the memory described above, the rates over back-to-back runs of eight blocks 16 bytes more than their size apart, in bytes of block data per cycle. The target is 60 bytes per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Blocks
+     - Latency in cycles
+     - Bytes per cycle
+   * - 1 of 64 bytes
+     - 20
+     -
+   * - 8 of 512 bytes
+     - 83
+     - 63.50
+   * - 8 of 4,096 bytes
+     - 531
+     - 63.59
+
 Verification
 ------------
 
 The unit testbench (``make test-ccu``) drives the unit alone. Its expected CRCs are zlib's for CRC-32 and the reference model's for the others. The generator computes them with a byte-wise table CRC written for the testbench, and the testbench recomputes every one with the model's bitwise CRC before the simulation starts and fails the test on any difference. The expected checksums come from a plain checksum written for the testbench. It covers CRC-32, CRC-32C, reflected CRC-64 (NVMe), two non-reflected 64-bit CRCs, random polynomials of width 1 to 64 with random initial value, final XOR and reflection, every length 0 to 2,051 at every start offset 0 to 63 for CRC-32, CRC-32C and both 64-bit CRCs, lengths up to 9,216 and 65,535, back-to-back short commands, random memory stalls with responses out of order and up to 60 cycles late, a full queue, checksums with odd start and length, seeds and the zero option, ``vcupd``, faults and killed bundles, held load-store accesses and an ingress ring that fills while commands wait. The testbench also checks every block address, the load-store ordering of every read, the ring check and the exact unread ranges in every cycle. Each test runs in a simulation of its own, and ``make test-ccu`` runs ``CCU_JOBS`` of them at a time. ``CCU_SWEEP=0`` leaves out the every-length sweep, which takes most of the suite's time. The Verification guide, section CRC sweeps, gives the sweep's runs and memory settings.
 
-The bound checker ``bmt_ccu_chk`` asserts that the command queue never overflows or underflows, that a waiting request stays stable, that no read issues before the load-store condition holds, that every response matches an outstanding tag, that every command produces its result events exactly once, and that every fold step gives the same bitwise remainder as the two blocks it combines.
+The bound checker ``bmt_ccu_chk`` asserts that the command queue never overflows or underflows, that a waiting request stays stable, that no read issues before the load-store condition holds, that every response matches an outstanding tag, that every command produces its result events exactly once, and that every fold step gives the same bitwise remainder as the two blocks it combines. For guard commands it counts scalar and guard commands apart and asserts that the block results arrive with elements 0 to *N - 1* in order, that the last flag comes with element *N - 1*, that every command is written once in the cycle after its last result, that the context is in use meanwhile, that ``ccu_pipe_vwr_due`` is set exactly two cycles before every guard write, that no ``vcupd`` issues while it is set, and that a guard write and a ``vcupd`` write never fall in the same cycle.
 
 ``make formal-ccu`` proves with SymbiYosys that one fold step equals the bitwise CRC for every accumulator, block and polynomial at two small sizes of the same RTL modules (``HALF_W`` of 4 with two lanes, and 3 with four lanes), with the constants computed in the proof harness. The property has no state, so the proof by induction at depth 1 is complete for those sizes. Both tasks ran in parallel and took 3 minutes 7 seconds on an eight-core machine. The proof is not part of the regular test run. The full-size fold module is checked only by simulation, through the same property in the bound checker.
