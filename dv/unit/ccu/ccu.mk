@@ -13,10 +13,13 @@ CCU_TESTS ?=
 CCU_MACRO_LIST := ccu_crc32_zlib ccu_crc32c ccu_crc64_nvme ccu_crc64_normal ccu_random_poly ccu_offsets ccu_long \
                   ccu_short_back_to_back ccu_memory_stalls ccu_queue_full ccu_checksum ccu_vcupd ccu_faults \
                   ccu_lsu_order ccu_ring ccu_latency ccu_rate_512 ccu_rate_1500 ccu_rate_4096 ccu_rate_9216 \
-                  ccu_rate_mix
+                  ccu_rate_mix ccu_guard_counts ccu_guard_stalls ccu_guard_widths ccu_guard_faults ccu_guard_vcupd \
+                  ccu_guard_queue_full ccu_guard_ring ccu_guard_kill ccu_guard_reset ccu_guard_unread ccu_guard_rate_512 \
+                  ccu_guard_rate_4096
 CCU_MACRO_TESTS ?= $(if $(strip $(CCU_TESTS)),$(filter $(CCU_TESTS),$(CCU_MACRO_LIST)),$(CCU_MACRO_LIST))
 CCU_JOBS ?= $(JOBS)
-# CCU_SWEEP=0 leaves out the every-length sweep, which takes most of the suite's time
+# CCU_SWEEP=0 leaves out the every-length sweep and the guard sweep of every block size, which take most of the
+# suite's time
 CCU_SWEEP ?= 1
 
 .PHONY: test-ccu
