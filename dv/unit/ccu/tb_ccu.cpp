@@ -1021,6 +1021,9 @@ int Bench::run() {
     const uint8_t inuse = dut_->ccu_pipe_ctx_inuse;
     released_.fill(false);
 
+    if (!dut_->ccu_busy && (!completions_.empty() || !stream_.empty() || !expect_vector_.empty()))
+      fail("unit not busy with a command or vcupd in flight");
+
     // The first cycle after a core reset finds the unit empty and ready
     if (after_reset_ && (!dut_->ccu_pipe_ready || dut_->ccu_busy || inuse || dut_->ccu_pipe_vwr_due))
       fail("unit not empty and ready in the first cycle after a core reset");
