@@ -736,7 +736,7 @@ def build_guard_fault_test():
         (0, 8, 1000, 100, 100),
         # size
         (0, 1, 1000, 0, 0), (0, 1, 1000, 0, 64), (0, 1, 1000, 65535, 65535), (0, 1, 1000, 65536, 65536),
-        (0, 2, 0, 65535, 65535), (1, 1, 0, 65536, 70000),
+        (0, 2, 0, 65535, 65535), (1, 1, 0, 65536, 70000), (0, 4, 0, 65535, 65535), (0, 8, 0, 65535, 65535),
         # distance
         (0, 2, 1000, 100, 99), (0, 1, 1000, 100, 99), (0, 2, 1000, 100, 100), (0, 8, 1000, 64, 63),
         (0, 8, 1000, 65, 65),
@@ -777,6 +777,8 @@ def build_guard_fault_test():
         test.guard(rng.randint(0, 31), rng.randrange(2), count, start, size, distance)
     test.guard(7, 0, 9, 0, 100, 100)
     test.load_context(0, CRC64_NVME)
+    test.load_config_width(3, 127, CRC32C)
+    test.guard(8, 3, 1, 0, 100, 100)
     for _ in range(4):
         blocks, start, size, distance = guard_shape(rng, size=rng.randint(1, 300))
         test.guard(rng.randint(0, 31), 0, blocks, start, size, distance)

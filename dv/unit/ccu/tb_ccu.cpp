@@ -1121,6 +1121,7 @@ int Bench::run() {
     }
     after_reset_ = false;
     dut_->eval();
+    if ((dut_->ccu_pipe_vwr_due & 1) != (due_bits_ & 1)) fail("guard write notice follows the micro-op or the commit");
     check_outputs();
     check_context_use(inuse);
     while (!stream_.empty() && stream_.front()->accepted >= stream_.front()->blocks) stream_.pop_front();
