@@ -11,7 +11,7 @@ module bmt_decode
   logic [SYL_W-1:0] syl0;
   logic [SYL_W-1:0] syl1;
   logic [SYL_W-1:0] syl2;
-  // Bit 1 of a slot-3 command is passed to the unit and bit 0 is unused
+  // The low bits of a slot-3 command go to the unit from the syllable register in ID
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SYL_W-1:0] syl3;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -427,6 +427,14 @@ module bmt_decode
         dec_issue_id.vrd_used[5] = 1'b1;
         dec_issue_id.vwr_used[2] = 1'b1;
         dec_issue_id.mrd_used[MRD_S3] = 1'b1;
+      end
+      OP3_VGUARD: begin
+        dec_issue_id.active[3] = 1'b1;
+        dec_issue_id.s3_vguard = 1'b1;
+        dec_issue_id.srd_used[SRD_S3_A] = 1'b1;
+        dec_issue_id.srd_used[SRD_S3_B] = 1'b1;
+        dec_issue_id.srd_used[SRD_S3_C] = 1'b1;
+        dec_issue_id.vwr_used[2] = 1'b1;
       end
       default: begin
         dec_issue_id.illegal[3] = 1'b1;

@@ -348,7 +348,7 @@ module bmt_issue
       || (dec_id.s1_dma && !dma_pipe_ready)
       || (dec_id.active[3] && !ccu_pipe_ready)
       || (dec_id.s3_cctx && ccu_pipe_ctx_inuse[dec_id.s3_ctx])
-      || (dec_id.s3_ccmd && ex1_valid_q && ex1_q.cctx && (ex1_q.cctx_ctx == dec_id.s3_ctx))
+      || ((dec_id.s3_ccmd || dec_id.s3_vguard) && ex1_valid_q && ex1_q.cctx && (ex1_q.cctx_ctx == dec_id.s3_ctx))
       || (dec_id.s0_dbset && (lsu_pipe_store_pending || (ex1_valid_q && ex1_q.has_store)));
 
   // A bundle at the top entry's reconvergence PC waits while a switch or a pop goes ahead of it
