@@ -423,6 +423,7 @@ module bmt_decode
       end
       OP3_VCUPD: begin
         dec_issue_id.active[3] = 1'b1;
+        dec_issue_id.s3_vcupd = 1'b1;
         dec_issue_id.vrd_used[4] = 1'b1;
         dec_issue_id.vrd_used[5] = 1'b1;
         dec_issue_id.vwr_used[2] = 1'b1;

@@ -170,6 +170,7 @@ module bmt_issue
   logic [NUM_SLOTS-1:0]  conflict_id;
   logic                  ctl_at_end_id;
   fault_t [NUM_SLOTS-1:0] slot_fault_id;
+  logic                  vcupd_hold_id;
   logic                  stall_id;
   logic                  issue_id;
   logic                  load_id;
@@ -341,6 +342,10 @@ module bmt_issue
     end
   end
 
+  // Keep a vcupd off the CRC unit's vector write port when a guard write takes it. The notice
+  // comes from a flop two cycles ahead of that write, and vcupd writes two cycles after its issue.
+  assign vcupd_hold_id = dec_id.s3_vcupd && ccu_pipe_vwr_due;
+
   // Hold the whole bundle on any hazard
   assign stall_id = sb_issue_hazard_id
       || guard_issue_hold
@@ -349,6 +354,7 @@ module bmt_issue
       || (dec_id.active[3] && !ccu_pipe_ready)
       || (dec_id.s3_cctx && ccu_pipe_ctx_inuse[dec_id.s3_ctx])
       || ((dec_id.s3_ccmd || dec_id.s3_vguard) && ex1_valid_q && ex1_q.cctx && (ex1_q.cctx_ctx == dec_id.s3_ctx))
+      || vcupd_hold_id
       || (dec_id.s0_dbset && (lsu_pipe_store_pending || (ex1_valid_q && ex1_q.has_store)));
 
   // A bundle at the top entry's reconvergence PC waits while a switch or a pop goes ahead of it

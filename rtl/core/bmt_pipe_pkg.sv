@@ -138,6 +138,7 @@ package bmt_pipe_pkg;
     logic                                   s1_lanes;
     logic                                   s3_ccmd;
     logic                                   s3_cctx;
+    logic                                   s3_vcupd;
     logic                                   s3_vguard;
     logic [1:0]                             s3_ctx;
     logic                                   s3_crc;
