@@ -41,6 +41,14 @@ module bmt_pipe_chk
   input  logic                  ccu_uop_valid,
   input  logic                  lsu_ready,
   input  logic                  ccu_ready,
+  input  op3_e                  ccu_uop_op,
+  input  logic [VREG_IDX_W-1:0] ccu_uop_dst,
+  input  logic                  ccu_vwr_due,
+  // Only valid and index of the CRC unit's vector write are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  vreg_wr_t              ccu_vwr,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [NUM_VREGS-1:0]  kill_vreg,
 
   input  logic                  dbg_valid,
   input  logic                  dbg_done,
@@ -50,7 +58,11 @@ module bmt_pipe_chk
   input  logic                  imem_rvalid
 );
 
-  logic hazard_id;
+  logic                 hazard_id;
+  logic [NUM_VREGS-1:0] guard_set;
+  logic [NUM_VREGS-1:0] ccu_write_vreg;
+  logic [NUM_VREGS-1:0] guard_vreg_q;
+  logic [NUM_VREGS-1:0] guard_written_q;
 
   // Recompute the hazard from the decoded bundle
   always_comb begin
@@ -137,6 +149,46 @@ module bmt_pipe_chk
   a_ccu_ready :
   assert property (@(posedge clk) disable iff (!rst_n) ccu_uop_valid |-> ccu_ready);
 
+  // Vector write port of the CRC unit
+  a_vcupd_not_on_guard_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ccu_uop_valid && (ccu_uop_op == OP3_VCUPD) |-> !ccu_vwr_due);
+
+  a_guard_write_after_notice :
+  assert property (@(posedge clk) disable iff (!rst_n) ccu_vwr_due |-> ##2 ccu_vwr.valid);
+
+  a_ccu_write_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) ccu_vwr.valid |-> pending_vreg[ccu_vwr.idx]);
+
+  // Track guard destinations from issue to their write or kill
+  always_comb begin
+    guard_set = '0;
+    ccu_write_vreg = '0;
+    if (ccu_uop_valid && (ccu_uop_op == OP3_VGUARD)) begin
+      guard_set[ccu_uop_dst] = 1'b1;
+    end
+    if (ccu_vwr.valid) begin
+      ccu_write_vreg[ccu_vwr.idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_vreg_q <= '0;
+      guard_written_q <= '0;
+    end else begin
+      guard_vreg_q <= (guard_vreg_q & ~(kill_vreg | ccu_write_vreg)) | guard_set;
+      guard_written_q <= guard_vreg_q & ccu_write_vreg;
+    end
+  end
+
+  // The bit is set in the cycle after issue and nothing but the unit's write or a kill clears it
+  a_guard_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (guard_vreg_q & ~pending_vreg) == '0);
+
+  a_guard_write_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) (guard_written_q & pending_vreg) == '0);
+
   // Loops
   a_loop_depth :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -190,6 +242,11 @@ bind bmt_pipe bmt_pipe_chk u_pipe_chk (
   .ccu_uop_valid    (pipe_ccu_uop.valid),
   .lsu_ready        (lsu_pipe_ready),
   .ccu_ready        (ccu_pipe_ready),
+  .ccu_uop_op       (pipe_ccu_uop.op),
+  .ccu_uop_dst      (pipe_ccu_uop.dst),
+  .ccu_vwr_due      (ccu_pipe_vwr_due),
+  .ccu_vwr          (ccu_vrf_wr),
+  .kill_vreg        (issue_sb_kill_vreg_ex1),
   .dbg_valid        (host_pipe_dbg.valid),
   .dbg_done         (pipe_host_dbg.done),
   .imem_valid       (host_pipe_imem_req.valid),
