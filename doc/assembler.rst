@@ -135,6 +135,11 @@ The forms follow the assembler column of the instruction set specification. The 
    * - context and update
      - ``cctx ctx0, 5, r1, r2``, ``vcupd v1, v2, m1``
      - ``cctx`` loads field 0 to 15 with ``{r2, r1}``
+   * - guards
+     - ``vguard v3, r1, r2, r3, ctx2, 8``
+     - operands are destination, address of block 0, block size, distance between block starts, context and block count
+
+The block count of ``vguard`` takes 0 to 15, because every value of the field encodes. A count of 0 or above 8 assembles and raises ``COMMAND`` when the bundle executes. The example above assembles to 0x106110E8.
 
 Hardware loops
 --------------

@@ -39,7 +39,7 @@ Architectural state
 
 After either reset the scalar and mask registers are zero (``m0`` still reads as all ones), ``EXEC`` is all ones, no loop is active and the CRC contexts are zero. Vector registers hold unknown values until written.
 
-Every syllable of a bundle reads its registers before any syllable of the bundle writes. All memory accesses of the program are performed in program order, and within a bundle the slot-1 access comes before the slot-3 command, so a CRC issued beside a store sees the stored bytes. The bundle that follows a write of ``EXEC`` is the first to use the new value.
+Every syllable of a bundle reads its registers before any syllable of the bundle writes. All memory accesses of the program are performed in program order, and within a bundle the slot-1 access comes before the slot-3 command, so a CRC or guard command issued beside a store sees the stored bytes. The bundle that follows a write of ``EXEC`` is the first to use the new value.
 
 Elements and masks
 ------------------
@@ -443,6 +443,10 @@ Slot 3: CRC and checksum
      - ``vcupd vd, va, mk``
      - ``vd``, ``va``, ``mk`` in 10:8
      - incremental checksum update of 16 lanes
+   * - 0x04
+     - ``vguard vd, ra, rb, rc, ctx, n``
+     - ``vd``, ``ra`` (address of block 0), ``rb`` (block size), ``rc`` in 10:6 (distance between block starts), ``ctx`` in 5:4, ``n`` in 3:0 (block count)
+     - CRC of each of ``n`` blocks into the elements of ``vd``
 
 The command ``mode`` is 1 for the CRC, 2 for the checksum and 3 for both. Mode 0 is ``ILLEGAL``. A CRC of width up to 32 is written to ``rd`` zero-extended, and a wider one to ``rd`` (bits 31:0) and ``rd+1`` (bits 63:32). The checksum alone goes to ``rd``. With both, the CRC goes to ``rd`` and the checksum to ``rd+1``, and the context must be 32 bits wide or less. The results are written when the command completes, and a later reader waits for them through the scoreboard.
 
@@ -476,7 +480,25 @@ The assembler's library computes all sixteen fields from the polynomial, width, 
 
 ``vcupd`` updates, for every active lane *i* (lane set in ``EXEC`` and bit ``4i`` of ``mk`` set), the checksum ``HC = vd.lane[i][15:0]`` after a 16-bit field changed from ``m = va.lane[i][15:0]`` to ``m' = va.lane[i][31:16]``: ``HC' = ~(~HC + ~m + m')`` with one's complement addition (RFC 1624, section 3, equation 3). Bits 31:16 of the lane are kept. A 32-bit field is updated with two ``vcupd``.
 
-Slot-3 faults: ``COMMAND`` for a length above 65,535, for a CRC with a context width of 0 or above 64, for both results with a context wider than 32 bits, or for a second result register beyond ``r31``; ``RANGE`` when ``ra + rb`` exceeds ``DMEM_BYTES``. A ``cctx`` waits until no earlier command that uses the context is in flight.
+``vguard`` computes the guards of NVMe protection information for up to eight logical blocks with one command. Block *k*, for *k* from 0 to ``n-1``, covers the ``rb`` bytes from address ``ra + k*rc``. The CRC of each block is computed with context ``ctx`` over that block alone, with the context's initial value, final XOR and reflection, and equals what a ``ccrc`` over the block would return. With the separate metadata layout ``rc`` equals the block size, and with the extended layout it is the block size plus 16.
+
+The results are placed in the eight 8-byte elements of ``vd``, element *k* in bytes ``8k`` to ``8k+7``. For a context of width ``w``, let ``B`` be ``w/8`` rounded up. The CRC of block *k*, zero-extended to ``8*B`` bits, is placed big-endian in bytes ``8k`` to ``8k+B-1``, so that its most significant byte is byte ``8k``. Bytes ``8k+B`` to ``8k+7`` and the elements from ``n`` up are zero. A ``vst`` of the register therefore stores each guard in the byte order of the protection information tuple.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CRC of block 0
+     - Bytes 0 to 7 of ``vd``
+   * - CRC-64/NVME, 0x1122334455667788
+     - 11 22 33 44 55 66 77 88
+   * - CRC-32C, 0xE3069283
+     - E3 06 92 83 00 00 00 00
+   * - CRC-16/T10-DIF, 0xD0DB
+     - D0 DB 00 00 00 00 00 00
+
+All 64 bytes of ``vd`` are written, once, after the last block. Neither ``EXEC`` nor a mask applies. A later reader or writer of ``vd`` waits for the write through the scoreboard. The blocks are read in program order like the source of ``ccrc``, so a younger store anywhere from the first unread byte up to ``ra + (n-1)*rc + rb``, the gaps between blocks included, waits until the command has read it.
+
+Slot-3 faults: ``COMMAND`` for a length above 65,535, for a CRC with a context width of 0 or above 64, for both results with a context wider than 32 bits, or for a second result register beyond ``r31``; ``RANGE`` when ``ra + rb`` exceeds ``DMEM_BYTES``. ``vguard`` raises ``COMMAND`` when ``n`` is 0 or above 8, ``rb`` is 0 or above 65,535, ``rc`` is below ``rb``, or the context width is 0 or above 64, and otherwise ``RANGE`` when ``ra + (n-1)*rc + rb`` exceeds ``DMEM_BYTES``. That end is formed on 36 bits, so it never wraps, and a last block that ends exactly at ``DMEM_BYTES`` is in range. A ``vguard`` writes only a vector register, so its ``vd`` takes part in a ``CONFLICT`` with the vector destination of slot 1 or slot 2 only. A ``cctx`` waits until no earlier command that uses the context is in flight, and a ``vguard`` uses its context until its write of ``vd``.
 
 Bundle rules and faults
 -----------------------
@@ -511,7 +533,7 @@ A fault leaves the whole bundle uncommitted: no register, memory, loop, mask, do
      - a divergent branch with the stack full, ``dpop`` of an empty stack
    * - 7
      - ``COMMAND``
-     - bad CRC, checksum or DMA command
+     - bad CRC, checksum, guard or DMA command
 
 Doorbells
 ---------
