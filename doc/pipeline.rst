@@ -93,7 +93,8 @@ A bundle also waits in ID in these cases:
 * Slot 1 holds a syllable and the load-store unit is not ready.
 * Slot 3 holds a syllable and the CRC unit is not ready.
 * A ``cctx`` names a context that a command still uses.
-* A ``ccrc``, ``csum`` or ``ccrcsum`` names the context of a ``cctx`` in EX1.
+* A ``ccrc``, ``csum``, ``ccrcsum`` or ``vguard`` names the context of a ``cctx`` in EX1.
+* A ``vcupd`` would write in the cycle of a guard write (see below).
 * A ``dbset`` follows a store that is in EX1 or not yet performed.
 * A DMA command names a tag that is pending, or a ``dmwait`` names a tag that is pending.
 * An access or command that the ordering logic still compares is 64 or more bundles older than the bundle in ID.
@@ -101,6 +102,17 @@ A bundle also waits in ID in these cases:
 Every issued bundle takes the next 8-bit sequence number, and the load-store unit, the CRC unit and the DMA order their memory accesses by comparing these numbers modulo 256. A comparison is right only while the two ages lie less than 128 apart. The last rule keeps them within 64 plus the pipeline depth: the oldest load-store access not yet in the memory window, every engine command whose source is not yet read, the oldest load-store or CRC access not yet performed, the oldest queue instruction not yet taken by the packet port and the oldest ``txpush`` that the port still reads or holds for release hold issue once they lag 64 bundles behind. A long CRC with a store more than 128 bundles behind it into its unread source is the case that needs it (test ``age_wrap``). The hold costs nothing in code whose accesses complete within 64 bundles.
 
 A store in the same bundle as ``dbset`` is not waited for. Place the store in an earlier bundle when the host reads the stored data after the doorbell.
+
+CRC unit vector writes
+----------------------
+
+The CRC unit writes vector registers through one port (``ccu_vrf_wr``). Both ``vcupd`` and ``vguard`` set the scoreboard bit of their ``vd`` at issue like any other destination, and the write on that port clears it. A ``vcupd`` writes two cycles after it issues (ID in cycle *t*, EX1 in *t* + 1, the write in *t* + 2). A ``vguard`` writes once, after the CRC of its last block, at a time that ID cannot foresee, and that write never waits.
+
+The unit therefore gives notice of a guard write. It asserts ``ccu_pipe_vwr_due`` in cycle *t* exactly when a guard write will be on the port in cycle *t* + 2. A bundle that holds a ``vcupd`` does not issue in a cycle where the notice is asserted. It stays in ID and can issue in the next cycle. The hold is one more ID stall, so the bundle is neither lost nor issued twice, a halt or single step finds it waiting like any stalled bundle, and its faults are raised in EX1 once it issues. While it waits no younger command can issue, so it waits at most one cycle for each guard write already in flight.
+
+To keep the hold off the long paths into the issue decision, the notice comes from a flop in the unit, and the decode in IF registers a flag that slot 3 holds a ``vcupd`` with the bundle. The hold adds one AND of two flops to the stall.
+
+The bound checker ``bmt_pipe_chk`` asserts that no ``vcupd`` issues while the notice is asserted, that a write follows every notice two cycles later, and that every write of the unit finds its register pending. It also follows each ``vguard`` destination from issue and asserts that its bit is pending from the cycle after issue until the unit's write or the kill of the bundle, and that the write clears it.
 
 Load-store latency
 ------------------
