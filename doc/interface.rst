@@ -282,7 +282,7 @@ Ordering where requests meet
 
    * - Requests
      - Outcome
-   * - Program loads and stores, CRC reads, to the same bytes
+   * - Program loads and stores, CRC and guard reads, to the same bytes
      - program order; in one bundle slot 1 before slot 3
    * - Host aperture access and program access to the same bytes
      - the order is free; each access is performed whole, as if in one of the two orders
@@ -302,6 +302,12 @@ Ordering where requests meet
      - the highest lane wins
    * - ``cctx`` behind a command that uses the context
      - the ``cctx`` waits until that command has finished
+   * - A younger store into a ``vguard``'s range, from its first unread byte to the end of its last block, gaps between blocks included
+     - the store waits until the command has read those bytes
+   * - A ``vguard`` and a younger ``vcupd``
+     - a ``vcupd`` of the guard's ``vd`` waits for the guard write, and one of another register may write first
+   * - A ``vguard`` and younger CRC commands
+     - the guard write and the scalar results leave the CRC unit in issue order
    * - A DMA command and older program accesses to its data memory bytes
      - the older accesses first
    * - A DMA command and younger program accesses to its destination bytes, before ``dmwait``
