@@ -286,7 +286,9 @@ bind bmt_ccu bmt_ccu_chk u_ccu_chk (
   .rob_valid            (u_reader.rob_valid_q),
   .rob_wr               (u_reader.rob_wr_q),
   .rob_rd               (u_reader.rob_rd_q),
-  .fold_valid           (prep_acc_valid_d2),
+  // A checksum-only command does not hold its context, which a cctx may be
+  // rewriting while its blocks fold, so only CRC folds are checked
+  .fold_valid           (prep_acc_valid_d2 && prep_acc_meta_d2.info.mode[0]),
   .fold_acc             (u_accum.acc_feed),
   .fold_block           (prep_acc_poly_d2),
   .fold_result          (u_accum.acc_next),
