@@ -448,7 +448,7 @@ Back-to-back CRC-32C and checksum commands (mode both) stream one block per cycl
 
 A command pays for its partly filled last block, so a stream of one length just above a multiple of 64 bytes stays below 60 bytes per cycle even at one block per cycle.
 
-A guard command of *N* blocks of *S* bytes takes ``14 + N * ceil(S / 64)`` cycles plus the memory latency, counted from its ID cycle to its write. The figures below were measured in a unit simulation with the memory described above, the rates over back-to-back runs of eight blocks 16 bytes more than their size apart, in bytes of block data per cycle. The target is 60 bytes per cycle.
+A guard command of *N* blocks of *S* bytes takes ``14 + N * ceil(S / 64)`` cycles plus the memory latency, counted from its ID cycle to its write. The table gives the figures of ``make test-ccu`` with the memory described above (``ccu_guard_rate_512`` and ``ccu_guard_rate_4096``). Their rates count the block data of back-to-back runs of eight blocks, placed 16 bytes more than their size apart, and their latencies are those of the first run, which finds the unit idle. The target is 60 bytes per cycle. One block of 64 bytes takes 20 cycles, like a ``ccrc`` of the same length. That figure comes from a unit simulation outside the suite.
 
 .. list-table::
    :header-rows: 1
@@ -456,20 +456,17 @@ A guard command of *N* blocks of *S* bytes takes ``14 + N * ceil(S / 64)`` cycle
    * - Blocks
      - Latency in cycles
      - Bytes per cycle
-   * - 1 of 64 bytes
-     - 20
-     -
    * - 8 of 512 bytes
      - 83
      - 63.50
    * - 8 of 4,096 bytes
      - 531
-     - 63.59
+     - 63.69
 
 Verification
 ------------
 
-The unit testbench (``make test-ccu``) drives the unit alone. Its expected CRCs are zlib's for CRC-32 and the reference model's for the others. The generator computes them with a byte-wise table CRC written for the testbench, and the testbench recomputes every one with the model's bitwise CRC before the simulation starts and fails the test on any difference. The expected checksums come from a plain checksum written for the testbench. It covers CRC-32, CRC-32C, reflected CRC-64 (NVMe), two non-reflected 64-bit CRCs, random polynomials of width 1 to 64 with random initial value, final XOR and reflection, every length 0 to 2,051 at every start offset 0 to 63 for CRC-32, CRC-32C and both 64-bit CRCs, lengths up to 9,216 and 65,535, back-to-back short commands, random memory stalls with responses out of order and up to 60 cycles late, a full queue, checksums with odd start and length, seeds and the zero option, ``vcupd``, faults and killed bundles, held load-store accesses and an ingress ring that fills while commands wait. The testbench also checks every block address, the load-store ordering of every read, the ring check and the exact unread ranges in every cycle. Each test runs in a simulation of its own, and ``make test-ccu`` runs ``CCU_JOBS`` of them at a time. ``CCU_SWEEP=0`` leaves out the every-length sweep, which takes most of the suite's time. The Verification guide, section CRC sweeps, gives the sweep's runs and memory settings.
+The unit testbench (``make test-ccu``) drives the unit alone. Its expected CRCs are zlib's for CRC-32 and the reference model's for the others. The generator computes them with a byte-wise table CRC written for the testbench, and the testbench recomputes every one with the model's bitwise CRC before the simulation starts and fails the test on any difference. The expected checksums come from a plain checksum written for the testbench. It covers CRC-32, CRC-32C, reflected CRC-64 (NVMe), two non-reflected 64-bit CRCs, random polynomials of width 1 to 64 with random initial value, final XOR and reflection, every length 0 to 2,051 at every start offset 0 to 63 for CRC-32, CRC-32C and both 64-bit CRCs, lengths up to 9,216 and 65,535, back-to-back short commands, random memory stalls with responses out of order and up to 60 cycles late, a full queue, checksums with odd start and length, seeds and the zero option, ``vcupd``, faults and killed bundles, held load-store accesses and an ingress ring that fills while commands wait. The testbench also checks every block address, the load-store ordering of every read, the ring check and the exact unread ranges in every cycle. The guard tests compare every guard CRC with the model's bitwise CRC before the run starts. They cover every count from 1 to 8, widths from 1 to 64, each fault condition with ``COMMAND`` ahead of ``RANGE``, killed bundles and core resets at each stage of a command, ring waits, the exact unread ranges, and ``vcupd`` bundles offered in every cycle from three before to three after a guard write. The guard sweep runs every block size from 1 to 4,160 bytes at every start offset. Each test runs in a simulation of its own, and ``make test-ccu`` runs ``CCU_JOBS`` of them at a time. ``CCU_SWEEP=0`` leaves out both sweeps, which take most of the suite's time. The Verification guide, section CRC sweeps, gives the sweep's runs and memory settings.
 
 The bound checker ``bmt_ccu_chk`` asserts that the command queue never overflows or underflows, that a waiting request stays stable, that no read issues before the load-store condition holds, that every response matches an outstanding tag, that every command produces its result events exactly once, and that every fold step gives the same bitwise remainder as the two blocks it combines. For guard commands it counts scalar and guard commands apart and asserts that the block results arrive with elements 0 to *N - 1* in order, that the last flag comes with element *N - 1*, that every command is written once in the cycle after its last result, that the context is in use meanwhile, that ``ccu_pipe_vwr_due`` is set exactly two cycles before every guard write, that no ``vcupd`` issues while it is set, and that a guard write and a ``vcupd`` write never fall in the same cycle.
 
