@@ -126,7 +126,7 @@ module bmt_ccu_reader
   assign gen_cmd_last   = !gen_cmd.info.guard || (gen_element == gen_cmd.element_last);
   assign gen_last       = gen_block_last && gen_cmd_last;
   assign gen_null       = gen_rem == '0;
-  assign gen_fill = gen_block_last ? gen_rem[CCU_FILL_W-1:0] : CCU_FILL_W'(CCU_BLOCK_BYTES);
+  assign gen_fill       = gen_block_last ? gen_rem[CCU_FILL_W-1:0] : CCU_FILL_W'(CCU_BLOCK_BYTES);
   assign gen_end_last   = gen_addr + ADDR_W'(gen_fill) - 1'b1;
   assign gen_move       = gen_valid && (!chk_valid_q || chk_move);
 

@@ -298,7 +298,7 @@ module bmt_ccu_reduce
     end
   end
 
-  // Hand guard results to the collector, and tell it of a write two cycles ahead
+  // Hand guard results to the collector, and warn it three cycles before a write
   assign red_guard_due_r5     = wide_valid_r5 && wide_tag_r5.info.guard
                                 && wide_tag_r5.info.cmd_last;
   assign red_guard_valid_r7   = rem_valid_r7 && rem_tag_r7.info.guard;
