@@ -211,6 +211,7 @@ struct Op {
 
 struct Beat {
   uint64_t addr, end;
+  int block;
 };
 
 // A queued command with its block reads in order, each with the end of the bytes it covers
@@ -224,6 +225,7 @@ struct Command {
   int presented = 0;
   int delivered = 0;
   bool written = false;
+  bool ring_wait = false;
   const Op* op;
 };
 
@@ -273,6 +275,7 @@ class Bench {
   void ring_inputs();
   void lsu_inputs();
   void check_outputs();
+  bool ring_unwritten(uint64_t addr, uint64_t end) const;
   void check_unread();
   void check_model();
   void check_guards();
@@ -592,10 +595,7 @@ void Bench::check_model() {
 void Bench::check_guards() {
   const auto begin = std::chrono::steady_clock::now();
   const std::string helpers = check_guard_helpers();
-  if (!helpers.empty()) {
-    fail(helpers);
-    return;
-  }
+  if (!helpers.empty()) fail(helpers);
   const std::vector<uint8_t>& bytes = has_shadow_ ? shadow_ : memory_;
 
   // Share one pass over the bytes among the blocks that start at the same address
@@ -688,13 +688,35 @@ void Bench::check_unread() {
     if (!matched[i] && stream_[i]->accepted < stream_[i]->blocks) fail("unread command missing from the ranges");
 }
 
+// Whether bytes [addr, end) reach ring bytes not yet written
+bool Bench::ring_unwritten(uint64_t addr, uint64_t end) const {
+  uint64_t ring_size = kDmemBytes - kRingBase;
+  uint64_t unwritten = (ring_free_end_ - ring_wr_ + ring_size) % ring_size;
+  for (uint64_t a = std::max<uint64_t>(addr, kRingBase); a < end; a++)
+    if ((a - ring_wr_ + ring_size) % ring_size < unwritten) return true;
+  return false;
+}
+
 void Bench::check_outputs() {
+  while (request_command_ < commands_.size() && commands_[request_command_].presented >= commands_[request_command_].blocks)
+    request_command_++;
+
+  // Note a guard command whose next block after the first waits for ingress
+  if (ring_on_ && request_command_ < commands_.size()) {
+    Command& c = commands_[request_command_];
+    if (c.presented < c.blocks && !c.ring_wait && c.beats[c.presented].block > 0) {
+      const Beat& beat = c.beats[c.presented];
+      if (ring_unwritten(beat.addr, std::min<uint64_t>(beat.addr + kBlock, beat.end))) {
+        c.ring_wait = true;
+        ring_mid_++;
+      }
+    }
+  }
+
   // Block requests, first presentation and acceptance
   if (dut_->ccu_ldm_req_valid) {
     uint64_t addr = get_bits(dut_->ccu_ldm_req, kReqAddr, 18);
     int tag = get_bits(dut_->ccu_ldm_req, kReqTag, 4);
-    while (request_command_ < commands_.size() && commands_[request_command_].presented >= commands_[request_command_].blocks)
-      request_command_++;
     if (request_command_ >= commands_.size()) {
       fail("block request with no command");
     } else {
@@ -709,16 +731,8 @@ void Bench::check_outputs() {
         }
         for (auto& entry : lsu_pending_)
           if (!seq_older(c.seq, entry.first)) fail("block read before an older load-store access entered the window");
-        if (ring_on_) {
-          uint64_t end = std::min<uint64_t>(addr + kBlock, beat.end);
-          uint64_t ring_size = kDmemBytes - kRingBase;
-          uint64_t unwritten = (ring_free_end_ - ring_wr_ + ring_size) % ring_size;
-          for (uint64_t a = std::max<uint64_t>(addr, kRingBase); a < end; a++)
-            if ((a - ring_wr_ + ring_size) % ring_size < unwritten) {
-              fail("block read reaches ring bytes not yet written");
-              break;
-            }
-        }
+        if (ring_on_ && ring_unwritten(addr, std::min<uint64_t>(addr + kBlock, beat.end)))
+          fail("block read reaches ring bytes not yet written");
         if (tag_busy_[tag]) fail("block request reuses an outstanding tag");
       }
       if (dut_->ldm_ccu_req_ready) {
@@ -1050,7 +1064,7 @@ int Bench::run() {
           Command c{int(commands_.size()), ex1_seq_};
           if (op->kind == kOpCcmd) {
             for (uint64_t offset = 0; offset < op->length; offset += kBlock)
-              c.beats.push_back({op->start + offset, op->start + op->length});
+              c.beats.push_back({op->start + offset, op->start + op->length, 0});
             c.hi = op->start + op->length;
             total_bytes_ += op->length;
           } else {
@@ -1058,12 +1072,11 @@ int Bench::run() {
             for (int k = 0; k < op->count; k++) {
               const uint64_t block = op->start + k * op->distance;
               for (uint64_t offset = 0; offset < op->length; offset += kBlock)
-                c.beats.push_back({block + offset, block + op->length});
+                c.beats.push_back({block + offset, block + op->length, k});
             }
             c.hi = op->start + (op->count - 1) * op->distance + op->length;
             total_bytes_ += op->count * op->length;
             guard_commits_++;
-            if (ring_on_ && op->start + op->length <= ring_wr_ && ring_wr_ < c.hi) ring_mid_++;
           }
           c.blocks = int(c.beats.size());
           c.op = op;
@@ -1155,7 +1168,7 @@ int Bench::run() {
 
   if (knobs_["expect_full"] && ready_low_cycles_ == 0) fail("the command queue never filled");
   if (knobs_["lat_max"] > knobs_["lat_min"] && reordered_ == 0) fail("no response was returned out of order");
-  if (knobs_["expect_ring_mid"] && ring_mid_ == 0) fail("no guard command waited for the ring after its first block");
+  if (knobs_["expect_ring_mid"] && ring_mid_ == 0) fail("no guard command waited for ingress after its first block");
   int assertion_errors = context_->errorCount() - start_errors;
   if (assertion_errors) fail(std::to_string(assertion_errors) + " assertion failures");
 
@@ -1214,7 +1227,7 @@ int Bench::run() {
   std::printf("  %zu commands, %llu blocks in %llu cycles\n", commands_.size(), (unsigned long long)read_blocks,
               (unsigned long long)cycle_);
   if (guard_commits_ || resets_ || faults_)
-    std::printf("  %llu guard commands, %llu faults, %llu core resets, %llu ring waits after a first block\n",
+    std::printf("  %llu guard commands, %llu faults, %llu core resets, %llu waiting for ingress after their first block\n",
                 (unsigned long long)guard_commits_, (unsigned long long)faults_, (unsigned long long)resets_,
                 (unsigned long long)ring_mid_);
   if (errors_ == 0) {
