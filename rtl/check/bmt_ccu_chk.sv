@@ -292,7 +292,7 @@ bind bmt_ccu bmt_ccu_chk u_ccu_chk (
   .fold_acc             (u_accum.acc_feed),
   .fold_block           (prep_acc_poly_d2),
   .fold_result          (u_accum.acc_next),
-  .fold_poly            (ctx_all_kset[prep_acc_meta_d2.info.ctx][K_BARRETT_POLY]),
+  .fold_poly            (ctx_all_kset[prep_acc_meta_d2.info.ctx][bmt_ccu_pkg::K_BARRETT_POLY]),
   .ccu_pipe_sreg_wr     (ccu_pipe_sreg_wr),
   .ccu_busy             (ccu_busy),
   .guard_result_valid   (red_guard_valid_r7),
