@@ -40,6 +40,7 @@ include dv/unit/job/job.mk
 include dv/unit/ram/ram.mk
 include dv/tb/tb.mk
 include dv/tests/crc/crc.mk
+include dv/tests/pi/pi.mk
 include dv/tests/parse/parse.mk
 include dv/tests/fwd/fwd.mk
 include formal/ccu_fold/ccu_fold.mk
@@ -54,6 +55,7 @@ include formal/rob/rob.mk
 TEST_SUITES := test-model test-ldm test-ccu test-pkt test-dma test-top test-crc test-parse test-fwd
 TEST_SUITES += test-job test-top-lookaside
 TEST_SUITES += test-ram
+TEST_SUITES += test-pi
 
 # Programs of every suite, built ahead of the suites that share them
 TEST_BUILDS := $(MODEL_BUILD)/test_model $(MODEL_BUILD)/bmt_run $(TB_BIN) $(TB_LA_BIN) $(TB_SLAVE_TEST) \
@@ -63,6 +65,7 @@ TEST_BUILDS := $(MODEL_BUILD)/test_model $(MODEL_BUILD)/bmt_run $(TB_BIN) $(TB_L
 
 # Suites whose runs give the coverage of each build
 COVERAGE_SUITES := test-top test-crc test-parse test-fwd test-top-lookaside
+COVERAGE_SUITES += test-pi
 COVERAGE_MIN ?= 90
 
 .PHONY: all lint lint-format format test test-build elab model formal coverage mutants mutants-run $(addprefix lint-,$(BUILDS))
