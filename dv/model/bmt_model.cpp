@@ -15,6 +15,8 @@ namespace {
 constexpr uint16_t kPcMask = kImemBundles - 1;
 constexpr unsigned kLoopDepth = 2;
 constexpr uint32_t kMaxCommandLength = 65535;
+constexpr unsigned kMaxGuardBlocks = 8;
+constexpr unsigned kGuardElementBytes = 8;
 
 enum Op0 : unsigned {
   kAlu = 0x01,
@@ -75,6 +77,7 @@ enum Op3 : unsigned {
   kCommand = 0x01,
   kContext = 0x02,
   kVcupd = 0x03,
+  kGuard = 0x04,
 };
 
 enum Mode : unsigned {
@@ -315,14 +318,14 @@ StepResult Model::step() {
   const unsigned rd3 = field(syl3, 25, 21);
   {
     SlotInfo& info = slots[3];
-    info.illegal = op3 > kVcupd || (op3 == kCommand && mode == 0);
+    info.illegal = op3 > kGuard || (op3 == kCommand && mode == 0);
     if (!info.illegal && op3 == kCommand) {
       info.dests.push_back({RegWrite::Kind::kScalar, rd3});
       if (command_results(mode, crc_width) == 2 && rd3 + 1 < kNumSregs) {
         info.dests.push_back({RegWrite::Kind::kScalar, rd3 + 1});
       }
     }
-    if (op3 == kVcupd) info.dests.push_back({RegWrite::Kind::kVector, rd3});
+    if (op3 == kVcupd || op3 == kGuard) info.dests.push_back({RegWrite::Kind::kVector, rd3});
   }
 
   // Drop writes to r0 and m0, which never conflict
@@ -410,7 +413,19 @@ StepResult Model::step() {
 
   const uint32_t start3 = s.sreg(field(syl3, 20, 16));
   const uint32_t length3 = s.sreg(field(syl3, 15, 11));
+  const uint32_t distance3 = s.sreg(field(syl3, 10, 6));
+  const unsigned blocks3 = field(syl3, 3, 0);
+  auto guard_check = [&]() -> Fault {
+    if (blocks3 == 0 || blocks3 > kMaxGuardBlocks) return Fault::kCommand;
+    if (length3 == 0 || length3 > kMaxCommandLength || distance3 < length3) return Fault::kCommand;
+    if (crc_width == 0 || crc_width > 64) return Fault::kCommand;
+
+    // Form the end of the last block on 64 bits, where it cannot wrap
+    const uint64_t end = uint64_t{start3} + uint64_t{blocks3 - 1} * distance3 + length3;
+    return end > config_.dmem_bytes ? Fault::kRange : Fault::kNone;
+  };
   auto slot3_check = [&]() -> Fault {
+    if (op3 == kGuard) return guard_check();
     if (op3 != kCommand) return Fault::kNone;
     const bool uses_crc = mode == kModeCrc || mode == kModeBoth;
     if (length3 > kMaxCommandLength) return Fault::kCommand;
@@ -652,7 +667,7 @@ StepResult Model::step() {
     if (vector_execute(in, &write)) writes.push_back(write);
   }
 
-  // Slot 3: CRC, checksum, context and incremental update
+  // Slot 3: CRC, checksum, context, incremental update and guards
   bool context_write = false;
   uint64_t context_value = 0;
   if (op3 == kCommand) {
@@ -692,6 +707,19 @@ StepResult Model::step() {
       const uint16_t updated = checksum_update(static_cast<uint16_t>(old_lane), static_cast<uint16_t>(change),
                                                static_cast<uint16_t>(change >> 16));
       set_lane(value, lane, (old_lane & 0xFFFF0000u) | updated);
+    }
+    writes.push_back(vector_write(rd3, value));
+  } else if (op3 == kGuard) {
+    // Place each block CRC big-endian in the first bytes of its element
+    const unsigned crc_bytes = (crc_width + 7) / 8;
+    Vec value{};
+    for (unsigned block = 0; block < blocks3; ++block) {
+      const uint8_t* data = dmem_.data() + start3 + uint64_t{block} * distance3;
+      const uint64_t crc = crc_bitwise(crc_width, s.contexts[ctx][1], crc_reflect, s.contexts[ctx][2],
+                                       s.contexts[ctx][3], data, length3);
+      for (unsigned byte = 0; byte < crc_bytes; ++byte) {
+        value[kGuardElementBytes * block + byte] = static_cast<uint8_t>(crc >> (8 * (crc_bytes - 1 - byte)));
+      }
     }
     writes.push_back(vector_write(rd3, value));
   }

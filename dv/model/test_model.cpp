@@ -124,6 +124,9 @@ uint32_t cctx(unsigned ctx, unsigned field, unsigned ra, unsigned rb) {
   return (0x02u << 26) | (field << 21) | (ra << 16) | (rb << 11) | (ctx << 4);
 }
 uint32_t vcupd(unsigned vd, unsigned va, unsigned mk) { return (0x03u << 26) | (vd << 21) | (va << 16) | (mk << 8); }
+uint32_t vguard(unsigned vd, unsigned ra, unsigned rb, unsigned rc, unsigned ctx, unsigned count) {
+  return (0x04u << 26) | (vd << 21) | (ra << 16) | (rb << 11) | (rc << 6) | (ctx << 4) | (count & 15u);
+}
 
 Bundle B(uint32_t s0, uint32_t s1 = 0, uint32_t s2 = 0, uint32_t s3 = 0) { return Bundle{s0, s1, s2, s3}; }
 
@@ -1577,6 +1580,310 @@ TEST(vcupd_rfc1624) {
   EXPECT_EQ(result.writes.size(), 1);
 }
 
+// Guards
+// Independent CRC for the guard checks: a reflected CRC shifts right on the
+// reversed polynomial, any other shifts left with its register at bit 63
+uint64_t reverse_bits(uint64_t value, unsigned width) {
+  uint64_t result = 0;
+  for (unsigned bit = 0; bit < width; ++bit) result |= ((value >> bit) & 1u) << (width - 1 - bit);
+  return result;
+}
+
+uint64_t crc_reference(unsigned width, uint64_t poly, bool reflect, uint64_t init, uint64_t xorout,
+                       const uint8_t* data, size_t len) {
+  const uint64_t mask = width == 64 ? ~0ull : (1ull << width) - 1;
+  if (reflect) {
+    const uint64_t reversed = reverse_bits(poly & mask, width);
+    uint64_t reg = reverse_bits(init & mask, width);
+    for (size_t index = 0; index < len; ++index) {
+      reg ^= data[index];
+      for (unsigned step = 0; step < 8; ++step) reg = (reg & 1u) ? (reg >> 1) ^ reversed : reg >> 1;
+    }
+    return (reg ^ xorout) & mask;
+  }
+  const uint64_t top_poly = (poly & mask) << (64 - width);
+  uint64_t reg = (init & mask) << (64 - width);
+  for (size_t index = 0; index < len; ++index) {
+    reg ^= uint64_t{data[index]} << 56;
+    for (unsigned step = 0; step < 8; ++step) reg = (reg >> 63) ? (reg << 1) ^ top_poly : reg << 1;
+  }
+  return ((reg >> (64 - width)) ^ xorout) & mask;
+}
+
+struct CrcParams {
+  unsigned width;
+  uint64_t poly;
+  bool reflect;
+  uint64_t init;
+  uint64_t xorout;
+};
+
+const CrcParams kNvme = {64, 0xAD93D23594C93659ull, true, ~0ull, ~0ull};
+const CrcParams kCrc32c = {32, 0x1EDC6F41, true, 0xFFFFFFFF, 0xFFFFFFFF};
+const CrcParams kT10Dif = {16, 0x8BB7, false, 0, 0};
+
+void load_params(Core& core, unsigned ctx, const CrcParams& params) {
+  load_context(core, ctx, params.width, params.reflect, params.poly, params.init, params.xorout);
+}
+
+// Expected guard register: CRC k big-endian in the first ceil(w/8) bytes of element k
+Vec guard_expected(const std::vector<uint64_t>& crcs, unsigned width) {
+  const unsigned bytes = (width + 7) / 8;
+  Vec value{};
+  for (size_t block = 0; block < crcs.size(); ++block) {
+    for (unsigned byte = 0; byte < bytes; ++byte) value[8 * block + byte] = uint8_t(crcs[block] >> (8 * (bytes - 1 - byte)));
+  }
+  return value;
+}
+
+std::string vec_difference(const Vec& got, const Vec& want) {
+  for (unsigned byte = 0; byte < bmt::kVecBytes; ++byte) {
+    if (got[byte] != want[byte]) {
+      return "byte " + std::to_string(byte) + " = " + hex(got[byte]) + ", expected " + hex(want[byte]);
+    }
+  }
+  return "";
+}
+#define EXPECT_VEC(got, want)                                       \
+  do {                                                              \
+    const std::string difference = vec_difference((got), (want));   \
+    record(difference.empty(), std::string(#got) + ": " + difference, __LINE__); \
+  } while (0)
+
+TEST(guard_reference_crc_check_values) {
+  auto check = [](const CrcParams& params) {
+    return crc_reference(params.width, params.poly, params.reflect, params.init, params.xorout, kCheckString, 9);
+  };
+  EXPECT_EQ(check(kNvme), 0xAE8B14860A799888ull);
+  EXPECT_EQ(check(kCrc32c), 0xE3069283);
+  EXPECT_EQ(check(kT10Dif), 0xD0DB);
+  EXPECT_EQ(check({32, 0x04C11DB7, true, 0xFFFFFFFF, 0xFFFFFFFF}), 0xCBF43926);
+  EXPECT_EQ(check({64, 0x42F0E1EBA9EA3693ull, false, 0, 0}), 0x6C40DF5F0B497347ull);
+  EXPECT_EQ(check({16, 0x1021, false, 0xFFFF, 0}), 0x29B1);
+  EXPECT_EQ(check({8, 0x07, false, 0, 0}), 0xF4);
+  EXPECT_EQ(check({5, 0x05, true, 0x1F, 0x1F}), 0x19);
+}
+
+TEST(guard_check_values) {
+  Core core;
+  load_params(core, 0, kNvme);
+  load_params(core, 1, kCrc32c);
+  load_params(core, 2, kT10Dif);
+  for (unsigned block = 0; block < 3; ++block) {
+    core.poke(0x1000 + 0x210 * block, std::vector<uint8_t>(kCheckString, kCheckString + 9));
+  }
+  core.model.set_sreg(1, 0x1000);
+  core.model.set_sreg(2, 9);
+  core.model.set_sreg(3, 0x210);
+  const Vec ones = bytes_of([](unsigned) { return 0xFF; });
+
+  // Three blocks, element 3 and above cleared
+  core.model.set_vreg(5, ones);
+  StepResult result = core.one(B(0, 0, 0, vguard(5, 1, 2, 3, 0, 3)));
+  Vec want{};
+  const uint8_t nvme[] = {0xAE, 0x8B, 0x14, 0x86, 0x0A, 0x79, 0x98, 0x88};
+  for (unsigned block = 0; block < 3; ++block) std::memcpy(&want[8 * block], nvme, 8);
+  EXPECT_VEC(core.model.vreg(5), want);
+  EXPECT(result.fault == Fault::kNone && result.writes.size() == 1);
+  EXPECT(result.writes[0].kind == RegWrite::Kind::kVector && result.writes[0].idx == 5);
+
+  core.model.set_vreg(6, ones);
+  core.one(B(0, 0, 0, vguard(6, 1, 2, 3, 1, 2)));
+  want = Vec{};
+  const uint8_t crc32c[] = {0xE3, 0x06, 0x92, 0x83};
+  for (unsigned block = 0; block < 2; ++block) std::memcpy(&want[8 * block], crc32c, 4);
+  EXPECT_VEC(core.model.vreg(6), want);
+
+  core.model.set_vreg(7, ones);
+  core.one(B(0, 0, 0, vguard(7, 1, 2, 3, 2, 1)));
+  want = Vec{};
+  want[0] = 0xD0;
+  want[1] = 0xDB;
+  EXPECT_VEC(core.model.vreg(7), want);
+
+  // Each block is its own message, as back-to-back ccrc commands would compute
+  core.one(B(0, 0, 0, command(10, 1, 2, 0, 0, 1, 0)));
+  EXPECT_EQ((uint64_t{core.model.sreg(11)} << 32) | core.model.sreg(10), 0xAE8B14860A799888ull);
+}
+
+TEST(guard_every_count_against_reference) {
+  constexpr uint32_t kFilled = 0x20000;
+  Core core;
+  std::mt19937 rng(23);
+  std::vector<uint8_t> memory(kFilled);
+  for (auto& byte : memory) byte = uint8_t(rng());
+  core.poke(0, memory);
+
+  // Catalogue CRCs and random ones of odd widths, so that every byte count 1 to 8 is placed
+  std::vector<CrcParams> params = {kNvme, kCrc32c, kT10Dif, {5, 0x05, true, 0x1F, 0x1F}, {8, 0x07, false, 0, 0},
+                                   {64, 0x42F0E1EBA9EA3693ull, false, 0, 0}};
+  for (unsigned width : {1u, 12u, 17u, 24u, 31u, 40u, 48u, 57u, 63u}) {
+    const uint64_t mask = width == 64 ? ~0ull : (1ull << width) - 1;
+    const uint64_t random = (uint64_t(rng()) << 32) | rng();
+    params.push_back({width, (random | 1u) & mask, width % 2 == 1, random >> 7 & mask, random >> 3 & mask});
+  }
+  const std::vector<uint32_t> sizes = {1, 2, 7, 9, 63, 64, 65, 127, 128, 512, 513, 520, 4096};
+  const std::vector<uint32_t> gaps = {0, 1, 8, 16, 63, 64, 65};
+
+  unsigned rounds = 0;
+  for (unsigned round = 0; round < 480; ++round) {
+    const CrcParams& crc = params[round % params.size()];
+    const unsigned ctx = round % 4;
+    load_params(core, ctx, crc);
+    const unsigned count = 1 + round % 8;
+    const uint32_t size = round % 5 == 4 ? 1 + rng() % 3000 : sizes[rng() % sizes.size()];
+    const uint32_t distance = size + (round % 3 == 2 ? rng() % 300 : gaps[rng() % gaps.size()]);
+    const uint32_t span = (count - 1) * distance + size;
+    const uint32_t start = rng() % (kFilled - span + 1);
+    core.model.set_sreg(7, start);
+    core.model.set_sreg(8, size);
+    core.model.set_sreg(9, distance);
+    const unsigned vd = rng() % 32;
+    core.model.set_vreg(vd, bytes_of([&](unsigned) { return uint8_t(rng()); }));
+
+    const StepResult result = core.one(B(0, 0, 0, vguard(vd, 7, 8, 9, ctx, count)));
+    std::vector<uint64_t> crcs;
+    for (unsigned block = 0; block < count; ++block) {
+      crcs.push_back(crc_reference(crc.width, crc.poly, crc.reflect, crc.init, crc.xorout,
+                                   memory.data() + start + block * distance, size));
+    }
+    EXPECT(result.fault == Fault::kNone && result.writes.size() == 1 && result.writes[0].idx == vd);
+    EXPECT_VEC(core.model.vreg(vd), guard_expected(crcs, crc.width));
+    ++rounds;
+  }
+  EXPECT_EQ(rounds, 480);
+}
+
+TEST(guard_faults_at_every_bound) {
+  constexpr uint32_t kDmem = 262144;
+  Core core(kDmem);
+  load_params(core, 0, kCrc32c);
+  load_context(core, 1, 0, false, 1, 0, 0);
+  load_context(core, 2, 65, false, 1, 0, 0);
+  load_params(core, 3, kNvme);
+  auto guard = [&](uint32_t start, uint32_t size, uint32_t distance, unsigned count, unsigned ctx = 0) {
+    core.model.set_sreg(1, start);
+    core.model.set_sreg(2, size);
+    core.model.set_sreg(3, distance);
+    core.model.set_vreg(4, Vec{});
+    return core.one(B(0, 0, 0, vguard(4, 1, 2, 3, ctx, count)));
+  };
+  auto fine = [](const StepResult& result) { return result.fault == Fault::kNone && result.writes.size() == 1; };
+
+  // Block count
+  EXPECT_FAULT(guard(0x100, 512, 528, 0), Fault::kCommand, 3);
+  for (unsigned count = 9; count < 16; ++count) EXPECT_FAULT(guard(0x100, 512, 528, count), Fault::kCommand, 3);
+  for (unsigned count = 1; count <= 8; ++count) EXPECT(fine(guard(0x100, 512, 528, count)));
+
+  // Block size
+  EXPECT_FAULT(guard(0x100, 0, 528, 1), Fault::kCommand, 3);
+  EXPECT_FAULT(guard(0x100, 0, 0, 1), Fault::kCommand, 3);
+  EXPECT(fine(guard(0x100, 65535, 65535, 1)));
+  EXPECT_FAULT(guard(0x100, 65536, 65536, 1), Fault::kCommand, 3);
+  EXPECT_FAULT(guard(0x100, 0xFFFFFFFF, 0xFFFFFFFF, 1), Fault::kCommand, 3);
+
+  // Distance below the size, also for one block
+  EXPECT_FAULT(guard(0x100, 512, 511, 2), Fault::kCommand, 3);
+  EXPECT_FAULT(guard(0x100, 512, 511, 1), Fault::kCommand, 3);
+  EXPECT_FAULT(guard(0x100, 1, 0, 8), Fault::kCommand, 3);
+  EXPECT(fine(guard(0x100, 512, 512, 8)));
+  EXPECT(fine(guard(0x100, 1, 1, 8)));
+
+  // Context width
+  EXPECT_FAULT(guard(0x100, 512, 528, 1, 1), Fault::kCommand, 3);
+  EXPECT_FAULT(guard(0x100, 512, 528, 1, 2), Fault::kCommand, 3);
+  EXPECT(fine(guard(0x100, 512, 528, 1, 3)));
+  load_context(core, 2, 1, false, 1, 0, 0);
+  EXPECT(fine(guard(0x100, 512, 528, 1, 2)));
+
+  // End of the last block at DMEM_BYTES and one past it
+  EXPECT(fine(guard(kDmem - 512 - 7 * 528, 512, 528, 8)));
+  EXPECT_FAULT(guard(kDmem - 512 - 7 * 528 + 1, 512, 528, 8), Fault::kRange, 3);
+  EXPECT(fine(guard(kDmem - 9, 9, 4096, 1)));
+  EXPECT_FAULT(guard(kDmem - 8, 9, 4096, 1), Fault::kRange, 3);
+  EXPECT(fine(guard(4, 65535, 65535, 4)));
+  EXPECT_FAULT(guard(5, 65535, 65535, 4), Fault::kRange, 3);
+  EXPECT_FAULT(guard(kDmem, 1, 1, 1), Fault::kRange, 3);
+
+  // Ends that wrap 32 or 33 bits must still be RANGE
+  EXPECT_FAULT(guard(0, 16, 0x49249249, 8), Fault::kRange, 3);
+  EXPECT_FAULT(guard(0, 16, 0x49249249, 8, 3), Fault::kRange, 3);
+  EXPECT_FAULT(guard(0xFFFFFFFF, 1, 1, 1), Fault::kRange, 3);
+  EXPECT_FAULT(guard(0xFFFFFFF0, 16, 16, 2), Fault::kRange, 3);
+  EXPECT_FAULT(guard(0x100, 65535, 0xFFFFFFFF, 8), Fault::kRange, 3);
+  EXPECT_FAULT(guard(0, 512, 0x80000000, 2), Fault::kRange, 3);
+
+  // COMMAND comes before RANGE
+  EXPECT_FAULT(guard(0xFFFFFFFF, 512, 528, 9), Fault::kCommand, 3);
+  EXPECT_FAULT(guard(0xFFFFFFFF, 512, 528, 0), Fault::kCommand, 3);
+  EXPECT_FAULT(guard(0xFFFFFFFF, 0, 528, 1), Fault::kCommand, 3);
+  EXPECT_FAULT(guard(0xFFFFFFFF, 65536, 65536, 1), Fault::kCommand, 3);
+  EXPECT_FAULT(guard(0xFFFFFFFF, 512, 511, 2), Fault::kCommand, 3);
+  EXPECT_FAULT(guard(0xFFFFFFFF, 512, 528, 1, 1), Fault::kCommand, 3);
+  EXPECT_FAULT(guard(0, 16, 0x49249249, 9), Fault::kCommand, 3);
+  EXPECT(core.model.vreg(4) == Vec{});
+}
+
+TEST(guard_bundle_rules) {
+  Core core;
+  load_params(core, 0, kNvme);
+  std::mt19937 rng(29);
+  std::vector<uint8_t> data(0x400);
+  for (auto& byte : data) byte = uint8_t(rng());
+  core.poke(0x400, data);
+  core.model.set_sreg(1, 0x400);
+  core.model.set_sreg(2, 64);
+  core.model.set_sreg(3, 80);
+  const uint32_t guard = vguard(6, 1, 2, 3, 0, 2);
+
+  // CONFLICT with a vector destination of slot 1 or slot 2 only
+  EXPECT_FAULT(core.one(B(0, vmem(kVld, 6, 1, 0, 0), 0, guard)), Fault::kConflict, 1);
+  EXPECT_FAULT(core.one(B(0, lanes(kVldg, 6, 1, 2, 0), 0, guard)), Fault::kConflict, 1);
+  EXPECT_FAULT(core.one(B(0, bitfield(kVxtr, 6, 1, 0, 8, 0), 0, guard)), Fault::kConflict, 1);
+  EXPECT_FAULT(core.one(B(0, 0, vec(0x01, 6, 1, 2, 0, 2, 0), guard)), Fault::kConflict, 2);
+  EXPECT_FAULT(core.one(B(0, 0, vec(0x0A, 6, 0, 0, 0, 2, 0), guard)), Fault::kConflict, 2);
+  EXPECT_EQ(core.one(B(0, vmem(kVld, 7, 1, 0, 0), vec(0x01, 8, 1, 2, 0, 2, 0), guard)).fault, Fault::kNone);
+  EXPECT_EQ(core.one(B(addi(6, 0, 1), vmem(kVst, 6, 1, 0x200, 0), vec(0x03, 6, 1, 2, 0, 2, 0), guard)).fault,
+            Fault::kNone);
+  EXPECT_EQ(core.one(B(0, 0, vec(0x0B, 6, 1, 0, 0, 0, 0), guard)).fault, Fault::kNone);
+
+  // Slot order: the lowest faulting slot wins, CONFLICT ahead of the guard's own checks
+  core.model.set_sreg(9, 0x101);
+  EXPECT_FAULT(core.one(B(0, mem(kLh, 10, 9, 0), 0, vguard(6, 1, 2, 3, 0, 0))), Fault::kMisaligned, 1);
+  EXPECT_FAULT(core.one(B(0, 0, 0x0Fu << 26, vguard(6, 1, 2, 3, 0, 9))), Fault::kIllegal, 2);
+  EXPECT_FAULT(core.one(B(0, 0, vec(0x01, 6, 1, 2, 0, 2, 0), vguard(6, 1, 2, 3, 0, 0))), Fault::kConflict, 2);
+  EXPECT_FAULT(core.one(B(alu(14, 5, 0, 0), 0, 0, vguard(6, 1, 2, 3, 0, 0))), Fault::kIllegal, 0);
+
+  // Operands are read before any slot of the bundle writes
+  const uint64_t first = crc_reference(64, kNvme.poly, true, ~0ull, ~0ull, data.data(), 64);
+  core.one(B(addi(1, 0, 0x500), 0, 0, vguard(8, 1, 2, 3, 0, 1)));
+  EXPECT_EQ(core.model.sreg(1), 0x500);
+  EXPECT_VEC(core.model.vreg(8), guard_expected({first}, 64));
+  core.model.set_sreg(1, 0x400);
+
+  // A slot-1 store of the same bundle is seen, as a ccrc sees it
+  core.model.set_sreg(9, 0xA5);
+  core.one(B(0, mem(kSb, 9, 1, 80 + 5), 0, vguard(8, 1, 2, 3, 0, 2)));
+  data[80 + 5] = 0xA5;
+  const uint64_t second = crc_reference(64, kNvme.poly, true, ~0ull, ~0ull, data.data() + 80, 64);
+  EXPECT_VEC(core.model.vreg(8), guard_expected({first, second}, 64));
+  core.model.set_vreg(10, bytes_of([](unsigned byte) { return uint8_t(3 * byte); }));
+  core.one(B(0, vmem(kVst, 10, 1, 0, 0), 0, vguard(8, 1, 2, 3, 0, 2)));
+  for (unsigned byte = 0; byte < 64; ++byte) data[byte] = uint8_t(3 * byte);
+  const uint64_t stored = crc_reference(64, kNvme.poly, true, ~0ull, ~0ull, data.data(), 64);
+  EXPECT_VEC(core.model.vreg(8), guard_expected({stored, second}, 64));
+
+  // A faulting guard leaves the whole bundle uncommitted
+  const Vec before = core.model.vreg(8);
+  core.model.set_sreg(11, 0x3FFFF);
+  const StepResult bad = core.one(B(addi(12, 0, 7), mem(kSb, 9, 1, 0x300), 0, vguard(8, 11, 2, 3, 0, 2)), 40);
+  EXPECT_FAULT(bad, Fault::kRange, 3);
+  EXPECT_EQ(core.model.pc(), 40);
+  EXPECT_EQ(core.model.sreg(12), 0);
+  EXPECT_EQ(core.peek(0x700), data[0x300]);
+  EXPECT(core.model.vreg(8) == before);
+}
+
 // Bundle rules and fault priority
 // A TTL decrement changes the TTL and protocol word by -0x100 whatever the word, so
 // the update with the words 0x0100 and 0x0000 must give the same checksum
@@ -1688,7 +1995,8 @@ TEST(illegal_encodings) {
   for (uint32_t syllable : slot2) EXPECT_FAULT(core.one(B(0, 0, syllable)), Fault::kIllegal, 2);
   EXPECT_EQ(core.one(B(0, 0, vec(0x04, 1, 1, 1, 0, 3, 0))).fault, Fault::kNone);
   EXPECT_EQ(core.one(B(0, 0, vec(0x09, 1, 1, 1, 0, 3, 0))).fault, Fault::kNone);
-  for (unsigned op = 0x04; op < 0x40; ++op) EXPECT_FAULT(core.one(B(0, 0, 0, op << 26)), Fault::kIllegal, 3);
+  for (unsigned op = 0x05; op < 0x40; ++op) EXPECT_FAULT(core.one(B(0, 0, 0, op << 26)), Fault::kIllegal, 3);
+  EXPECT_FAULT(core.one(B(0, 0, 0, 0x04u << 26)), Fault::kCommand, 3);
   EXPECT_EQ(core.one(B(0, 0, 0, 0)).fault, Fault::kNone);
 }
 
