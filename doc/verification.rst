@@ -18,7 +18,7 @@ Suites
      - Contents
    * - model and assembler
      - ``test-model``
-     - assembler encodings and round trip, model instructions, faults, CRC against zlib and published check values, checksum against RFC 1071 and RFC 1624
+     - assembler encodings and round trip, model instructions, faults, CRC against zlib and published check values, guards against an independent CRC, checksum against RFC 1071 and RFC 1624, the committed random guard programs against their generator
    * - data memory
      - ``test-ldm``
      - the arbiter's own testbench: random requester mixes against a byte-array memory in window-entry order, conflicts, all lanes in one sub-bank, starvation bound, reset in traffic, gather and stream rates, the macro models
@@ -117,6 +117,57 @@ The model's field instructions are checked in ``test-model`` against a separate 
    * - ``gather_rate``
      - ``test-parse``
      - 1,024 back-to-back gathers to random words, then one gather with every lane in one bank and one with every lane in one sub-bank; prints the cycles per gather against 3 and the cycles of the two single gathers
+
+Protection information guards
+-----------------------------
+
+The model executes ``vguard`` at commit like the other slot-3 commands. It reads ``ra``, ``rb`` and ``rc`` before any syllable of the bundle writes, and it reads data memory after the slot-1 access of the same bundle, as ``ccrc`` does. The checks come in this order:
+
+#. ``CONFLICT`` when slot 1 or slot 2 writes ``vd``, reported in the lower of the two slots.
+#. ``COMMAND`` for a count of 0 or above 8, a block size of 0 or above 65,535, a distance below the block size (also for one block), or a context width of 0 or above 64.
+#. ``RANGE`` when the end of the last block, ``A + (N-1)*D + S``, exceeds ``DMEM_BYTES``. The end is formed on 64 bits, so no operand value wraps it.
+
+A lower slot's fault comes first, as for every bundle. Each block is its own message, and its CRC is the model's bitwise CRC with the context's ``CONFIG``, ``POLY``, ``INIT`` and ``XOROUT``, exactly as a ``ccrc`` of that block would give. The CRC of block *k* is placed big-endian in the first ``ceil(w/8)`` bytes of element *k*, and every other byte of ``vd`` is zero. The model reports one write of all 64 bytes, so the lockstep compares the whole register with the design's single guard write.
+
+Note that the model takes the CRC from context fields 1 to 3, while the CRC unit takes it from ``K0`` to ``K11``. A test that writes single fields must keep the two consistent, so ``guard_cctx`` writes ``INIT`` together with ``K10`` and ``XOROUT`` together with ``K11``.
+
+The model's self-tests check ``vguard`` against a CRC of their own, which shifts a reflected CRC right on the reversed polynomial and any other left at bit 63, and which must give the catalogue check values (CRC-64/NVME 0xAE8B14860A799888, CRC-32C 0xE3069283, CRC-16/T10-DIF 0xD0DB and five more). They run 480 guards of 1 to 8 blocks over 15 contexts of widths 1 to 64, every fault bound with its neighbour that must pass, ``COMMAND`` ahead of ``RANGE``, the ends that wrap 32 or 33 bits, ``CONFLICT`` and the slot order, and a slot-1 store of the same bundle.
+
+The design is compared with the model in lockstep by these tests. Every test of ``dv/tests/test_list.txt`` runs on both builds, so the guard tests run in ``test-top`` and ``test-top-lookaside``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``guard_blocks``
+     - 1 to 8 blocks with CRC-64/NVME (512-byte blocks 528 apart), CRC-32C (contiguous blocks from an odd start) and CRC-16/T10-DIF (4,096-byte blocks 4,112 apart), blocks of 1, 2, 63, 64, 65 and 4,097 bytes at start offsets inside a beat, a 65,535-byte block, ``v0`` and ``v31`` as destinations
+   * - ``guard_narrow``
+     - CRCs of widths 1, 5, 8, 12, 24, 33, 40 and 57, placed in the first 1 to 8 bytes of each element (PR-05)
+   * - ``guard_scoreboard``, ``guard_step``
+     - vector and scalar readers and writers of ``vd`` in the next bundle, a reader in the guard's own bundle, guard and ``ccrc`` results in issue order, operands from slot 0, a load and a CRC just ahead; ``guard_step`` runs the same program a bundle at a time
+   * - ``guard_vcupd``
+     - one ``vcupd`` 0 to 47 bundles behind a guard, a ``vcupd`` in every bundle while a guard of eight 512-byte blocks runs, and short guards between ``vcupd`` bundles, so that a ``vcupd`` meets a guard write on the shared write port at every relative cycle (PR-01)
+   * - ``guard_unread``
+     - younger stores into the first and last byte of a running guard's blocks, into its gaps, across a block end, a gap and the next block, and just past its end, and a store 150 bundles behind a guard of eight 4,096-byte blocks into its last block
+   * - ``guard_cctx``
+     - ``cctx`` of a running guard's context in the next bundle, a guard in the bundle after a ``cctx`` of its context, a whole context rewritten behind a guard, and a ``cctx`` of another context
+   * - ``guard_pr03``, ``guard_rate_4k``
+     - back-to-back runs of eight blocks with two guard registers in turn, the next run's guard issued before the last run's guards are read (PR-03); the cycles between two reads, 14 runs of 512-byte blocks or four runs of 4,096-byte blocks apart, must not exceed what 60 bytes of block data a cycle allow (955 and 2,184)
+   * - ``guard_fault_count0``, ``guard_fault_count9``, ``guard_fault_size0``, ``guard_fault_size64k``, ``guard_fault_distance``, ``guard_fault_width0``, ``guard_fault_width65``
+     - ``COMMAND`` at each bound, after a guard at the neighbouring legal value where there is one, with a guard and a ``ccrc`` in flight, a store, a vector write and a scalar write in the faulting bundle, and the run resumed after the fault
+   * - ``guard_fault_range``, ``guard_fault_wrap``
+     - ``RANGE`` one byte past ``DMEM_BYTES`` after a guard that ends on it, and for eight blocks 0x49249249 apart, whose end wraps a 33-bit sum (PR-04)
+   * - ``guard_fault_priority``, ``guard_fault_slot1``
+     - ``COMMAND`` ahead of ``RANGE``, and a misaligned load in slot 1 ahead of the guard's ``COMMAND``
+   * - ``guard_conflict_s1``, ``guard_conflict_s2``
+     - ``vd`` written by a ``vld`` in slot 1 or a vector ALU syllable in slot 2 of the same bundle
+   * - ``guard_core_reset``, ``guard_core_reset_short``
+     - a core reset while long guards run, and while short guards alternate with ``vcupd``, then the program again from PC 0; a guard write after the reset fails the lockstep
+   * - ``guard_random_1`` to ``guard_random_3``
+     - random programs with guards of random counts, sizes, distances, starts and contexts among ``ccrc``, ``csum``, ``vcupd`` and stores, many guards over the store region; seeds 1 and 3 fault on one guard (``COMMAND`` and ``RANGE``), resume behind it and run to the halt
+
+Every fault test must report the model's cause, slot and PC in ``FAULT``. The random guard programs are kept in ``dv/tests/cases`` as ``dv/tests/gen_random.py --guard`` writes them, and ``make test-model`` reports a program that differs from the generator's output as failed.
 
 DMA commands
 ------------

@@ -9,6 +9,9 @@ MODEL_HDRS := $(MODEL_DIR)/bmt_model.h $(MODEL_DIR)/bmt_model_internal.h $(MODEL
               $(MODEL_DIR)/bmt_model_job.h
 MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(MODEL_DIR)
 
+# Random guard programs kept in the test cases, written by gen_random.py --guard
+GUARD_RANDOM_SEEDS := 1 2 3
+
 .PHONY: test-model model-run
 
 $(MODEL_BUILD)/test_model: $(MODEL_DIR)/test_model.cpp $(MODEL_SRCS) $(MODEL_HDRS)
@@ -33,3 +36,8 @@ test-model: $(MODEL_BUILD)/test_model $(MODEL_BUILD)/bmt_run
 	$(MODEL_BUILD)/test_model
 	@echo "test-model: assembled programs on the runner"
 	python3 $(MODEL_DIR)/test_programs.py $(MODEL_BUILD)/bmt_run
+	@echo "test-model: committed guard programs against their generator"
+	@for seed in $(GUARD_RANDOM_SEEDS); do \
+	  python3 dv/tests/gen_random.py --seed $$seed --guard | cmp -s - dv/tests/cases/guard_random_$$seed.s \
+	    && echo "PASS guard_random_$$seed.s" || echo "FAIL guard_random_$$seed.s: differs from gen_random.py --seed $$seed --guard"; \
+	done

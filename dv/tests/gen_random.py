@@ -20,6 +20,16 @@ BRANCHES = ["beq", "bne", "blt", "bge", "bltu", "bgeu"]
 # EXEC value; only their set-up writes them
 SCALARS = list(range(6, 32))
 
+# Guard programs keep r26 to r28 for the guard's start, block size and
+# distance, fill data memory up to the end of the store region so that every
+# guard reads written bytes, and may end one guard on a fault, after which the
+# run resumes at RESUME_PC and jumps back behind the faulting bundle
+GUARD_REGISTERS = (26, 27, 28)
+GUARD_END = 0x9000
+DMEM_BYTES = 0x40000
+RESUME_PC = 3968
+GUARD_FAULTS = ["count0", "count9", "size0", "size64k", "distance", "range", "wrap", "priority"]
+
 
 # Divergent programs keep v22 as the per-lane trip limit and v23 to v30 as
 # the counters of per-lane loops, one per nesting level
@@ -29,11 +39,16 @@ MAX_NESTING = 8
 
 
 class Generator:
-    def __init__(self, seed, crc, field=False, divergent=False):
+    def __init__(self, seed, crc, field=False, divergent=False, guard=False):
         self.rng = random.Random(seed)
-        self.crc = crc
+        self.crc = crc or guard
         self.field = field
         self.divergent = divergent
+        self.guard = guard
+        self.scalars = [r for r in SCALARS if not (guard and r in GUARD_REGISTERS)]
+        # Index of the top-level step that holds the faulting guard, if any
+        self.fault_at = None
+        self.fault = None
         # v31 is the gather index and v30 the field insert base
         self.reserved = {30, 31} if field else {31}
         if divergent:
@@ -44,7 +59,7 @@ class Generator:
         self.labels = 0
 
     def scalar(self):
-        return self.rng.choice(SCALARS)
+        return self.rng.choice(self.scalars)
 
     def vector(self):
         return self.rng.randrange(32)
@@ -169,7 +184,7 @@ class Generator:
         return f"viota.{size} v{vd}, m{mk}"
 
     def slot3(self, used, vused):
-        if self.crc and self.rng.random() < 0.3:
+        if self.crc and self.rng.random() < (0.25 if self.guard else 0.3):
             rd = self.scalar()
             if rd in used:
                 return None
@@ -177,7 +192,10 @@ class Generator:
             # Start and length come from r1 plus small constants set up front
             mode = self.rng.random()
             if mode < 0.4:
-                return f"ccrc r{rd}, r1, r{self.rng.choice([3, 4])}, ctx{self.rng.randrange(2)}"
+                # Guard programs add the 16-bit ctx3 here; the 64-bit ctx2 would need a second result register
+                length = self.rng.choice([3, 4])
+                ctx = self.rng.choice([0, 1, 3]) if self.guard else self.rng.randrange(2)
+                return f"ccrc r{rd}, r1, r{length}, ctx{ctx}"
             if mode < 0.8:
                 return f"csum r{rd}, r1, r{self.rng.choice([3, 4])}, r{self.rng.randrange(32)}"
             return None
@@ -187,10 +205,16 @@ class Generator:
         vused.add(vd)
         return f"vcupd v{vd}, v{self.vector()}, m{self.mask()}"
 
-    def bundle(self):
+    def bundle(self, guard=None):
         used, vused, mused = set(), set(), set()
         parts = []
         for slot in range(4):
+            if slot == 3 and guard:
+                vd = self.vector()
+                while vd in vused or vd in self.reserved:
+                    vd = self.vector()
+                parts.append(guard.format(vd=vd))
+                continue
             if self.rng.random() < 0.35:
                 continue
             if slot == 0:
@@ -228,6 +252,9 @@ class Generator:
         if self.crc:
             self.emit("crcctx ctx0, 32, 0x04C11DB7, 0xFFFFFFFF, 0xFFFFFFFF, 1, r20, r21")
             self.emit("crcctx ctx1, 16, 0x1021, 0xFFFF, 0, 0, r20, r21")
+        if self.guard:
+            self.emit("crcctx ctx2, 64, 0xAD93D23594C93659, 0xFFFFFFFFFFFFFFFF, 0xFFFFFFFFFFFFFFFF, 1, r20, r21")
+            self.emit("crcctx ctx3, 16, 0x8BB7, 0, 0, 0, r20, r21")
         self.emit(f"li r3, {self.rng.randint(0, 600)}")
         self.emit(f"li r4, {self.rng.randint(0, 600)}")
         if self.divergent:
@@ -235,10 +262,88 @@ class Generator:
             self.emit(f"vandi.32 v{LIMIT_VECTOR}, v29, 15")
             self.emit(f"vaddi.32 v{LIMIT_VECTOR}, v{LIMIT_VECTOR}, 1")
 
+    # Start, block size and distance of a guard that reads only written bytes
+    def guard_operands(self):
+        count = self.rng.randint(1, 8)
+        pick = self.rng.random()
+        if pick < 0.3:
+            size = self.rng.randint(1, 80)
+        elif pick < 0.7:
+            size = self.rng.randint(64, 600)
+        elif pick < 0.9:
+            size = 512
+        else:
+            size = self.rng.choice([4096, self.rng.randint(600, 5000)])
+        gap = self.rng.choice([0, 0, 8, 16, self.rng.randint(0, 64), self.rng.randint(0, 300)])
+        distance = size + gap
+        while count > 1 and (count - 1) * distance + size > GUARD_END:
+            count -= 1
+        span = (count - 1) * distance + size
+        if span <= REGION and self.rng.random() < 0.4:
+            # Over the store region, where younger stores of the program land
+            start = STORE_BASE + self.rng.randint(0, REGION - span)
+        else:
+            start = self.rng.randint(0, GUARD_END - span)
+        return start, size, distance, count
+
+    # Operands of a guard that faults, and the fault it raises
+    def faulting_guard(self, kind):
+        start, size, distance, count = self.guard_operands()
+        cause = "COMMAND"
+        if kind == "count0":
+            count = 0
+        elif kind == "count9":
+            count = self.rng.randint(9, 15)
+        elif kind == "size0":
+            size = 0
+        elif kind == "size64k":
+            size, distance = 65536, 65536 + self.rng.randint(0, 16)
+        elif kind == "distance":
+            size = max(size, 2)
+            distance = size - 1
+            count = max(count, 2)
+        elif kind == "range":
+            cause = "RANGE"
+            start = DMEM_BYTES - ((count - 1) * distance + size) + self.rng.randint(1, 64)
+        elif kind == "wrap":
+            cause = "RANGE"
+            start, size, distance, count = self.rng.randint(0, 64), self.rng.randint(1, 512), 0x49249249, 8
+        else:
+            start, count = DMEM_BYTES + self.rng.randint(0, 0x1000), self.rng.randint(9, 15)
+        return start, size, distance, count, cause
+
+    def guard_group(self, faulting=False):
+        if faulting:
+            self.fault = self.rng.choice(GUARD_FAULTS)
+            start, size, distance, count, cause = self.faulting_guard(self.fault)
+            self.fault_cause = cause
+        else:
+            start, size, distance, count = self.guard_operands()
+        ra, rb, rc = GUARD_REGISTERS
+        if faulting:
+            self.lines.append(f"; guard that faults ({self.fault}), resumed behind it")
+        self.emit(f"li r{ra}, {start:#x}")
+        self.emit(f"li r{rb}, {size}")
+        self.emit(f"li r{rc}, {distance:#x}")
+        text = f"vguard v{{vd}}, r{ra}, r{rb}, r{rc}, ctx{self.rng.randrange(4)}, {count}"
+        self.emit(self.bundle(text))
+        if faulting:
+            self.lines.append("guard_resume:")
+
     def block(self, count, hardware_loops=True):
         index = 0
         while index < count:
             choice = self.rng.random()
+            if self.guard and self.fault_at is not None and index >= self.fault_at and self.fault is None:
+                self.guard_group(faulting=True)
+                index += 4
+                continue
+            if self.guard and choice < 0.1:
+                self.guard_group()
+                index += 4
+                continue
+            if self.guard:
+                choice = (choice - 0.1) / 0.9
             if not hardware_loops and 0.08 <= choice < 0.12:
                 choice = 0.5
             if choice < 0.08:
@@ -362,12 +467,15 @@ class Generator:
         self.lines.append(f"{end}: {self.bundle()}")
         return size + 2
 
-    def program(self, seed, count):
-        header = [f"; Random program, seed {seed}, written by gen_random.py",
+    def program(self, seed, count, options=""):
+        header = [f"; Random program, seed {seed}, written by gen_random.py{options}",
                   f";! data {LOAD_BASE:#x} {2 * REGION} random",
                   f";! data {STORE_BASE:#x} {REGION} zero",
-                  f";! check {STORE_BASE:#x} {REGION}",
-                  ";! expect halt"]
+                  f";! check {STORE_BASE:#x} {REGION}"]
+        if self.guard:
+            header.insert(2, f";! data {2 * REGION:#x} {STORE_BASE - 2 * REGION:#x} random")
+            if self.rng.random() < 0.75:
+                self.fault_at = self.rng.randint(count // 4, 3 * count // 4)
         self.prologue()
         if self.divergent:
             self.budget = len(self.lines) + count
@@ -376,6 +484,16 @@ class Generator:
         else:
             self.block(count)
         self.emit("halt")
+        if self.fault is None:
+            header.append(";! expect halt")
+        else:
+            header.append(f";! expect fault {self.fault_cause} 3")
+            header.append(f";! resume {RESUME_PC}")
+            # A pseudo-instruction takes at most two bundles, and a crcctx 48
+            crcctx = sum(1 for line in self.lines if "crcctx" in line)
+            assert 2 * len(self.lines) + 46 * crcctx < RESUME_PC, "program too long for the resume bundle"
+            self.lines.append(f"        .org {RESUME_PC}")
+            self.emit("jmp guard_resume")
         return "\n".join(header + self.lines) + "\n"
 
 
@@ -387,9 +505,15 @@ def main():
     parser.add_argument("--field", action="store_true", help="add field extracts and inserts")
     parser.add_argument("--divergent", action="store_true",
                         help="structured divergent code: if-else, per-lane loops, nesting to eight")
+    parser.add_argument("--guard", action="store_true",
+                        help="add guards among CRC commands, vcupd and stores, one of them perhaps faulting")
     parser.add_argument("-o", "--output")
     args = parser.parse_args()
-    text = Generator(args.seed, not args.no_crc, args.field, args.divergent).program(args.seed, args.bundles)
+    if args.guard and (args.no_crc or args.divergent):
+        parser.error("--guard runs with the CRC commands and without --divergent")
+    options = " --guard" if args.guard else ""
+    generator = Generator(args.seed, not args.no_crc, args.field, args.divergent, args.guard)
+    text = generator.program(args.seed, args.bundles, options)
     if args.output:
         with open(args.output, "w", encoding="utf-8") as output:
             output.write(text)
