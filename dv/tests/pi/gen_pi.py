@@ -14,6 +14,8 @@ DMEM_BYTES = 262144
 CONST_BASE = 0x400
 STATUS_BASE = 0x800
 COUNT_ADDR = 0xA00
+LOG_ADDR = 0xA40
+LOG_ENTRIES = 32
 DATA_BASE = 0x1000
 TIMED_ORG = 160
 WHOLE_CHECK_BYTES = 65536
@@ -263,7 +265,7 @@ def run_program(fmt, layout, params, kind):
                     prog.add(advance[2])
             continue
 
-        # Stored tuples and the checks that need no guard
+        # Stored tuples and the checks that need no guard, made while the guards are still due
         stored_tags = "v18" if wide else "v16"
         prog.add("vldg v16, r4, v20", tags[0][0])
         prog.add("vldg v18, r4, v21" if wide else "", tags[1][0])
@@ -275,21 +277,21 @@ def run_program(fmt, layout, params, kind):
         prog.add(f"vand.32 v19, {stored_tags}, v27")
         prog.add("vcmp.ne.32 m3, v19, v27")
         prog.add("mgetl r12, m3")
-        prog.add("srli r13, r12, 1", "vand.32 v16, v16, v8" if not wide else "")
-        prog.add("or r12, r12, r13", advance[0])
+        prog.add("mgetl r18, m2")
+        prog.add("srli r13, r12, 1", advance[0])
+        prog.add("or r12, r12, r13", advance[1])
+        prog.add("andi r12, r12, 0x5555", advance[2] if len(advance) > 2 else "")
+        prog.add("srli r13, r18, 1", "vand.32 v16, v16, v8" if not wide else "")
+        prog.add("or r18, r18, r13")
+        prog.add("and r18, r18, r12")
 
-        # Guards, then the lanes of each block folded into one bit
+        # Guards, then either lane of a block sets its even bit
         prog.add(f"vcmp.ne.32 m1, {current}, v16")
-        prog.add("mor m1, m1, m2")
         prog.add("mgetl r11, m1")
-        prog.add("srli r13, r11, 1", advance[1])
-        prog.add("or r11, r11, r13", advance[2] if len(advance) > 2 else "")
+        prog.add("srli r13, r11, 1")
+        prog.add("or r11, r11, r13")
         prog.add("and r11, r11, r12")
-        prog.add("andi r11, r11, 0x5555")
-        for shift, mask in ((1, 0x3333), (2, 0x0F0F), (4, 0x00FF)):
-            prog.add(f"srli r13, r11, {shift}")
-            prog.add("or r11, r11, r13")
-            prog.add(f"andi r11, r11, {mask:#x}")
+        prog.add("or r11, r11, r18")
         last = prog.add(f"bne r11, r0, failed_{run}", f"sw r11, {4 * run}(r14)")
         handlers.append(run)
         prog.label_next(f"resume_{run}")
@@ -298,11 +300,28 @@ def run_program(fmt, layout, params, kind):
         prog.add("sw r15, 0(r20)")
     prog.add("halt")
 
-    # Count the runs with a failed block
+    # Log each run with a failed block: its number in bits 15:8 and one bit per block below
     for run in handlers:
-        prog.add("addi r15, r15, 1", label=f"failed_{run}")
+        prog.add("srli r13, r11, 1", label=f"failed_{run}")
+        prog.add("or r11, r11, r13")
+        prog.add("andi r11, r11, 0x3333")
+        prog.add("srli r13, r11, 2")
+        prog.add("or r11, r11, r13")
+        prog.add("andi r11, r11, 0x0f0f")
+        prog.add("srli r13, r11, 4")
+        prog.add("or r11, r11, r13")
+        prog.add("andi r11, r11, 0xff")
+        prog.add(f"ori r11, r11, {run << 8:#x}")
+        prog.add("slli r13, r15, 2")
+        prog.add("add r13, r13, r20")
+        prog.add("addi r15, r15, 1", f"sw r11, {LOG_ADDR - COUNT_ADDR}(r13)")
         prog.add(f"jmp resume_{run}")
     return prog.lines, first, last
+
+
+def status_word(bitmap):
+    """Status word of a run as the program stores it: bit 2k for block k"""
+    return sum(1 << 2 * block for block in range(RUN_BLOCKS) if bitmap >> block & 1)
 
 
 def parse_number(text):
@@ -423,10 +442,15 @@ def gen_case(name, kind, params, out):
         flags = pi_ref.verify_blocks(fmt, pi_type, blocks, tuples, values["app_tag"], values["app_mask"],
                                      values["initial"])
         flags = flags * layout.passes
-        words = pi_ref.run_bitmaps(flags)
-        status = struct.pack(f"<{len(words)}I", *words)
-        expect_regions.append(("run bitmaps", STATUS_BASE, status))
-        expect_regions.append(("failed-run count", COUNT_ADDR, struct.pack("<I", sum(1 for word in words if word))))
+        bitmaps = pi_ref.run_bitmaps(flags)
+        words = [status_word(bitmap) for bitmap in bitmaps]
+        log = [run << 8 | bitmap for run, bitmap in enumerate(bitmaps) if bitmap]
+        if len(log) > LOG_ENTRIES:
+            raise SystemExit(f"generator: {name}: more than {LOG_ENTRIES} runs with a failed block")
+        expect_regions.append(("run status words", STATUS_BASE, struct.pack(f"<{len(words)}I", *words)))
+        expect_regions.append(("failed-run count", COUNT_ADDR, struct.pack("<I", len(log))))
+        expect_regions.append(("failed-run log", LOG_ADDR, struct.pack(f"<{LOG_ENTRIES}I", *log,
+                                                                       *[0] * (LOG_ENTRIES - len(log)))))
     else:
         tuples = [bytes(rng.getrandbits(8) for _ in range(fmt.size)) for _ in blocks]
     for index, data in enumerate(blocks):

@@ -166,8 +166,8 @@ def main():
             test = future.result()
             reasons = list(test["reasons"])
             if test.get("model_reason") == "" and test["kind"] == "verify":
-                print(f"test-pi: {test['name']}: run bitmaps of the model equal the reference "
-                      f"({len(test['faults'])} faults injected)", flush=True)
+                print(f"test-pi: {test['name']}: status words, failed-run count and log of the model equal the "
+                      f"reference ({len(test['faults'])} faults injected)", flush=True)
             elif test.get("model_reason") == "":
                 print(f"test-pi: {test['name']}: tuples stored on the model equal the reference", flush=True)
             if test["rate"]:
