@@ -40,7 +40,7 @@ CONSTANT_REGISTERS = {
 class Layout:
     """Where blocks and tuples lie, and the passes needed to cover the blocks"""
 
-    def __init__(self, fmt, name, size, blocks, offset):
+    def __init__(self, fmt, name, size, blocks, offset, pass_blocks):
         self.fmt = fmt
         self.name = name
         self.size = size
@@ -49,7 +49,7 @@ class Layout:
         self.extended = name == "extended"
         self.distance = size + fmt.size if self.extended else size
         self.block_base = DATA_BASE + offset
-        per_pass = blocks
+        per_pass = min(blocks, pass_blocks)
         while self._end(per_pass) > DMEM_BYTES:
             per_pass //= 2
         if per_pass < RUN_BLOCKS or blocks % per_pass:
@@ -420,7 +420,8 @@ def gen_case(name, kind, params, out):
     blocks_total = parse_number(params.get("blocks", "16"))
     if blocks_total % RUN_BLOCKS:
         raise SystemExit(f"generator: {name}: the block count must be a multiple of {RUN_BLOCKS}")
-    layout = Layout(fmt, params.get("layout", "extended"), size, blocks_total, parse_number(params.get("offset", "0")))
+    layout = Layout(fmt, params.get("layout", "extended"), size, blocks_total, parse_number(params.get("offset", "0")),
+                    parse_number(params.get("pass_blocks", str(blocks_total))))
     pi_type = parse_number(params.get("type", "1"))
     values = {
         "app_tag": parse_number(params.get("app", "0x5A3C")),
