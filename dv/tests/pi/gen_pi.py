@@ -46,18 +46,22 @@ class Layout:
         self.size = size
         self.blocks = blocks
         self.tuple_size = fmt.size
+        if name not in ("extended", "separate"):
+            raise SystemExit(f"generator: unknown layout {name}")
         self.extended = name == "extended"
         self.distance = size + fmt.size if self.extended else size
         self.block_base = DATA_BASE + offset
         per_pass = min(blocks, pass_blocks)
         while self._end(per_pass) > DMEM_BYTES:
             per_pass //= 2
-        if per_pass < RUN_BLOCKS or blocks % per_pass:
-            raise SystemExit(f"generator: {blocks} blocks of {size} bytes do not fit in data memory")
+        if per_pass < RUN_BLOCKS or per_pass % RUN_BLOCKS or blocks % per_pass:
+            raise SystemExit(f"generator: {blocks} blocks of {size} bytes do not make whole runs in data memory")
         self.per_pass = per_pass
         self.passes = blocks // per_pass
         self.meta_base = (self.block_base + per_pass * self.distance + 63) & ~63
         self.end = self._end(per_pass)
+        if self.tuple_addr(0) % 4 or self.tuple_stride() % 4:
+            raise SystemExit("generator: the tuples must be 4-byte aligned for the gathers and scatters")
 
     def _end(self, count):
         data_end = self.block_base + count * self.distance
@@ -86,10 +90,6 @@ class Layout:
 
 def vector(words):
     return struct.pack(f"<{LANES}I", *words)
-
-
-def byte_vector(values):
-    return bytes(values)
 
 
 def constant_table(fmt, layout, pi_type):
@@ -139,16 +139,16 @@ def constant_table(fmt, layout, pi_type):
     table = {
         "guard_offsets": vector(guard_offsets),
         "tag_offsets": vector(tag_offsets),
-        "index_high": byte_vector(index_high),
-        "index_low": byte_vector(index_low),
-        "index_app": byte_vector(index_app),
+        "index_high": bytes(index_high),
+        "index_low": bytes(index_low),
+        "index_app": bytes(index_app),
         "step": vector(step),
-        "ref_ones": byte_vector(ref_ones),
-        "escape": byte_vector(escape),
+        "ref_ones": bytes(ref_ones),
+        "escape": bytes(escape),
         "zero": bytes(64),
         "block_index": vector(block_index),
         "odd_lanes": vector(odd_lanes),
-        "guard_ones": byte_vector(guard_ones),
+        "guard_ones": bytes(guard_ones),
     }
     return b"".join(table[name] for name in CONSTANTS)
 

@@ -63,11 +63,11 @@ def run_model(test, hex_path, model, logs):
             return f"the model's runner printed {len(got)} of {len(expect)} bytes at {region['addr']:#x}"
         if got != expect:
             first = next(index for index in range(len(expect)) if got[index] != expect[index])
-            return describe(test, region, first, got, expect)
+            return describe(region, first, got, expect)
     return ""
 
 
-def describe(test, region, first, got, expect):
+def describe(region, first, got, expect):
     """A difference from the reference, as run bitmaps or tuple bytes"""
     if region["what"] != "tuples":
         words = len(expect) // 4
