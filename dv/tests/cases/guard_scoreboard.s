@@ -10,6 +10,7 @@
         li r3, 528
         vld v20, 0(r0)
         vld v21, 64(r0)
+        vld v13, 192(r0)
 ; vector readers in the next bundle
         vguard v3, r1, r2, r3, ctx0, 4
         vadd.32 v4, v3, v3
