@@ -145,7 +145,7 @@ The design is compared with the model in lockstep by these tests. Every test of 
    * - ``guard_narrow``
      - CRCs of widths 1, 5, 8, 12, 24, 33, 40 and 57, placed in the first 1 to 8 bytes of each element (PR-05)
    * - ``guard_scoreboard``, ``guard_step``
-     - vector and scalar readers and writers of ``vd`` in the next bundle, a reader in the guard's own bundle, guard and ``ccrc`` results in issue order, operands from slot 0, a load and a CRC just ahead; ``guard_step`` runs the same program a bundle at a time
+     - vector and scalar readers and writers of ``vd`` in the next bundle, a reader in the guard's own bundle, guard and ``ccrc`` results in issue order, operands from slot 0, a load and a CRC just ahead. ``guard_step`` runs the same program a bundle at a time
    * - ``guard_vcupd``
      - one ``vcupd`` 0 to 47 bundles behind a guard, a ``vcupd`` in every bundle while a guard of eight 512-byte blocks runs, and short guards between ``vcupd`` bundles, so that a ``vcupd`` meets a guard write on the shared write port at every relative cycle (PR-01)
    * - ``guard_unread``
@@ -153,7 +153,7 @@ The design is compared with the model in lockstep by these tests. Every test of 
    * - ``guard_cctx``
      - ``cctx`` of a running guard's context in the next bundle, a guard in the bundle after a ``cctx`` of its context, a whole context rewritten behind a guard, and a ``cctx`` of another context
    * - ``guard_pr03``, ``guard_rate_4k``
-     - back-to-back runs of eight blocks with two guard registers in turn, the next run's guard issued before the last run's guards are read (PR-03); the cycles between two reads, 14 runs of 512-byte blocks or four runs of 4,096-byte blocks apart, must not exceed what 60 bytes of block data a cycle allow (955 and 2,184)
+     - back-to-back runs of eight blocks with two guard registers in turn, the next run's guard issued before the last run's guards are read (PR-03). The cycles between two reads, 14 runs of 512-byte blocks or four runs of 4,096-byte blocks apart, must not exceed what 60 bytes of block data a cycle allow (955 and 2,184)
    * - ``guard_fault_count0``, ``guard_fault_count9``, ``guard_fault_size0``, ``guard_fault_size64k``, ``guard_fault_distance``, ``guard_fault_width0``, ``guard_fault_width65``
      - ``COMMAND`` at each bound, after a guard at the neighbouring legal value where there is one, with a guard and a ``ccrc`` in flight, a store, a vector write and a scalar write in the faulting bundle, and the run resumed after the fault
    * - ``guard_fault_range``, ``guard_fault_wrap``
@@ -167,7 +167,7 @@ The design is compared with the model in lockstep by these tests. Every test of 
    * - ``guard_random_1`` to ``guard_random_3``
      - random programs with guards of random counts, sizes, distances, starts and contexts among ``ccrc``, ``csum``, ``vcupd`` and stores, many guards over the store region; seeds 1 and 3 fault on one guard (``COMMAND`` and ``RANGE``), resume behind it and run to the halt
 
-Every fault test must report the model's cause, slot and PC in ``FAULT``. The random guard programs are kept in ``dv/tests/cases`` as ``dv/tests/gen_random.py --guard`` writes them, and ``make test-model`` reports a program that differs from the generator's output as failed.
+Every fault test must report the model's cause, slot and PC in ``FAULT``. The random guard programs are kept in ``dv/tests/cases`` as ``dv/tests/gen_random.py --guard`` writes them, and ``make test-model`` reports a program that differs from the generator's output as failed. On both builds ``guard_pr03`` took 896 cycles and ``guard_rate_4k`` 2,049, which is 64.0 bytes of block data a cycle.
 
 DMA commands
 ------------
