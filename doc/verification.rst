@@ -163,9 +163,9 @@ The design is compared with the model in lockstep by these tests. Every test of 
    * - ``guard_conflict_s1``, ``guard_conflict_s2``
      - ``vd`` written by a ``vld`` in slot 1 or a vector ALU syllable in slot 2 of the same bundle
    * - ``guard_core_reset``, ``guard_core_reset_short``
-     - a core reset while long guards run, and while short guards alternate with ``vcupd``, then the program again from PC 0; a guard write after the reset fails the lockstep
+     - a core reset while long guards run, and while short guards alternate with ``vcupd``, then the program again from PC 0. A guard write after the reset fails the lockstep
    * - ``guard_random_1`` to ``guard_random_3``
-     - random programs with guards of random counts, sizes, distances, starts and contexts among ``ccrc``, ``csum``, ``vcupd`` and stores, many guards over the store region; seeds 1 and 3 fault on one guard (``COMMAND`` and ``RANGE``), resume behind it and run to the halt
+     - random programs with guards of random counts, sizes, distances, starts and contexts among ``ccrc``, ``csum``, ``vcupd`` and stores, many guards over the store region. Seeds 1 and 3 fault on one guard (``COMMAND`` and ``RANGE``), resume behind it and run to the halt
 
 Every fault test must report the model's cause, slot and PC in ``FAULT``. The random guard programs are kept in ``dv/tests/cases`` as ``dv/tests/gen_random.py --guard`` writes them, and ``make test-model`` reports a program that differs from the generator's output as failed. On both builds ``guard_pr03`` took 896 cycles and ``guard_rate_4k`` 2,049, which is 64.0 bytes of block data a cycle.
 
