@@ -24,7 +24,7 @@ Suites
      - the arbiter's own testbench: random requester mixes against a byte-array memory in window-entry order, conflicts, all lanes in one sub-bank, starvation bound, reset in traffic, gather and stream rates, the macro models
    * - CRC and checksum unit
      - ``test-ccu``
-     - the unit's own testbench: CRC-32, CRC-32C and two 64-bit CRCs for every length 0 to 2,051 at every start offset 0 to 63, random polynomials and contexts against a bitwise CRC, zlib, queue full, memory stalls and reordering, checksums, ``vcupd``, streaming rate
+     - the unit's own testbench: CRC-32, CRC-32C and two 64-bit CRCs for every length 0 to 2,051 at every start offset 0 to 63, random polynomials and contexts against a bitwise CRC, zlib, queue full, memory stalls and reordering, checksums, ``vcupd``, streaming rate, guard commands for every block size 1 to 4,160 at every start offset, counts 1 to 8, faults, ``vcupd`` around guard writes and core resets
    * - top level
      - ``test-top``
      - directed tests per instruction class, hazards, faults in every slot, run control, debug, doorbells, host port, resets, divergent code, random programs
@@ -69,6 +69,55 @@ CRC sweeps
 The requirements' milestone proof asks for CRC-32 results equal to zlib's ``crc32``, and CRC-32C and a 64-bit CRC equal to the model, for every length 0 to 2,048 at every start offset 0 to 63. The unit testbench carries this proof. ``make test-ccu`` drives ``bmt_ccu`` and its stream reader with every length 0 to 2,051 at every start offset 0 to 63 for CRC-32, CRC-32C, CRC-64/NVME and CRC-64/ECMA-182, 2,052 commands per offset in random order, each offset on a 4 KB page of its own. The expected values are zlib's for CRC-32 and the reference model's for the others. The generator computes them with a table CRC of its own, which must give the catalogue check values. Before the simulation starts, the testbench recomputes every expected CRC of the run, CRC-32 included, with the model's ``crc_bitwise`` over the same memory bytes and fails the run on any difference. With ``make test-ccu`` this comparison took 0.18 to 0.30 s of CPU time per run, 7.4 s for the whole suite. The sweep is split into 32 runs of eight offsets, which ``make test-ccu`` runs side by side, ``CCU_JOBS`` at a time (by default ``JOBS``). In every run the memory model drops its ready at random and returns each block after a random latency, out of order. It keeps up to 16 blocks outstanding, one per reorder buffer tag, where the data memory keeps three window slots for the reader. A run takes one of three settings: ready low in 10 % of cycles with 5 to 9 cycles of latency, in 30 % with 1 to 40 cycles, or in 5 % with 5 to 20 cycles and random gaps between commands.
 
 ``make test-crc`` runs the same four CRCs on the whole inline build in lockstep with the model, at every start offset 0 to 63, for 160 lengths: 0 to 65, every multiple of 64 from 128 to 2,048 with the lengths one below and one above it, and 2,051. These runs show that the core, with ``ccrc``, its contexts and the data memory, computes what the unit computes. The sweep of every length ran at the top level before, and it was moved to the unit because it was the largest part of the top-level simulation time.
+
+Guard commands in the CRC unit testbench
+----------------------------------------
+
+The unit testbench plays the pipeline for ``vguard``. It presents a guard command only while ``ccu_pipe_ready`` is set, holds a command in ID while a ``cctx`` of its context is in EX1, and holds a ``vcupd`` in ID in every cycle in which ``ccu_pipe_vwr_due`` is asserted, presenting it in the next cycle without the notice. The micro-op carries the count in ``count``, and its mode and option fields carry bits 3:2 and 1 of the count, where the syllable places them. Its ``EXEC`` and mask fields are random, because the command must ignore them. Contexts are loaded with the assembler's context library, as for ``ccrc``.
+
+The expected guards do not depend on the fold. The generator computes the CRC of every block with its table CRC, which must first give the check values of CRC-64/NVME (0xAE8B14860A799888), CRC-32C (0xE3069283) and CRC-16/T10-DIF (0xD0DB). Before the simulation starts, the testbench checks a bitwise CRC of its own against the same check values and CRC-32's, checks its element placement against the three examples of the command's definition, recomputes every block's CRC over the memory image with the bitwise CRC and builds the 64 expected bytes of each command. Any difference fails the run.
+
+In every cycle the testbench checks the following:
+
+* A notice in cycle *t* is followed by a guard write in *t* + 2, and every guard write has its notice. A write in the cycle after a ``vcupd``'s EX1 belongs to the ``vcupd``, and a notice two cycles before that cycle fails the test. The notice must not change with the micro-op in ID or with the commit input.
+* Scalar results and guard writes leave in issue order. The testbench keeps one queue of committed commands, and a guard write takes the oldest entry only when that entry is a guard command. A guard write goes to ``vd`` with all 64 byte enables and the expected 64 bytes.
+* Every block is read from its own start in 64-byte beats, blocks in order, with the load-store ordering and ring checks of ``ccrc``.
+* The unread range of a queued guard command runs from the first beat that memory has not accepted to the end of the last block (``A + (N-1)D + S``), gaps between blocks included.
+* ``ccu_pipe_ctx_inuse`` is set while a committed command on the context has not written its result, and clear when no command on the context is in EX1, outstanding or writing its result. ``ccu_busy`` is set while a command or ``vcupd`` is in flight.
+
+A fault kills the bundle in EX1, so a faulted command must write nothing, read nothing and leave its context free in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``ccu_guard_sweep_o00`` to ``ccu_guard_sweep_o62``
+     - every block size 1 to 4,160 at every start offset 0 to 63, count 1, CRC-64/NVME, 266,240 commands in 32 runs of two offsets, sizes in random order, distances equal to the size, up to 64 bytes above it or random up to 2^32 - 1, memory settings of the CRC sweeps in turn
+   * - ``ccu_guard_counts``, ``ccu_guard_stalls``
+     - counts 1 to 8 in turn with random sizes, distances and offsets, mixed with ``ccrc`` commands, ready low in 15 % or 40 % of cycles, 1 to 30 or 1 to 60 cycles of latency, random idle cycles
+   * - ``ccu_guard_widths``
+     - CRC-32C, CRC-16/T10-DIF, CRC-64/NVME, a 7-bit CRC and random CRCs of widths 1, 8, 9, 15 to 17, 24, 31, 33, 40, 48, 56, 57, 63, 64 and ten random widths, counts 1, 2 to 7 and 8
+   * - ``ccu_guard_faults``
+     - count 0, 9 and 15, size 0, 65,535 and 65,536, distance one below the size, width 0, 65 and 127, last block ending at ``DMEM_BYTES`` and one byte past it, ends that wrap on 32 to 35 bits (distance 0x4924_9249 with count 8 among them), ``COMMAND`` and ``RANGE`` together, 40 faults in a row, and a ``cctx`` right behind a fault
+   * - ``ccu_guard_vcupd``
+     - ``vcupd`` in every cycle around guard writes, two guard commands back to back in one round of five. The test requires ``vcupd`` writes at each cycle from three before to three after a guard write and at least one ``vcupd`` held by a notice.
+   * - ``ccu_guard_queue_full``
+     - guard commands behind a slow memory. The test requires ``ccu_pipe_ready`` low at some point.
+   * - ``ccu_guard_ring``
+     - runs of 2 to 8 blocks ahead of the ingress write pointer. The test requires a command whose next read after its first block reached bytes that ingress had not yet written.
+   * - ``ccu_guard_kill``
+     - 40 % of guard commands killed in EX1, and a ``cctx`` of the same context right behind a killed one
+   * - ``ccu_guard_reset``
+     - a core reset of 1 to 16 cycles with an 8-block command in the queue, reading block 0, 3 or 7, reducing, or in the cycle between its notice and its write, three times each. The first cycle after the reset must find the unit ready and empty, and it takes a guard on the cleared context (``COMMAND``), a ``cctx`` or a checksum command
+   * - ``ccu_guard_unread``
+     - guard commands with gaps of up to 6,000 bytes and held load-store accesses
+   * - ``ccu_guard_rate_512``, ``ccu_guard_rate_4096``
+     - back-to-back runs of eight blocks of 512 or 4,096 bytes, 528 or 4,112 bytes apart, memory always ready with five cycles of latency
+
+The guard sweep runs under ``CCU_SWEEP`` with the CRC sweeps, so ``make test`` runs it and ``CCU_SWEEP=0 make test-ccu`` leaves it out. Every other guard test also runs on the register file build. The rate tests print the bytes of block data per cycle from the first issue to the last guard write against the target of 60, the fraction of one read per cycle and the range of guard latencies. At the unit the rate is informative, so these tests do not fail on it.
+
+With the simulations built, ``CCU_SWEEP=0 make test-ccu JOBS=1`` passed all 42 tests and the 33 of the register file build in 16 s on one core. ``make test-ccu JOBS=1`` passed all 106 tests and the 33 of the register file build in 533 s (8.9 minutes) on one core, of which the 32 guard sweep runs took 273 s when run alone, so the default target now takes more than a few minutes on one core. ``ccu_guard_rate_512`` measured 63.50 bytes of block data per cycle and ``ccu_guard_rate_4096`` 63.69, with 83 and 531 cycles from issue to guard write for the first run. Each new check was seen to fail on a copy of the testbench with one planted fault: ``ccu_guard_vcupd`` failed with the ``vcupd`` hold removed, the guard tests failed with the notice expected one cycle early, with the element bytes in reverse order, and with a bitwise CRC that ignores reflection.
 
 Field extract and insert
 ------------------------
