@@ -37,6 +37,24 @@ module bmt_ccu
 
   localparam int unsigned LOW_W = $clog2(DMEM_BYTES) + 1;
   localparam int unsigned SUM_W = LOW_W + 4;
+  localparam logic [SUM_W-1:0] END_LIMIT = SUM_W'(-(DMEM_BYTES + 1));
+
+  // Carry out of a + b + carry_in by a parallel prefix
+  function automatic logic carry_out(input int unsigned width, input logic [XLEN-1:0] a,
+                                     input logic [XLEN-1:0] b, input logic carry_in);
+    logic [XLEN-1:0] generate_bits;
+    logic [XLEN-1:0] propagate_bits;
+    generate_bits  = a & b;
+    propagate_bits = a | b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int unsigned span = 1; span < XLEN; span = span * 2) begin
+      for (int unsigned i = XLEN - 1; i >= span; i--) begin
+        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+    end
+    return generate_bits[width-1];
+  endfunction
 
   // EX1 operands
   ccu_uop_t                            uop_ex1;
@@ -60,7 +78,9 @@ module bmt_ccu
   logic          [  CCU_ELEMENT_W-1:0][SUM_W-1:0] stride_ex1;
   logic          [          SUM_W-1:0] csa_sum_ex1;
   logic          [          SUM_W-1:0] csa_carry_ex1;
-  logic          [          SUM_W-1:0] end_ex1;
+  logic          [          LOW_W-1:0] end_ex1;
+  logic          [          SUM_W-1:0] end_sum_ex1;
+  logic          [          SUM_W-1:0] end_carry_ex1;
   logic                                push_ex1;
   ccu_cmd_t                            cmd_entry_ex1;
   logic                                ctx_wr_ex1;
@@ -123,9 +143,12 @@ module bmt_ccu
   // Capture the issuing micro-op and its vector operands
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      uop_ex1 <= '0;
+      uop_ex1          <= '0;
+      element_last_ex1 <= '0;
     end else begin
-      uop_ex1 <= pipe_ccu_uop;
+      uop_ex1          <= pipe_ccu_uop;
+      element_last_ex1 <= (pipe_ccu_uop.op == OP3_VGUARD)
+                          ? CCU_ELEMENT_W'(pipe_ccu_uop.count - 1'b1) : '0;
     end
   end
 
@@ -148,8 +171,7 @@ module bmt_ccu
   assign count_bad_ex1    = (uop_ex1.count == '0)
                             || (uop_ex1.count > CCU_COUNT_W'(CCU_GUARD_MAX));
   assign guard_bad_ex1    = count_bad_ex1 || (uop_ex1.opnd_b == '0)
-                            || (uop_ex1.opnd_c < uop_ex1.opnd_b);
-  assign element_last_ex1 = guard_ex1 ? CCU_ELEMENT_W'(uop_ex1.count - 1'b1) : '0;
+                            || !carry_out(XLEN, uop_ex1.opnd_c, ~uop_ex1.opnd_b, 1'b1);
 
   // A term of twice DMEM_BYTES or more is out of range on its own, so only the
   // low bits of start, size and up to seven distances are added. The result
@@ -181,8 +203,19 @@ module bmt_ccu
     end
   end
 
-  assign end_ex1       = csa_sum_ex1 + csa_carry_ex1;
-  assign range_bad_ex1 = high_bad_ex1 || (end_ex1 > SUM_W'(DMEM_BYTES));
+  // Compare the end with DMEM_BYTES by the carry out of one more carry-save
+  // row that adds -(DMEM_BYTES + 1). A plain add and compare mapped to a
+  // ripple chain that missed the clock on the fault output.
+  always_comb begin
+    end_sum_ex1   = csa_sum_ex1 ^ csa_carry_ex1 ^ END_LIMIT;
+    end_carry_ex1 = (csa_sum_ex1 & csa_carry_ex1) | (csa_sum_ex1 & END_LIMIT)
+                    | (csa_carry_ex1 & END_LIMIT);
+  end
+
+  assign end_ex1       = LOW_W'(csa_sum_ex1 + csa_carry_ex1);
+  assign range_bad_ex1 = high_bad_ex1
+      || (end_carry_ex1[SUM_W-1]
+          ^ carry_out(SUM_W, XLEN'(end_sum_ex1), XLEN'({end_carry_ex1[SUM_W-2:0], 1'b0}), 1'b0));
 
   // Refuse a CRC on a context whose width is not 1 to 64
   assign width_bad_ex1 = crc_ex1

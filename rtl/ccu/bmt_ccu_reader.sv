@@ -52,6 +52,10 @@ module bmt_ccu_reader
   logic          [       CCU_LEN_W:0]                  cand_rem_q;
   logic          [        ADDR_W-1:0]                  cand_block_q;
   logic          [ CCU_ELEMENT_W-1:0]                  cand_element_q;
+  logic          [        ADDR_W-1:0]                  cand_addr_next;
+  logic          [       CCU_LEN_W:0]                  cand_rem_next;
+  logic          [        ADDR_W-1:0]                  cand_block_next;
+  logic          [ CCU_ELEMENT_W-1:0]                  cand_element_next;
 
   ccu_cmd_t                                            gen_cmd;
   logic                                                gen_valid;
@@ -142,23 +146,34 @@ module bmt_ccu_reader
     end
   end
 
-  // Step through a block, then restart at the next block of a guard command
+  // Step through a block, then restart at the next block of a guard command.
+  // The state also loads after a command's last block, which the fresh flag
+  // then ignores, so the late move from the ring check only enables the flops.
+  always_comb begin
+    if (gen_block_last) begin
+      cand_addr_next    = gen_block_next;
+      cand_rem_next     = gen_cmd.len;
+      cand_block_next   = gen_block_next;
+      cand_element_next = gen_element + 1'b1;
+    end else begin
+      cand_addr_next    = gen_addr + ADDR_W'(CCU_BLOCK_BYTES);
+      cand_rem_next     = gen_rem - (CCU_LEN_W + 1)'(CCU_BLOCK_BYTES);
+      cand_block_next   = gen_block;
+      cand_element_next = gen_element;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_addr_q    <= '0;
       cand_rem_q     <= '0;
       cand_block_q   <= '0;
       cand_element_q <= '0;
-    end else if (gen_move && gen_block_last && !gen_last) begin
-      cand_addr_q    <= gen_block_next;
-      cand_rem_q     <= gen_cmd.len;
-      cand_block_q   <= gen_block_next;
-      cand_element_q <= gen_element + 1'b1;
-    end else if (gen_move && !gen_last) begin
-      cand_addr_q    <= gen_addr + ADDR_W'(CCU_BLOCK_BYTES);
-      cand_rem_q     <= gen_rem - (CCU_LEN_W + 1)'(CCU_BLOCK_BYTES);
-      cand_block_q   <= gen_block;
-      cand_element_q <= gen_element;
+    end else if (gen_move) begin
+      cand_addr_q    <= cand_addr_next;
+      cand_rem_q     <= cand_rem_next;
+      cand_block_q   <= cand_block_next;
+      cand_element_q <= cand_element_next;
     end
   end
 
@@ -180,10 +195,10 @@ module bmt_ccu_reader
 
   always_ff @(posedge clk) begin
     if (gen_move) begin
-      chk_idx_q      <= cand_ptr_q[CCU_CMDQ_IDX_W-1:0];
-      chk_addr_q     <= gen_addr;
-      chk_end_last_q <= gen_end_last;
-      chk_fill_q     <= gen_fill;
+      chk_idx_q        <= cand_ptr_q[CCU_CMDQ_IDX_W-1:0];
+      chk_addr_q       <= gen_addr;
+      chk_end_last_q   <= gen_end_last;
+      chk_fill_q       <= gen_fill;
       chk_first_q      <= cand_fresh_q || cand_begin_q;
       chk_block_last_q <= gen_block_last;
       chk_last_q       <= gen_last;
