@@ -168,3 +168,46 @@ bind bmt_pkt_port bmt_cover_stream u_cover_stream (
     .tx_tuser       (tx_tuser),
     .ing_rxq_finish (ing_rxq_finish)
 );
+
+// Guard command faults, a full run and the vcupd hold
+bind bmt_ccu bmt_cover_event u_cover_guard_count (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .hit   (guard_ex1 && count_bad_ex1)
+);
+
+bind bmt_ccu bmt_cover_event u_cover_guard_size (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .hit   (guard_ex1 && !count_bad_ex1 && ((uop_ex1.opnd_b == '0) || len_bad_ex1))
+);
+
+bind bmt_ccu bmt_cover_event u_cover_guard_distance (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .hit   (guard_ex1 && (uop_ex1.opnd_b != '0) && (uop_ex1.opnd_c < uop_ex1.opnd_b))
+);
+
+bind bmt_ccu bmt_cover_event u_cover_guard_width (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .hit   (guard_ex1 && width_bad_ex1)
+);
+
+bind bmt_ccu bmt_cover_event u_cover_guard_range (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .hit   (guard_ex1 && ccu_pipe_fault.valid && (ccu_pipe_fault.cause == FAULT_RANGE))
+);
+
+bind bmt_ccu bmt_cover_event u_cover_guard_eight (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .hit   (push_ex1 && guard_ex1 && (uop_ex1.count == 4'd8))
+);
+
+bind bmt_issue bmt_cover_event u_cover_vcupd_guard_hold (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .hit   (vcupd_hold_id)
+);
