@@ -202,3 +202,43 @@ The architecture was reviewed before design work by reviewers who had no part in
      - high
      - Each lane slot registers its first owed accesses and candidate sub-banks, computed a cycle ahead from the next pending state, and the decoder gives them for a new request from the lane enables, so the grant starts at flops. The RAM read data of a merge is masked and ORed into the write data last. Each copy equals the expression that it replaces in every cycle, which ``make formal-ldm`` proves at its sizes and the checker asserts in simulation, so no grant moves and no latency or rate changes. The hold miss was not addressed, because the layout on this RTL stopped in global routing.
      - ``make test-ldm`` (all tests, gather 1.31 cycles, field extract 1.00); ``make formal-ldm`` (``window``, ``window_a6``, ``insert`` and both covers, with the copies compared with the followed state); the checker assertions ``a_first_registered``, ``a_cand_registered``, ``a_decode_first`` and ``a_decode_cand``; ``make test-parse``, ``make test-crc`` and ``make test-fwd`` with the README's figures; mutant rows 96 to 100, all killed. ``make pnr-core-ldm`` synthesized the unit with 89.27 ps to spare and met setup after the clock tree (74.38 ps on placement parasitics), then failed in global routing with congestion beside the macros; a second run with wider macro channels completed global routing and missed setup there by 341.75 ps from ``lane_first_q`` into ``window_ram_word_q`` (the layout guide, Misses), so the fix is not shown on a routed layout
+
+Protection information guards
+-----------------------------
+
+The plan for the guard command (``vguard``) and its programs was reviewed in the same way before its design work, by reviewers given the requirements and that plan alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PR-01
+     - Two one-beat guard commands to ``v4`` and ``v5`` complete in cycles 20 and 21 while ``vcupd`` writes in the same cycles. The guard vector waits in its one register, the next result arrives from a pipeline that cannot stall, and a vector is lost or lands in the wrong register, so its scoreboard bit stays set and the reader hangs.
+     - high
+     - The guard vector never waits. The CRC unit raises ``ccu_pipe_vwr_due`` from a flop two cycles before each guard write, and a bundle with a ``vcupd`` is held in ID while it is set. Results still complete in issue order.
+     - ``make test-ccu`` (``ccu_guard_vcupd``: a ``vcupd`` at every cycle from three before to three after a guard write, each register written once with its data, the notice checked against the write both ways); ``make test-top`` (``guard_vcupd``); the pipeline checker's assertion that no ``vcupd`` issues while the notice is set; the cover point ``u_cover_vcupd_guard_hold`` of ``make coverage``
+   * - PR-02
+     - A type 1 run from reference tag 0x0000_FFFF_FFFC. The tag bytes 10 to 15 are big-endian across two words, so a lane-index add changes the wrong byte, and blocks 4 to 7 carry into bit 32, which a 32-bit lane add drops. Verify rejects good blocks and generate writes bad tags. Random tags almost never meet it.
+     - medium
+     - The programs add tags in numeric order with the carry into the upper 16 bits, then shuffle them into tuple order.
+     - ``make test-pi`` (``verify_ref_carry`` and ``generate_ref_carry`` from 0x0000_FFFF_FFFC, ``verify_ref_wrap`` and ``generate_ref_wrap`` across 2^48), each against the model in lockstep and the suite's own PI implementation
+   * - PR-03
+     - Eight 512-byte blocks take about 83 cycles from issue to write. A loop that waits for run r's guards before it issues run r+1 gets 4,096 / 84 = 48.8 bytes per cycle, below 60. A tag store placed before the next command waits on the unread range of the current run.
+     - medium
+     - The programs issue run r+1's command before they read run r's guards, with two guard registers in turn, and store run r's tags after it. The rate is timed over back-to-back runs.
+     - ``make test-pi`` (``rate_verify_*`` and ``rate_generate_*``, 64 blocks of 512 and 4,096 bytes in both layouts, each failing below 60 bytes per cycle); ``make test-top`` (``guard_pr03``, ``guard_rate_4k``)
+   * - PR-04
+     - A block size of 65,600 or a context width of 65 raises no fault, while the queue and reader are sized for ``ccrc``'s 65,535 and the result shift goes negative. A distance of 0x4924_9249 formed on 33 bits wraps the end of the last block into range, and blocks are read outside data memory with no ``RANGE``.
+     - medium
+     - ``COMMAND`` also for a block size above 65,535 and a context width above 64. The end of the last block is checked as if formed on 36 bits.
+     - ``make test-ccu`` (``ccu_guard_faults``: every bound of count, size, distance, width and end, and the wrap); ``make test-model``; ``make test-top`` (``guard_fault_*``, ``guard_fault_wrap``); the cover points ``u_cover_guard_*`` of ``make coverage``
+   * - PR-05
+     - A 16-bit guard zero-extended big-endian lands in bytes 6 and 7 of its element, while the 16b tuple holds it in bytes 0 and 1. Every compare fails and a scatter writes zeros over the guard.
+     - medium
+     - A CRC narrower than 64 bits is placed in the first bytes of its element in the tuple's byte order, and the rest is zero.
+     - ``make test-ccu`` (``ccu_guard_widths``: CRC-32C and CRC-16/T10-DIF placement); ``make test-top`` (``guard_narrow``); ``make test-pi`` (``verify_g16_*``, ``generate_g16_*``)
