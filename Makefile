@@ -50,6 +50,7 @@ include formal/dma/dma.mk
 include formal/host/host.mk
 include formal/job/job.mk
 include formal/rob/rob.mk
+include formal/ccu_reader/ccu_reader.mk
 
 TEST_SUITES := test-model test-ldm test-ccu test-pkt test-dma test-top test-crc test-parse test-fwd
 TEST_SUITES += test-job test-top-lookaside
@@ -100,6 +101,7 @@ coverage:
 
 # Formal proofs; every task runs, and any result but PASS fails the target
 FORMAL_AREAS := formal-ccu formal-lane formal-ldm formal-pkt formal-dma formal-host formal-job formal-rob
+FORMAL_AREAS += formal-ccu_reader
 
 formal:
 	$(MAKE) --no-print-directory -k $(FORMAL_AREAS)
