@@ -560,7 +560,33 @@ Coverage, formal proofs and mutants
 
 CI runs the formal proofs with ``make formal`` after the coverage report. The proof of one CRC fold step is in ``formal/ccu_fold`` and the proofs of the divergence stack and the masked-lane write enables are in ``formal/lane``; both run with ``make formal``. The mutant table in ``mutants/table.csv`` lists deliberate test bugs that are applied to copies of the tree, never to the product. CI runs the rows of every unit listed in ``mutants/ci_units.txt`` with ``make mutants``. A row of a unit with its own testbench runs that testbench, and a row of a unit tested at the top level runs the one or two top-level tests named in its test column on a build with the flags of the test build. Each row holds the exact text of its line, so an edit or a formatting run that moves or respaces a drawn line is followed by ``mutants/relocate.py``, which finds the line again and drops a row only when its text is gone. New code gets rows from ``draw.py --areas``, which draws over the areas listed in ``mutants/areas.txt`` with the operators and random source of the earlier draws (Mutants, sections Moving rows after an edit and Drawing rows for new code).
 
-The CRC reader's block requests are proved in ``formal/ccu_reader`` with ``make formal-ccu_reader``. The harness drives the command queue with free commands that have passed the unit's length and range checks, at most four queued, with a data memory of 4 KB and blocks of at most three beats. It picks one beat of one pushed command, or one empty command, and counts the beats owed ahead of it, so the assertions require every accepted request to be owed, the picked beat to be requested exactly once, after every beat ahead of it, at the start address plus 64 bytes per beat and with its own queue entry, and the command to be released with its last beat and in queue order. Responses, memory ready, load-store order, the ring state and the reset are free. Reads are answered only for open tags. The liveness task also requires every read to be answered within four cycles and asserts that no more than two cycles pass without a request while a beat is owed, counting only cycles in which the memory is ready, no older load-store access is pending and the ring has no unwritten bytes. Both tasks are bounded at 12 cycles, and each cycle added makes a run about four times longer. The cover task, bounded at 24 cycles, reaches a full queue, an empty command behind a beat, a ring wait, an order wait and a full reorder buffer. ``bmt_ccu_reader_chk`` asserts the same rules in simulation against a copy of every queued command, so that every beat is checked, and its progress count also stops while the reorder buffer is full, because the testbench memory has no latency bound.
+The CRC reader's block requests are proved in ``formal/ccu_reader`` with ``make formal-ccu_reader``. The harness drives the command queue with free CRC and guard commands that have passed the unit's fault checks, at most four queued, with a data memory of 4 KB. It picks one beat of one pushed command, or one empty command, and counts the beats owed ahead of it. The assertions require that every accepted request is owed, that the picked beat (beat *i* of block *k*) is requested exactly once, after every beat ahead of it, at ``A + k*D + 64*i`` and with its own queue entry, that the unread bound moves to the next block with a block's last beat, and that commands are released with their last beat and in queue order. A block's beats therefore start at the block's own first byte, not at its 64-byte row. Responses, memory ready, load-store order, the ring state and the reset are free, and reads are answered only for open tags. The liveness task also requires every read to be answered within four cycles. It counts only cycles in which the memory is ready, no older load-store access is pending and the ring has no unwritten bytes, and asserts that no more than two such cycles pass without a request while a beat is owed, and that a beat whose predecessor in the same command was taken in the cycle before is taken at once, across block boundaries too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Commands
+     - Bound
+     - Time
+   * - ``n1_b3``
+     - CRCs and one-block guard commands of up to three beats
+     - 12 cycles
+     - 53 s
+   * - ``n4_b2``
+     - CRCs and guard commands of up to four blocks of up to two beats
+     - 11 cycles
+     - 86 s
+   * - ``n4_b2_live``
+     - as ``n4_b2``, with reads answered within four cycles
+     - 11 cycles
+     - 103 s
+   * - ``n4_cover``
+     - as ``n4_b2``, reaching a full queue, the first beat of a last block right behind the block before, an empty command, a ring wait, an order wait and a full reorder buffer
+     - 24 cycles
+     - 10 s
+
+The times were taken on one core of the shared machine. The first request of a command comes three cycles after its push, so an 11-cycle trace holds at most seven requests, and the full reorder buffer is only reached by the cover task. Each cycle added makes a run about four times longer, and ``n4_b2`` and ``n4_b2_live`` also passed at 12 cycles, in 668 s and 374 s, which is too long for ``make formal``. ``bmt_ccu_reader_chk`` asserts the same rules in simulation against a copy of every queued command, so that every beat is checked. Its progress count also stops while the reorder buffer is full, because the testbench memory has no latency bound.
 
 Rows 81 to 94 cover the reorder buffer RAM, the register file rows of the RAM wrapper, the payload read-ahead of the load-store queue and the head bypass of the tx queue. They were chosen by hand at the read-ahead pointers, read enables and bypass selects of that code, with the operators of ``draw.py``. A trial draw over the same files put two of its nine picks on elaboration checks, whose fault stops the build and so cannot be killed. The flop form of the RAM wrapper and the functions that split and join a queue entry hold no line that an operator applies to, so they have no row. Both shared modules are in no unit's file list, so the reorder buffer rows carry the unit ``ccu`` (row 94 ``dma``) and the RAM wrapper rows the unit ``ldm``, whose rows ``make mutants`` runs. All 14 rows were killed when ``python3 mutants/run.py --ids 81,82,...,94 --jobs 1 --build-jobs 2 --test-jobs 1`` ran them one after another on the shared machine. The first runs of the rows took 657 s together, and a second run of all 14, with their objects already in the compiler cache, took 320 s. The reorder buffer rows fail the results of the CRC unit tests or the checker's ``a_rob_one_source`` and ``a_rob_head_data``, the RAM wrapper rows fail every register file shape of ``test-ram``, the load-store rows fire ``a_queue_head_entry`` or ``a_queue_payload_read_not_written`` in ``ldst`` and ``vldst``, and the tx queue rows fire ``a_txq_head_desc`` or ``a_txq_read_ahead`` in the ``txq`` group of ``test-pkt``. Row 94 lets the fill of any entry, or a stale fill index equal to the head, replace the kept word of a head that is not popped. The CRC reader pops its head in the cycle after the head's fill, so the fault has no effect there and the CRC unit tests pass. This was reasoned from the reader's code and not proved. The row therefore runs ``dma_random_1`` and ``dma_random_2`` of ``test-dma``, in which write channel stalls hold a filled head while other entries fill.
 

@@ -9,17 +9,17 @@ module bmt_ccu_reader_prop
   parameter int unsigned MAX_COUNT  = 1,
   parameter int unsigned RSP_MAX    = 0,
   parameter int unsigned LIVE_BOUND = 8,
-  localparam int unsigned BEAT_W = $clog2(MAX_BEATS + 1),
-  localparam int unsigned DIST_W = $clog2(DMEM_BYTES) + 1
+  localparam int unsigned BEAT_W = $clog2(MAX_BEATS + 1)
 ) (
   input logic clk,
   input logic rst_n,
 
   input logic                   push,
+  input logic                   push_guard,
   input logic [DMEM_ADDR_W-1:0] push_start,
   input logic [    CCU_LEN_W:0] push_size,
-  input logic [     DIST_W-1:0] push_distance,
-  input logic [            3:0] push_count,
+  input logic [DMEM_ADDR_W-1:0] push_distance,
+  input logic [CCU_COUNT_W-1:0] push_count,
   input ccu_info_t              push_info,
   input logic [      SEQ_W-1:0] push_seq,
 
@@ -36,7 +36,7 @@ module bmt_ccu_reader_prop
   input ring_state_t             periph_ccu_ring
 );
 
-  localparam int unsigned SUM_W = $clog2(DMEM_BYTES) + 4;
+  localparam int unsigned SUM_W = DMEM_ADDR_W + 4;
   localparam int unsigned OWED_W = $clog2(CCU_CMDQ_DEPTH * MAX_COUNT * MAX_BEATS + 1) + 1;
   localparam int unsigned RING_W = $clog2(DMEM_BYTES / 2);
   localparam int unsigned IDLE_W = $clog2(LIVE_BOUND + 1) + 1;
@@ -51,6 +51,7 @@ module bmt_ccu_reader_prop
   engine_range_t [CCU_CMDQ_DEPTH-1:0] cmdq_lsu_unread;
   logic                               rd_cmdq_advance;
   logic          [         IDX_W-1:0] rd_cmdq_advance_idx;
+  logic                               rd_cmdq_advance_block;
   logic                               rd_cmdq_release;
   logic          [         IDX_W-1:0] rd_cmdq_release_idx;
   logic                               rd_cmdq_null_release;
@@ -65,8 +66,7 @@ module bmt_ccu_reader_prop
 
   // Pushed command
   ccu_cmd_t                 push_cmd;
-  logic     [DMEM_ADDR_W:0] push_end;
-  logic     [   SUM_W-1:0] push_last_end;
+  logic     [   SUM_W-1:0] push_end;
   logic     [  BEAT_W-1:0] push_block_beats;
   logic     [  OWED_W-1:0] push_beats;
   logic                    push_live;
@@ -78,6 +78,8 @@ module bmt_ccu_reader_prop
   logic              track_wait_q;
   logic              track_null_q;
   logic              track_last_q;
+  logic              track_block_end_q;
+  logic              track_follows_q;
   logic [ IDX_W-1:0] track_idx_q;
   logic [OWED_W-1:0] track_ahead_q;
   logic [ SUM_W-1:0] track_addr_q;
@@ -92,22 +94,28 @@ module bmt_ccu_reader_prop
   logic [CCU_ROB_DEPTH-1:0]            open_q;
   logic [CCU_ROB_DEPTH-1:0][AGE_W-1:0] age_q;
   logic                                free;
+  logic                                free_q;
+  logic                                accept_q;
   logic [       IDLE_W-1:0]            idle_q;
   logic                                initialized_q;
 
   initial initialized_q = 1'b0;
 
-  // Build the queue entry of a command
+  // Build the queue entry of a command as EX1 does. A CRC carries its seed
+  // where a guard command carries its distance.
   always_comb begin
-    push_cmd      = '0;
-    push_cmd.info = push_info;
-    push_cmd.seq  = push_seq;
-    push_cmd.lo   = push_start;
-    push_cmd.len  = push_size;
+    push_cmd               = '0;
+    push_cmd.info          = push_info;
+    push_cmd.info.guard    = push_guard;
+    push_cmd.info.cmd_last = 1'b1;
+    push_cmd.seq           = push_seq;
+    push_cmd.lo            = push_start;
+    push_cmd.len           = push_size;
+    push_cmd.distance      = push_distance;
+    push_cmd.element_last  = CCU_ELEMENT_W'(push_count - 1'b1);
   end
 
-  assign push_end         = (DMEM_ADDR_W + 1)'(push_start) + (DMEM_ADDR_W + 1)'(push_size);
-  assign push_last_end    = SUM_W'(push_start) + SUM_W'(push_count - 1'b1) * SUM_W'(push_distance)
+  assign push_end         = SUM_W'(push_start) + SUM_W'(push_count - 1'b1) * SUM_W'(push_distance)
                             + SUM_W'(push_size);
   assign push_block_beats = BEAT_W'((push_size + (CCU_LEN_W + 1)'(CCU_BLOCK_BYTES - 1)) >> 6);
   assign push_beats       = OWED_W'(push_count) * OWED_W'(push_block_beats);
@@ -119,9 +127,10 @@ module bmt_ccu_reader_prop
     .rst_n               (rst_n),
     .ex1_cmdq_push       (push),
     .ex1_cmdq_cmd        (push_cmd),
-    .ex1_cmdq_end        (push_end),
+    .ex1_cmdq_end        ((DMEM_ADDR_W + 1)'(push_end)),
     .rd_cmdq_advance     (rd_cmdq_advance),
     .rd_cmdq_advance_idx (rd_cmdq_advance_idx),
+    .rd_cmdq_advance_block(rd_cmdq_advance_block),
     .rd_cmdq_release     (rd_cmdq_release),
     .rd_cmdq_release_idx (rd_cmdq_release_idx),
     .rd_cmdq_null_release(rd_cmdq_null_release),
@@ -142,6 +151,7 @@ module bmt_ccu_reader_prop
     .cmdq_rd_wr_ptr       (cmdq_rd_wr_ptr),
     .rd_cmdq_advance      (rd_cmdq_advance),
     .rd_cmdq_advance_idx  (rd_cmdq_advance_idx),
+    .rd_cmdq_advance_block(rd_cmdq_advance_block),
     .rd_cmdq_release      (rd_cmdq_release),
     .rd_cmdq_release_idx  (rd_cmdq_release_idx),
     .rd_cmdq_null_release (rd_cmdq_null_release),
@@ -167,7 +177,9 @@ module bmt_ccu_reader_prop
   end
 
   // Push only what EX1 queues: a command that passed its fault checks, while
-  // the queue has room. One block of at most MAX_BEATS beats for a CRC.
+  // the queue has room, with blocks of at most MAX_BEATS beats. The distance
+  // of a CRC or of a one-block guard command is free, because EX1 keeps only
+  // its low bits.
   always_comb begin
     if (!initialized_q) begin
       assume (!rst_n);
@@ -175,8 +187,17 @@ module bmt_ccu_reader_prop
     if (push) begin
       assume (cmdq_all_count < (IDX_W + 1)'(CCU_CMDQ_DEPTH));
       assume (push_size <= (CCU_LEN_W + 1)'(MAX_BEATS * CCU_BLOCK_BYTES));
-      assume (push_count == 4'd1);
-      assume (push_end <= (DMEM_ADDR_W + 1)'(DMEM_BYTES));
+      assume (push_end <= SUM_W'(DMEM_BYTES));
+      if (push_guard) begin
+        assume ((push_count != '0) && (push_count <= CCU_COUNT_W'(MAX_COUNT)));
+        assume (push_size != '0);
+        if (push_count != CCU_COUNT_W'(1)) begin
+          assume (push_distance >= DMEM_ADDR_W'(push_size));
+          assume (push_distance < DMEM_ADDR_W'(DMEM_BYTES));
+        end
+      end else begin
+        assume (push_count == CCU_COUNT_W'(1));
+      end
     end
   end
 
@@ -234,6 +255,8 @@ module bmt_ccu_reader_prop
       track_wait_q  <= 1'b0;
       track_null_q  <= 1'b0;
       track_last_q  <= 1'b0;
+      track_block_end_q <= 1'b0;
+      track_follows_q <= 1'b0;
       track_idx_q   <= '0;
       track_ahead_q <= '0;
       track_addr_q  <= '0;
@@ -243,9 +266,11 @@ module bmt_ccu_reader_prop
       track_set_q   <= 1'b1;
       track_null_q  <= push_beats == '0;
       track_wait_q  <= (push_beats == '0)
-          || ((4'(track_block) < push_count) && (track_beat < push_block_beats));
-      track_last_q  <= (4'(track_block) == push_count - 1'b1)
+          || ((CCU_COUNT_W'(track_block) < push_count) && (track_beat < push_block_beats));
+      track_last_q  <= (CCU_COUNT_W'(track_block) == push_count - 1'b1)
           && (track_beat == push_block_beats - 1'b1);
+      track_block_end_q <= track_beat == push_block_beats - 1'b1;
+      track_follows_q <= (track_block != '0) || (track_beat != '0);
       track_idx_q   <= cmdq_rd_wr_ptr[IDX_W-1:0];
       track_ahead_q <= owed_q - OWED_W'(accept) + ((push_beats == '0) ? '0
           : OWED_W'(track_block) * OWED_W'(push_block_beats) + OWED_W'(track_beat));
@@ -288,6 +313,16 @@ module bmt_ccu_reader_prop
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      free_q   <= 1'b0;
+      accept_q <= 1'b0;
+    end else begin
+      free_q   <= free;
+      accept_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       idle_q <= '0;
     end else if (accept || (owed_q == '0)) begin
       idle_q <= '0;
@@ -313,6 +348,7 @@ module bmt_ccu_reader_prop
         assert (ccu_ldm_req.addr == DMEM_ADDR_W'(track_addr_q));
         assert (rd_cmdq_advance && (rd_cmdq_advance_idx == track_idx_q));
         assert (rd_cmdq_release == track_last_q);
+        assert (rd_cmdq_advance_block == (track_block_end_q && !track_last_q));
       end
       if (track_wait_q && !track_here && rd_cmdq_release) begin
         assert (rd_cmdq_release_idx != track_idx_q);
@@ -343,17 +379,25 @@ module bmt_ccu_reader_prop
     end
   end
 
-  // Bounded liveness while reads are answered in time
+  // Bounded liveness while reads are answered in time, and a beat of a
+  // command, the first of a later block included, right behind the one before
   always_ff @(posedge clk) begin
     if (initialized_q && rst_n && (RSP_MAX != 0)) begin
       assert (idle_q < IDLE_W'(LIVE_BOUND));
+      if (track_wait_q && !track_null_q && (track_ahead_q == '0) && track_follows_q && accept_q
+          && free_q && free) begin
+        assert (accept);
+      end
     end
   end
 
-  // Reach the last beat of a full queue, a null command behind beats, a
-  // block held for the ring and for an older store, and a full reorder buffer
+  // Reach the last beat of a full queue, the last block's first beat right
+  // behind the block before, a null command behind beats, a block held for the
+  // ring and for an older store, and a full reorder buffer
   always_ff @(posedge clk) begin
     if (initialized_q && rst_n) begin
+      cover (track_here && (track_block_q == 3'(MAX_COUNT - 1)) && (track_beat_q == '0)
+             && accept_q);
       cover (track_here && track_last_q && (track_addr_q[5:0] != '0) && (queued_q == 3'd4));
       cover (track_here && (track_beat_q == BEAT_W'(MAX_BEATS - 1)) && (track_addr_q[5:0] != '0));
       cover (track_wait_q && track_null_q && rd_cmdq_null_release && accept);

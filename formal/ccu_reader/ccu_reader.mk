@@ -1,6 +1,6 @@
 # Proofs of the CRC reader's block requests
 
-CCU_READER_TASKS := crc_b3 crc_b3_live crc_cover
+CCU_READER_TASKS := n1_b3 n4_b2 n4_b2_live n4_cover
 
 .PHONY: formal-ccu_reader $(addprefix formal-ccu_reader-,$(CCU_READER_TASKS))
 

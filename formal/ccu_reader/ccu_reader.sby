@@ -1,25 +1,30 @@
 [tasks]
-crc_b3
-crc_b3_live
-crc_cover
+n1_b3
+n4_b2
+n4_b2_live
+n4_cover
 
 [options]
-crc_b3: mode bmc
-crc_b3: depth 12
-crc_b3_live: mode bmc
-crc_b3_live: depth 12
-crc_cover: mode cover
-crc_cover: depth 24
+n1_b3: mode bmc
+n1_b3: depth 12
+n4_b2: mode bmc
+n4_b2: depth 11
+n4_b2_live: mode bmc
+n4_b2_live: depth 11
+n4_cover: mode cover
+n4_cover: depth 24
 
 [engines]
-crc_b3: abc bmc3
-crc_b3_live: abc bmc3
-crc_cover: smtbmc yices
+n1_b3: abc bmc3
+n4_b2: abc bmc3
+n4_b2_live: abc bmc3
+n4_cover: smtbmc yices
 
 [script]
-crc_b3: read_slang -DFORMAL -G DMEM_BYTES=4096 -G MAX_BEATS=3 -G MAX_COUNT=1 --top bmt_ccu_reader_prop bmt_pkg.sv bmt_ccu_pkg.sv bmt_rob_ram.sv bmt_ram_1r1w.sv bmt_ccu_cmdq.sv bmt_ccu_reader.sv bmt_ccu_reader_prop.sv
-crc_b3_live: read_slang -DFORMAL -G DMEM_BYTES=4096 -G MAX_BEATS=3 -G MAX_COUNT=1 -G RSP_MAX=4 -G LIVE_BOUND=3 --top bmt_ccu_reader_prop bmt_pkg.sv bmt_ccu_pkg.sv bmt_rob_ram.sv bmt_ram_1r1w.sv bmt_ccu_cmdq.sv bmt_ccu_reader.sv bmt_ccu_reader_prop.sv
-crc_cover: read_slang -DFORMAL -G DMEM_BYTES=4096 -G MAX_BEATS=3 -G MAX_COUNT=1 --top bmt_ccu_reader_prop bmt_pkg.sv bmt_ccu_pkg.sv bmt_rob_ram.sv bmt_ram_1r1w.sv bmt_ccu_cmdq.sv bmt_ccu_reader.sv bmt_ccu_reader_prop.sv
+n1_b3: read_slang -DFORMAL -G DMEM_BYTES=4096 -G MAX_BEATS=3 -G MAX_COUNT=1 --top bmt_ccu_reader_prop bmt_pkg.sv bmt_ccu_pkg.sv bmt_rob_ram.sv bmt_ram_1r1w.sv bmt_ccu_cmdq.sv bmt_ccu_reader.sv bmt_ccu_reader_prop.sv
+n4_b2: read_slang -DFORMAL -G DMEM_BYTES=4096 -G MAX_BEATS=2 -G MAX_COUNT=4 --top bmt_ccu_reader_prop bmt_pkg.sv bmt_ccu_pkg.sv bmt_rob_ram.sv bmt_ram_1r1w.sv bmt_ccu_cmdq.sv bmt_ccu_reader.sv bmt_ccu_reader_prop.sv
+n4_b2_live: read_slang -DFORMAL -G DMEM_BYTES=4096 -G MAX_BEATS=2 -G MAX_COUNT=4 -G RSP_MAX=4 -G LIVE_BOUND=3 --top bmt_ccu_reader_prop bmt_pkg.sv bmt_ccu_pkg.sv bmt_rob_ram.sv bmt_ram_1r1w.sv bmt_ccu_cmdq.sv bmt_ccu_reader.sv bmt_ccu_reader_prop.sv
+n4_cover: read_slang -DFORMAL -G DMEM_BYTES=4096 -G MAX_BEATS=2 -G MAX_COUNT=4 --top bmt_ccu_reader_prop bmt_pkg.sv bmt_ccu_pkg.sv bmt_rob_ram.sv bmt_ram_1r1w.sv bmt_ccu_cmdq.sv bmt_ccu_reader.sv bmt_ccu_reader_prop.sv
 prep -top bmt_ccu_reader_prop
 
 [files]

@@ -9,6 +9,7 @@ bind bmt_ccu_reader bmt_ccu_reader_chk #(
   .cmdq_rd_wr_ptr       (cmdq_rd_wr_ptr),
   .rd_cmdq_advance      (rd_cmdq_advance),
   .rd_cmdq_advance_idx  (rd_cmdq_advance_idx),
+  .rd_cmdq_advance_block(rd_cmdq_advance_block),
   .rd_cmdq_release      (rd_cmdq_release),
   .rd_cmdq_release_idx  (rd_cmdq_release_idx),
   .rd_cmdq_null_release (rd_cmdq_null_release),

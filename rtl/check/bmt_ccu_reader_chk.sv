@@ -14,6 +14,7 @@ module bmt_ccu_reader_chk
   input logic     [  CCU_CMDQ_IDX_W:0] cmdq_rd_wr_ptr,
   input logic                          rd_cmdq_advance,
   input logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_advance_idx,
+  input logic                          rd_cmdq_advance_block,
   input logic                          rd_cmdq_release,
   input logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_release_idx,
   input logic                          rd_cmdq_null_release,
@@ -30,7 +31,7 @@ module bmt_ccu_reader_chk
 
   localparam int unsigned IDX_W = CCU_CMDQ_IDX_W;
   localparam int unsigned BEAT_W = CCU_LEN_W - 5;
-  localparam int unsigned COUNT_W = 4;
+  localparam int unsigned COUNT_W = CCU_COUNT_W;
   localparam int unsigned SUM_W = XLEN + 4;
   localparam int unsigned RING_W = $clog2(DMEM_BYTES / 2);
   localparam int unsigned IDLE_W = $clog2(LIVE_BOUND + 1) + 1;
@@ -56,6 +57,8 @@ module bmt_ccu_reader_chk
   logic [    SUM_W-1:0] head_addr;
   logic [    IDX_W-1:0] null_idx;
   logic                 free;
+  logic                 free_q;
+  logic                 accept_q;
   logic [   IDLE_W-1:0] idle_q;
 
   // Note a push by the move of the queue's write pointer
@@ -95,8 +98,9 @@ module bmt_ccu_reader_chk
   always_ff @(posedge clk) begin
     if (push) begin
       start_q[push_idx]    <= push_cmd.lo;
-      distance_q[push_idx] <= '0;
-      count_q[push_idx]    <= COUNT_W'(1);
+      distance_q[push_idx] <= SUM_W'(push_cmd.distance);
+      count_q[push_idx]    <= push_cmd.info.guard ? COUNT_W'(push_cmd.element_last) + 1'b1
+          : COUNT_W'(1);
       beats_q[push_idx]    <= push_beats;
       block_q[push_idx]    <= '0;
       beat_q[push_idx]     <= '0;
@@ -114,6 +118,16 @@ module bmt_ccu_reader_chk
   assign free = ldm_ccu_req_ready && !lsu_ccu_pending_valid && rob_room
       && (!periph_ccu_ring.active
           || (RING_W'(periph_ccu_ring.free_end) == RING_W'(periph_ccu_ring.wr_ptr)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q   <= 1'b0;
+      accept_q <= 1'b0;
+    end else begin
+      free_q   <= free;
+      accept_q <= accept;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,6 +166,11 @@ module bmt_ccu_reader_chk
     accept |-> rd_cmdq_advance && (rd_cmdq_advance_idx == head_q))
   else $error("block request does not advance its command's queue entry");
 
+  a_reader_next_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept |-> rd_cmdq_advance_block == (head_last_beat && !head_last_block))
+  else $error("unread bound not moved to the next block's start exactly at a block's last beat");
+
   a_reader_release_last :
   assert property (@(posedge clk) disable iff (!rst_n)
     accept |-> rd_cmdq_release == (head_last_beat && head_last_block))
@@ -163,6 +182,12 @@ module bmt_ccu_reader_chk
     and (rd_cmdq_null_release |-> (rd_cmdq_null_idx == null_idx) && valid_q[null_idx]
                                   && (beats_q[null_idx] == '0)))
   else $error("command released out of queue order");
+
+  a_reader_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept_q && free_q && free && valid_q[head_q] && (beats_q[head_q] != '0)
+    && ((block_q[head_q] != '0) || (beat_q[head_q] != '0)) |-> accept)
+  else $error("gap before block %0d beat %0d", block_q[head_q], beat_q[head_q]);
 
   a_reader_progress :
   assert property (@(posedge clk) disable iff (!rst_n) idle_q < IDLE_W'(LIVE_BOUND))
