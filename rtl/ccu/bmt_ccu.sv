@@ -39,9 +39,9 @@ module bmt_ccu
   localparam int unsigned SUM_W = LOW_W + 4;
   localparam logic [SUM_W-1:0] END_LIMIT = SUM_W'(-(DMEM_BYTES + 1));
 
-  // Carry out of a + b + carry_in by a parallel prefix
-  function automatic logic carry_out(input int unsigned width, input logic [XLEN-1:0] a,
-                                     input logic [XLEN-1:0] b, input logic carry_in);
+  // Carries out of every bit of a + b + carry_in by a parallel prefix
+  function automatic logic [XLEN-1:0] prefix_carries(
+      input logic [XLEN-1:0] a, input logic [XLEN-1:0] b, input logic carry_in);
     logic [XLEN-1:0] generate_bits;
     logic [XLEN-1:0] propagate_bits;
     generate_bits  = a & b;
@@ -53,7 +53,7 @@ module bmt_ccu
         propagate_bits[i] = propagate_bits[i] & propagate_bits[i-span];
       end
     end
-    return generate_bits[width-1];
+    return generate_bits;
   endfunction
 
   // EX1 operands
@@ -81,6 +81,8 @@ module bmt_ccu
   logic          [          LOW_W-1:0] end_ex1;
   logic          [          SUM_W-1:0] end_sum_ex1;
   logic          [          SUM_W-1:0] end_carry_ex1;
+  logic          [           XLEN-1:0] end_carries_ex1;
+  logic          [           XLEN-1:0] distance_carries_ex1;
   logic                                push_ex1;
   ccu_cmd_t                            cmd_entry_ex1;
   logic                                ctx_wr_ex1;
@@ -170,8 +172,9 @@ module bmt_ccu
   assign len_bad_ex1      = uop_ex1.opnd_b > CCU_MAX_LEN;
   assign count_bad_ex1    = (uop_ex1.count == '0)
                             || (uop_ex1.count > CCU_COUNT_W'(CCU_GUARD_MAX));
+  assign distance_carries_ex1 = prefix_carries(uop_ex1.opnd_c, ~uop_ex1.opnd_b, 1'b1);
   assign guard_bad_ex1    = count_bad_ex1 || (uop_ex1.opnd_b == '0)
-                            || !carry_out(XLEN, uop_ex1.opnd_c, ~uop_ex1.opnd_b, 1'b1);
+                            || !distance_carries_ex1[XLEN-1];
 
   // A term of twice DMEM_BYTES or more is out of range on its own, so only the
   // low bits of start, size and up to seven distances are added. The result
@@ -213,9 +216,8 @@ module bmt_ccu
   end
 
   assign end_ex1       = LOW_W'(csa_sum_ex1 + csa_carry_ex1);
-  assign range_bad_ex1 = high_bad_ex1
-      || (end_carry_ex1[SUM_W-1]
-          ^ carry_out(SUM_W, XLEN'(end_sum_ex1), XLEN'({end_carry_ex1[SUM_W-2:0], 1'b0}), 1'b0));
+  assign end_carries_ex1 = prefix_carries(XLEN'(end_sum_ex1), XLEN'({end_carry_ex1[SUM_W-2:0], 1'b0}), 1'b0);
+  assign range_bad_ex1   = high_bad_ex1 || (end_carry_ex1[SUM_W-1] ^ end_carries_ex1[SUM_W-1]);
 
   // Refuse a CRC on a context whose width is not 1 to 64
   assign width_bad_ex1 = crc_ex1
