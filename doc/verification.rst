@@ -725,7 +725,7 @@ Row 95 reads the tx queue bank of the entry behind the head also while the queue
 Coverage
 --------
 
-``make test`` builds both top-level testbenches with Verilator's line and branch counters and with the cover point probes of ``dv/coverage``, so one run of the test lists serves the tests and the coverage. Every run of a testbench writes its counts to files of its own under ``build/coverage/inline/runs`` or ``build/coverage/lookaside/runs``, and ``make test`` empties both folders before it starts. Verilator's writer sums the instances of a module into one count, so each run writes its cover points a second time with one count per instance (``*.cover.dat``). The inline figures come from ``test-top``, ``test-crc``, ``test-parse`` and ``test-fwd``, and the lookaside figures from ``test-top-lookaside``, with the programs and seeds of those suites. The unit testbenches count nothing. ``COVERAGE=0`` builds the testbenches without counters.
+``make test`` builds both top-level testbenches with Verilator's line and branch counters and with the cover point probes of ``dv/coverage``, so one run of the test lists serves the tests and the coverage. Every run of a testbench writes its counts to files of its own under ``build/coverage/inline/runs`` or ``build/coverage/lookaside/runs``, and ``make test`` empties both folders before it starts. Verilator's writer sums the instances of a module into one count, so each run writes its cover points a second time with one count per instance (``*.cover.dat``). The inline figures come from ``test-top``, ``test-crc``, ``test-parse``, ``test-fwd`` and ``test-pi``, and the lookaside figures from ``test-top-lookaside``, with the programs and seeds of those suites. The unit testbenches count nothing. ``COVERAGE=0`` builds the testbenches without counters.
 
 ``make coverage`` merges the runs of each build with ``verilator_coverage``, prints the hit line and branch points of each folder of ``rtl`` and writes the points that were not hit, with their source lines, to ``build/coverage/inline/uncovered.txt`` and ``build/coverage/lookaside/uncovered.txt``. Verilator places a line point on every block and case item and a branch point on each side of an ``if`` and of a conditional operator. A point is counted once for all instances of its module, and it is hit when any instance hits it. The target fails when:
 

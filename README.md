@@ -43,6 +43,7 @@ Bometa-DSP is a four-slot VLIW packet DSP core for the packet engines of a 400 G
 | Load-store slot: scalar, unaligned 64-byte, 16-lane gathers and scatters | built |
 | Data memory 256 KB, 32 sub-banks, oldest-first arbitration | built |
 | CRC and checksum unit: 512-bit fold, Barrett reduction, 4 contexts, checksum tree, incremental update | built |
+| Protection information guards: `vguard` computes the CRCs of one to eight logical blocks in one command into a vector register, in the guard field's byte order, with PI verify and generate programs for types 1 to 3 in both layouts | built |
 | Host port: AXI4 slave, posted-write and prefetching read buffers, doorbells, debug | built |
 | Field extract and insert: per-lane bit fields of 1 to 32 bits, two-word lanes, atomic inserts | built |
 | Lane control: divergence stack of eight, divergent branches with assembler-marked joins | built |
@@ -83,6 +84,9 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | CRC-32C and checksum loop with descriptors and results moved by vector loads and stores, 512 / 1,500 / 4,096 / 9,216 bytes / mix | at least 60 | 62.86 / 61.68 / 63.18 / 63.30 / 62.88 | `make test-crc` (`crc.rate_batched_*`) |
 | CRC unit streaming, back-to-back commands, 512 / 1,500 / 4,096 / 9,216 bytes | at least 60 | 63.66 / 62.18 / 63.66 / 63.66 | `make test-ccu` |
 | CRC unit streaming, lengths 513 to 576 | reported | 56.73 to 63.66 | `make test-ccu` |
+| PI verify and generate programs over 64 blocks in back-to-back runs of eight, extended layout and separate metadata, 512-byte blocks (verify / generate) | at least 60 bytes of block data per cycle | 60.24 / 61.48 in each layout | `make test-pi` (`rate_verify_512_*`, `rate_generate_512_*`) |
+| same, 4,096-byte blocks, as four passes over 16 blocks because 64 blocks with tuples do not fit in data memory (verify / generate) | at least 60 | 63.50 / 63.67 in each layout | `make test-pi` (`rate_verify_4096_*`, `rate_generate_4096_*`) |
+| guard commands of 8 blocks back to back, CRC unit alone, 512 bytes 528 apart / 4,096 bytes 4,112 apart | reported | 63.50 / 63.69 bytes of block data per cycle; 83 / 531 cycles from issue to the guard write | `make test-ccu` (`ccu_guard_rate_512`, `ccu_guard_rate_4096`) |
 | parse and rewrite, 16 packets per batch, two scapy corpora | at most 4.0 cycles per packet | 3.78 / 3.80 | `make test-parse` (`parse_51`, `parse_52`) |
 | 16-lane gather to random words, back to back, whole build | at most 3 cycles | 1.51; all lanes in one bank 17 cycles, in one sub-bank 25 | `make test-parse` (`gather_rate`) |
 | 16-lane gather to random words, back to back, data memory alone | at most 3 cycles | 1.31 | `make test-ldm` |
@@ -102,8 +106,8 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | job rate, job DMA through the memory arbiter beside the table DMA's port, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 5.92 / 44.40 cycles per job (69.2 / 108.1 Gb/s); the 32-read limit of the arbiter bounds the 128-byte rate | `make test-job` (`job_rate_128`, `job_rate_1500`) |
 | job rate through the forwarding program, whole lookaside build, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 6.38 / 44.37 cycles per job (64.2 / 108.2 Gb/s) | `make test-top-lookaside` (`job_stream_rate`) |
 | jobs streamed while the program runs, with drops, errors on every transfer kind and completions taken on the interrupt and by polling, checked against the job model | 10,000 per program | 10,000 through the forwarding program (473 ended with `NO_RESULT`) and 10,000 through the CRC and checksum program, every completion as the model's | `make test-top-lookaside` (`job_stream_fwd`, `job_stream_crc`) |
-| worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | +151.6 ps, no failing endpoint, worst path in the vector ALU's result (byte controls of EX1 into the EX2 result); 1,253,044 cells, 144,092 registers, 11,869 register bits constant | `make synth-inline` |
-| worst setup slack, lookaside build | no negative slack | +5.9 ps, no failing endpoint, worst path from the job result writer's first-beat register into the write pointer of its data FIFO; 1,321,311 cells, 167,333 registers, 13,011 register bits constant | `make synth-lookaside` |
+| worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | +104.2 ps, no failing endpoint, worst path in the vector ALU's result (byte controls of EX1 into the EX2 result); 1,268,469 cells, 145,437 registers, 11,885 register bits constant | `make synth-inline` |
+| worst setup slack, lookaside build | no negative slack | +63.2 ps, no failing endpoint, worst path from `mem_awready` into the select register of the DMA's write walker; 1,336,266 cells, 168,681 registers, 13,027 register bits constant | `make synth-lookaside` |
 | line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.6 % of 1,034 line points and 99.4 % of 1,305 branch points; lookaside 99.5 % of 1,124 and 99.1 % of 1,503; every cover point of the test plan hit in each build that requires it | `make coverage` |
 | formal proofs | every task passes | 29 of 29 tasks passed in one run of the target, in 284 s, tasks side by side on two cores (within the two-core run of `.ci/run` described above) | `make formal` |
 
@@ -124,11 +128,13 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Frames before a core reset | the core reset drops every frame accepted before it (doc/interface.rst, Packet port, Resets), so an ingress write in the two cycles before the reset that is lost belongs to a dropped frame; no test shows a loss after the reset |
 | Memory master through a core reset | one request can still rise on the port in the first cycle of a core reset, from the register that drives the port, which took it in the cycle before (doc/interface.rst, Memory master); removing it would need the core reset announced a cycle ahead. In the lookaside build each master waits for the other's requests from before the reset, because the arbiter drains the port as a whole. The drop mode of the shared drain module is covered by simulation only, since the `axi` proof covers its inline setting |
 | Job results | the slot generation has two bits, so a result held back while its slot passes through four more jobs is taken as a later job's result (doc/interface.rst, Job DMA, Results); the first beat of a result waits while a release queued ahead of its descriptor is still pending in the port, a wait that is not measured at the top level. The release queue has an entry for each of the 64 queued jobs, so it cannot overflow; `make formal` proves that bound with 8 of each (`release_queue_d8`), and the proof at 16 and 64 did not finish within 15 and 25 minutes. That proof assumes that the port takes only releases of rising frames of started jobs, and the write length proof (`wlen`) that the memory side takes write data only for bursts whose address it took; both are checked in simulation and not proved on the port and the arbiter |
-| Timing margin | `make synth` meets the 2,500 ps clock in both builds (+151.6 ps inline, +5.9 ps lookaside). The lookaside margin, on a path from the job result writer's first-beat register into its write data FIFO, was +142.6 ps in the previous release, before the job DMA's release queue grew from 16 to 64 entries and its read credits changed; the path was not traced through those changes. Synthesis moves paths that an RTL change did not touch by up to about 330 ps between runs, so a margin of this size can be lost by an unrelated change. Routing adds delay that synthesis does not see |
+| Timing margin | `make synth` meets the 2,500 ps clock in both builds (+104.2 ps inline, +63.2 ps lookaside). The lookaside worst path moved from the job result writer (+5.9 ps in the previous release) to the DMA's write walker, with no change to either unit, because synthesis moves paths that an RTL change did not touch by up to about 330 ps between runs, so a margin of this size can be lost by an unrelated change. The CRC unit alone, synthesized for its layout, estimates -3.95 ps on its input path from the ring state through the reader's ring check into the check stage, which the routed layout of `core-ccu` meets. Routing adds delay that synthesis does not see |
 | Lookaside programs | job packets carry no FCS, so end kind 2 sends the whole packet and end kind 1 drops four bytes; a program that stages metadata with `txmeta` must copy the job tag in bits 15:8 |
 | Arrays over 4,096 bits | every such array that is a RAM is behind `bmt_ram_1r1w`; the job DMA's three arrays and the two reorder buffers map to 51 register files (the job DMA's write response FIFO is now 3,360 bits and stays flops), and the tx queue banks, the queue instruction buffer and the load-store queue's payload stay flops under the wrapper's shape rule (fewer than 16 words). The data memory's return buffer (16,384 data and 8,640 metadata bits) and window slots (20,583) stay flops, because up to 32 sub-banks write or read them in one cycle (doc/memory.rst). The 16-word reorder buffers use half the rows of their register files |
 | Lookaside tests | the job stream tests do not check the table DMA region after resets, a completion write error while other jobs are in flight, a full completion ring (which `cov_job_results` checks apart from the stream) or a result held back through four generations; the job model accepts any generation for the first job of a slot after a reset, which the gate-level job run checks (generation 1, doc/interface.rst, Job DMA) |
 | Lookaside table DMA | the memory master arbiter adds one cycle to every table DMA request |
+| PI programs | the verify and generate programs of `make test-pi` are generated straight-line code with one section per run of eight blocks, not loops. The 512-byte verify runs meet the rate with 2 cycles to spare (544 cycles against 546), so a guard command 3 cycles slower fails them. The 4,096-byte rate runs read 16 blocks four times, because 64 blocks with tuples (263,168 bytes) do not fit in the 256 KB data memory, and the 4,096-byte extended generate run compares the design's memory with the model's at the tuples only. The ISA has no 64-bit element compare, so a 64-bit guard is compared as two 32-bit lanes (doc/programs.rst) |
+| Guard command tests | a `vguard` in a bundle killed behind a fault and a guard over ring or job bytes not yet written are tested at the CRC unit (`ccu_guard_kill`, `ccu_guard_ring`) and not at the top level. The gate-level checks do not run a guard command. The reader proof (`make formal-ccu_reader`) is bounded at 11 and 12 cycles with a 4 KB data memory, up to four blocks of two beats and four queued commands, so it never holds eight blocks or a full reorder buffer in its asserted tasks; its liveness task assumes that each read is answered within 4 cycles |
 | Ring protocol model | `make model` is not in CI. It finishes within its 300 s limit (561,480 states, doc/protocol_model.rst), does not check livelock, and its issue hold is tighter than the design's. It works on words, has no FCS, error frames, rx queue limit, reset or multi-frame release, and its DMA reads only a frame's first word, so the DMA's wait for ring bytes not yet written, the EX1 cycle of a command and the DMA's late view of the ring are not in it |
 | Unperformed-access tracker | the CRC read ages that set the release age are a conservative snapshot, with no formal proof |
 | Untested corners | a queue instruction in exactly the first cycle after a core reset, which no program can place, because the core leaves the reset halted and its first bundle commits 11 cycles after the reset at the earliest (`pkt_reset_txpush`); the packet port's unit testbench does not check the cycle in which the port takes its first command after a core reset. Overlapping table-lane destinations (`dma_table_overlap`) and staged words across a core reset (`pkt_staged_reset`) are tested in `make test-top`. Overlapping host destinations of a `dmtwr` are not tested |
