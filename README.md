@@ -71,7 +71,7 @@ The instruction set is in [doc/isa.rst](doc/isa.rst), the ports, registers and o
 | `make test-top-macros`, `make test-top-lookaside-macros` | top-level tests on builds with the PDK macro models behind every RAM wrapper, outside CI |
 | `make model` | the Murphi ring model, outside CI |
 
-The commands of the synthesis, layout, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint` and `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, each step to its end, and fails if any step failed. One run of `.ci/run` was made on a clean clone of this release (commit 7e1ace4, which differs from this main in documents only) with an empty HOME, limited to cores 0 and 1 of the 8-core machine with `taskset`, while nothing else ran on the machine. Every step passed, in 83.3 minutes (4,995 s): lint and elab in 29 s, test in 56.6 minutes (the build of every test program 16.1 minutes, then 1,011 results passed and the two listed `dma_rate_both` failures), coverage in 17 s, formal in 4.7 minutes and mutants in 21.1 minutes for 93 rows, the 44 top-level rows on one shared copy. A second run on all eight cores of the otherwise idle machine (commit 2c42c1f, also differing from this main in documents only) passed every step in 32.2 minutes (1,931 s): lint and elab in 24 s, test in 20.2 minutes, coverage in 22 s, formal in 2.6 minutes and mutants in 8.5 minutes. Both figures are above their aims, 80 minutes on two cores and 30 minutes on eight (see Known issues).
+The commands of the synthesis, layout, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint` and `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, each step to its end, and fails if any step failed. The last run of `.ci/run` was made on a clean clone of main at commit 2e3cdab, which differs from this main in documents only, with an empty HOME, on all eight cores of a machine where nothing else heavy ran. Every step passed in 21.1 minutes (1,268 s): lint and elab in 14 s, test in 12.4 minutes (1,158 results passed and the two listed `dma_rate_both` failures), coverage in 12 s, formal in 153 s for 33 tasks and mutants in 5.6 minutes for 100 rows. The guard command adds to `make test` about 5 minutes of one core in the CRC unit's guard sweep and 2 minutes in `make test-pi`, and four proof tasks of about 4 minutes of one core to `make formal`. `.ci/run` was not run on two cores for this landing. Its last two-core run, on the previous release (commit 7e1ace4), passed in 83.3 minutes (4,995 s), above the aim of 80 minutes, and an eight-core run of that release took 32.2 minutes (see Known issues).
 
 ## Measured results
 
@@ -108,8 +108,8 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | jobs streamed while the program runs, with drops, errors on every transfer kind and completions taken on the interrupt and by polling, checked against the job model | 10,000 per program | 10,000 through the forwarding program (473 ended with `NO_RESULT`) and 10,000 through the CRC and checksum program, every completion as the model's | `make test-top-lookaside` (`job_stream_fwd`, `job_stream_crc`) |
 | worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | +104.2 ps, no failing endpoint, worst path in the vector ALU's result (byte controls of EX1 into the EX2 result); 1,268,469 cells, 145,437 registers, 11,885 register bits constant | `make synth-inline` |
 | worst setup slack, lookaside build | no negative slack | +63.2 ps, no failing endpoint, worst path from `mem_awready` into the select register of the DMA's write walker; 1,336,266 cells, 168,681 registers, 13,027 register bits constant | `make synth-lookaside` |
-| line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.6 % of 1,034 line points and 99.4 % of 1,305 branch points; lookaside 99.5 % of 1,124 and 99.1 % of 1,503; every cover point of the test plan hit in each build that requires it | `make coverage` |
-| formal proofs | every task passes | 29 of 29 tasks passed in one run of the target, in 284 s, tasks side by side on two cores (within the two-core run of `.ci/run` described above) | `make formal` |
+| line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.6 % of 1,052 line points and 99.4 % of 1,333 branch points; lookaside 99.5 % of 1,142 and 99.1 % of 1,531; every cover point of the test plan hit in each build that requires it | `make coverage` |
+| formal proofs | every task passes | 33 of 33 tasks passed in one run of the target, in 153 s, tasks side by side on eight cores (within the eight-core run of `.ci/run` described above) | `make formal` |
 
 A packet pays for its partly filled last 64-byte block, so a stream of single lengths just above a multiple of 64 runs below 60 bytes per cycle (513 bytes: 56.7 in `make test-ccu`; `crc.rate_sweep_512_576` in `make test-crc` reports the same sweep on the whole build). This follows from one block per cycle and is expected. The rate figures count from the first descriptor load to the last result store, including the fill and drain of the loop.
 
@@ -149,7 +149,7 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Shared mutant copy | each top-level row's guard is shown to be its fault by parsing the guarded expression from the row's new line, with the same bounds and parent as in the old one, not by elaboration, so a fault that changed the width or signedness of its expression would not be exact inside the guard (no operator of the table does). The unit rows still build a copy each |
 | Formal proofs | the window proof runs at four slots with two requesters and two or four sub-banks, where it proves the grant bound of L×A + S − L cycles (3×L×A + S − L with field inserts); at the package sizes (109 and 301 cycles) the bounds are derived and checked in simulation only, and the proof assumes that no two lanes read the same word. The host order proof is bounded at 8 cycles and the ring release proof at 12; the arbiter's 32-read proof assumes that the job DMA never reuses an open ID, which the design does; the job DMA proofs cover the slot table, the FIFOs, the release queue at 8 entries and the write length FIFO beside the result writer, and the RAM FIFO proofs take the RAM as flops. The host slot proof assumes that the pipe returns an instruction memory read in the next cycle, which `a_imem_next_cycle` checks in simulation only. The data memory decoder's rule for the first accesses and sub-banks of a lane request, taken from the lane enables, is checked in simulation only (`a_decode_first`, `a_decode_cand`), because its bounded proof did not finish in 600 s |
 | CRC unit sweep | the unit testbench's memory keeps up to 16 blocks outstanding, one per reorder-buffer tag, where the data memory gives the reader three window slots; the reference model's CRCs are compared with the expected values before each simulation, not inside it |
-| CI time | `.ci/run` took 83.3 minutes on two cores of an otherwise idle machine, above the aim of 80 minutes (see Using the repository). Most of it is the top-level simulations of `make test` (40.5 minutes of suites after a 16.1-minute build): their random DMA programs, job streams and reset sweeps were not shortened, and each top-level test runs on both builds. The unit mutant rows still build a copy each. On eight cores it took 32.2 minutes, above the aim of 30. Mutant rows 52 and 54 failed to build once while the three job DMA builds of a row ran side by side, for a reason not found, and these builds now run one after another |
+| CI time | `.ci/run` took 83.3 minutes on two cores of an otherwise idle machine in the previous release, above the aim of 80 minutes, and was not timed on two cores with the guard command, which adds about 11 minutes of one-core work (see Using the repository). Most of it is the top-level simulations of `make test` (40.5 minutes of suites after a 16.1-minute build): their random DMA programs, job streams and reset sweeps were not shortened, and each top-level test runs on both builds. The unit mutant rows still build a copy each. On eight cores it took 21.1 minutes with the guard command, within the aim of 30, on a machine where nothing else heavy ran (32.2 minutes in the previous release). Mutant rows 52 and 54 failed to build once while the three job DMA builds of a row ran side by side, for a reason not found, and these builds now run one after another |
 | RAM read-ahead tests | the queues moved behind the wrapper are checked against flop copies in their bound checkers, and some faults are seen only there: a wrong tx queue head in the cycle after a pop reaches only the age output (`pkt_txq_stream` fails on the checker alone), the load-store queue's payload read while its head waits is reached only by tests whose head waits for ring bytes (`pkt_cut_through`), `a_queue_payload_read_not_written` has not been seen to fire, the DMA write path's reorder buffer has no cover point, and a push and pop in the same cycle is not measured for any queue. `bmt_rob_ram` is proved (`make formal`, task `rob`) in its flop form only, with 2 or 3 bits a word, and the checker's fill and pop rules are assumptions there. The CRC unit's register file build runs 21 tests without the every-length sweep, and the DMA's runs at 64 KB only |
 | Macro model runs | `make test-top-macros` (39 top-level, 1 forwarding and 3 parse tests) and `make test-top-lookaside-macros` (20 tests) are outside CI. On this release's RTL they passed 43 of 43 and 20 of 20 (doc/verification.rst, Runs outside CI) |
 | Second simulator | `make test-top-sim2` is outside CI. Its harness releases the two reset synchronizers through VPI, because that simulator has no scope table, and the VPI path runs in that build only. On this release's RTL 259 of the 260 tests passed and `dma_rate_both` failed as listed, in 95 minutes on two shared cores; its `dma_resets` and `mreset_dm*` tests took 7 to 9 minutes each, close to the runner's 600 s limit |
