@@ -11,9 +11,10 @@ bind bmt_ldm bmt_ldm_chk u_ldm_chk (
   .periph_ldm_ing_valid(periph_ldm_ing_valid),
   .ing_take            (ing_take),
   .ing_window_take_q   (ing_window_take_q),
-  .ing_window_words_q  (ing_window_words_q),
-  .window_ram_en_q     (window_ram_en_q),
-  .window_ram_word_q   (window_ram_word_q),
+  .ing_grant_words     (ing_grant_words),
+  .window_issue_grant_q(window_issue_grant_q),
+  .issue_ram_en_q      (issue_ram_en_q),
+  .issue_ram_word_q    (issue_ram_word_q),
   .ldm_busy            (ldm_busy)
 );
 

@@ -17,9 +17,10 @@ module bmt_ldm_chk
   input logic                            periph_ldm_ing_valid,
   input logic        [DMEM_SUBBANKS-1:0] ing_take,
   input logic        [DMEM_SUBBANKS-1:0] ing_window_take_q,
-  input ldm_word_t   [DMEM_SUBBANKS-1:0] ing_window_words_q,
-  input logic        [DMEM_SUBBANKS-1:0] window_ram_en_q,
-  input ldm_sb_req_t [DMEM_SUBBANKS-1:0] window_ram_word_q,
+  input ldm_word_t   [DMEM_SUBBANKS-1:0] ing_grant_words,
+  input ldm_grant_t  [DMEM_SUBBANKS-1:0] window_issue_grant_q,
+  input logic        [DMEM_SUBBANKS-1:0] issue_ram_en_q,
+  input ldm_sb_req_t [DMEM_SUBBANKS-1:0] issue_ram_word_q,
   input logic                            ldm_busy
 );
 
@@ -165,7 +166,8 @@ module bmt_ldm_chk
     end
   end
 
-  // Ingress is never refused and takes its sub-banks one cycle later
+  // Ingress is never refused, takes its sub-banks one cycle later and is
+  // issued in the cycle after its grant
   for (genvar sb = 0; sb < DMEM_SUBBANKS; sb++) begin : g_sb
     a_ingress_taken :
     assert property (@(posedge clk) disable iff (!rst_n) ing_take[sb] |=> ing_window_take_q[sb])
@@ -173,11 +175,14 @@ module bmt_ldm_chk
 
     a_ingress_written :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ing_window_take_q[sb] |=> (window_ram_en_q[sb] && window_ram_word_q[sb].we
-          && window_ram_word_q[sb].wdata == $past(
-        ing_window_words_q[sb].wdata
-    ) && window_ram_word_q[sb].be == $past(
-        ing_window_words_q[sb].be
+      ing_window_take_q[sb] |=> window_issue_grant_q[sb].en && window_issue_grant_q[sb].ingress
+          ##1 (issue_ram_en_q[sb] && issue_ram_word_q[sb].we
+          && issue_ram_word_q[sb].row == $past(
+        ing_grant_words[sb].row, 2
+    ) && issue_ram_word_q[sb].wdata == $past(
+        ing_grant_words[sb].wdata, 2
+    ) && issue_ram_word_q[sb].be == $past(
+        ing_grant_words[sb].be, 2
     )))
     else $error("ingress write to sub-bank %0d was not performed", sb);
   end

@@ -32,14 +32,23 @@ module bmt_ldm
   // Ingress in sub-bank order
   logic        [  DMEM_WORD_W-1:0]                              ing_word;
   logic                                                         ing_offset_unused;
-  ldm_word_t   [DMEM_SUBBANKS-1:0]                              ing_words;
+  ldm_word_t   [DMEM_SUBBANKS-1:0]                              ing_strb_words;
   logic        [DMEM_SUBBANKS-1:0]                              ing_take;
   logic        [DMEM_SUBBANKS-1:0]                              ing_window_take_q;
-  ldm_word_t   [DMEM_SUBBANKS-1:0]                              ing_window_words_q;
+  logic        [  DMEM_WORD_W-1:0]                              ing_word_q;
+  logic        [       VBYTES-1:0]                              ing_strb_q;
+  logic        [         VLEN-1:0]                              ing_data_q;
+  ldm_word_t   [DMEM_SUBBANKS-1:0]                              ing_grant_words;
+  ldm_word_t   [DMEM_SUBBANKS-1:0]                              ing_issue_words_q;
 
-  // Window to sub-banks and return network
-  logic        [DMEM_SUBBANKS-1:0]                              window_ram_en_q;
-  ldm_sb_req_t [DMEM_SUBBANKS-1:0]                              window_ram_word_q;
+  // Window to the issue stage, sub-banks and return network
+  ldm_grant_t  [DMEM_SUBBANKS-1:0]                              window_issue_grant_q;
+  ldm_word_t   [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0]           window_issue_words;
+  logic        [ WINDOW_SLOTS-1:0]                              window_issue_write;
+  ldm_word_t   [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0]           window_issue_lane_words;
+  logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0][LANE_W-1:0] window_issue_merge_bits;
+  logic        [DMEM_SUBBANKS-1:0]                              issue_ram_en_q;
+  ldm_sb_req_t [DMEM_SUBBANKS-1:0]                              issue_ram_word_q;
   logic        [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0]           window_return_block_cap;
   logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0]           window_return_lane_cap;
   logic        [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0][SB_W-1:0] window_return_lane_sb;
@@ -60,16 +69,14 @@ module bmt_ldm
     );
   end
 
-  // Place ingress words in their sub-banks
+  // Find the sub-banks of an ingress write from its strobes
   assign ing_word = periph_ldm_ing_addr[DMEM_ADDR_W-1:2];
   assign ing_offset_unused = ^periph_ldm_ing_addr[1:0];
-  assign ing_words = place_words(
-      {{LANE_W{1'b0}}, periph_ldm_ing_data}, {{WORD_BYTES{1'b0}}, periph_ldm_ing_strb}, ing_word
-  );
+  assign ing_strb_words = place_words('0, {{WORD_BYTES{1'b0}}, periph_ldm_ing_strb}, ing_word);
 
   always_comb begin
     for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
-      ing_take[sb] = periph_ldm_ing_valid && (|ing_words[sb].be);
+      ing_take[sb] = periph_ldm_ing_valid && (|ing_strb_words[sb].be);
     end
   end
 
@@ -83,9 +90,22 @@ module bmt_ldm
   end
 
   always_ff @(posedge clk) begin
+    if (periph_ldm_ing_valid) begin
+      ing_word_q <= ing_word;
+      ing_strb_q <= periph_ldm_ing_strb;
+      ing_data_q <= periph_ldm_ing_data;
+    end
+  end
+
+  // Place the granted ingress words and hold them for the issue stage
+  assign ing_grant_words = place_words(
+      {{LANE_W{1'b0}}, ing_data_q}, {{WORD_BYTES{1'b0}}, ing_strb_q}, ing_word_q
+  );
+
+  always_ff @(posedge clk) begin
     for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
-      if (ing_take[sb]) begin
-        ing_window_words_q[sb] <= ing_words[sb];
+      if (ing_window_take_q[sb]) begin
+        ing_issue_words_q[sb] <= ing_grant_words[sb];
       end
     end
   end
@@ -97,16 +117,31 @@ module bmt_ldm
     .window_all_ready       (ldm_all_req_ready),
     .decode_window_entry    (decode_window_entry),
     .ingress_window_take    (ing_window_take_q),
-    .ingress_window_words   (ing_window_words_q),
-    .ram_window_rdata       (ram_return_rdata),
-    .window_ram_en_q        (window_ram_en_q),
-    .window_ram_word_q      (window_ram_word_q),
+    .window_issue_grant_q   (window_issue_grant_q),
+    .window_issue_words     (window_issue_words),
+    .window_issue_write     (window_issue_write),
+    .window_issue_lane_words(window_issue_lane_words),
+    .window_issue_merge_bits(window_issue_merge_bits),
     .window_return_block_cap(window_return_block_cap),
     .window_return_lane_cap (window_return_lane_cap),
     .window_return_lane_sb  (window_return_lane_sb),
     .window_return_done     (window_return_done),
     .window_return_meta     (window_return_meta),
     .window_slot_valid_q    (window_slot_valid_q)
+  );
+
+  bmt_ldm_issue u_issue (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .window_issue_grant_q   (window_issue_grant_q),
+    .window_issue_words     (window_issue_words),
+    .window_issue_write     (window_issue_write),
+    .window_issue_lane_words(window_issue_lane_words),
+    .window_issue_merge_bits(window_issue_merge_bits),
+    .ingress_issue_words_q  (ing_issue_words_q),
+    .ram_issue_rdata        (ram_return_rdata),
+    .issue_ram_en_q         (issue_ram_en_q),
+    .issue_ram_word_q       (issue_ram_word_q)
   );
 
   // Sub-bank RAMs
@@ -117,11 +152,11 @@ module bmt_ldm
       .BYTE_W(8)
     ) u_ram (
       .clk  (clk),
-      .en   (window_ram_en_q[sb]),
-      .we   (window_ram_word_q[sb].we),
-      .addr (window_ram_word_q[sb].row[SB_ROW_W-1:0]),
-      .be   (window_ram_word_q[sb].be),
-      .wdata(window_ram_word_q[sb].wdata),
+      .en   (issue_ram_en_q[sb]),
+      .we   (issue_ram_word_q[sb].we),
+      .addr (issue_ram_word_q[sb].row[SB_ROW_W-1:0]),
+      .be   (issue_ram_word_q[sb].be),
+      .wdata(issue_ram_word_q[sb].wdata),
       .rdata(ram_return_rdata[sb])
     );
   end
@@ -141,7 +176,10 @@ module bmt_ldm
 
   // Busy while any request or write is in flight
   always_comb begin
-    ram_busy = (|ing_window_take_q) || (|window_ram_en_q);
+    ram_busy = (|ing_window_take_q) || (|issue_ram_en_q);
+    for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
+      ram_busy |= window_issue_grant_q[sb].en;
+    end
   end
 
   assign ldm_busy = (|window_slot_valid_q) || return_busy || ram_busy;

@@ -100,6 +100,20 @@ package bmt_ldm_pkg;
     logic [LANE_W-1:0]     wdata;
   } ldm_block_data_t;
 
+  // Registered grant of one sub-bank. A lane access names the word of its
+  // slot by access index, a block access the slot's word of the sub-bank.
+  localparam int unsigned ACCESS_W = $clog2(LANE_ACCESSES);
+
+  typedef struct packed {
+    logic                     en;
+    logic                     ingress;
+    logic                     lane;
+    logic                     merge_read;
+    logic                     merge_write;
+    logic [WINDOW_SLOT_W-1:0] slot;
+    logic [ACCESS_W-1:0]      access;
+  } ldm_grant_t;
+
   // Access presented to one sub-bank
   typedef struct packed {
     logic                  en;

@@ -14,7 +14,7 @@ module bmt_ldm_return
   input logic      [WINDOW_SLOTS-1:0]                              window_return_done,
   input ldm_meta_t [WINDOW_SLOTS-1:0]                              window_return_meta,
 
-  // Sub-bank read data, two cycles after the grant
+  // Sub-bank read data, three cycles after the grant
   input logic [DMEM_SUBBANKS-1:0][LANE_W-1:0] ram_return_rdata,
 
   output ldm_rsp_t [LDM_NUM_REQ-1:0] ldm_all_rsp,
@@ -22,8 +22,8 @@ module bmt_ldm_return
 );
 
   localparam int unsigned STREAM_BYTES = BLOCK_WORDS * WORD_BYTES;
-  localparam int unsigned CAP_STAGES = 2;
-  localparam int unsigned DONE_STAGES = 3;
+  localparam int unsigned CAP_STAGES = 3;
+  localparam int unsigned DONE_STAGES = 4;
 
   // Capture pipeline
   logic      [  CAP_STAGES-1:0][  WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0]           block_cap_q;

@@ -24,16 +24,15 @@ module bmt_ldm_window
   output logic       [NUM_REQ-1:0] window_all_ready,
   input  ldm_entry_t [NUM_REQ-1:0] decode_window_entry,
 
-  // Ingress write of this cycle, in sub-bank order
-  input logic      [NUM_SUBBANKS-1:0] ingress_window_take,
-  input ldm_word_t [NUM_SUBBANKS-1:0] ingress_window_words,
+  // Sub-banks taken by the ingress write of this cycle
+  input logic [NUM_SUBBANKS-1:0] ingress_window_take,
 
-  // Sub-bank read data, for the merge of a field insert
-  input logic [NUM_SUBBANKS-1:0][LANE_W-1:0] ram_window_rdata,
-
-  // Sub-bank accesses, registered
-  output logic        [NUM_SUBBANKS-1:0] window_ram_en_q,
-  output ldm_sb_req_t [NUM_SUBBANKS-1:0] window_ram_word_q,
+  // Grants of each sub-bank, registered, and the slot words they select
+  output ldm_grant_t [    NUM_SUBBANKS-1:0]                                 window_issue_grant_q,
+  output ldm_word_t  [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]             window_issue_words,
+  output logic       [NUM_WINDOW_SLOTS-1:0]                               window_issue_write,
+  output ldm_word_t  [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]             window_issue_lane_words,
+  output logic       [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0][LANE_W-1:0] window_issue_merge_bits,
 
   // Grants and completions of this cycle, for the return network
   output logic      [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]           window_return_block_cap,
@@ -132,10 +131,10 @@ module bmt_ldm_window
   logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    merge_read;
   logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    merge_write;
   logic        [    NUM_SUBBANKS-1:0]                                      merge_read_sb;
-  ldm_sb_req_t [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_word_sb;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0][ACCESS_W-1:0]     lane_access_sb;
   logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_ready_sb;
-  logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_merge_sb;
-  logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0][LANE_W-1:0]       lane_bits_sb;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_read_sb;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_write_sb;
   logic        [    NUM_SUBBANKS-1:0]                                      merge_write_sb;
   logic        [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                    block_pend_next;
   logic        [NUM_WINDOW_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_pend_next;
@@ -144,9 +143,10 @@ module bmt_ldm_window
   logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_owed_next;
   logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    lane_first_next;
   logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_cand_next;
-  logic        [    NUM_SUBBANKS-1:0][LANE_W-1:0]                          merge_keep_sb;
   logic        [NUM_WINDOW_SLOTS-1:0]                                      slot_done;
-  ldm_sb_req_t [    NUM_SUBBANKS-1:0]                                      ram_req;
+  ldm_grant_t  [    NUM_SUBBANKS-1:0]                                      grant;
+  logic        [    NUM_SUBBANKS-1:0]                                      grant_en_q;
+  ldm_grant_t  [    NUM_SUBBANKS-1:0]                                      grant_q;
 
   // Take the lowest free slot of each requester
   always_comb begin
@@ -201,8 +201,9 @@ module bmt_ldm_window
   end
 
   // Split lane grants into plain accesses and the two halves of a merge. A
-  // merge write waits in its granted sub-bank until the read data is at the
-  // RAM output, and no access is made meanwhile.
+  // merge write is granted two cycles after its read at the earliest, so
+  // that it is issued when the read data is at the RAM output, and the
+  // sub-bank makes no access in between.
   always_comb begin
     merge_read_sb  = '0;
     merge_write_sb = '0;
@@ -258,92 +259,84 @@ module bmt_ldm_window
     end
   end
 
-  // Pick, from flops only, the access each lane slot would make in each
-  // sub-bank, so that the grant only has to select a slot
+  // Find, from flops only, the access each lane slot would make in each
+  // sub-bank and whether it reads or writes a merge, so that the grant only
+  // has to select a slot
   always_comb begin
     for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
       for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
-        lane_word_sb[slot][sb] = '0;
+        lane_access_sb[slot][sb] = '0;
         lane_ready_sb[slot][sb] = 1'b0;
-        lane_merge_sb[slot][sb] = 1'b0;
-        lane_bits_sb[slot][sb] = '0;
+        lane_read_sb[slot][sb] = 1'b0;
+        lane_write_sb[slot][sb] = 1'b0;
         for (int unsigned access = 0; access < NUM_ACCESSES; access ++) begin
           if (lane_first_q[slot][access] && lane_hot[slot][access][sb]) begin
+            lane_access_sb[slot][sb] |= ACCESS_W'(access);
             lane_ready_sb[slot][sb] |= lane_pend_q[slot][access] || merge_held_q[sb];
-            lane_merge_sb[slot][sb] |= merge_pend_q[slot][access];
-            lane_word_sb[slot][sb].we |= lane_slot_q[slot].meta.write
-                && !(lane_pend_q[slot][access] && lane_slot_q[slot].lane_merge[access]);
-            lane_word_sb[slot][sb].row |= lane_slot_q[slot].words[access].row;
-            lane_word_sb[slot][sb].be |= lane_slot_q[slot].words[access].be;
-            lane_word_sb[slot][sb].wdata |= lane_slot_q[slot].words[access].wdata;
-            lane_bits_sb[slot][sb] |= lane_slot_q[slot].merge_bits[access];
+            lane_read_sb[slot][sb] |= lane_pend_q[slot][access] && lane_slot_q[slot].lane_merge[access];
+            lane_write_sb[slot][sb] |= merge_pend_q[slot][access];
           end
         end
       end
     end
   end
 
-  // Select the access of each sub-bank
+  // Select the grant of each sub-bank: ingress, a block word or a lane access
   always_comb begin
-    merge_keep_sb = '0;
     for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
-      ram_req[sb] = '0;
+      grant[sb] = '0;
       if (ingress_window_take[sb]) begin
-        ram_req[sb].en = 1'b1;
-        ram_req[sb].we = 1'b1;
-        ram_req[sb].row = ingress_window_words[sb].row;
-        ram_req[sb].be = ingress_window_words[sb].be;
-        ram_req[sb].wdata = ingress_window_words[sb].wdata;
+        grant[sb].en = 1'b1;
+        grant[sb].ingress = 1'b1;
       end else begin
         for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
           if (block_grant[slot][sb]) begin
-            ram_req[sb].en |= 1'b1;
-            ram_req[sb].we |= slot_meta[slot].write;
-            ram_req[sb].row |= slot_words[slot][sb].row;
-            ram_req[sb].be |= slot_words[slot][sb].be;
-            ram_req[sb].wdata |= slot_words[slot][sb].wdata;
+            grant[sb].en |= 1'b1;
+            grant[sb].slot |= WINDOW_SLOT_W'(slot);
           end
         end
         for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
           if (slot_grant[slot][sb] && lane_ready_sb[slot][sb]) begin
-            ram_req[sb].en |= 1'b1;
-            ram_req[sb].we |= lane_word_sb[slot][sb].we;
-            ram_req[sb].row |= lane_word_sb[slot][sb].row;
-            ram_req[sb].be |= lane_word_sb[slot][sb].be;
-            ram_req[sb].wdata |= lane_word_sb[slot][sb].wdata;
-            if (lane_merge_sb[slot][sb]) begin
-              merge_keep_sb[sb] |= ~lane_bits_sb[slot][sb];
-            end
+            grant[sb].en |= 1'b1;
+            grant[sb].lane |= 1'b1;
+            grant[sb].merge_read |= lane_read_sb[slot][sb];
+            grant[sb].merge_write |= lane_write_sb[slot][sb];
+            grant[sb].slot |= WINDOW_SLOT_W'(slot);
+            grant[sb].access |= lane_access_sb[slot][sb];
           end
         end
-
-        // Merge the read data last, because it comes from the RAM output
-        ram_req[sb].wdata |= ram_window_rdata[sb] & merge_keep_sb[sb];
       end
     end
   end
 
-  // Register the sub-bank accesses
+  // Register the grants for the issue stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_ram_en_q <= '0;
+      grant_en_q <= '0;
     end else begin
       for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
-        window_ram_en_q[sb] <= ram_req[sb].en;
+        grant_en_q[sb] <= grant[sb].en;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
-      if (ram_req[sb].en) begin
-        window_ram_word_q[sb] <= ram_req[sb];
+      if (grant[sb].en) begin
+        grant_q[sb] <= grant[sb];
       end
     end
   end
 
-  // Follow each merge read until its data is at the RAM output. The wrapper
-  // holds read data until the next read, and the merge keeps its sub-bank.
+  always_comb begin
+    for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
+      window_issue_grant_q[sb] = grant_q[sb];
+      window_issue_grant_q[sb].en = grant_en_q[sb];
+    end
+  end
+
+  // Follow each merge read until its write may be granted. The wrapper holds
+  // read data until the next read, and the merge keeps its sub-bank.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       merge_read_q <= '0;
@@ -467,6 +460,8 @@ module bmt_ldm_window
   for (genvar slot = 0; slot < NUM_LANE_SLOTS; slot++) begin : g_lane_slot
     assign slot_words[slot] = lane_slot_q[slot].words[NUM_SUBBANKS-1:0];
     assign slot_meta[slot]  = lane_slot_q[slot].meta;
+    assign window_issue_lane_words[slot] = lane_slot_q[slot].words[NUM_ACCESSES-1:0];
+    assign window_issue_merge_bits[slot] = lane_slot_q[slot].merge_bits;
   end
 
   // Block slots of the other requesters
@@ -567,6 +562,14 @@ module bmt_ldm_window
           end
         end
       end
+    end
+  end
+
+  // Hand the slot words to the issue stage
+  always_comb begin
+    for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
+      window_issue_words[slot] = slot_words[slot];
+      window_issue_write[slot] = slot_meta[slot].write;
     end
   end
 
