@@ -18,6 +18,11 @@ export MACRO_PLACE_HALO = 4 4
 endif
 export MACRO_PLACEMENT_TCL = $(abspath $(dir $(DESIGN_CONFIG))macro_place.tcl)
 
+# Place the data memory's macros by sub-bank around its window
+ifeq ($(DESIGN_NAME),bmt_ldm)
+export MACRO_PLACEMENT_TCL = $(abspath $(dir $(DESIGN_CONFIG))ldm_macro_place.tcl)
+endif
+
 # Slow corner for setup, fast corner for hold
 export CORNER       = WC
 export CORNERS      = WC BC
