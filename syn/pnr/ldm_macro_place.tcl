@@ -4,7 +4,7 @@
 source [file join [file dirname [info script]] macro_place.tcl]
 
 # Place each sub-bank's four byte columns side by side, eight sub-banks on
-# each side of the die, so that the window sits between the columns in the
+# each side of the die, the top and bottom ones between the side bands, so that the window sits between the columns in the
 # middle and every issue register is a straight wire from it. The macros of
 # the left side are mirrored, so that all pins face the middle. The macros are
 # locked, and the macro placer then has none left to place.
@@ -27,7 +27,7 @@ foreach inst [$block getInsts] {
   if {[[$inst getMaster] getType] ne "BLOCK"} {
     continue
   }
-  if {![regexp {g_subbank\[(\d+)\]\..*g_column\[(\d+)\]} [$inst getName] -> sb column]} {
+  if {![regexp {g_subbank\\?\[(\d+)\\?\]\..*g_column\\?\[(\d+)\\?\]} [$inst getName] -> sb column]} {
     error "macro [$inst getName] has no sub-bank and column in its name"
   }
   dict set macros $sb $column $inst
@@ -54,7 +54,8 @@ proc group_offsets {low high size count} {
 }
 
 set y_offsets [group_offsets $core_ly $core_uy $macro_h $groups_per_side]
-set x_offsets [group_offsets $core_lx $core_ux $group_w $groups_per_side]
+set band [expr {$edge_gap + $group_w + $edge_gap}]
+set x_offsets [group_offsets [expr {$core_lx + $band}] [expr {$core_ux - $band}] $group_w $groups_per_side]
 
 for {set sb 0} {$sb < $subbanks} {incr sb} {
   set side [expr {$sb / $groups_per_side}]
