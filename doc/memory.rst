@@ -129,16 +129,16 @@ An insert shifts each lane's value and a mask of ``field.width`` ones into its t
 Read-merge-write
 ~~~~~~~~~~~~~~~~
 
-A merge takes three cycles of its sub-bank. The read is granted like any access. The sub-bank's read data appears at the RAM output two cycles later, the slot merges it with the insert bits and the write is granted in that cycle. The RAM wrapper holds read data until the next read, so a write that ingress delays is merged later with the same data.
+A merge takes three grant cycles of its sub-bank. Its read is granted in cycle *g* like any access, is issued in *g* + 1 and reaches the RAM in *g* + 2, and the RAM wrapper holds the read word at the column's output from *g* + 3 until the next read. The write is granted in *g* + 2 at the earliest and is issued in the cycle after its grant. There the column's held word, masked with the insert's keep bits, is ORed into the write data just ahead of the RAM input register, so the read data never leaves its column. A write that ingress delays is granted later and merged with the same held word, because no read of the sub-bank can come between.
 
-The write is owed from the moment the insert enters the window. An owed write makes its slot a candidate for the sub-bank from the start, and after the read it keeps the sub-bank: the slot is then the oldest candidate, and while it waits for the data no access is made there. No younger access to the insert's words can therefore fall between its read and its write. Two inserts into one byte in consecutive bundles (DSCP and then ECN of one traffic-class byte) see each other's bits, and a younger load, store or extract of the words sees the inserted bits. Ingress still takes the sub-bank in any cycle, but it never writes bytes that a core request touches.
+The write is owed from the moment the insert enters the window. An owed write makes its slot a candidate for the sub-bank from the start, and after the read it keeps the sub-bank: the slot is then the oldest candidate, and between its read grant and its write grant no other slot is granted there. No younger access to the insert's words can therefore fall between its read and its write. Two inserts into one byte in consecutive bundles (DSCP and then ECN of one traffic-class byte) see each other's bits, and a younger load, store or extract of the words sees the inserted bits. Ingress still takes the sub-bank in any cycle, but it never writes bytes that a core request touches.
 
 Arbitration
 -----------
 
 Accepted requests wait in a window of sixteen fixed slots, each owned by one requester. An age matrix orders the slots by the cycle they were accepted in. Requests accepted in the same cycle are ordered by requester index, and the lower index is older. A slot is never moved or compacted.
 
-A request is decoded in the cycle it is accepted: its words are rotated into sub-bank order, and for a lane request the sub-bank of every access, the order of accesses within a sub-bank and the groups of accesses that read the same word are computed. The grant loop therefore only has to pick, for every sub-bank, the oldest slot that still needs it. The access that a lane slot would make in each sub-bank, with its row, data and merge bits, is chosen from flops alongside the grant, so the grant selects among slots only.
+A request is decoded in the cycle it is accepted: its words are rotated into sub-bank order, and for a lane request the sub-bank of every access, the order of accesses within a sub-bank and the groups of accesses that read the same word are computed. The grant loop therefore only has to pick, for every sub-bank, the oldest slot that still needs it and, in a lane slot, the first access that the slot owes there. The row, data and merge bits of that access are selected in the next cycle, from the registered grant (see Grant and issue below).
 
 Each lane slot also keeps two registered copies of what its pending state implies, so that the grant starts at flops. They are computed a cycle ahead from the pending state of the next cycle, after this cycle's grants. When the slot takes a new request, the decoder gives both. It derives them from the lane enables and byte enables rather than from the pending accesses, because the first enabled access of a sub-bank always leads its word, and the word compares that pick the leaders of a read arrive too late. The window checker asserts in every cycle that each copy equals its definition from the present pending state.
 
@@ -155,9 +155,9 @@ Each lane slot also keeps two registered copies of what its pending state implie
      - 32
      - the sub-banks of the owed accesses, which make the slot a candidate there
 
-The loop from a grant through the next pending state back to the candidates of the next grant is inherent to one grant per sub-bank and cycle. With the copies registered, a cycle holds the grant, the pending update and the recomputed copies, and the path into the sub-bank word registers holds only the grant and the select of each sub-bank's access. The read data of a merge enters that select last: the kept bits of the granted insert are gathered first, and the RAM output is masked with them and ORed into the write data just ahead of the register.
+The loop from a grant through the next pending state back to the candidates of the next grant is inherent to one grant per sub-bank and cycle. With the copies registered, the grant cycle holds the grant, the pending update and the recomputed copies. It holds no data select and no long wire, because the grant is registered next to the window before anything travels to the macros.
 
-Each slot holds only what its requester can send. A load-store slot holds a block or a lane request: a word, its byte enables and its merge bits for each of the 32 accesses, the sub-bank of each access in binary and one-hot form, and the field metadata. In lane order its prior matrix is zero on and above the diagonal and its same-word matrix is symmetric, so it keeps one triangle of each (496 bits) and the same-word diagonal as a lane enable. A block slot holds the tag, the response mask, the rotation, the byte offset and the first row of its block. The row of each sub-bank is the first row, or the next row for a sub-bank below the rotation, and is formed from the slot's flops alongside the grant. Only the block slots of the host and DMA fill ports also hold the write data and byte enables of every sub-bank.
+Each slot holds only what its requester can send. A load-store slot holds a block or a lane request: a word, its byte enables and its merge bits for each of the 32 accesses, the sub-bank of each access in binary and one-hot form, and the field metadata. In lane order its prior matrix is zero on and above the diagonal and its same-word matrix is symmetric, so it keeps one triangle of each (496 bits) and the same-word diagonal as a lane enable. A block slot holds the tag, the response mask, the rotation, the byte offset and the first row of its block. The row of each sub-bank is the first row, or the next row for a sub-bank below the rotation, and is formed from the slot's flops in the issue stage. Only the block slots of the host and DMA fill ports also hold the write data and byte enables of every sub-bank.
 
 .. list-table::
    :header-rows: 1
@@ -175,7 +175,32 @@ Each slot holds only what its requester can send. A load-store slot holds a bloc
      - host, DMA fill
      - 1,239
 
-Every cycle, each sub-bank grants one access: the ingress write if ingress takes the sub-bank, otherwise the oldest slot with a pending access to it. Within a lane slot the first pending access of the sub-bank, in lane order, is served. A slot whose insert owes a merge write in a sub-bank keeps it until the write is made. A request leaves the window at the end of the cycle in which its last access is granted, and its slot can accept a new request one cycle later. Only one slot of a requester leaves per cycle, the oldest first, so that two responses of one requester never fall in the same cycle. A slot held back this way leaves in a later cycle with no access pending.
+Every cycle, each sub-bank grants one access: the ingress write if ingress takes the sub-bank, otherwise the oldest slot with a pending access to it. Within a lane slot the first pending access of the sub-bank, in lane order, is served. A slot whose insert owes a merge write in a sub-bank keeps it until the write is granted. A request leaves the window at the end of the cycle in which its last access is granted, and its slot can accept a new request one cycle later. Only one slot of a requester leaves per cycle, the oldest first, so that two responses of one requester never fall in the same cycle. A slot held back this way leaves in a later cycle with no access pending.
+
+Grant and issue
+~~~~~~~~~~~~~~~
+
+The path from the window to the macros has two registered stages, so that every wire across the unit starts and ends at a flop. The grant stage is the window, which reads only flops: in every cycle each sub-bank picks the ingress write or its oldest candidate slot, and for a lane slot the access that it serves, and the pending state, the registered copies and the retirement are updated from that pick. The pick is registered per sub-bank. In the next cycle the issue stage (``bmt_ldm_issue``) selects the granted access next to the window, from the slot's flops or the registered ingress word: its row, write enable, byte enables, write data and merge keep bits. Only that word and its controls travel point to point to the RAM input register of the sub-bank, which is placed beside its column of macros. The issue stage arbitrates nothing, and no slot state is sent to the columns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Unit
+     - Holds, per sub-bank
+   * - ``window_issue_grant_q``
+     - ``bmt_ldm_window``
+     - the winner (ingress or a slot), the access index of a lane slot, and whether the access is a plain access, the read of a merge or the write of a merge
+   * - ``issue_ram_en_q``
+     - ``bmt_ldm_issue``
+     - the RAM enable of the issued access
+   * - ``issue_ram_word_q``
+     - ``bmt_ldm_issue``
+     - the row, write enable, byte enables and write data of the issued access, with the held read data ORed in for the write of a merge
+
+Each sub-bank issues its grants in the order they were made, one per cycle, and the ingress write passes the same two stages. The RAM therefore performs the accesses to a sub-bank in grant order, and the ordering rules below, which follow from the grants, hold at the RAM.
+
+Everything that the return path needs from a slot (the tag, the response mask, the rotation, the byte offset, the field shifts and the same-word groups) is taken from the slot at the grant and travels with the access. A slot that leaves the window at its last grant takes a new request one cycle later at the earliest, and the new request's words are written at the end of that cycle, after the issue stage has read the old request's access. Neither the issue stage nor the return path can therefore mix a field of the new request into the old request's access or response.
 
 Ordering
 ~~~~~~~~
@@ -209,7 +234,7 @@ Requesters must therefore keep requests that are still outstanding away from the
 Ingress
 -------
 
-The ingress port writes one 64-byte block per cycle at a 4-byte aligned address with any strobes. It has no ready and is never refused. The write is registered and takes the sub-banks of its strobed words in the next cycle, when window accesses to those sub-banks wait. Ingress writes are not part of the window and get no response.
+The ingress port writes one 64-byte block per cycle at a 4-byte aligned address with any strobes. It has no ready and is never refused. The write is registered and takes the sub-banks of its strobed words in the next cycle, when window accesses to those sub-banks wait, and is then issued like a window access. A write presented in cycle *t* is granted in *t* + 1, is in the RAM input registers at the end of *t* + 2 and is written at the clock edge that ends *t* + 3. Ingress writes are not part of the window and get no response.
 
 Latency and throughput
 ----------------------
@@ -220,7 +245,7 @@ Latency and throughput
    * - Case
      - Cycles
    * - Acceptance to response, no conflict
-     - 5
+     - 6
    * - Extra cycles of a lone lane request
      - the largest load of one sub-bank, less 1, where a read of a distinct word or a plain write counts 1 and a read-merge-write counts 3
    * - Field extract of one field of 16 frames at ring placement
@@ -232,14 +257,14 @@ Latency and throughput
    * - Back-to-back 16-lane field extracts at ring placement, random offset and width
      - 1.00 on average, measured by ``make test-ldm`` (``ldm_field_rate``)
 
-The 5 cycles are acceptance and decode, grant, RAM access, data capture and response assembly. A conflict delays only the accesses that lose, and the response still marks completion, so code that waits on the response needs no knowledge of the latency. The requirement for back-to-back gathers is at most 3 cycles on average. Three load-store slots let a gather's conflicts overlap the accesses of the next two.
+The 6 cycles are acceptance and decode, grant, issue, RAM access, data capture and response assembly. A conflict delays only the accesses that lose, and the response still marks completion, so code that waits on the response needs no knowledge of the latency. The requirement for back-to-back gathers is at most 3 cycles on average. Three load-store slots let a gather's conflicts overlap the accesses of the next two.
 
 A slot accepts a new request two cycles after its previous one at the earliest, so two slots carry one block per cycle with no slack. A block that loses one sub-bank to an older request (for example a scalar load in the same cycle) finishes a cycle late, and with two slots the stream would lose that cycle. The CRC port and the two DMA ports have three slots for this reason. A late block then only delays the responses behind it by a cycle, because one slot of a requester leaves per cycle, and the stream keeps one block per cycle.
 
 Reset and busy
 --------------
 
-The core reset ``rst_n`` is asynchronous and active low. It empties the window and drops every request in flight without a response, together with an ingress write presented in the two cycles before it. RAM contents are kept. ``ldm_busy`` is set while a request is in the window or waits for its response, and while an ingress or window write is on its way to the RAM.
+The core reset ``rst_n`` is asynchronous and active low. It empties the window and the issue stage and drops every request in flight without a response, together with every ingress write presented in the three cycles before it. RAM contents are kept. ``ldm_busy`` is set while a request is in the window or waits for its response, and while an ingress or window access is in the grant or issue registers on its way to the RAM.
 
 RAM wrapper and macros
 ----------------------
@@ -363,13 +388,13 @@ Checkers
    * - Response owed
      - a response carries a tag for which a request is outstanding
    * - Response in time
-     - an outstanding request is answered within 170 cycles without ingress after the previous response
+     - an outstanding request is answered within the response bound, counted in cycles without ingress after the previous response
    * - Busy
      - busy is set while a request is outstanding
    * - Block only
      - only the load-store port sends lane requests
    * - Ingress
-     - every strobed ingress word is written, with its data and strobes, two cycles after it is presented
+     - every strobed ingress word is in the RAM input register, with its data and strobes, three cycles after it is presented
    * - Slot allocation
      - a slot is allocated only when empty
    * - Registered copies
@@ -381,11 +406,15 @@ Checkers
    * - One retire
      - at most one slot of a requester leaves the window per cycle
    * - Starvation
-     - a slot leaves the window within 525 cycles in which ingress takes no sub-bank
+     - a slot leaves the window within the starvation bound, counted in cycles in which ingress takes no sub-bank
    * - Merge atomic
      - while a slot owes a merge write in a sub-bank, no other slot is granted that sub-bank
    * - Merge data
-     - a merge write is made only in or after the cycle its read data arrives, and only for an owed write
+     - a merge write is granted only for an owed write, no earlier than two cycles after its read grant, so that it is issued while its read data is held at the column
+   * - Issued word
+     - the access in a sub-bank's RAM input register is the access granted there two cycles before, with the row, byte enables and write data (ahead of a merge) of the granted request's own word (``a_issue_word_granted``)
+   * - Return fields
+     - the fields that the return path takes for a response are those of the request whose accesses were granted, also when its slot takes a new request in the next cycle (``a_return_fields_at_grant``)
    * - Inactive lane
      - a lane write request gives no access to a lane that is off
    * - Two-word lane
@@ -395,7 +424,7 @@ Checkers
    * - Read only
      - the CRC, egress and DMA ports send no write
 
-The starvation bound is three lane slots of at most 32 merges of three cycles, thirteen block slots of at most 17 accesses, and one retire cycle each. In a cycle without ingress the oldest slot is granted at least one access, is waiting for its merge data, or leaves the window. The response bound is the starvation bound and 8 cycles.
+The starvation bound is 525 grant cycles: three lane slots of at most 32 merges of three cycles, thirteen block slots of at most 17 accesses, and one retire cycle each. In a cycle without ingress the oldest slot is granted at least one access, waits for the write grant of its merge, or leaves the window. The response bound is the starvation bound and 9 cycles, 534 in all.
 
 Testbench
 ---------
@@ -418,7 +447,7 @@ Testbench
    * - ``ldm_lane_conflicts``
      - lone requests whose latency must equal the base latency plus the sub-bank load less 1: 16 lanes in one sub-bank, 16 lanes on one word, and 600 random requests
    * - ``ldm_starvation``
-     - every port always valid on 1 KB, with the largest latency within 152 cycles
+     - every port always valid on 1 KB, with the largest latency within the response bound
    * - ``ldm_reset_mid_traffic``
      - three core resets under load, then traffic and a memory check that skips the bytes of writes lost in the reset
    * - ``ldm_gather_rate``
@@ -437,6 +466,12 @@ Testbench
      - 300 rounds of two inserts into one byte in consecutive cycles, followed at once by an extract, a block load, a scatter and a wider insert on the same words, beside host accesses to them
    * - ``ldm_field_rate``
      - 4,000 back-to-back extracts of one field of 16 frames at ring placement, failing above one cycle per extract
+   * - ``ldm_merge_distance``
+     - a merge at every distance from a younger load, scatter, extract and ingress write to the same words
+   * - ``ldm_slot_reuse``
+     - on every requester, a slot that retires and takes a new request in the next cycle, with distinct tags, and the tag and data of each response checked
+   * - ``ldm_ingress_meet``
+     - a gather, a field insert and a block request that meet an ingress write on one sub-bank at each relative cycle
    * - ``ram_sp_512x32_macros``, ``ram_sp_2048x32_macros``, ``ram_sp_4096x128_macros``, ``ram_sp_4096x128_flops``
      - the RAM wrapper alone in the shapes of both sub-bank sizes and of the instruction memory: random reads, byte-masked writes and idle cycles against a byte array, with the read data checked in every cycle after the first read
 
@@ -444,5 +479,5 @@ Known limits
 ------------
 
 * Writes of several lanes to one word take one cycle each, because they are not merged before the window. Inserts of several lanes into one word with partly covered bytes take three cycles each.
-* A merge keeps its whole sub-bank for three cycles, also from younger accesses to other words in it, because the grant loop compares no addresses.
+* A merge keeps its whole sub-bank for three grant cycles, also from younger accesses to other words in it, because the grant loop compares no addresses.
 * The return network holds a 32-word buffer per slot and a 32-to-1 word multiplexer per lane of the load-store slots. Its area has not been measured by synthesis.
