@@ -130,10 +130,10 @@ A slot-1 access moves from EX1 into the load-store queue, leaves it for the data
      - 3
    * - loads, ``vld``, ``vldg``, ``vxtr``
      - register write event
-     - 9
+     - 10
    * - loads, ``vld``, ``vldg``, ``vxtr``
      - earliest issue of a bundle that reads the result
-     - 10
+     - 11
    * - stores, ``vst``, ``vsts``, ``vins`` of whole bytes
      - memory write granted
      - 4
