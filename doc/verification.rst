@@ -21,7 +21,7 @@ Suites
      - assembler encodings and round trip, model instructions, faults, CRC against zlib and published check values, guards against an independent CRC, checksum against RFC 1071 and RFC 1624, the committed random guard programs against their generator
    * - data memory
      - ``test-ldm``
-     - the arbiter's own testbench: random requester mixes against a byte-array memory in window-entry order, conflicts, all lanes in one sub-bank, starvation bound, reset in traffic, gather and stream rates, the macro models
+     - the arbiter's own testbench: random requester mixes against a byte-array memory in window-entry order, conflicts, all lanes in one sub-bank, starvation bound, reset in traffic, merges next to younger accesses, slot reuse in the cycle after retirement, ingress writes meeting window requests, gather and stream rates, the macro models
    * - CRC and checksum unit
      - ``test-ccu``
      - the unit's own testbench: CRC-32, CRC-32C and two 64-bit CRCs for every length 0 to 2,051 at every start offset 0 to 63, random polynomials and contexts against a bitwise CRC, zlib, queue full, memory stalls and reordering, checksums, ``vcupd``, streaming rate, guard commands for every block size 1 to 4,160 at every start offset, counts 1 to 8, faults, ``vcupd`` around guard writes and core resets
@@ -166,6 +166,11 @@ The model's field instructions are checked in ``test-model`` against a separate 
    * - ``gather_rate``
      - ``test-parse``
      - 1,024 back-to-back gathers to random words, then one gather with every lane in one bank and one with every lane in one sub-bank; prints the cycles per gather against 3 and the cycles of the two single gathers
+
+Commit order
+------------
+
+``commit_order_loop`` (``test-top``) runs 16 vector loads, seven compares into masks, two CRC context loads (32 ``cctx`` in slot 3) and a one-pass hardware loop around one more vector load, and must halt as the model does, with no checker error. The loop's load commits so many bundles after the last load before it that their 8-bit sequence numbers no longer compare correctly across the wrap. ``a_commit_in_order`` of ``bmt_lsu_chk`` therefore compares a load-store commit with the one before it only while that one is less than half the sequence range in cycles old. The program is the set-up of the random program ``random_field_17``, cut down to what reaches the case. Removing a bundle from it moves the timing and can hide the case, so keep it as it is.
 
 Protection information guards
 -----------------------------
