@@ -63,11 +63,11 @@ Configuration
      - ``fakeram_512x8`` and the three ``fakeregfile`` shapes
      - the RAM macros behind the wrappers; the same library serves both corners
    * - ``MACRO_PLACE_HALO``
-     - 2 2
-     - room for the pins of the macros
+     - 2 2 (4 4 for ``bmt_ldm``)
+     - room for the pins of the macros; the data memory's 128 macro columns need twice the tracks between them
    * - ``MACRO_PLACEMENT_TCL``
-     - ``syn/pnr/macro_place.tcl``
-     - fences the macro placer at the halo inside the core edge, because the placer pushes macros onto the edge and the power grid step once failed to strap such a macro
+     - ``syn/pnr/macro_place.tcl`` (``syn/pnr/ldm_macro_place.tcl`` for ``bmt_ldm``)
+     - fences the macro placer at the halo inside the core edge, because the placer pushes macros onto the edge and the power grid step once failed to strap such a macro. The data memory's macros are placed by the script instead: the four byte columns of each sub-bank side by side, eight sub-banks along each edge of the die, 12 um inside the core, with the window and the issue selects in the middle, and the columns of the left edge mirrored so that every macro's pins face the middle. Each issue register then has a short wire to its own columns, and no sub-bank's columns are split across the die
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - the macros have no layout in the PDK
