@@ -227,7 +227,7 @@ An address lives in exactly one sub-bank, and each sub-bank serves the window in
    * - Ingress write presented in cycle *t* and a request accepted in cycle *t* or later
      - the ingress write first
    * - Ingress write and a request accepted before cycle *t*
-     - either order
+     - either order for every byte, except a byte that an insert merges: its value is then not defined, because the insert's write puts back the kept bits that it read before the ingress write
 
 Requesters must therefore keep requests that are still outstanding away from the bytes of a new ingress write. The ring protocol does this, because a requester reads ring bytes only after ingress has written them and ingress writes only released space.
 
@@ -251,7 +251,7 @@ Latency and throughput
    * - Field extract of one field of 16 frames at ring placement
      - no extra cycle, for a field of one or two words at any offset
    * - Block requests per port, no conflict
-     - 1 per cycle on the load-store, CRC and both DMA ports, 1 every 2 cycles on the others
+     - 1 per cycle on the load-store, CRC, egress and both DMA ports, 1 every 2 cycles on the host port
    * - Back-to-back 16-lane gathers to random words
      - 1.31 on average, measured by ``make test-ldm`` (``ldm_gather_rate``)
    * - Back-to-back 16-lane field extracts at ring placement, random offset and width
@@ -259,7 +259,7 @@ Latency and throughput
 
 The 6 cycles are acceptance and decode, grant, issue, RAM access, data capture and response assembly. A conflict delays only the accesses that lose, and the response still marks completion, so code that waits on the response needs no knowledge of the latency. The requirement for back-to-back gathers is at most 3 cycles on average. Three load-store slots let a gather's conflicts overlap the accesses of the next two.
 
-A slot accepts a new request two cycles after its previous one at the earliest, so two slots carry one block per cycle with no slack. A block that loses one sub-bank to an older request (for example a scalar load in the same cycle) finishes a cycle late, and with two slots the stream would lose that cycle. The CRC port and the two DMA ports have three slots for this reason. A late block then only delays the responses behind it by a cycle, because one slot of a requester leaves per cycle, and the stream keeps one block per cycle.
+A slot accepts a new request two cycles after its previous one at the earliest, so two slots carry one block per cycle with no slack. A block that loses one sub-bank to an older request (for example a scalar load in the same cycle) finishes a cycle late, and with two slots the stream would lose that cycle. The CRC, egress and two DMA ports have three slots for this reason. A late block then only delays the responses behind it by a cycle, because one slot of a requester leaves per cycle, and the stream keeps one block per cycle.
 
 Reset and busy
 --------------
