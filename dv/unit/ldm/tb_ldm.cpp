@@ -61,6 +61,9 @@ constexpr uint32_t kMemWords = kMemBytes / 4;
 // slots of at most 17 accesses, and one retire cycle each
 constexpr int kStarveBound = 3 * (3 * 32 + 1) + 13 * 18;
 
+// Acceptance to response of a lone access with no conflict
+constexpr int kBaseLatency = 6;
+
 struct Request {
   int requester = 0;
   bool lanes = false;
@@ -975,15 +978,19 @@ struct LoneRunner {
     return latency;
   }
 
-  // Base latency of a conflict-free block
+  // Base latency of a conflict-free block, which must be the specified one
   void measure_base() {
     Request block;
     block.requester = kCcu;
     std::fill(std::begin(block.strb), std::end(block.strb), true);
     block.addr = 0x2001;
-    base = run_one(block);
-    ok = base > 0;
-    std::printf("  block read latency %d cycles from acceptance to response\n", base);
+    const int got = run_one(block);
+    base = kBaseLatency;
+    std::printf("  block read latency %d cycles from acceptance to response, specified %d\n", got, kBaseLatency);
+    if (got != kBaseLatency) {
+      ok = false;
+      reason = "block read latency " + std::to_string(got) + ", specified " + std::to_string(kBaseLatency);
+    }
   }
 
   void expect(const std::string& what, const Request& req, int load, bool print = false) {
@@ -1041,6 +1048,27 @@ void test_lane_conflicts() {
   }
   expect("16 lanes writing one word", same_write, subbank_load(same_write));
   expect("read back of one word", same, 1);
+
+  // Lone block reads and writes of every requester
+  for (int k = 0; k < kRequesters; k++) {
+    for (bool write : {false, true}) {
+      if (write && k != kLsu && k != kHost && k != kDmaFill) {
+        continue;
+      }
+      const std::string what = std::string("lone block ") + (write ? "write" : "read") + " of " + kRequesterName[k];
+      for (int i = 0; i < 20; i++) {
+        Request req;
+        req.requester = k;
+        if (k == kHost) {
+          shapes.host(req);
+          req.write = write;
+        } else {
+          shapes.block(req, write, static_cast<int>(shapes.uniform(write ? 4 : 5)));
+        }
+        runner.expect(what, req, 1, i == 0);
+      }
+    }
+  }
 
   // Random lone gathers and scatters
   for (int i = 0; i < 400; i++) {
