@@ -41,6 +41,7 @@ test-ldm: $(LDM_BUILD)/flops/Vbmt_ldm $(LDM_BUILD)/full/Vbmt_ldm $(LDM_BUILD)/ma
 	$(LDM_BUILD)/full/Vbmt_ldm mix full
 	@echo "ldm: PDK macro models, 64 KB"
 	$(LDM_BUILD)/macros/Vbmt_ldm mix macros
+	$(LDM_BUILD)/macros/Vbmt_ldm pipeline macros
 
 # RAM wrapper shapes: sub-banks at both sizes and the instruction memory, with and without the macros
 LDM_RAM_TB := dv/unit/ldm/tb_ram_sp.cpp

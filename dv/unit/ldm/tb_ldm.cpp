@@ -8,6 +8,7 @@
 #include <functional>
 #include <map>
 #include <memory>
+#include <numeric>
 #include <random>
 #include <string>
 #include <vector>
@@ -82,6 +83,12 @@ struct Request {
   int field_bit = 0;
   int field_width = 0;
   uint32_t lane_addr[kLanes] = {};
+  // A request with on_time set must be accepted in cycle planned, the first cycle it is presented
+  uint64_t planned = 0;
+  bool on_time = false;
+  // Bytes that may also read as alt, when an ingress write of them falls in the free order
+  bool has_alt[kBlockBytes] = {};
+  uint8_t alt[kBlockBytes] = {};
 };
 
 bool lane_on(const Request& req, int lane) { return (req.lane_en >> lane) & 1; }
@@ -244,6 +251,7 @@ struct Stats {
   uint64_t responses = 0;
   uint64_t ingress = 0;
   uint64_t errors = 0;
+  uint64_t alt_responses = 0;
   int max_latency = 0;
   std::string first_error;
 };
@@ -280,6 +288,13 @@ class Bench {
   std::map<int, Request> outstanding[kRequesters];
   int next_tag[kRequesters] = {};
   std::deque<Ingress> ingress_recent;
+  uint64_t last_ingress_cycle = 0;
+
+  // Present every ingress write, also over outstanding reads, which may then see either order
+  bool ingress_meets_reads = false;
+
+  // Names the case under test in error messages
+  std::string label;
 
   // Generators set by each test
   std::function<bool(int, Request&)> generate;
@@ -289,7 +304,8 @@ class Bench {
   int assertion_errors() const { return context_->errorCount(); }
   bool busy() const { return top_->ldm_busy; }
 
-  void error(const std::string& text) {
+  void error(const std::string& message) {
+    const std::string text = label.empty() ? message : label + ": " + message;
     stats.errors++;
     if (stats.first_error.empty()) {
       stats.first_error = text;
@@ -318,6 +334,54 @@ class Bench {
       }
     }
     return false;
+  }
+
+  // Mark the bytes of outstanding reads that an ingress write presented now may or may not reach.
+  // A request accepted before the ingress write may be performed in either order with it.
+  void ingress_meets(const Ingress& ing) {
+    std::map<uint32_t, uint8_t> written;
+    for (int j = 0; j < kBlockBytes; j++) {
+      if (ing.strb[j]) {
+        written[(ing.addr + j) % kMemBytes] = ing.data[j];
+      }
+    }
+    for (int k = 0; k < kRequesters; k++) {
+      for (auto& entry : outstanding[k]) {
+        Request& req = entry.second;
+        bool meets = false;
+        for (uint32_t a : touched_bytes(req)) {
+          meets = meets || written.count(a) != 0;
+        }
+        if (!meets) {
+          continue;
+        }
+        if (req.write || req.field) {
+          error(std::string("ingress meets an outstanding ") + (req.write ? "write" : "field read") + " of " +
+                kRequesterName[k] + ", whose outcome the testbench does not model");
+          continue;
+        }
+        const bool read_all = !req.lanes && std::none_of(std::begin(req.strb), std::end(req.strb), [](bool b) { return b; });
+        for (int j = 0; j < kBlockBytes; j++) {
+          uint32_t a;
+          if (req.lanes) {
+            if (!lane_on(req, j / 4)) {
+              continue;
+            }
+            a = (req.lane_word[j / 4] % kMemWords) * 4 + j % 4;
+          } else {
+            if (!req.strb[j] && !read_all) {
+              continue;
+            }
+            a = (req.addr + j) % kMemBytes;
+          }
+          auto it = written.find(a);
+          if (it != written.end()) {
+            req.has_alt[j] = true;
+            req.alt[j] = it->second;
+          }
+        }
+      }
+    }
   }
 
   // Cycle watchdog: a port that presents a request for this long without acceptance stops the test
@@ -350,7 +414,10 @@ class Bench {
     bool ing_valid = false;
     if (allow_new && generate_ingress && generate_ingress(ing)) {
       uint32_t span = kBlockBytes;
-      if (!overlaps_outstanding(ing.addr, span)) {
+      if (ingress_meets_reads) {
+        ingress_meets(ing);
+        ing_valid = true;
+      } else if (!overlaps_outstanding(ing.addr, span)) {
         ing_valid = true;
       }
     }
@@ -370,6 +437,7 @@ class Bench {
         }
       }
       stats.ingress++;
+      last_ingress_cycle = cycle;
       ingress_recent.push_back(ing);
       if (ingress_recent.size() > 3) {
         ingress_recent.pop_front();
@@ -384,6 +452,10 @@ class Bench {
       if (presenting[k] && ((ready >> k) & 1)) {
         Request req = current[k];
         req.accept_cycle = cycle;
+        if (req.on_time && cycle != req.planned) {
+          error(std::string(kRequesterName[k]) + " request accepted in cycle " + std::to_string(cycle) +
+                ", planned for " + std::to_string(req.planned));
+        }
         model.apply(req);
         outstanding[k][req.tag] = req;
         stats.accepted[k]++;
@@ -572,9 +644,12 @@ class Bench {
         continue;
       }
       const Request& req = it->second;
+      bool took_alt = false;
       for (int j = 0; j < kBlockBytes; j++) {
         const uint8_t got = static_cast<uint8_t>(get_bits(wide, base + kRspRdata + 8 * j, 8));
-        if (req.check[j] && got != req.expect[j]) {
+        if (req.check[j] && got != req.expect[j] && req.has_alt[j] && got == req.alt[j]) {
+          took_alt = true;
+        } else if (req.check[j] && got != req.expect[j]) {
           char text[160];
           std::snprintf(text, sizeof(text), "%s %s %s addr 0x%x byte %d: got 0x%02x, expected 0x%02x",
                         kRequesterName[k], req.field ? "field" : (req.lanes ? "lanes" : "block"),
@@ -584,6 +659,7 @@ class Bench {
           break;
         }
       }
+      stats.alt_responses += took_alt ? 1 : 0;
       const int latency = static_cast<int>(cycle - req.accept_cycle);
       stats.max_latency = std::max(stats.max_latency, latency);
       stats.responses++;
@@ -1344,6 +1420,31 @@ struct Script {
   }
 };
 
+// Fill a region with random data through the DMA fill port
+void fill_random(Bench& bench, Shapes& shapes, uint32_t lo, uint32_t bytes) {
+  Script script;
+  script.attach(bench);
+  for (uint32_t a = lo; a < lo + bytes; a += kBlockBytes) {
+    Request fill;
+    fill.requester = kDmaFill;
+    fill.write = true;
+    fill.addr = a;
+    std::fill(std::begin(fill.strb), std::end(fill.strb), true);
+    shapes.fill_data(fill);
+    script.queue[kDmaFill].push_back(fill);
+  }
+  script.run(bench);
+}
+
+Request block_request(int requester, bool write, uint32_t addr, bool all_strobes) {
+  Request req;
+  req.requester = requester;
+  req.write = write;
+  req.addr = addr % kMemBytes;
+  std::fill(std::begin(req.strb), std::end(req.strb), all_strobes);
+  return req;
+}
+
 Request field_request(bool write, int width, int bit, uint16_t lane_en) {
   Request req;
   req.requester = kLsu;
@@ -1362,20 +1463,11 @@ void test_field_sweep() {
   bench.rng.seed(29);
   const int assertions = bench.assertion_errors();
   Shapes shapes{bench.rng, 0, kMemBytes};
-  Script script;
-  script.attach(bench);
 
   // Fill the area first so that every unchanged bit is checked against known data
-  for (uint32_t a = 0x4000; a < 0x4000 + 64 * 40; a += kBlockBytes) {
-    Request fill;
-    fill.requester = kDmaFill;
-    fill.write = true;
-    fill.addr = a;
-    std::fill(std::begin(fill.strb), std::end(fill.strb), true);
-    shapes.fill_data(fill);
-    script.queue[kDmaFill].push_back(fill);
-  }
-  script.run(bench);
+  fill_random(bench, shapes, 0x4000, 64 * 40);
+  Script script;
+  script.attach(bench);
 
   // Lane i uses byte offset i mod 4 and crosses a sub-bank boundary for i >= 12
   const uint64_t responses_before = bench.stats.responses;
@@ -1564,6 +1656,466 @@ void test_field_rate() {
           "average " + std::to_string(per_extract) + " cycles per extract");
 }
 
+// Present requests and ingress writes in planned cycles
+struct Timed {
+  std::deque<Request> queue[kRequesters];
+  std::deque<std::pair<uint64_t, Ingress>> ingress;
+  int ingress_planned = 0;
+
+  void attach(Bench& bench) {
+    bench.generate = [this, &bench](int k, Request& req) {
+      if (queue[k].empty() || queue[k].front().planned > bench.cycle) {
+        return false;
+      }
+      req = queue[k].front();
+      queue[k].pop_front();
+      return true;
+    };
+    bench.generate_ingress = [this, &bench](Ingress& ing) {
+      if (ingress.empty() || ingress.front().first > bench.cycle) {
+        return false;
+      }
+      if (ingress.front().first != bench.cycle) {
+        bench.error("ingress write presented after its planned cycle");
+      }
+      ing = ingress.front().second;
+      ingress.pop_front();
+      return true;
+    };
+  }
+
+  // Keep each queue in planned order
+  void add(Request req, uint64_t at, bool on_time = true) {
+    req.planned = at;
+    req.on_time = on_time;
+    auto& q = queue[req.requester];
+    auto it = std::upper_bound(q.begin(), q.end(), at, [](uint64_t c, const Request& r) { return c < r.planned; });
+    q.insert(it, req);
+  }
+
+  void add_ingress(const Ingress& ing, uint64_t at) {
+    auto it = std::upper_bound(ingress.begin(), ingress.end(), at,
+                               [](uint64_t c, const std::pair<uint64_t, Ingress>& e) { return c < e.first; });
+    ingress.insert(it, {at, ing});
+    ingress_planned++;
+  }
+
+  bool empty() const {
+    for (const auto& q : queue) {
+      if (!q.empty()) {
+        return false;
+      }
+    }
+    return ingress.empty();
+  }
+
+  void run(Bench& bench) {
+    while ((!empty() && !bench.stalled) || bench.any_presenting()) {
+      bench.step();
+    }
+    bench.drain();
+  }
+};
+
+void test_merge_distance() {
+  std::printf("test ldm_merge_distance: a merging insert and another access to its words at distances -8 to 8\n");
+  Bench bench;
+  bench.rng.seed(43);
+  const int assertions = bench.assertion_errors();
+  constexpr uint32_t kRegion = 0x2000;
+  constexpr uint32_t kRegionBytes = 0x2000;
+  Shapes shapes{bench.rng, kRegion, kRegionBytes};
+  fill_random(bench, shapes, kRegion, kRegionBytes);
+  bench.ingress_meets_reads = true;
+  Timed timed;
+  timed.attach(bench);
+
+  enum Kind { kLsuLoad, kCrcLoad, kScatter, kExtract, kFillWrite, kHostWrite, kIngressWrite, kKinds };
+  const char* const kind_name[kKinds] = {"lsu load", "crc load", "scatter", "extract", "dma fill write", "host write",
+                                         "ingress write"};
+  constexpr int kRepeats = 5;
+  int rounds = 0;
+  uint64_t responses = 0;
+  for (int repeat = 0; repeat < kRepeats; repeat++) {
+    for (int distance = -8; distance <= 8; distance++) {
+      for (int kind = 0; kind < kKinds; kind++) {
+        // One load-store request per cycle, so another load-store request cannot share the insert's cycle
+        const bool lsu_kind = kind == kLsuLoad || kind == kScatter || kind == kExtract;
+        if (lsu_kind && distance == 0) {
+          continue;
+        }
+        char name[96];
+        std::snprintf(name, sizeof(name), "merge and %s at distance %d, repeat %d", kind_name[kind], distance, repeat);
+        bench.label = name;
+
+        // Insert with a partly covered first byte in one 64-byte block, some lanes on one word
+        const uint32_t block = kRegion + 4 * shapes.uniform((kRegionBytes - kBlockBytes) / 4);
+        const int lanes = 1 + static_cast<int>(shapes.uniform(4));
+        Request insert = field_request(true, 1 + static_cast<int>(shapes.uniform(24)),
+                                       1 + static_cast<int>(shapes.uniform(7)), static_cast<uint16_t>((1u << lanes) - 1));
+        shapes.fill_data(insert);
+        for (int lane = 0; lane < lanes; lane++) {
+          if (lane > 0 && shapes.chance(0.4)) {
+            insert.lane_addr[lane] = std::max(block, insert.lane_addr[lane - 1] - 1) + shapes.uniform(3);
+          } else {
+            insert.lane_addr[lane] = block + shapes.uniform(kBlockBytes - 8);
+          }
+          for (int b = 0; b < 4; b++) {
+            insert.strb[lane * 4 + b] = true;
+          }
+        }
+        place_field(insert);
+
+        // The other access, on the insert's words
+        const uint64_t at = bench.cycle + 12;
+        const uint64_t other_at = at + distance;
+        Request other;
+        switch (kind) {
+          case kLsuLoad:
+          case kCrcLoad:
+            other = block_request(kind == kLsuLoad ? kLsu : kCcu, false, block, true);
+            break;
+          case kScatter:
+            other.requester = kLsu;
+            other.lanes = true;
+            other.write = true;
+            other.lane_en = insert.lane_en;
+            shapes.fill_data(other);
+            for (int lane = 0; lane < lanes; lane++) {
+              other.lane_word[lane] = static_cast<uint16_t>(insert.lane_addr[lane] / 4 + shapes.uniform(2));
+              for (int b = 0; b < 4; b++) {
+                other.strb[lane * 4 + b] = shapes.chance(0.5);
+              }
+            }
+            break;
+          case kExtract:
+            other = field_request(false, 1 + static_cast<int>(shapes.uniform(32)), static_cast<int>(shapes.uniform(8)),
+                                  insert.lane_en);
+            std::copy(std::begin(insert.lane_addr), std::end(insert.lane_addr), std::begin(other.lane_addr));
+            place_field(other);
+            break;
+          case kFillWrite:
+            other = block_request(kDmaFill, true, block, false);
+            shapes.fill_data(other);
+            for (int j = 0; j < kBlockBytes; j++) {
+              other.strb[j] = shapes.chance(0.5);
+            }
+            break;
+          case kHostWrite:
+            other = block_request(kHost, true, insert.lane_addr[0] & ~7u, false);
+            shapes.fill_data(other);
+            for (int j = 0; j < 8; j++) {
+              other.strb[j] = shapes.chance(0.6);
+            }
+            break;
+          default:
+            break;
+        }
+        timed.add(insert, at);
+        if (kind == kIngressWrite) {
+          // Ahead of the insert the ingress write may cover its bytes; behind it, ring use keeps
+          // ingress off bytes that an outstanding request touches, so it writes only the others
+          Ingress ing;
+          ing.addr = block;
+          const std::vector<uint32_t> field = touched_bytes(insert);
+          for (int j = 0; j < kBlockBytes; j++) {
+            const bool taken = std::find(field.begin(), field.end(), block + j) != field.end();
+            ing.strb[j] = distance <= 0 || (!taken && shapes.chance(0.8));
+            ing.data[j] = static_cast<uint8_t>(shapes.rng());
+          }
+          timed.add_ingress(ing, other_at);
+        } else {
+          timed.add(other, other_at);
+        }
+
+        // Read the words back once both are done
+        timed.add(block_request(kCcu, false, block, true), at + 24, false);
+        if (kind != kExtract) {
+          Request extract = insert;
+          extract.write = false;
+          timed.add(extract, at + 25, false);
+        }
+        timed.run(bench);
+        rounds++;
+      }
+    }
+    std::printf("  repeat %d: %d rounds, %llu responses, %llu ingress writes\n", repeat, rounds,
+                static_cast<unsigned long long>(bench.stats.responses),
+                static_cast<unsigned long long>(bench.stats.ingress));
+    std::fflush(stdout);
+  }
+  bench.label.clear();
+  responses = bench.stats.responses;
+  bench.check_memory();
+  const bool all_ingress = bench.stats.ingress == static_cast<uint64_t>(timed.ingress_planned);
+  std::printf("  %d rounds, %llu responses\n", rounds, static_cast<unsigned long long>(responses));
+  verdict("ldm_merge_distance", bench, assertions, all_ingress, "an ingress write was not presented");
+}
+
+// Short requests of every kind that a port sends
+struct Reuse {
+  Shapes& shapes;
+
+  // A gather whose lanes fall in a few sub-banks, so that lane slots finish at different times
+  void crowded_lanes(Request& req, bool write) {
+    shapes.lanes(req, write);
+    const int banks = 1 + static_cast<int>(shapes.uniform(6));
+    uint32_t bank[6];
+    for (int i = 0; i < banks; i++) {
+      bank[i] = shapes.uniform(kSubBanks);
+    }
+    const uint32_t rows = shapes.region_bytes / 4 / kSubBanks;
+    const uint32_t first = shapes.region_lo / 4;
+    for (int lane = 0; lane < kLanes; lane++) {
+      req.lane_word[lane] = static_cast<uint16_t>(first + kSubBanks * shapes.uniform(rows) + bank[shapes.uniform(banks)]);
+      if (!write) {
+        continue;
+      }
+      for (int b = 0; b < 4; b++) {
+        req.strb[lane * 4 + b] = shapes.chance(0.5);
+      }
+    }
+    req.lane_en = static_cast<uint16_t>(shapes.rng() >> 5) | 1;
+  }
+
+  void make(int k, Request& req) {
+    if (k == kLsu) {
+      const uint32_t pick = shapes.uniform(6);
+      if (pick == 0 || pick == 1) {
+        shapes.block(req, pick == 1, 3);
+      } else if (pick == 2 || pick == 3) {
+        crowded_lanes(req, pick == 3);
+      } else {
+        shapes.field(req, pick == 5);
+        req.lane_en &= static_cast<uint16_t>(shapes.rng());
+        req.lane_en |= 1;
+      }
+    } else if (k == kHost) {
+      shapes.host(req);
+    } else if (k == kDmaFill) {
+      shapes.block(req, true, static_cast<int>(shapes.uniform(3)));
+    } else {
+      shapes.block(req, false, k == kEgress ? 1 : 0);
+    }
+  }
+};
+
+void test_slot_reuse() {
+  std::printf("test ldm_slot_reuse: back-to-back short requests with distinct tags on every port\n");
+  Bench bench;
+  bench.rng.seed(47);
+  const int assertions = bench.assertion_errors();
+  constexpr uint32_t kRegion = 0x1000;
+  constexpr uint32_t kRegionBytes = 0x1000;
+  Shapes shapes{bench.rng, kRegion, kRegionBytes};
+  fill_random(bench, shapes, kRegion, kRegionBytes);
+  Reuse reuse{shapes};
+  bool ok = true;
+  std::string reason;
+
+  // Each port alone, valid in every cycle
+  constexpr int kPerPort = 1500;
+  for (int port = 0; port < kRequesters; port++) {
+    bench.label = std::string("port ") + kRequesterName[port] + " alone";
+    int issued = 0;
+    bench.generate = [&](int k, Request& req) {
+      if (k != port || issued >= kPerPort) {
+        return false;
+      }
+      reuse.make(k, req);
+      issued++;
+      return true;
+    };
+    const uint64_t accepted_before = bench.stats.accepted[port];
+    const uint64_t responses_before = bench.stats.responses;
+    uint64_t first = 0;
+    uint64_t last = 0;
+    while ((issued < kPerPort && !bench.stalled) || bench.any_presenting()) {
+      const uint64_t before = bench.stats.accepted[port];
+      bench.step();
+      if (bench.stats.accepted[port] != before) {
+        first = before == accepted_before ? bench.cycle : first;
+        last = bench.cycle;
+      }
+    }
+    bench.drain();
+    const uint64_t accepted = bench.stats.accepted[port] - accepted_before;
+    const uint64_t answered = bench.stats.responses - responses_before;
+    const double per_request = static_cast<double>(last - first) / static_cast<double>(accepted - 1);
+    std::printf("  %s alone: %llu requests, %llu responses, %.3f cycles per request\n", kRequesterName[port],
+                static_cast<unsigned long long>(accepted), static_cast<unsigned long long>(answered), per_request);
+    std::fflush(stdout);
+
+    // Block streams with no conflict take one request per cycle, or one every 2 on the egress and host ports
+    const bool stream = port != kLsu;
+    const double limit = port == kEgress || port == kHost ? 2.0 : 1.0;
+    if ((accepted != answered || (stream && per_request > limit)) && ok) {
+      ok = false;
+      reason = std::string(kRequesterName[port]) + " alone: " + std::to_string(answered) + " of " +
+               std::to_string(accepted) + " answered, " + std::to_string(per_request) + " cycles per request";
+    }
+  }
+
+  // Every port at once
+  bench.label = "every port";
+  const uint64_t accepted_before = std::accumulate(std::begin(bench.stats.accepted), std::end(bench.stats.accepted), 0ull);
+  const uint64_t responses_before = bench.stats.responses;
+  bench.generate = [&](int k, Request& req) {
+    reuse.make(k, req);
+    return true;
+  };
+  for (int i = 0; i < 4000; i++) {
+    bench.step();
+  }
+  bench.drain();
+  const uint64_t accepted =
+      std::accumulate(std::begin(bench.stats.accepted), std::end(bench.stats.accepted), 0ull) - accepted_before;
+  const uint64_t answered = bench.stats.responses - responses_before;
+  std::printf("  every port: %llu requests, %llu responses\n", static_cast<unsigned long long>(accepted),
+              static_cast<unsigned long long>(answered));
+  if (accepted != answered && ok) {
+    ok = false;
+    reason = "every port: " + std::to_string(answered) + " of " + std::to_string(accepted) + " answered";
+  }
+  bench.label.clear();
+  bench.check_memory();
+  verdict("ldm_slot_reuse", bench, assertions, ok, reason);
+}
+
+void test_ingress_meet() {
+  std::printf("test ldm_ingress_meet: a gather, an insert and a block request meeting an ingress write on one sub-bank\n");
+  Bench bench;
+  bench.rng.seed(53);
+  const int assertions = bench.assertion_errors();
+  constexpr uint32_t kRegion = 0x4000;
+  constexpr uint32_t kRegionBytes = 0x2000;
+  constexpr uint32_t kRows = kRegionBytes / 4 / kSubBanks;
+  Shapes shapes{bench.rng, kRegion, kRegionBytes};
+  fill_random(bench, shapes, kRegion, kRegionBytes);
+  bench.ingress_meets_reads = true;
+  Timed timed;
+  timed.attach(bench);
+
+  enum Kind { kGather, kInsert, kBlockRead, kBlockWrite, kKinds };
+  const char* const kind_name[kKinds] = {"gather", "insert", "block read", "block write"};
+  const int readers[] = {kLsu, kCcu, kEgress, kDma, kHost};
+  const int writers[] = {kLsu, kHost, kDmaFill};
+  constexpr int kRepeats = 10;
+  int rounds = 0;
+  int early_reads[4] = {};
+  int early_new[4] = {};
+  for (int repeat = 0; repeat < kRepeats; repeat++) {
+    for (int distance = -4; distance <= 4; distance++) {
+      for (int kind = 0; kind < kKinds; kind++) {
+        // Word met by ingress, and three other words of its sub-bank
+        const uint32_t bank = shapes.uniform(kSubBanks);
+        uint32_t word[4];
+        for (int i = 0; i < 4; i++) {
+          do {
+            word[i] = kRegion / 4 + kSubBanks * (1 + shapes.uniform(kRows - 2)) + bank;
+          } while (std::find(word, word + i, word[i]) != word + i);
+        }
+        const uint32_t met = word[0];
+        Ingress ing;
+        ing.addr = met * 4;
+        for (int j = 0; j < kBlockBytes; j++) {
+          ing.data[j] = static_cast<uint8_t>(shapes.rng());
+          ing.strb[j] = j < 4;
+        }
+
+        Request req;
+        int requester = kLsu;
+        if (kind == kGather) {
+          // Four lanes in the met sub-bank, the met word at a random place among them, the rest anywhere
+          req.lanes = true;
+          req.lane_en = static_cast<uint16_t>(shapes.rng()) | 0x000f;
+          for (int lane = 0; lane < kLanes; lane++) {
+            req.lane_word[lane] = static_cast<uint16_t>(shapes.address() / 4);
+          }
+          for (int lane = 0; lane < 4; lane++) {
+            req.lane_word[lane] = static_cast<uint16_t>(word[lane]);
+          }
+          std::swap(req.lane_word[0], req.lane_word[shapes.uniform(4)]);
+        } else if (kind == kInsert) {
+          // A merge on the met word, and on other words of its sub-bank; a field of at most two bytes
+          // leaves bytes for an earlier ingress write, which ring use keeps off the insert's bytes
+          const int width = 1 + static_cast<int>(shapes.uniform(9));
+          const int bit = 1 + static_cast<int>(shapes.uniform(7));
+          const int bytes = (bit + width + 7) / 8;
+          req = field_request(true, width, bit, 0x000f);
+          shapes.fill_data(req);
+          for (int lane = 0; lane < 4; lane++) {
+            req.lane_addr[lane] = word[lane] * 4 + shapes.uniform(5 - bytes);
+            for (int b = 0; b < 4; b++) {
+              req.strb[lane * 4 + b] = true;
+            }
+          }
+          std::swap(req.lane_addr[0], req.lane_addr[shapes.uniform(4)]);
+          place_field(req);
+          if (distance < 0) {
+            const std::vector<uint32_t> field = touched_bytes(req);
+            for (int j = 0; j < 4; j++) {
+              ing.strb[j] = std::find(field.begin(), field.end(), met * 4 + j) == field.end();
+            }
+          }
+        } else if (kind == kBlockRead) {
+          requester = readers[shapes.uniform(5)];
+          if (requester == kHost) {
+            req = block_request(kHost, false, (met * 4) & ~7u, false);
+            std::fill(req.strb, req.strb + 8, true);
+          } else {
+            req = block_request(requester, false, met * 4 - shapes.uniform(kBlockBytes - 3), true);
+          }
+        } else {
+          // An earlier ingress write and the block write share the met word but no byte
+          requester = writers[shapes.uniform(3)];
+          const uint32_t addr = requester == kHost ? (met * 4) & ~7u : met * 4 - shapes.uniform(kBlockBytes - 3);
+          req = block_request(requester, true, addr, false);
+          shapes.fill_data(req);
+          const int span = requester == kHost ? 8 : kBlockBytes;
+          for (int j = 0; j < span; j++) {
+            req.strb[j] = shapes.chance(0.5);
+          }
+          const uint32_t offset = met * 4 - addr;
+          const uint32_t split = 1 + shapes.uniform(3);
+          for (uint32_t b = 0; b < 4; b++) {
+            req.strb[offset + b] = distance >= 0 || b < split;
+            ing.strb[b] = distance >= 0 || b >= split;
+          }
+        }
+        req.requester = requester;
+
+        char name[96];
+        std::snprintf(name, sizeof(name), "%s of %s at %+d from ingress, repeat %d", kind_name[kind],
+                      kRequesterName[requester], distance, repeat);
+        bench.label = name;
+        const uint64_t at = bench.cycle + 10;
+        timed.add_ingress(ing, at);
+        timed.add(req, at + distance);
+        timed.add(block_request(kCcu, false, met * 4, true), at + 16, false);
+        const uint64_t new_before = bench.stats.alt_responses;
+        timed.run(bench);
+        rounds++;
+        if (distance < 0 && !req.write) {
+          early_reads[distance + 4]++;
+          early_new[distance + 4] += static_cast<int>(bench.stats.alt_responses - new_before);
+        }
+      }
+    }
+    std::printf("  repeat %d: %d rounds, %llu responses\n", repeat, rounds,
+                static_cast<unsigned long long>(bench.stats.responses));
+    std::fflush(stdout);
+  }
+  bench.label.clear();
+  for (int distance = -4; distance < 0; distance++) {
+    std::printf("  reads accepted %d cycles ahead of the ingress write: %d of %d saw its bytes\n", -distance,
+                early_new[distance + 4], early_reads[distance + 4]);
+  }
+  bench.check_memory();
+  const bool all_ingress = bench.stats.ingress == static_cast<uint64_t>(timed.ingress_planned);
+  verdict("ldm_ingress_meet", bench, assertions, all_ingress, "an ingress write was not presented");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1606,6 +2158,11 @@ int main(int argc, char** argv) {
     test_field_latency();
     test_field_race();
     test_field_rate();
+  }
+  if (want("pipeline")) {
+    test_merge_distance();
+    test_slot_reuse();
+    test_ingress_meet();
   }
   std::printf("ldm unit testbench: %d failed\n", failures);
   return failures == 0 ? 0 : 1;
