@@ -1730,9 +1730,9 @@ void test_merge_distance() {
   Timed timed;
   timed.attach(bench);
 
-  enum Kind { kLsuLoad, kCrcLoad, kScatter, kExtract, kFillWrite, kHostWrite, kIngressWrite, kKinds };
-  const char* const kind_name[kKinds] = {"lsu load", "crc load", "scatter", "extract", "dma fill write", "host write",
-                                         "ingress write"};
+  enum Kind { kLsuLoad, kCrcLoad, kScatter, kExtract, kInsert, kFillWrite, kHostWrite, kIngressWrite, kKinds };
+  const char* const kind_name[kKinds] = {"lsu load",       "crc load",   "scatter",      "extract", "insert",
+                                         "dma fill write", "host write", "ingress write"};
   constexpr int kRepeats = 5;
   int rounds = 0;
   uint64_t responses = 0;
@@ -1740,7 +1740,7 @@ void test_merge_distance() {
     for (int distance = -8; distance <= 8; distance++) {
       for (int kind = 0; kind < kKinds; kind++) {
         // One load-store request per cycle, so another load-store request cannot share the insert's cycle
-        const bool lsu_kind = kind == kLsuLoad || kind == kScatter || kind == kExtract;
+        const bool lsu_kind = kind == kLsuLoad || kind == kScatter || kind == kExtract || kind == kInsert;
         if (lsu_kind && distance == 0) {
           continue;
         }
@@ -1792,6 +1792,18 @@ void test_merge_distance() {
             other = field_request(false, 1 + static_cast<int>(shapes.uniform(32)), static_cast<int>(shapes.uniform(8)),
                                   insert.lane_en);
             std::copy(std::begin(insert.lane_addr), std::end(insert.lane_addr), std::begin(other.lane_addr));
+            place_field(other);
+            break;
+          case kInsert:
+            other = field_request(true, 1 + static_cast<int>(shapes.uniform(32)), static_cast<int>(shapes.uniform(8)),
+                                  insert.lane_en);
+            shapes.fill_data(other);
+            for (int lane = 0; lane < lanes; lane++) {
+              other.lane_addr[lane] = insert.lane_addr[lane] + shapes.uniform(3);
+              for (int b = 0; b < 4; b++) {
+                other.strb[lane * 4 + b] = true;
+              }
+            }
             place_field(other);
             break;
           case kFillWrite:
