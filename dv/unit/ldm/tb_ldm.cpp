@@ -288,7 +288,6 @@ class Bench {
   std::map<int, Request> outstanding[kRequesters];
   int next_tag[kRequesters] = {};
   std::deque<Ingress> ingress_recent;
-  uint64_t last_ingress_cycle = 0;
 
   // Present every ingress write, also over outstanding reads, which may then see either order
   bool ingress_meets_reads = false;
@@ -437,7 +436,6 @@ class Bench {
         }
       }
       stats.ingress++;
-      last_ingress_cycle = cycle;
       ingress_recent.push_back(ing);
       if (ingress_recent.size() > 3) {
         ingress_recent.pop_front();
@@ -1219,6 +1217,36 @@ void test_reset() {
       reason = "busy right after reset";
     }
   }
+
+  // Present a lone ingress write 1 to 6 cycles ahead of a reset. The reset loses one presented in
+  // the three cycles before it, so the model forgets those, and the later memory check needs the others.
+  auto saved = bench.generate;
+  auto saved_ingress = bench.generate_ingress;
+  bench.generate = nullptr;
+  for (int ahead = 1; ahead <= 6; ahead++) {
+    bench.drain();
+    Ingress ing;
+    ing.addr = 0x8000 + kBlockBytes * ahead;
+    for (int j = 0; j < kBlockBytes; j++) {
+      ing.strb[j] = true;
+      ing.data[j] = static_cast<uint8_t>(shapes.rng());
+    }
+    bool sent = false;
+    bench.generate_ingress = [&](Ingress& out) {
+      out = ing;
+      const bool first = !sent;
+      sent = true;
+      return first;
+    };
+    for (int i = 0; i < ahead; i++) {
+      bench.step();
+    }
+    bench.reset_pulse(3);
+  }
+  std::printf("  lone ingress writes 1 to 6 cycles ahead of a reset\n");
+  bench.generate = saved;
+  bench.generate_ingress = saved_ingress;
+
   for (int i = 0; i < 3000; i++) {
     bench.step();
   }
