@@ -1462,6 +1462,7 @@ void fill_random(Bench& bench, Shapes& shapes, uint32_t lo, uint32_t bytes) {
     script.queue[kDmaFill].push_back(fill);
   }
   script.run(bench);
+  bench.generate = nullptr;
 }
 
 Request block_request(int requester, bool write, uint32_t addr, bool all_strobes) {
@@ -2032,6 +2033,31 @@ void test_ingress_meet() {
   constexpr uint32_t kRows = kRegionBytes / 4 / kSubBanks;
   Shapes shapes{bench.rng, kRegion, kRegionBytes};
   fill_random(bench, shapes, kRegion, kRegionBytes);
+  bool ok = true;
+  std::string reason;
+
+  // Busy must cover a lone ingress write in the three cycles it takes to reach the RAM
+  for (int round = 0; round < 4; round++) {
+    bool sent = false;
+    bench.generate_ingress = [&](Ingress& ing) {
+      shapes.ingress(ing);
+      const bool first = !sent;
+      sent = true;
+      return first;
+    };
+    int busy_cycles = 0;
+    for (int i = 0; i < 3; i++) {
+      bench.step();
+      busy_cycles += bench.busy() ? 1 : 0;
+    }
+    bench.generate_ingress = nullptr;
+    bench.drain();
+    if (busy_cycles != 3 && ok) {
+      ok = false;
+      reason = "busy in " + std::to_string(busy_cycles) + " of the 3 cycles after a lone ingress write";
+    }
+  }
+
   bench.ingress_meets_reads = true;
   Timed timed;
   timed.attach(bench);
@@ -2152,8 +2178,11 @@ void test_ingress_meet() {
                 early_new[distance + 4], early_reads[distance + 4]);
   }
   bench.check_memory();
-  const bool all_ingress = bench.stats.ingress == static_cast<uint64_t>(timed.ingress_planned);
-  verdict("ldm_ingress_meet", bench, assertions, all_ingress, "an ingress write was not presented");
+  if (bench.stats.ingress != static_cast<uint64_t>(timed.ingress_planned) + 4 && ok) {
+    ok = false;
+    reason = "an ingress write was not presented";
+  }
+  verdict("ldm_ingress_meet", bench, assertions, ok, reason);
 }
 
 }  // namespace
