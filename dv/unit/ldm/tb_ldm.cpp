@@ -1997,6 +1997,82 @@ void test_slot_reuse() {
     }
   }
 
+  // Hold two slots of a block port behind a long insert on one sub-bank, so that a stream of blocks
+  // elsewhere has one slot, which retires at its grant and takes the next block in the next cycle
+  for (int port : {kLsu, kCcu, kEgress, kDma, kDmaFill}) {
+    bench.label = std::string("port ") + kRequesterName[port] + " on one free slot";
+    const uint32_t bank = shapes.uniform(kSubBanks);
+    const uint32_t rows = kRegionBytes / 4 / kSubBanks;
+    Script script;
+    script.attach(bench);
+    Request insert = field_request(true, 4, 2, 0xffff);
+    shapes.fill_data(insert);
+    for (int lane = 0; lane < kLanes; lane++) {
+      insert.lane_addr[lane] = 4 * (kRegion / 4 + kSubBanks * ((lane * 5) % rows) + bank);
+      for (int b = 0; b < 4; b++) {
+        insert.strb[lane * 4 + b] = true;
+      }
+    }
+    place_field(insert);
+    script.queue[kLsu].push_back(insert);
+    constexpr int kHeld = 2;
+    constexpr int kStream = 16;
+    for (int i = port == kLsu ? 1 : 0; i < kHeld + kStream; i++) {
+      Request req;
+      req.requester = port;
+      if (port != kLsu) {
+        reuse.make(port, req);
+      } else if (i >= kHeld && i % 2 == 1) {
+        // Load-store stream: blocks, and gathers or scatters of one word in each of 16 sub-banks past the insert's
+        shapes.lanes(req, shapes.chance(0.5));
+        for (int lane = 0; lane < kLanes; lane++) {
+          req.lane_word[lane] =
+              static_cast<uint16_t>(kRegion / 4 + kSubBanks * shapes.uniform(rows) + (bank + 1 + lane) % kSubBanks);
+        }
+        script.queue[port].push_back(req);
+        continue;
+      } else {
+        shapes.block(req, shapes.chance(0.5), 0);
+      }
+      // Held blocks start on the insert's sub-bank, stream blocks cover 17 sub-banks past it
+      const uint32_t first = i < kHeld ? bank : bank + 1 + shapes.uniform(kSubBanks - 17);
+      req.addr = 4 * (kRegion / 4 + kSubBanks * shapes.uniform(rows - 1) + first % kSubBanks) + shapes.uniform(4);
+      if (i < kHeld) {
+        std::fill(std::begin(req.strb), std::end(req.strb), true);
+      }
+      script.queue[port].push_back(req);
+    }
+    std::vector<uint64_t> accepted_at;
+    uint64_t held_done = UINT64_MAX;
+    bench.on_response = [&](const Request& req, int latency) {
+      if (req.requester == port && accepted_at.size() >= kHeld && req.accept_cycle < accepted_at[kHeld - 1]) {
+        held_done = std::min(held_done, req.accept_cycle + latency);
+      }
+    };
+    while ((!script.empty() && !bench.stalled) || bench.any_presenting()) {
+      const uint64_t before = bench.stats.accepted[port];
+      bench.step();
+      if (bench.stats.accepted[port] != before) {
+        accepted_at.push_back(bench.cycle);
+      }
+    }
+    bench.drain();
+    bench.on_response = nullptr;
+
+    // Both held requests must still be in the window when the stream ends
+    const uint64_t stream_end = accepted_at.back();
+    const double per_request =
+        static_cast<double>(stream_end - accepted_at[kHeld]) / static_cast<double>(kStream - 1);
+    std::printf("  %s on one free slot: %.3f cycles per request, held requests answered from %lld cycles after the stream\n",
+                kRequesterName[port], per_request, static_cast<long long>(held_done - stream_end));
+    if ((accepted_at.size() != kHeld + kStream || held_done <= stream_end || per_request > 2.0) && ok) {
+      ok = false;
+      reason = std::string(kRequesterName[port]) + " on one free slot: " + std::to_string(per_request) +
+               " cycles per request, held blocks done " + std::to_string(held_done) + ", stream done " +
+               std::to_string(stream_end);
+    }
+  }
+
   // Every port at once
   bench.label = "every port";
   const uint64_t accepted_before = std::accumulate(std::begin(bench.stats.accepted), std::end(bench.stats.accepted), 0ull);
