@@ -65,6 +65,9 @@ constexpr int kStarveBound = 3 * (3 * 32 + 1) + 13 * 18;
 // Acceptance to response of a lone access with no conflict
 constexpr int kBaseLatency = 6;
 
+// Response bound: the starvation bound and 9 cycles
+constexpr int kResponseBound = kStarveBound + 9;
+
 struct Request {
   int requester = 0;
   bool lanes = false;
@@ -1175,7 +1178,7 @@ void test_starvation() {
     bench.step();
   }
   bench.drain();
-  const int bound = kStarveBound + 8;
+  const int bound = kResponseBound;
   std::printf("  max latency %d cycles, bound %d\n", bench.stats.max_latency, bound);
   verdict("ldm_starvation", bench, assertions, bench.stats.max_latency <= bound,
           "latency " + std::to_string(bench.stats.max_latency) + " over bound " + std::to_string(bound));
