@@ -122,6 +122,7 @@ module bmt_ldm_window
   logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_cand_q;
 
   logic        [NUM_WINDOW_SLOTS-1:0]                                      slot_alloc;
+  logic        [NUM_WINDOW_SLOTS-1:0]                                      slot_load;
   logic        [NUM_WINDOW_SLOTS-1:0][NUM_REQ-1:0]                         slot_alloc_from;
   logic        [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                    slot_cand;
   logic        [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]                    slot_grant;
@@ -152,11 +153,13 @@ module bmt_ldm_window
   always_comb begin
     slot_alloc = '0;
     slot_alloc_from = '0;
+    slot_load = '0;
     window_all_ready = '0;
     for (int unsigned req = 0; req < NUM_REQ; req++) begin
       for (int unsigned index = 0; index < SLOT_COUNT[req]; index++) begin
         if (accept_en_q && !window_all_ready[req] && !slot_valid_q[FIRST_SLOT[req]+index]) begin
           window_all_ready[req] = 1'b1;
+          slot_load[FIRST_SLOT[req]+index] = 1'b1;
           slot_alloc[FIRST_SLOT[req]+index] = all_window_valid[req];
           slot_alloc_from[FIRST_SLOT[req]+index][req] = all_window_valid[req];
         end
@@ -406,10 +409,13 @@ module bmt_ldm_window
   end
 
   // Capture a load-store request with its lane fields; keep only the
-  // non-zero half of the prior matrix and one half of the same-word matrix
+  // non-zero half of the prior matrix and one half of the same-word matrix.
+  // The slot that would take the next request loads whether or not one is
+  // offered, because the request valid arrives late and would otherwise
+  // drive the enable of every payload flop.
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
-      if (slot_alloc[slot]) begin
+      if (slot_load[slot]) begin
         lane_slot_q[slot].meta <= decode_window_entry[LDM_REQ_LSU].meta;
         lane_slot_q[slot].words <= decode_window_entry[LDM_REQ_LSU].words[SLOT_WORDS-1:0];
         lane_slot_q[slot].lane_merge <= decode_window_entry[LDM_REQ_LSU].lane_merge[NUM_ACCESSES-1:0];
@@ -474,7 +480,7 @@ module bmt_ldm_window
     // Capture a block request. The last sub-bank always holds the first row of
     // the block, because no rotation carries it into the next row.
     always_ff @(posedge clk) begin
-      if (slot_alloc[slot]) begin
+      if (slot_load[slot]) begin
         block_slot_q.write <= WRITE_DATA[OWNER] && decode_window_entry[OWNER].meta.write;
         block_slot_q.tag <= decode_window_entry[OWNER].meta.tag;
         block_slot_q.rotate <= decode_window_entry[OWNER].meta.rotate;
@@ -489,7 +495,7 @@ module bmt_ldm_window
       ldm_block_data_t [NUM_SUBBANKS-1:0] block_data_q;
 
       always_ff @(posedge clk) begin
-        if (slot_alloc[slot]) begin
+        if (slot_load[slot]) begin
           for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
             block_data_q[sb].be <= decode_window_entry[OWNER].words[sb].be;
             block_data_q[sb].wdata <= decode_window_entry[OWNER].words[sb].wdata;
