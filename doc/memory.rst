@@ -264,7 +264,7 @@ A slot accepts a new request two cycles after its previous one at the earliest, 
 Reset and busy
 --------------
 
-The core reset ``rst_n`` is asynchronous and active low. It empties the window and the issue stage and drops every request in flight without a response, together with every ingress write presented in the three cycles before it. RAM contents are kept. ``ldm_busy`` is set while a request is in the window or waits for its response, and while an ingress or window access is in the grant or issue registers on its way to the RAM.
+The core reset ``rst_n`` is asynchronous and active low. It empties the window and the issue stage and drops every request in flight without a response, together with every ingress write presented in the three cycles before it. RAM contents are kept. ``ldm_busy`` is set while a request is in the window or waits for its response, and while an ingress write is in the ingress register or an ingress or window access is in the grant or issue registers on its way to the RAM.
 
 RAM wrapper and macros
 ----------------------
@@ -429,7 +429,7 @@ The starvation bound is 525 grant cycles: three lane slots of at most 32 merges 
 Testbench
 ---------
 
-``make test-ldm`` builds the unit testbench in ``build/ldm`` three times (flop RAMs at 64 KB and 256 KB, and the macro models at 64 KB) and runs it. The 256 KB and macro builds run the three random tests. A plain byte-array model applies every request in window-entry order, as recorded at the ports, and checks the data of every read and, at the end of each test, the whole memory. It applies a field bit by bit from the byte address, bit offset and width of each lane, and derives nothing from the shift and word fields of the request. The random tests include field requests on the load-store port. Every test also fails on any checker error.
+``make test-ldm`` builds the unit testbench in ``build/ldm`` three times (flop RAMs at 64 KB and 256 KB, and the macro models at 64 KB) and runs it. The 256 KB and macro builds run the three random tests, and the macro build also the three pipeline tests at the end of the table. A plain byte-array model applies every request in window-entry order, as recorded at the ports, and checks the data of every read and, at the end of each test, the whole memory. It applies a field bit by bit from the byte address, bit offset and width of each lane, and derives nothing from the shift and word fields of the request. The random tests include field requests on the load-store port. Every test also fails on any checker error.
 
 .. list-table::
    :header-rows: 1
@@ -445,11 +445,11 @@ Testbench
    * - ``ldm_hotspot_order``
      - all ports on 256 bytes, for per-address order
    * - ``ldm_lane_conflicts``
-     - lone requests whose latency must equal the base latency plus the sub-bank load less 1: 16 lanes in one sub-bank, 16 lanes on one word, and 600 random requests
+     - lone requests whose latency must equal the base latency plus the sub-bank load less 1: block reads on every port and block writes on every port that writes, 16 lanes in one sub-bank, 16 lanes on one word, and 600 random requests
    * - ``ldm_starvation``
      - every port always valid on 1 KB, with the largest latency within the response bound
    * - ``ldm_reset_mid_traffic``
-     - three core resets under load, then traffic and a memory check that skips the bytes of writes lost in the reset
+     - three core resets under load, then traffic and a memory check that skips the bytes of writes lost in the reset, and a lone ingress write 1 to 6 cycles ahead of a reset, which must be kept from 4 cycles ahead, with ``ldm_busy`` set in each of the 3 cycles after it
    * - ``ldm_gather_rate``
      - 4,000 back-to-back gathers to random words, printing the cycles per gather and failing above 3
    * - ``ldm_crc_stream_rate``, ``ldm_lsu_stream_rate``, ``ldm_dma_read_stream_rate``, ``ldm_dma_write_stream_rate``
@@ -467,11 +467,11 @@ Testbench
    * - ``ldm_field_rate``
      - 4,000 back-to-back extracts of one field of 16 frames at ring placement, failing above one cycle per extract
    * - ``ldm_merge_distance``
-     - a merge at every distance from a younger load, scatter, extract and ingress write to the same words
+     - an insert that merges, with a load-store or CRC load, a scatter, an extract, a second insert, a host or DMA fill write or an ingress write to the same words 8 cycles ahead of it to 8 cycles behind it, 660 rounds, each ending with a read back
    * - ``ldm_slot_reuse``
-     - on every requester, a slot that retires and takes a new request in the next cycle, with distinct tags, and the tag and data of each response checked
+     - on every requester, a slot that retires and takes a new request in the next cycle, with distinct tags, and the tag and data of each response checked; then two slots of each block port held behind a 16-lane insert while 16 blocks stream through the third at one request every 2 cycles
    * - ``ldm_ingress_meet``
-     - a gather, a field insert and a block request that meet an ingress write on one sub-bank at each relative cycle
+     - a gather, a field insert, a block read on every read port and a block write on every write port, accepted 4 cycles ahead of to 4 cycles behind an ingress write on one sub-bank, with the order of the ordering table
    * - ``ram_sp_512x32_macros``, ``ram_sp_2048x32_macros``, ``ram_sp_4096x128_macros``, ``ram_sp_4096x128_flops``
      - the RAM wrapper alone in the shapes of both sub-bank sizes and of the instruction memory: random reads, byte-masked writes and idle cycles against a byte array, with the read data checked in every cycle after the first read
 
