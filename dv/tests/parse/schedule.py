@@ -4,11 +4,16 @@
 import random
 import re
 
-# Latencies the schedule assumes; the scoreboard keeps the program correct if they differ.
-# Extracts whose lanes start at different header offsets meet sub-bank conflicts, which
-# delay their results; a cycle of slack for them gave the fewest stalls.
-LATENCY = {0: 1, 1: 10, 2: 3, 3: 3}
+# Latencies the schedule assumes, from issue to the first bundle that may use the result;
+# the scoreboard keeps the program correct if they differ. Extracts whose lanes start at
+# different header offsets meet sub-bank conflicts, which delay their results; a cycle of
+# slack for them gave the fewest stalls.
+SCALAR_LATENCY = 1
+MEMORY_LATENCY = 10
+VECTOR_LATENCY = 3
+CHECKSUM_UPDATE_LATENCY = 3
 CONFLICT_SLACK = 1
+LATENCY = {0: SCALAR_LATENCY, 1: MEMORY_LATENCY, 2: VECTOR_LATENCY, 3: CHECKSUM_UPDATE_LATENCY}
 SLOT_OF = {"vld": 1, "vst": 1, "vxtr": 1, "vins": 1, "vcupd": 3, "addi": 0}
 
 # The 32 zero bytes that IPv4 keys take their upper address words from lie at 0x8100,
@@ -236,7 +241,7 @@ def sink(ops, taken):
         readers = [other.cycle for other in later if name in other.sources]
         if not readers:
             continue
-        limit = min(readers) - LATENCY[2]
+        limit = min(readers) - VECTOR_LATENCY
         for source in op.sources:
             writers = [other.cycle for other in later if source in other.dests]
             if writers:
