@@ -60,7 +60,7 @@ def parse_program(name, batches, seed, out):
     expected = [parse_ref.expect(packet) for packet in packets]
 
     # Descriptors, the zero area and the ring as loaded, and as the program must leave them
-    # The loop reads the descriptors of one batch past the last
+    # The loop reads the descriptors of two batches past the last
     low = bytearray(DESCRIPTORS + 64 * (batches + 2))
     for index, start in enumerate(starts):
         struct.pack_into("<I", low, DESCRIPTORS + 4 * index, start)

@@ -30,11 +30,11 @@ KEY_BLOCK = 640
 KEYS = 0x9000
 
 # One batch, in program order; capitals are vector values and m-names are masks. On
-# entry Y holds the bytes from the batch's Ethernet type to its IHL, and L3 and L4
-# the starts of its network and transport headers; the body leaves them holding
-# those of the next batch
+# entry Y holds the bytes from the batch's Ethernet type to its IHL, L3 and L4 the
+# starts of its network and transport headers, and P the next batch's frame starts;
+# the body leaves Y, L3 and L4 holding those of the next batch and P the frame starts
+# of the batch after it
 BATCH = """
-vld P, 64(r1)
 vaddi.32 P4, P, 4
 vxtr ETN, P, 96, 16
 vaddi.32 L3N, P, 14
@@ -81,15 +81,13 @@ vxtr QPT, QL4, 0, 32
 vxtr S0, SAZ, 0, 32
 vxtr S1, SAZ, 32, 32
 vxtr S2, SAZ, 64, 32
-vxtr S36, SAZ, 96, 32
-vxtr S34, SA6, 32, 32
-vsel S3, S34, S36, mK4
+vxtr S3, SA6, 32, 32
+vxtr S3, SAZ, 96, 32, mK6
 vxtr D0, DA, 0, 32
 vxtr D1, DA, 32, 32
 vxtr D2, DA, 64, 32
-vxtr D36, DA, 96, 32
-vxtr D34, SA6, 64, 32
-vsel D3, D34, D36, mK4
+vxtr D3, SA6, 64, 32
+vxtr D3, DA, 96, 32, mK6
 vsel QPR, QPR6, QPR4, mK6
 vcmp.eq.32 mT, QPR, K6
 vcmp.eq.32 mT2, QPR, K17
@@ -106,6 +104,7 @@ vsub.32 HL1, TV, K1
 vins HL1, L3, 56, 8, mFw6
 vxtr Y, P, 96, 24
 vxtr Y, P4, 96, 24, mVN
+vld P, 64(r1)
 vcmp.eq.32 mO6N, ZN, KV6
 vslli.32 IHLN, IHLN, 2
 vadd.32 L4, L3N, IHLN
@@ -328,7 +327,9 @@ def parse_loop():
         raise SystemExit("schedule: no schedule fits the registers")
     _, length, taken, mapping, ops = best
 
-    # The key pointer advances in the last bundle, after every store has read it
+    # Advance the key pointer in the last bundle, after every store has read it
+    if (length - 1, 0) in taken:
+        raise SystemExit("schedule: slot 0 of the last bundle is taken")
     taken[(length - 1, 0)] = Op(f"addi r2, r2, {KEY_BLOCK}")
     body = []
     for cycle in range(length):
@@ -352,7 +353,8 @@ def parse_loop():
                  f"vcmp.eq.32 m1, v1, {fixed['K8100']}", f"vsel {first}, v3, v2, m1",
                  f"vaddi.32 {network}, {network}, 4, m1", f"vsrli.32 v5, {first}, 4",
                  f"vandi.32 v4, {first}, 15", f"vcmp.eq.32 m2, v5, {fixed['KV6']}", "vslli.32 v4, v4, 2",
-                 f"vadd.32 {transport}, {network}, v4", f"vadd.32 {transport}, {network}, {fixed['K40']}, m2"]
+                 f"vadd.32 {transport}, {network}, v4", f"vadd.32 {transport}, {network}, {fixed['K40']}, m2",
+                 f"vld {start}, 64(r1)", "addi r1, r1, 64"]
     stats = {f"slot{slot}": sum(1 for op in ops if op.slot == slot) for slot in range(4)}
     stats["slot0"] += 1
     stats["bundles"] = length
