@@ -9,7 +9,7 @@ import re
 # different header offsets meet sub-bank conflicts, which delay their results; a cycle of
 # slack for them gave the fewest stalls.
 SCALAR_LATENCY = 1
-MEMORY_LATENCY = 10
+MEMORY_LATENCY = 11
 VECTOR_LATENCY = 3
 CHECKSUM_UPDATE_LATENCY = 3
 CONFLICT_SLACK = 1
