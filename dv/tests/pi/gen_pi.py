@@ -285,13 +285,22 @@ def run_program(fmt, layout, params, kind):
         prog.add("or r18, r18, r13")
         prog.add("and r18, r18, r12")
 
+        # Preset m1 in both lanes of a block that failed its tags, and compare guards only in both
+        # lanes of the other blocks that are not escaped, so that only the pair fold follows the
+        # guard write
+        prog.add("slli r13, r12, 1")
+        prog.add("or r12, r12, r13")
+        prog.add("slli r13, r18, 1")
+        prog.add("or r18, r18, r13")
+        prog.add("xor r13, r12, r18", "msetl m1, r18")
+        prog.add("msetl m6, r13")
+
         # Guards, then either lane of a block sets its even bit
-        prog.add(f"vcmp.ne.32 m1, {current}, v16")
+        prog.add(f"vcmp.ne.32 m1, {current}, v16, m6")
         prog.add("mgetl r11, m1")
         prog.add("srli r13, r11, 1")
         prog.add("or r11, r11, r13")
-        prog.add("and r11, r11, r12")
-        prog.add("or r11, r11, r18")
+        prog.add("andi r11, r11, 0x5555")
         last = prog.add(f"bne r11, r0, failed_{run}", f"sw r11, {4 * run}(r14)")
         handlers.append(run)
         prog.label_next(f"resume_{run}")
