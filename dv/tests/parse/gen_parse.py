@@ -92,13 +92,13 @@ def parse_program(name, batches, seed, out):
         f";! check {KEYS:#x} {len(keys)}",
         f";! check {RING:#x} {ring_size}",
     ]
-    body, prologue, stats = schedule.parse_loop()
+    body, prologue, loop_setup, stats = schedule.parse_loop()
     start_pc = TIMED_ORG
     end_pc = TIMED_ORG + 1 + len(body)
     lines.append(f";! measure {name} {start_pc} {end_pc}")
     lines += ["        " + line for line in prologue]
     lines.append(f"        .org {TIMED_ORG}")
-    lines.append(f"        loopi {batches}, batch_end")
+    lines.append("        " + " | ".join([f"loopi {batches}, batch_end"] + loop_setup))
     for index, bundle in enumerate(body):
         label = "batch_end: " if index == len(body) - 1 else "        "
         lines.append(label + bundle)

@@ -104,7 +104,7 @@ vsub.32 HL1, TV, K1
 vins HL1, L3, 56, 8, mFw6
 vxtr Y, P, 96, 24
 vxtr Y, P4, 96, 24, mVN
-vld P, 64(r1)
+vld P, 128(r1)
 vcmp.eq.32 mO6N, ZN, KV6
 vslli.32 IHLN, IHLN, 2
 vadd.32 L4, L3N, IHLN
@@ -303,7 +303,8 @@ def rename(text, mapping):
 
 
 def parse_loop():
-    """Returns (loop body bundles, prologue lines, operations per slot and bundles per batch)"""
+    """Returns (loop body bundles, prologue lines, syllables beside the loop set-up, operations per slot and
+    bundles per batch)"""
     fixed = {name: f"v{FIRST_CONSTANT + index}" for index, (name, _) in enumerate(CONSTANTS)}
     for index, name in enumerate(CARRIED):
         fixed[name] = f"v{FIRST_CONSTANT - 1 - index}"
@@ -353,9 +354,11 @@ def parse_loop():
                  f"vcmp.eq.32 m1, v1, {fixed['K8100']}", f"vsel {first}, v3, v2, m1",
                  f"vaddi.32 {network}, {network}, 4, m1", f"vsrli.32 v5, {first}, 4",
                  f"vandi.32 v4, {first}, 15", f"vcmp.eq.32 m2, v5, {fixed['KV6']}", "vslli.32 v4, v4, 2",
-                 f"vadd.32 {transport}, {network}, v4", f"vadd.32 {transport}, {network}, {fixed['K40']}, m2",
-                 f"vld {start}, 64(r1)", "addi r1, r1, 64"]
+                 f"vadd.32 {transport}, {network}, v4", f"vadd.32 {transport}, {network}, {fixed['K40']}, m2"]
+
+    # Load the second batch's frame starts beside the loop set-up, inside the timed code
+    loop_setup = [f"vld {start}, 64(r1)"]
     stats = {f"slot{slot}": sum(1 for op in ops if op.slot == slot) for slot in range(4)}
     stats["slot0"] += 1
     stats["bundles"] = length
-    return body, prologue, stats
+    return body, prologue, loop_setup, stats
