@@ -60,7 +60,7 @@ def parse_program(name, batches, seed, out):
     expected = [parse_ref.expect(packet) for packet in packets]
 
     # Descriptors, the zero area and the ring as loaded, and as the program must leave them
-    # The loop reads the descriptors of one batch past the last
+    # The loop reads the descriptors of two batches past the last
     low = bytearray(DESCRIPTORS + 64 * (batches + 2))
     for index, start in enumerate(starts):
         struct.pack_into("<I", low, DESCRIPTORS + 4 * index, start)
@@ -92,13 +92,13 @@ def parse_program(name, batches, seed, out):
         f";! check {KEYS:#x} {len(keys)}",
         f";! check {RING:#x} {ring_size}",
     ]
-    body, prologue, stats = schedule.parse_loop()
+    body, prologue, loop_setup, stats = schedule.parse_loop()
     start_pc = TIMED_ORG
     end_pc = TIMED_ORG + 1 + len(body)
     lines.append(f";! measure {name} {start_pc} {end_pc}")
     lines += ["        " + line for line in prologue]
     lines.append(f"        .org {TIMED_ORG}")
-    lines.append(f"        loopi {batches}, batch_end")
+    lines.append("        " + " | ".join([f"loopi {batches}, batch_end"] + loop_setup))
     for index, bundle in enumerate(body):
         label = "batch_end: " if index == len(body) - 1 else "        "
         lines.append(label + bundle)

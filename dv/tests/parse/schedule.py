@@ -4,11 +4,16 @@
 import random
 import re
 
-# Latencies the schedule assumes; the scoreboard keeps the program correct if they differ.
-# Extracts whose lanes start at different header offsets meet sub-bank conflicts, which
-# delay their results; a cycle of slack for them gave the fewest stalls.
-LATENCY = {0: 1, 1: 10, 2: 3, 3: 3}
+# Latencies the schedule assumes, from issue to the first bundle that may use the result;
+# the scoreboard keeps the program correct if they differ. Extracts whose lanes start at
+# different header offsets meet sub-bank conflicts, which delay their results; a cycle of
+# slack for them gave the fewest stalls.
+SCALAR_LATENCY = 1
+MEMORY_LATENCY = 11
+VECTOR_LATENCY = 3
+CHECKSUM_UPDATE_LATENCY = 3
 CONFLICT_SLACK = 1
+LATENCY = {0: SCALAR_LATENCY, 1: MEMORY_LATENCY, 2: VECTOR_LATENCY, 3: CHECKSUM_UPDATE_LATENCY}
 SLOT_OF = {"vld": 1, "vst": 1, "vxtr": 1, "vins": 1, "vcupd": 3, "addi": 0}
 
 # The 32 zero bytes that IPv4 keys take their upper address words from lie at 0x8100,
@@ -25,11 +30,11 @@ KEY_BLOCK = 640
 KEYS = 0x9000
 
 # One batch, in program order; capitals are vector values and m-names are masks. On
-# entry Y holds the bytes from the batch's Ethernet type to its IHL, and L3 and L4
-# the starts of its network and transport headers; the body leaves them holding
-# those of the next batch
+# entry Y holds the bytes from the batch's Ethernet type to its IHL, L3 and L4 the
+# starts of its network and transport headers, and P the next batch's frame starts;
+# the body leaves Y, L3 and L4 holding those of the next batch and P the frame starts
+# of the batch after it
 BATCH = """
-vld P, 64(r1)
 vaddi.32 P4, P, 4
 vxtr ETN, P, 96, 16
 vaddi.32 L3N, P, 14
@@ -76,15 +81,13 @@ vxtr QPT, QL4, 0, 32
 vxtr S0, SAZ, 0, 32
 vxtr S1, SAZ, 32, 32
 vxtr S2, SAZ, 64, 32
-vxtr S36, SAZ, 96, 32
-vxtr S34, SA6, 32, 32
-vsel S3, S34, S36, mK4
+vxtr S3, SA6, 32, 32
+vxtr S3, SAZ, 96, 32, mK6
 vxtr D0, DA, 0, 32
 vxtr D1, DA, 32, 32
 vxtr D2, DA, 64, 32
-vxtr D36, DA, 96, 32
-vxtr D34, SA6, 64, 32
-vsel D3, D34, D36, mK4
+vxtr D3, SA6, 64, 32
+vxtr D3, DA, 96, 32, mK6
 vsel QPR, QPR6, QPR4, mK6
 vcmp.eq.32 mT, QPR, K6
 vcmp.eq.32 mT2, QPR, K17
@@ -101,6 +104,7 @@ vsub.32 HL1, TV, K1
 vins HL1, L3, 56, 8, mFw6
 vxtr Y, P, 96, 24
 vxtr Y, P4, 96, 24, mVN
+vld P, 128(r1)
 vcmp.eq.32 mO6N, ZN, KV6
 vslli.32 IHLN, IHLN, 2
 vadd.32 L4, L3N, IHLN
@@ -236,7 +240,7 @@ def sink(ops, taken):
         readers = [other.cycle for other in later if name in other.sources]
         if not readers:
             continue
-        limit = min(readers) - LATENCY[2]
+        limit = min(readers) - VECTOR_LATENCY
         for source in op.sources:
             writers = [other.cycle for other in later if source in other.dests]
             if writers:
@@ -299,7 +303,8 @@ def rename(text, mapping):
 
 
 def parse_loop():
-    """Returns (loop body bundles, prologue lines, operations per slot and bundles per batch)"""
+    """Returns (loop body bundles, prologue lines, syllables beside the loop set-up, operations per slot and
+    bundles per batch)"""
     fixed = {name: f"v{FIRST_CONSTANT + index}" for index, (name, _) in enumerate(CONSTANTS)}
     for index, name in enumerate(CARRIED):
         fixed[name] = f"v{FIRST_CONSTANT - 1 - index}"
@@ -323,7 +328,9 @@ def parse_loop():
         raise SystemExit("schedule: no schedule fits the registers")
     _, length, taken, mapping, ops = best
 
-    # The key pointer advances in the last bundle, after every store has read it
+    # Advance the key pointer in the last bundle, after every store has read it
+    if (length - 1, 0) in taken:
+        raise SystemExit("schedule: slot 0 of the last bundle is taken")
     taken[(length - 1, 0)] = Op(f"addi r2, r2, {KEY_BLOCK}")
     body = []
     for cycle in range(length):
@@ -348,7 +355,10 @@ def parse_loop():
                  f"vaddi.32 {network}, {network}, 4, m1", f"vsrli.32 v5, {first}, 4",
                  f"vandi.32 v4, {first}, 15", f"vcmp.eq.32 m2, v5, {fixed['KV6']}", "vslli.32 v4, v4, 2",
                  f"vadd.32 {transport}, {network}, v4", f"vadd.32 {transport}, {network}, {fixed['K40']}, m2"]
+
+    # Load the second batch's frame starts beside the loop set-up, inside the timed code
+    loop_setup = [f"vld {start}, 64(r1)"]
     stats = {f"slot{slot}": sum(1 for op in ops if op.slot == slot) for slot in range(4)}
     stats["slot0"] += 1
     stats["bundles"] = length
-    return body, prologue, stats
+    return body, prologue, loop_setup, stats
