@@ -21,7 +21,6 @@ module bmt_ldm_window_chk
   input logic       [   LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0] lane_cand_q,
   input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0][LANE_ACCESSES-1:0] lane_prior,
   input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] merge_write,
-  input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_held,
   input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0][DMEM_SUBBANKS-1:0] lane_hot,
   input logic       [DMEM_SUBBANKS-1:0]                    ingress_window_take,
   input logic       [ WINDOW_SLOTS-1:0][ WINDOW_SLOTS-1:0] older_q
@@ -36,6 +35,7 @@ module bmt_ldm_window_chk
   logic [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0]                    owed;
   logic [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0]                    owed_first;
   logic [   LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0]                    owed_sb;
+  logic [ WINDOW_SLOTS-1:0][LANE_ACCESSES-1:0]                    merge_pend_past_q;
 
   // Gather the grants of every sub-bank
   always_comb begin
@@ -87,11 +87,14 @@ module bmt_ldm_window_chk
     end
   end
 
-  // Count cycles in the window that ingress left free
+  // Count cycles in the window that ingress left free, and keep the owed
+  // merge writes of the last cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q <= '0;
+      merge_pend_past_q <= '0;
     end else begin
+      merge_pend_past_q <= merge_pend_q;
       for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
         if (slot_alloc[slot]) begin
           wait_q[slot] <= '0;
@@ -143,9 +146,11 @@ module bmt_ldm_window_chk
     assert property (@(posedge clk) disable iff (!rst_n) lane_cand_q[slot] == owed_sb[slot])
     else $error("slot %0d candidate sub-banks %h, owed %h", slot, lane_cand_q[slot], owed_sb[slot]);
 
+    // A merge write granted two cycles after its read is issued when the
+    // read data is at the RAM output
     a_merge_write_after_read :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (|merge_write[slot]) |-> ((merge_write[slot] & ~lane_held[slot]) == '0))
+      (|merge_write[slot]) |-> ((merge_write[slot] & ~(merge_pend_q[slot] & merge_pend_past_q[slot])) == '0))
     else $error("slot %0d wrote a merge before its read data arrived", slot);
 
     a_merge_needs_grant :
