@@ -1,4 +1,5 @@
-// Data memory window grants oldest first, once each, within a bound
+// Data memory window grants oldest first, once each, within a bound, and
+// issues each grant with its own request's word
 
 module bmt_ldm_window_prop
   import bmt_pkg::*;
@@ -12,7 +13,9 @@ module bmt_ldm_window_prop
   input logic                          rst_n,
   input logic       [           1:0]   all_window_valid,
   input ldm_entry_t [           1:0]   decode_window_entry,
-  input logic       [NUM_SUBBANKS-1:0] ingress_window_take
+  input logic       [NUM_SUBBANKS-1:0]   ingress_window_take,
+  input ldm_word_t  [NUM_SUBBANKS-1:0]   ingress_words,
+  input logic       [NUM_SUBBANKS-1:0][LANE_W-1:0] ram_rdata
 );
 
   // Two requesters of two slots each; the first one's slots take lane requests
@@ -33,8 +36,25 @@ module bmt_ldm_window_prop
   localparam int unsigned WAIT_W = $clog2(2 * GRANT_BOUND + 1);
   localparam int unsigned RETIRE_WAIT = 2;
   localparam int unsigned LAST_SB = NUM_SUBBANKS - 1;
+  localparam int unsigned SLOT_WORDS = (NUM_ACCESSES > NUM_SUBBANKS) ? NUM_ACCESSES : NUM_SUBBANKS;
+
+  // Access that a grant must bring to the RAM input register
+  typedef struct packed {
+    logic                  en;
+    logic                  we;
+    logic [ROW_MAX_W-1:0]  row;
+    logic [WORD_BYTES-1:0] be;
+    logic [LANE_W-1:0]     wdata;
+    logic [LANE_W-1:0]     keep;
+  } issue_expect_t;
 
   logic        [NUM_REQ-1:0]                                    window_ready;
+  ldm_grant_t  [NUM_SUBBANKS-1:0]                               grant_q;
+  ldm_word_t   [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]         issue_words;
+  logic        [NUM_WINDOW_SLOTS-1:0]                           issue_write;
+  ldm_word_t   [NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]           issue_lane_words;
+  logic        [NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0][LANE_W-1:0] issue_merge_bits;
+  ldm_word_t   [NUM_SUBBANKS-1:0]                               ingress_words_q;
   logic        [NUM_SUBBANKS-1:0]                               ram_en;
   ldm_sb_req_t [NUM_SUBBANKS-1:0]                               ram_word;
   logic        [NUM_WINDOW_SLOTS-1:0][NUM_SUBBANKS-1:0]         block_cap;
@@ -69,6 +89,12 @@ module bmt_ldm_window_prop
   logic [NUM_SUBBANKS-1:0]                                   sb_fresh;
   logic [NUM_SUBBANKS-1:0]                                   sb_held;
   logic [NUM_SUBBANKS-1:0][NUM_WINDOW_SLOTS:0]               sb_users;
+  ldm_word_t   [NUM_WINDOW_SLOTS-1:0][SLOT_WORDS-1:0]          words_q;
+  logic        [NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0][LANE_W-1:0] bits_q;
+  issue_expect_t [NUM_SUBBANKS-1:0]                             grant_expect;
+  issue_expect_t [NUM_SUBBANKS-1:0]                             grant_expect_q;
+  issue_expect_t [NUM_SUBBANKS-1:0]                             issue_expect;
+  issue_expect_t [NUM_SUBBANKS-1:0]                             issue_expect_q;
   logic                                                      initialized_q;
 
   initial initialized_q = 1'b0;
@@ -89,10 +115,11 @@ module bmt_ldm_window_prop
     .window_all_ready        (window_ready),
     .decode_window_entry     (decode_window_entry),
     .ingress_window_take     (ingress_window_take),
-    .ingress_window_words    ('0),
-    .ram_window_rdata        ('0),
-    .window_ram_en_q         (ram_en),
-    .window_ram_word_q       (ram_word),
+    .window_issue_grant_q    (grant_q),
+    .window_issue_words      (issue_words),
+    .window_issue_write      (issue_write),
+    .window_issue_lane_words (issue_lane_words),
+    .window_issue_merge_bits (issue_merge_bits),
     .window_return_block_cap (block_cap),
     .window_return_lane_cap  (lane_cap),
     .window_return_lane_sb   (lane_sb),
@@ -100,6 +127,34 @@ module bmt_ldm_window_prop
     .window_return_meta      (meta),
     .window_slot_valid_q     (slot_valid)
   );
+
+  bmt_ldm_issue #(
+    .NUM_WINDOW_SLOTS(NUM_WINDOW_SLOTS),
+    .NUM_LANE_SLOTS  (NUM_LANE_SLOTS),
+    .NUM_SUBBANKS    (NUM_SUBBANKS),
+    .NUM_ACCESSES    (NUM_ACCESSES)
+  ) u_issue (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .window_issue_grant_q   (grant_q),
+    .window_issue_words     (issue_words),
+    .window_issue_write     (issue_write),
+    .window_issue_lane_words(issue_lane_words),
+    .window_issue_merge_bits(issue_merge_bits),
+    .ingress_issue_words_q  (ingress_words_q),
+    .ram_issue_rdata        (ram_rdata),
+    .issue_ram_en_q         (ram_en),
+    .issue_ram_word_q       (ram_word)
+  );
+
+  // Hold the ingress words of a take for the issue stage, as the data memory does
+  always_ff @(posedge clk) begin
+    for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
+      if (ingress_window_take[sb]) begin
+        ingress_words_q[sb] <= ingress_words[sb];
+      end
+    end
+  end
 
   // Position of a lane access in lane order, as the decoder orders them
   function automatic int unsigned lane_rank(input int unsigned access);
@@ -154,6 +209,14 @@ module bmt_ldm_window_prop
       end
       if (req != LDM_REQ_LSU) begin
         assume (decode_window_entry[req].lane_pend[NUM_ACCESSES-1:0] == '0);
+
+        // Place the rows of a block one further below the rotation, as the decoder does
+        assume (decode_window_entry[req].meta.rotate < SB_W'(NUM_SUBBANKS));
+        for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
+          assume (decode_window_entry[req].words[sb].row
+                  == decode_window_entry[req].words[LAST_SB].row
+                     + ROW_MAX_W'(SB_W'(sb) < decode_window_entry[req].meta.rotate));
+        end
       end
       assume (decode_window_entry[req].lane_first[NUM_ACCESSES-1:0] == entry_first[req]);
       assume (decode_window_entry[req].lane_cand[NUM_SUBBANKS-1:0] == entry_need[req]);
@@ -322,12 +385,91 @@ module bmt_ldm_window_prop
     end
   end
 
-  // Keep the sub-bank and insert flag of every lane access, captured with the request
+  // Keep the sub-bank, insert flag and merge mask of every lane access and
+  // the words of every slot, captured with the request
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
       if (alloc[slot]) begin
         lane_sb_q[slot] <= decode_window_entry[LDM_REQ_LSU].lane_sb[NUM_ACCESSES-1:0];
         merge_q[slot]   <= decode_window_entry[LDM_REQ_LSU].lane_merge[NUM_ACCESSES-1:0];
+        bits_q[slot]    <= decode_window_entry[LDM_REQ_LSU].merge_bits[NUM_ACCESSES-1:0];
+      end
+    end
+    for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
+      for (int unsigned req = 0; req < NUM_REQ; req++) begin
+        if (alloc[slot] && alloc_from[slot][req]) begin
+          words_q[slot] <= decode_window_entry[req].words[SLOT_WORDS-1:0];
+        end
+      end
+    end
+  end
+
+  // Find the access of each grant from the copies: ingress, a block word, a
+  // lane access, or the write of an insert whose read data is held
+  always_comb begin
+    for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
+      grant_expect[sb] = '0;
+      if (ingress_window_take[sb]) begin
+        grant_expect[sb].en = 1'b1;
+        grant_expect[sb].we = 1'b1;
+        grant_expect[sb].row = ingress_words[sb].row;
+        grant_expect[sb].be = ingress_words[sb].be;
+        grant_expect[sb].wdata = ingress_words[sb].wdata;
+      end
+      for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
+        if (u_window.block_grant[slot][sb]) begin
+          grant_expect[sb].en |= 1'b1;
+          grant_expect[sb].we |= write_q[slot];
+          grant_expect[sb].row |= words_q[slot][sb].row;
+          grant_expect[sb].be |= words_q[slot][sb].be;
+          grant_expect[sb].wdata |= words_q[slot][sb].wdata;
+        end
+      end
+      for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
+        for (int unsigned access = 0; access < NUM_ACCESSES; access++) begin
+          if (u_window.lane_grant[slot][access] && lane_sb_q[slot][access] == SB_W'(sb)
+              && (lane_q[slot][access] || (insert_q[slot][access] && !fresh_q[slot][access]))) begin
+            grant_expect[sb].en |= 1'b1;
+            grant_expect[sb].we |= write_q[slot] && !(lane_q[slot][access] && merge_q[slot][access]);
+            grant_expect[sb].row |= words_q[slot][access].row;
+            grant_expect[sb].be |= words_q[slot][access].be;
+            grant_expect[sb].wdata |= words_q[slot][access].wdata;
+            if (insert_q[slot][access]) begin
+              grant_expect[sb].keep |= ~bits_q[slot][access];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Merge the RAM output of the issue cycle into an insert write
+  always_comb begin
+    for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
+      issue_expect[sb] = grant_expect_q[sb];
+      issue_expect[sb].wdata |= ram_rdata[sb] & grant_expect_q[sb].keep;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_expect_q <= '0;
+      issue_expect_q <= '0;
+    end else begin
+      grant_expect_q <= grant_expect;
+      issue_expect_q <= issue_expect;
+    end
+  end
+
+  // Issue each grant with its own request's word, two cycles after the grant
+  always_ff @(posedge clk) begin
+    if (initialized_q && rst_n) begin
+      for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
+        assert (ram_en[sb] == issue_expect_q[sb].en
+                && (!issue_expect_q[sb].en || (ram_word[sb].we == issue_expect_q[sb].we
+                    && ram_word[sb].row == issue_expect_q[sb].row
+                    && (!issue_expect_q[sb].we || (ram_word[sb].be == issue_expect_q[sb].be
+                        && ram_word[sb].wdata == issue_expect_q[sb].wdata)))));
       end
     end
   end
@@ -472,8 +614,22 @@ module bmt_ldm_window_prop
           end
         end
       end
+      for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
+        if (valid_q[slot]) begin
+          assert (issue_write[slot] == write_q[slot]);
+          for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
+            assert (issue_words[slot][sb].row == words_q[slot][sb].row);
+            if (write_q[slot]) begin
+              assert (issue_words[slot][sb].be == words_q[slot][sb].be);
+              assert (issue_words[slot][sb].wdata == words_q[slot][sb].wdata);
+            end
+          end
+        end
+      end
       for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
         if (valid_q[slot]) begin
+          assert (u_window.lane_slot_q[slot].words == words_q[slot]);
+          assert (u_window.lane_slot_q[slot].merge_bits == bits_q[slot]);
           assert (u_window.lane_slot_q[slot].lane_merge == merge_q[slot]);
           assert (FIELD_INSERTS || merge_q[slot] == '0);
           for (int unsigned access = 0; access < NUM_ACCESSES; access++) begin
@@ -495,8 +651,9 @@ module bmt_ldm_window_prop
     end
   end
 
-  // Show a sub-bank conflict resolved by age, the bound reached, and an insert
-  // written while another slot needs its sub-bank
+  // Show a sub-bank conflict resolved by age, the bound reached, an insert
+  // written while another slot needs its sub-bank, and an insert write that
+  // reaches the RAM input register with the held read data
   always_ff @(posedge clk) begin
     if (initialized_q && rst_n) begin
       cover (valid_q[0] && valid_q[2] && older_q[2][0] && need[0][LAST_SB] && need[2][LAST_SB]
@@ -505,6 +662,7 @@ module bmt_ldm_window_prop
              && u_window.slot_grant[3][LAST_SB]);
       if (FIELD_INSERTS) begin
         cover (insert_q[0] != '0 && valid_q[1] && need[1][0] && need[0][0] && u_window.merge_write[0] != '0);
+        cover (ram_en[0] && ram_word[0].we && issue_expect_q[0].keep != '0 && ram_rdata[0] != '0);
       end
     end
   end
