@@ -42,9 +42,7 @@ module bmt_ldm_window_prop
   typedef struct packed {
     logic                  en;
     logic                  we;
-    logic [ROW_MAX_W-1:0]  row;
-    logic [WORD_BYTES-1:0] be;
-    logic [LANE_W-1:0]     wdata;
+    ldm_word_t             word;
     logic [LANE_W-1:0]     keep;
   } issue_expect_t;
 
@@ -412,17 +410,13 @@ module bmt_ldm_window_prop
       if (ingress_window_take[sb]) begin
         grant_expect[sb].en = 1'b1;
         grant_expect[sb].we = 1'b1;
-        grant_expect[sb].row = ingress_words[sb].row;
-        grant_expect[sb].be = ingress_words[sb].be;
-        grant_expect[sb].wdata = ingress_words[sb].wdata;
+        grant_expect[sb].word = ingress_words[sb];
       end
       for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
         if (u_window.block_grant[slot][sb]) begin
           grant_expect[sb].en |= 1'b1;
           grant_expect[sb].we |= write_q[slot];
-          grant_expect[sb].row |= words_q[slot][sb].row;
-          grant_expect[sb].be |= words_q[slot][sb].be;
-          grant_expect[sb].wdata |= words_q[slot][sb].wdata;
+          grant_expect[sb].word |= words_q[slot][sb];
         end
       end
       for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
@@ -431,9 +425,7 @@ module bmt_ldm_window_prop
               && (lane_q[slot][access] || (insert_q[slot][access] && !fresh_q[slot][access]))) begin
             grant_expect[sb].en |= 1'b1;
             grant_expect[sb].we |= write_q[slot] && !(lane_q[slot][access] && merge_q[slot][access]);
-            grant_expect[sb].row |= words_q[slot][access].row;
-            grant_expect[sb].be |= words_q[slot][access].be;
-            grant_expect[sb].wdata |= words_q[slot][access].wdata;
+            grant_expect[sb].word |= words_q[slot][access];
             if (insert_q[slot][access]) begin
               grant_expect[sb].keep |= ~bits_q[slot][access];
             end
@@ -447,7 +439,7 @@ module bmt_ldm_window_prop
   always_comb begin
     for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
       issue_expect[sb] = grant_expect_q[sb];
-      issue_expect[sb].wdata |= ram_rdata[sb] & grant_expect_q[sb].keep;
+      issue_expect[sb].word.wdata |= ram_rdata[sb] & grant_expect_q[sb].keep;
     end
   end
 
@@ -467,9 +459,9 @@ module bmt_ldm_window_prop
       for (int unsigned sb = 0; sb < NUM_SUBBANKS; sb++) begin
         assert (ram_en[sb] == issue_expect_q[sb].en
                 && (!issue_expect_q[sb].en || (ram_word[sb].we == issue_expect_q[sb].we
-                    && ram_word[sb].row == issue_expect_q[sb].row
-                    && (!issue_expect_q[sb].we || (ram_word[sb].be == issue_expect_q[sb].be
-                        && ram_word[sb].wdata == issue_expect_q[sb].wdata)))));
+                    && ram_word[sb].row == issue_expect_q[sb].word.row
+                    && (!issue_expect_q[sb].we || (ram_word[sb].be == issue_expect_q[sb].word.be
+                        && ram_word[sb].wdata == issue_expect_q[sb].word.wdata)))));
       end
     end
   end

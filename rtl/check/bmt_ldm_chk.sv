@@ -59,9 +59,7 @@ module bmt_ldm_chk
     logic                  en;
     logic                  we;
     logic                  merge_read;
-    logic [ROW_MAX_W-1:0]  row;
-    logic [WORD_BYTES-1:0] be;
-    logic [LANE_W-1:0]     wdata;
+    ldm_word_t             word;
     logic [LANE_W-1:0]     keep;
   } issue_expect_t;
 
@@ -310,17 +308,13 @@ module bmt_ldm_chk
       if (ing_window_take_q[sb]) begin
         grant_expect[sb].en = 1'b1;
         grant_expect[sb].we = 1'b1;
-        grant_expect[sb].row = ing_placed[sb].row;
-        grant_expect[sb].be = ing_placed[sb].be;
-        grant_expect[sb].wdata = ing_placed[sb].wdata;
+        grant_expect[sb].word = ing_placed[sb];
       end
       for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
         if (window_block_grant[slot][sb]) begin
           grant_expect[sb].en |= 1'b1;
           grant_expect[sb].we |= copy_meta_q[slot].write;
-          grant_expect[sb].row |= copy_words_q[slot][sb].row;
-          grant_expect[sb].be |= copy_words_q[slot][sb].be;
-          grant_expect[sb].wdata |= copy_words_q[slot][sb].wdata;
+          grant_expect[sb].word |= copy_words_q[slot][sb];
         end
       end
       for (int unsigned slot = 0; slot < LANE_SLOTS; slot++) begin
@@ -332,9 +326,7 @@ module bmt_ldm_chk
             grant_expect[sb].merge_read |= window_lane_pend_q[slot][access] && copy_merge_q[slot][access];
             grant_expect[sb].we |= copy_meta_q[slot].write
                 && !(window_lane_pend_q[slot][access] && copy_merge_q[slot][access]);
-            grant_expect[sb].row |= copy_words_q[slot][access].row;
-            grant_expect[sb].be |= copy_words_q[slot][access].be;
-            grant_expect[sb].wdata |= copy_words_q[slot][access].wdata;
+            grant_expect[sb].word |= copy_words_q[slot][access];
             if (window_merge_pend_q[slot][access]) begin
               grant_expect[sb].keep |= ~copy_bits_q[slot][access];
             end
@@ -350,7 +342,7 @@ module bmt_ldm_chk
     for (int unsigned sb = 0; sb < DMEM_SUBBANKS; sb++) begin
       held_data[sb]  = merge_read_q[sb][2] ? ram_return_rdata[sb] : held_data_q[sb];
       issue_expect[sb] = grant_expect_q[sb];
-      issue_expect[sb].wdata |= held_data[sb] & grant_expect_q[sb].keep;
+      issue_expect[sb].word.wdata |= held_data[sb] & grant_expect_q[sb].keep;
       issue_flight[sb] = grant_expect_q[sb].en || issue_expect_q[sb].en;
     end
   end
@@ -403,9 +395,9 @@ module bmt_ldm_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       issue_ram_en_q[sb] == issue_expect_q[sb].en
       && (!issue_expect_q[sb].en || (issue_ram_word_q[sb].we == issue_expect_q[sb].we
-          && issue_ram_word_q[sb].row == issue_expect_q[sb].row
-          && (!issue_expect_q[sb].we || (issue_ram_word_q[sb].be == issue_expect_q[sb].be
-              && issue_ram_word_q[sb].wdata == issue_expect_q[sb].wdata)))))
+          && issue_ram_word_q[sb].row == issue_expect_q[sb].word.row
+          && (!issue_expect_q[sb].we || (issue_ram_word_q[sb].be == issue_expect_q[sb].word.be
+              && issue_ram_word_q[sb].wdata == issue_expect_q[sb].word.wdata)))))
     else
       $error(
           "sub-bank %0d issued en %0d we %0d row %h data %h, the grant gives en %0d we %0d row %h data %h",
@@ -416,8 +408,8 @@ module bmt_ldm_chk
           issue_ram_word_q[sb].wdata,
           issue_expect_q[sb].en,
           issue_expect_q[sb].we,
-          issue_expect_q[sb].row,
-          issue_expect_q[sb].wdata
+          issue_expect_q[sb].word.row,
+          issue_expect_q[sb].word.wdata
       );
   end
 
