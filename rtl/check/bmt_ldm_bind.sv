@@ -32,7 +32,9 @@ bind bmt_ldm bmt_ldm_chk u_ldm_chk (
   .return_lane_sb_q    (u_return.lane_sb_q[0])
 );
 
-bind bmt_ldm_window bmt_ldm_window_chk u_window_chk (
+bind bmt_ldm_window bmt_ldm_window_chk #(
+  .LANE_PAYLOAD_W($bits(lane_slot_q[0]))
+) u_window_chk (
   .clk                (clk),
   .rst_n              (rst_n),
   .slot_valid_q       (slot_valid_q),
@@ -48,5 +50,8 @@ bind bmt_ldm_window bmt_ldm_window_chk u_window_chk (
   .merge_write        (merge_write),
   .lane_hot           (lane_hot),
   .ingress_window_take(ingress_window_take),
-  .older_q            (older_q)
+  .older_q            (older_q),
+  .lane_slot_q        (lane_slot_q),
+  .slot_words         (slot_words),
+  .slot_meta          (slot_meta)
 );

@@ -6,7 +6,10 @@ module bmt_ldm_window_chk
 #(
   // A merge takes three grant cycles: read, wait for the data, write
   parameter int unsigned STARVE_BOUND = LANE_SLOTS * (3 * LANE_ACCESSES + 1)
-      + (WINDOW_SLOTS - LANE_SLOTS) * (BLOCK_WORDS + 1)
+      + (WINDOW_SLOTS - LANE_SLOTS) * (BLOCK_WORDS + 1),
+
+  // Width of a load-store slot's payload flops
+  parameter int unsigned LANE_PAYLOAD_W = 1
 ) (
   input logic                                              clk,
   input logic                                              rst_n,
@@ -23,7 +26,12 @@ module bmt_ldm_window_chk
   input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] merge_write,
   input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0][DMEM_SUBBANKS-1:0] lane_hot,
   input logic       [DMEM_SUBBANKS-1:0]                    ingress_window_take,
-  input logic       [ WINDOW_SLOTS-1:0][ WINDOW_SLOTS-1:0] older_q
+  input logic       [ WINDOW_SLOTS-1:0][ WINDOW_SLOTS-1:0] older_q,
+
+  // Payload of every slot
+  input logic       [   LANE_SLOTS-1:0][LANE_PAYLOAD_W-1:0] lane_slot_q,
+  input ldm_word_t  [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] slot_words,
+  input ldm_meta_t  [ WINDOW_SLOTS-1:0]                    slot_meta
 );
 
   localparam int unsigned WAIT_W = $clog2(STARVE_BOUND + 2);
@@ -122,6 +130,25 @@ module bmt_ldm_window_chk
     a_done_needs_valid :
     assert property (@(posedge clk) disable iff (!rst_n) slot_done[slot] |-> slot_valid_q[slot])
     else $error("completion of empty slot %0d", slot);
+
+    // A free slot loads whatever request is offered, so its payload may only
+    // change while it is free. The issue stage reads a retired slot's words
+    // in the cycle after its last grant.
+    if (slot < LANE_SLOTS) begin : g_lane_payload
+      a_slot_payload_stable :
+      assert property (@(posedge clk) disable iff (!rst_n) slot_valid_q[slot] |=> $stable(
+          lane_slot_q[slot]
+      ))
+      else $error("payload of valid slot %0d changed", slot);
+    end else begin : g_block_payload
+      a_slot_payload_stable :
+      assert property (@(posedge clk) disable iff (!rst_n) slot_valid_q[slot] |=> $stable(
+          slot_words[slot]
+      ) && $stable(
+          slot_meta[slot]
+      ))
+      else $error("payload of valid slot %0d changed", slot);
+    end
 
     for (genvar other = 0; other < WINDOW_SLOTS; other++) begin : g_other
       if (other != slot) begin : g_pair
