@@ -384,7 +384,9 @@ module bmt_ldm_window_prop
   end
 
   // Keep the sub-bank, insert flag and merge mask of every lane access and
-  // the words of every slot, captured with the request
+  // the words of every slot, captured with the request. The copies are taken
+  // on allocation only, because the window also loads a free slot's payload
+  // in cycles that bring no request.
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
       if (alloc[slot]) begin
