@@ -6,7 +6,10 @@ module bmt_ldm_window_chk
 #(
   // A merge takes three grant cycles: read, wait for the data, write
   parameter int unsigned STARVE_BOUND = LANE_SLOTS * (3 * LANE_ACCESSES + 1)
-      + (WINDOW_SLOTS - LANE_SLOTS) * (BLOCK_WORDS + 1)
+      + (WINDOW_SLOTS - LANE_SLOTS) * (BLOCK_WORDS + 1),
+
+  // Width of a load-store slot's payload flops
+  parameter int unsigned LANE_PAYLOAD_W = 1
 ) (
   input logic                                              clk,
   input logic                                              rst_n,
@@ -21,10 +24,14 @@ module bmt_ldm_window_chk
   input logic       [   LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0] lane_cand_q,
   input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0][LANE_ACCESSES-1:0] lane_prior,
   input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] merge_write,
-  input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0] lane_held,
   input logic       [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0][DMEM_SUBBANKS-1:0] lane_hot,
   input logic       [DMEM_SUBBANKS-1:0]                    ingress_window_take,
-  input logic       [ WINDOW_SLOTS-1:0][ WINDOW_SLOTS-1:0] older_q
+  input logic       [ WINDOW_SLOTS-1:0][ WINDOW_SLOTS-1:0] older_q,
+
+  // Payload of every slot
+  input logic       [   LANE_SLOTS-1:0][LANE_PAYLOAD_W-1:0] lane_slot_q,
+  input ldm_word_t  [ WINDOW_SLOTS-1:0][DMEM_SUBBANKS-1:0] slot_words,
+  input ldm_meta_t  [ WINDOW_SLOTS-1:0]                    slot_meta
 );
 
   localparam int unsigned WAIT_W = $clog2(STARVE_BOUND + 2);
@@ -36,6 +43,7 @@ module bmt_ldm_window_chk
   logic [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0]                    owed;
   logic [   LANE_SLOTS-1:0][LANE_ACCESSES-1:0]                    owed_first;
   logic [   LANE_SLOTS-1:0][DMEM_SUBBANKS-1:0]                    owed_sb;
+  logic [ WINDOW_SLOTS-1:0][LANE_ACCESSES-1:0]                    merge_pend_past_q;
 
   // Gather the grants of every sub-bank
   always_comb begin
@@ -87,11 +95,14 @@ module bmt_ldm_window_chk
     end
   end
 
-  // Count cycles in the window that ingress left free
+  // Count cycles in the window that ingress left free, and keep the owed
+  // merge writes of the last cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q <= '0;
+      merge_pend_past_q <= '0;
     end else begin
+      merge_pend_past_q <= merge_pend_q;
       for (int unsigned slot = 0; slot < WINDOW_SLOTS; slot++) begin
         if (slot_alloc[slot]) begin
           wait_q[slot] <= '0;
@@ -120,6 +131,25 @@ module bmt_ldm_window_chk
     assert property (@(posedge clk) disable iff (!rst_n) slot_done[slot] |-> slot_valid_q[slot])
     else $error("completion of empty slot %0d", slot);
 
+    // A free slot loads whatever request is offered, so its payload may only
+    // change while it is free. The issue stage reads a retired slot's words
+    // in the cycle after its last grant.
+    if (slot < LANE_SLOTS) begin : g_lane_payload
+      a_slot_payload_stable :
+      assert property (@(posedge clk) disable iff (!rst_n) slot_valid_q[slot] |=> $stable(
+          lane_slot_q[slot]
+      ))
+      else $error("payload of valid slot %0d changed", slot);
+    end else begin : g_block_payload
+      a_slot_payload_stable :
+      assert property (@(posedge clk) disable iff (!rst_n) slot_valid_q[slot] |=> $stable(
+          slot_words[slot]
+      ) && $stable(
+          slot_meta[slot]
+      ))
+      else $error("payload of valid slot %0d changed", slot);
+    end
+
     for (genvar other = 0; other < WINDOW_SLOTS; other++) begin : g_other
       if (other != slot) begin : g_pair
         a_age_order :
@@ -143,9 +173,11 @@ module bmt_ldm_window_chk
     assert property (@(posedge clk) disable iff (!rst_n) lane_cand_q[slot] == owed_sb[slot])
     else $error("slot %0d candidate sub-banks %h, owed %h", slot, lane_cand_q[slot], owed_sb[slot]);
 
+    // A merge write granted two cycles after its read is issued when the
+    // read data is at the RAM output
     a_merge_write_after_read :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (|merge_write[slot]) |-> ((merge_write[slot] & ~lane_held[slot]) == '0))
+      (|merge_write[slot]) |-> ((merge_write[slot] & ~(merge_pend_q[slot] & merge_pend_past_q[slot])) == '0))
     else $error("slot %0d wrote a merge before its read data arrived", slot);
 
     a_merge_needs_grant :
