@@ -52,6 +52,7 @@ module bmt_ccu_reader_prop
   logic                               rd_cmdq_advance;
   logic          [         IDX_W-1:0] rd_cmdq_advance_idx;
   logic                               rd_cmdq_advance_block;
+  logic          [   DMEM_ADDR_W-1:0] rd_cmdq_next_start;
   logic                               rd_cmdq_release;
   logic          [         IDX_W-1:0] rd_cmdq_release_idx;
   logic                               rd_cmdq_null_release;
@@ -83,6 +84,7 @@ module bmt_ccu_reader_prop
   logic [ IDX_W-1:0] track_idx_q;
   logic [OWED_W-1:0] track_ahead_q;
   logic [ SUM_W-1:0] track_addr_q;
+  logic [ SUM_W-1:0] track_next_q;
   logic [       2:0] track_block_q;
   logic [BEAT_W-1:0] track_beat_q;
   logic              track_here;
@@ -131,6 +133,7 @@ module bmt_ccu_reader_prop
     .rd_cmdq_advance     (rd_cmdq_advance),
     .rd_cmdq_advance_idx (rd_cmdq_advance_idx),
     .rd_cmdq_advance_block(rd_cmdq_advance_block),
+    .rd_cmdq_next_start  (rd_cmdq_next_start),
     .rd_cmdq_release     (rd_cmdq_release),
     .rd_cmdq_release_idx (rd_cmdq_release_idx),
     .rd_cmdq_null_release(rd_cmdq_null_release),
@@ -152,6 +155,7 @@ module bmt_ccu_reader_prop
     .rd_cmdq_advance      (rd_cmdq_advance),
     .rd_cmdq_advance_idx  (rd_cmdq_advance_idx),
     .rd_cmdq_advance_block(rd_cmdq_advance_block),
+    .rd_cmdq_next_start   (rd_cmdq_next_start),
     .rd_cmdq_release      (rd_cmdq_release),
     .rd_cmdq_release_idx  (rd_cmdq_release_idx),
     .rd_cmdq_null_release (rd_cmdq_null_release),
@@ -260,6 +264,7 @@ module bmt_ccu_reader_prop
       track_idx_q   <= '0;
       track_ahead_q <= '0;
       track_addr_q  <= '0;
+      track_next_q  <= '0;
       track_block_q <= '0;
       track_beat_q  <= '0;
     end else if (push_live && track_push && !track_set_q) begin
@@ -276,6 +281,7 @@ module bmt_ccu_reader_prop
           : OWED_W'(track_block) * OWED_W'(push_block_beats) + OWED_W'(track_beat));
       track_addr_q  <= SUM_W'(push_start) + SUM_W'(track_block) * SUM_W'(push_distance)
           + (SUM_W'(track_beat) << 6);
+      track_next_q  <= SUM_W'(push_start) + (SUM_W'(track_block) + 1'b1) * SUM_W'(push_distance);
       track_block_q <= track_block;
       track_beat_q  <= track_beat;
     end else if (track_wait_q) begin
@@ -349,6 +355,9 @@ module bmt_ccu_reader_prop
         assert (rd_cmdq_advance && (rd_cmdq_advance_idx == track_idx_q));
         assert (rd_cmdq_release == track_last_q);
         assert (rd_cmdq_advance_block == (track_block_end_q && !track_last_q));
+        if (rd_cmdq_advance_block) begin
+          assert (rd_cmdq_next_start == DMEM_ADDR_W'(track_next_q));
+        end
       end
       if (track_wait_q && !track_here && rd_cmdq_release) begin
         assert (rd_cmdq_release_idx != track_idx_q);

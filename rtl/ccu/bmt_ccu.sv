@@ -37,7 +37,6 @@ module bmt_ccu
 
   localparam int unsigned LOW_W = $clog2(DMEM_BYTES) + 1;
   localparam int unsigned SUM_W = LOW_W + 4;
-  localparam logic [SUM_W-1:0] END_LIMIT = SUM_W'(-(DMEM_BYTES + 1));
 
   // Carries out of every bit of a + b + carry_in by a parallel prefix
   function automatic logic [XLEN-1:0] prefix_carries(
@@ -78,10 +77,8 @@ module bmt_ccu
   logic          [  CCU_ELEMENT_W-1:0][SUM_W-1:0] stride_ex1;
   logic          [          SUM_W-1:0] csa_sum_ex1;
   logic          [          SUM_W-1:0] csa_carry_ex1;
-  logic          [          LOW_W-1:0] end_ex1;
-  logic          [          SUM_W-1:0] end_sum_ex1;
-  logic          [          SUM_W-1:0] end_carry_ex1;
-  logic          [           XLEN-1:0] end_carries_ex1;
+  logic          [          SUM_W-1:0] end_carries_ex1;
+  logic          [          SUM_W-1:0] end_ex1;
   logic          [           XLEN-1:0] distance_carries_ex1;
   logic                                push_ex1;
   ccu_cmd_t                            cmd_entry_ex1;
@@ -103,6 +100,7 @@ module bmt_ccu
   logic                                rd_cmdq_advance;
   logic          [ CCU_CMDQ_IDX_W-1:0] rd_cmdq_advance_idx;
   logic                                rd_cmdq_advance_block;
+  logic          [    DMEM_ADDR_W-1:0] rd_cmdq_next_start;
   logic                                rd_cmdq_release;
   logic          [ CCU_CMDQ_IDX_W-1:0] rd_cmdq_release_idx;
   logic                                rd_cmdq_null_release;
@@ -134,8 +132,8 @@ module bmt_ccu
   logic          [  CCU_ELEMENT_W-1:0] red_guard_element_r7;
   logic                                red_guard_last_r7;
   logic          [     VREG_IDX_W-1:0] red_guard_dst_r7;
-  ccu_config_t                         red_guard_config_r7;
-  logic          [      CCU_CRC_W-1:0] red_guard_rem_r7;
+  logic          [    CCU_WIDTH_W-1:0] red_guard_width_r7;
+  logic          [      CCU_CRC_W-1:0] red_guard_crc_r7;
   logic                                red_all_busy;
   logic                                guard_vrf_wr_valid;
   logic          [     VREG_IDX_W-1:0] guard_vrf_wr_idx;
@@ -206,18 +204,12 @@ module bmt_ccu
     end
   end
 
-  // Compare the end with DMEM_BYTES by the carry out of one more carry-save
-  // row that adds -(DMEM_BYTES + 1). A plain add and compare mapped to a
-  // ripple chain that missed the clock on the fault output.
-  always_comb begin
-    end_sum_ex1   = csa_sum_ex1 ^ csa_carry_ex1 ^ END_LIMIT;
-    end_carry_ex1 = (csa_sum_ex1 & csa_carry_ex1) | (csa_sum_ex1 & END_LIMIT)
-                    | (csa_carry_ex1 & END_LIMIT);
-  end
-
-  assign end_ex1       = LOW_W'(csa_sum_ex1 + csa_carry_ex1);
-  assign end_carries_ex1 = prefix_carries(XLEN'(end_sum_ex1), XLEN'({end_carry_ex1[SUM_W-2:0], 1'b0}), 1'b0);
-  assign range_bad_ex1   = high_bad_ex1 || (end_carry_ex1[SUM_W-1] ^ end_carries_ex1[SUM_W-1]);
+  // Add the two rows once by a parallel prefix, for the unread range's end and
+  // its compare with DMEM_BYTES. A plain add mapped to a ripple chain that
+  // missed the clock on the fault output.
+  assign end_carries_ex1 = SUM_W'(prefix_carries(XLEN'(csa_sum_ex1), XLEN'(csa_carry_ex1), 1'b0));
+  assign end_ex1         = csa_sum_ex1 ^ csa_carry_ex1 ^ (end_carries_ex1 << 1);
+  assign range_bad_ex1   = high_bad_ex1 || (end_ex1 > SUM_W'(DMEM_BYTES));
 
   // Refuse a CRC on a context whose width is not 1 to 64
   assign width_bad_ex1 = crc_ex1
@@ -267,6 +259,7 @@ module bmt_ccu
     .rd_cmdq_advance      (rd_cmdq_advance),
     .rd_cmdq_advance_idx  (rd_cmdq_advance_idx),
     .rd_cmdq_advance_block(rd_cmdq_advance_block),
+    .rd_cmdq_next_start   (rd_cmdq_next_start),
     .rd_cmdq_release      (rd_cmdq_release),
     .rd_cmdq_release_idx  (rd_cmdq_release_idx),
     .rd_cmdq_null_release (rd_cmdq_null_release),
@@ -288,6 +281,7 @@ module bmt_ccu
     .rd_cmdq_advance      (rd_cmdq_advance),
     .rd_cmdq_advance_idx  (rd_cmdq_advance_idx),
     .rd_cmdq_advance_block(rd_cmdq_advance_block),
+    .rd_cmdq_next_start   (rd_cmdq_next_start),
     .rd_cmdq_release      (rd_cmdq_release),
     .rd_cmdq_release_idx  (rd_cmdq_release_idx),
     .rd_cmdq_null_release (rd_cmdq_null_release),
@@ -383,8 +377,8 @@ module bmt_ccu
     .red_guard_element_r7(red_guard_element_r7),
     .red_guard_last_r7   (red_guard_last_r7),
     .red_guard_dst_r7    (red_guard_dst_r7),
-    .red_guard_config_r7 (red_guard_config_r7),
-    .red_guard_rem_r7    (red_guard_rem_r7),
+    .red_guard_width_r7  (red_guard_width_r7),
+    .red_guard_crc_r7    (red_guard_crc_r7),
     .red_all_busy        (red_all_busy)
   );
 
@@ -396,8 +390,8 @@ module bmt_ccu
     .red_guard_element_r7(red_guard_element_r7),
     .red_guard_last_r7   (red_guard_last_r7),
     .red_guard_dst_r7    (red_guard_dst_r7),
-    .red_guard_config_r7 (red_guard_config_r7),
-    .red_guard_rem_r7    (red_guard_rem_r7),
+    .red_guard_width_r7  (red_guard_width_r7),
+    .red_guard_crc_r7    (red_guard_crc_r7),
     .guard_pipe_vwr_due  (ccu_pipe_vwr_due),
     .guard_vrf_wr_valid  (guard_vrf_wr_valid),
     .guard_vrf_wr_idx    (guard_vrf_wr_idx),

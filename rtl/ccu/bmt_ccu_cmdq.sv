@@ -14,6 +14,7 @@ module bmt_ccu_cmdq
   input logic                      rd_cmdq_advance,
   input logic [CCU_CMDQ_IDX_W-1:0] rd_cmdq_advance_idx,
   input logic                      rd_cmdq_advance_block,
+  input logic [   DMEM_ADDR_W-1:0] rd_cmdq_next_start,
   input logic                      rd_cmdq_release,
   input logic [CCU_CMDQ_IDX_W-1:0] rd_cmdq_release_idx,
   input logic                      rd_cmdq_null_release,
@@ -30,7 +31,6 @@ module bmt_ccu_cmdq
   logic [  CCU_CMDQ_IDX_W:0]                count_q;
   logic [               1:0]                release_count;
   logic [CCU_CMDQ_DEPTH-1:0][DMEM_ADDR_W:0] end_q;
-  logic [CCU_CMDQ_DEPTH-1:0][DMEM_ADDR_W-1:0] block_q;
 
   assign release_count = {1'b0, rd_cmdq_release} + {1'b0, rd_cmdq_null_release};
 
@@ -53,10 +53,9 @@ module bmt_ccu_cmdq
   end
 
   for (genvar e = 0; e < CCU_CMDQ_DEPTH; e++) begin : g_entry
-    logic                   push_here;
-    logic                   advance_here;
-    logic                   release_here;
-    logic [DMEM_ADDR_W-1:0] block_next;
+    logic push_here;
+    logic advance_here;
+    logic release_here;
 
     assign push_here = ex1_cmdq_push && (wr_ptr_q[CCU_CMDQ_IDX_W-1:0] == CCU_CMDQ_IDX_W'(e));
     assign advance_here = rd_cmdq_advance && (rd_cmdq_advance_idx == CCU_CMDQ_IDX_W'(e));
@@ -72,17 +71,14 @@ module bmt_ccu_cmdq
       end
     end
 
-    // Hold the command and move its low bound as blocks are accepted
-    assign block_next = block_q[e] + cmdq_rd_entry[e].distance;
-
+    // Hold the command and move its low bound as reads are accepted, to the
+    // reader's start of the next block after a block's last read
     always_ff @(posedge clk) begin
       if (push_here) begin
         cmdq_rd_entry[e] <= ex1_cmdq_cmd;
         end_q[e]         <= ex1_cmdq_end;
-        block_q[e]       <= ex1_cmdq_cmd.lo;
       end else if (advance_here && rd_cmdq_advance_block) begin
-        cmdq_rd_entry[e].lo <= block_next;
-        block_q[e]          <= block_next;
+        cmdq_rd_entry[e].lo <= rd_cmdq_next_start;
       end else if (advance_here) begin
         cmdq_rd_entry[e].lo <= cmdq_rd_entry[e].lo + DMEM_ADDR_W'(CCU_BLOCK_BYTES);
       end

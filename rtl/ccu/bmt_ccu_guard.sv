@@ -12,8 +12,8 @@ module bmt_ccu_guard
   input logic        [CCU_ELEMENT_W-1:0] red_guard_element_r7,
   input logic                            red_guard_last_r7,
   input logic        [   VREG_IDX_W-1:0] red_guard_dst_r7,
-  input ccu_config_t                     red_guard_config_r7,
-  input logic        [    CCU_CRC_W-1:0] red_guard_rem_r7,
+  input logic        [  CCU_WIDTH_W-1:0] red_guard_width_r7,
+  input logic        [    CCU_CRC_W-1:0] red_guard_crc_r7,
 
   output logic                  guard_pipe_vwr_due,
   output logic                  guard_vrf_wr_valid,
@@ -26,15 +26,11 @@ module bmt_ccu_guard
   localparam int unsigned ELEMENT_BYTES = W / 8;
   localparam int unsigned SHIFT_W = $clog2(ELEMENT_BYTES);
 
-  logic [  CCU_WIDTH_W-1:0]        width;
   logic [      SHIFT_W:0]          crc_bytes;
   logic [      SHIFT_W-1:0]        byte_shift;
-  logic [      SHIFT_W-1:0]        bit_shift;
-  logic [            W-1:0]        top_mask;
-  logic [            W-1:0]        crc_top;
-  logic [            W-1:0]        crc_reversed;
   logic [            W-1:0]        crc_placed;
   logic [            W-1:0]        element_value;
+  logic                            element_clear;
 
   logic [CCU_GUARD_MAX-1:0][W-1:0] element_q;
   logic                            collect_q;
@@ -42,21 +38,10 @@ module bmt_ccu_guard
   logic                            write_valid_q;
   logic [   VREG_IDX_W-1:0]        write_idx_q;
 
-  // Keep the top n bits, where the remainder holds the CRC
-  assign width      = red_guard_config_r7.width;
-  assign crc_bytes  = (SHIFT_W + 1)'((width + CCU_WIDTH_W'(7)) >> 3);
-  assign byte_shift = SHIFT_W'((SHIFT_W + 1)'(ELEMENT_BYTES) - crc_bytes);
-  assign bit_shift  = SHIFT_W'(CCU_WIDTH_W'({crc_bytes, 3'b000}) - width);
-  assign top_mask   = {W{1'b1}} << (CCU_WIDTH_W'(W) - width);
-  assign crc_top    = red_guard_rem_r7 & top_mask;
-
-  for (genvar b = 0; b < W; b++) begin : g_reverse
-    assign crc_reversed[b] = crc_top[W-1-b];
-  end
-
   // Zero-extend the CRC to whole bytes at the top of the element
-  assign crc_placed = red_guard_config_r7.reflect ? (crc_reversed << (8 * byte_shift))
-                      : (crc_top >> bit_shift);
+  assign crc_bytes  = (SHIFT_W + 1)'((red_guard_width_r7 + CCU_WIDTH_W'(7)) >> 3);
+  assign byte_shift = SHIFT_W'((SHIFT_W + 1)'(ELEMENT_BYTES) - crc_bytes);
+  assign crc_placed = red_guard_crc_r7 << (8 * byte_shift);
 
   // Store it big-endian, most significant byte first in memory order
   for (genvar i = 0; i < ELEMENT_BYTES; i++) begin : g_swap
@@ -64,19 +49,23 @@ module bmt_ccu_guard
   end
 
   // Collect one element per block and clear the rest with element 0
-  for (genvar k = 0; k < CCU_GUARD_MAX; k++) begin : g_element
-    logic element_here;
-    logic element_clear;
+  assign element_clear = red_guard_valid_r7 && (red_guard_element_r7 == '0);
 
-    assign element_here = red_guard_valid_r7
-                          && (red_guard_element_r7 == CCU_ELEMENT_W'(k));
-    assign element_clear = red_guard_valid_r7 && (red_guard_element_r7 == '0);
+  for (genvar k = 0; k < CCU_GUARD_MAX; k++) begin : g_element
+    logic         element_here;
+    logic         element_load;
+    logic [W-1:0] element_next;
+
+    assign element_here = red_guard_valid_r7 && (red_guard_element_r7 == CCU_ELEMENT_W'(k));
+
+    // Give the load one enable and a value defined in both cases, so that
+    // synthesis reads no select whose remaining case is unknown
+    assign element_load = element_here || element_clear;
+    assign element_next = element_here ? element_value : '0;
 
     always_ff @(posedge clk) begin
-      if (element_here) begin
-        element_q[k] <= element_value;
-      end else if (element_clear) begin
-        element_q[k] <= '0;
+      if (element_load) begin
+        element_q[k] <= element_next;
       end
     end
   end

@@ -14,6 +14,7 @@ module bmt_ccu_reader
   output logic                          rd_cmdq_advance,
   output logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_advance_idx,
   output logic                          rd_cmdq_advance_block,
+  output logic     [   DMEM_ADDR_W-1:0] rd_cmdq_next_start,
   output logic                          rd_cmdq_release,
   output logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_release_idx,
   output logic                          rd_cmdq_null_release,
@@ -78,6 +79,7 @@ module bmt_ccu_reader
   logic          [CCU_CMDQ_IDX_W-1:0]                  chk_idx_q;
   logic          [        ADDR_W-1:0]                  chk_addr_q;
   logic          [        ADDR_W-1:0]                  chk_end_last_q;
+  logic          [        ADDR_W-1:0]                  chk_next_start_q;
   logic          [    CCU_FILL_W-1:0]                  chk_fill_q;
   logic                                                chk_first_q;
   logic                                                chk_block_last_q;
@@ -104,6 +106,7 @@ module bmt_ccu_reader
   logic          [     LDM_TAG_W-1:0]                  req_tag_q;
   logic          [CCU_CMDQ_IDX_W-1:0]                  req_idx_q;
   logic                                                req_next_block_q;
+  logic          [        ADDR_W-1:0]                  req_next_start_q;
   logic                                                req_last_q;
   logic                                                req_accept;
   logic                                                req_free;
@@ -198,6 +201,7 @@ module bmt_ccu_reader
       chk_idx_q        <= cand_ptr_q[CCU_CMDQ_IDX_W-1:0];
       chk_addr_q       <= gen_addr;
       chk_end_last_q   <= gen_end_last;
+      chk_next_start_q <= gen_block_next;
       chk_fill_q       <= gen_fill;
       chk_first_q      <= cand_fresh_q || cand_begin_q;
       chk_block_last_q <= gen_block_last;
@@ -247,12 +251,14 @@ module bmt_ccu_reader
       req_tag_q        <= '0;
       req_idx_q        <= '0;
       req_next_block_q <= 1'b0;
+      req_next_start_q <= '0;
       req_last_q       <= 1'b0;
     end else if (chk_req_load) begin
       req_addr_q       <= chk_addr_q;
       req_tag_q        <= rob_wr_q[ROB_IDX_W-1:0];
       req_idx_q        <= chk_idx_q;
       req_next_block_q <= chk_block_last_q && !chk_last_q;
+      req_next_start_q <= chk_next_start_q;
       req_last_q       <= chk_last_q;
     end
   end
@@ -267,10 +273,12 @@ module bmt_ccu_reader
 
   assign ccu_ldm_req_valid    = req_valid_q;
 
-  // Move the unread bound and release the command after its last block
+  // Move the unread bound, to the next block's start after a block's last
+  // read, and release the command after its last block
   assign rd_cmdq_advance      = req_accept;
   assign rd_cmdq_advance_idx  = req_idx_q;
   assign rd_cmdq_advance_block = req_next_block_q;
+  assign rd_cmdq_next_start   = req_next_start_q;
   assign rd_cmdq_release      = req_accept && req_last_q;
   assign rd_cmdq_release_idx  = req_idx_q;
   assign rd_cmdq_null_release = chk_null_move;

@@ -24,8 +24,8 @@ module bmt_ccu_reduce
   output logic        [CCU_ELEMENT_W-1:0] red_guard_element_r7,
   output logic                            red_guard_last_r7,
   output logic        [   VREG_IDX_W-1:0] red_guard_dst_r7,
-  output ccu_config_t                     red_guard_config_r7,
-  output logic        [    CCU_CRC_W-1:0] red_guard_rem_r7,
+  output logic        [  CCU_WIDTH_W-1:0] red_guard_width_r7,
+  output logic        [    CCU_CRC_W-1:0] red_guard_crc_r7,
 
   output logic red_all_busy
 );
@@ -102,6 +102,7 @@ module bmt_ccu_reduce
   ccu_config_t                                  cfg_r7;
   logic         [            W-1:0]             rem_reversed;
   logic         [            W-1:0]             crc_value;
+  logic         [            W-1:0]             width_mask;
   logic         [   CCU_CSUM_W-1:0]             csum_value;
   sreg_wr_t     [              1:0]             result_wr;
 
@@ -298,15 +299,18 @@ module bmt_ccu_reduce
     end
   end
 
-  // Hand guard results to the collector, and warn it three cycles before a write
+  // Hand guard results to the collector, and warn it three cycles before a
+  // write. The CRC is masked to its width, because constants that do not match
+  // the width can leave bits above it, and an element must be zero-extended.
+  assign width_mask           = ~({W{1'b1}} << cfg_r7.width);
   assign red_guard_due_r5     = wide_valid_r5 && wide_tag_r5.info.guard
                                 && wide_tag_r5.info.cmd_last;
   assign red_guard_valid_r7   = rem_valid_r7 && rem_tag_r7.info.guard;
   assign red_guard_element_r7 = rem_tag_r7.info.element;
   assign red_guard_last_r7    = rem_tag_r7.info.cmd_last;
   assign red_guard_dst_r7     = rem_tag_r7.info.dst;
-  assign red_guard_config_r7  = cfg_r7;
-  assign red_guard_rem_r7     = rem_r7;
+  assign red_guard_width_r7   = cfg_r7.width;
+  assign red_guard_crc_r7     = crc_value & width_mask;
 
   assign red_all_busy = acc_red_valid_r1 || (stage_valid_q != '0);
 

@@ -10,6 +10,7 @@ bind bmt_ccu_reader bmt_ccu_reader_chk #(
   .rd_cmdq_advance      (rd_cmdq_advance),
   .rd_cmdq_advance_idx  (rd_cmdq_advance_idx),
   .rd_cmdq_advance_block(rd_cmdq_advance_block),
+  .rd_cmdq_next_start   (rd_cmdq_next_start),
   .rd_cmdq_release      (rd_cmdq_release),
   .rd_cmdq_release_idx  (rd_cmdq_release_idx),
   .rd_cmdq_null_release (rd_cmdq_null_release),

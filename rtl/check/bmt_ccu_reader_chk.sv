@@ -15,6 +15,7 @@ module bmt_ccu_reader_chk
   input logic                          rd_cmdq_advance,
   input logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_advance_idx,
   input logic                          rd_cmdq_advance_block,
+  input logic     [   DMEM_ADDR_W-1:0] rd_cmdq_next_start,
   input logic                          rd_cmdq_release,
   input logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_release_idx,
   input logic                          rd_cmdq_null_release,
@@ -55,6 +56,7 @@ module bmt_ccu_reader_chk
   logic                 head_last_beat;
   logic                 head_last_block;
   logic [    SUM_W-1:0] head_addr;
+  logic [    SUM_W-1:0] head_next_start;
   logic [    IDX_W-1:0] null_idx;
   logic                 free;
   logic                 free_q;
@@ -73,6 +75,8 @@ module bmt_ccu_reader_chk
   assign head_last_block = block_q[head_q] == count_q[head_q] - 1'b1;
   assign head_addr       = SUM_W'(start_q[head_q]) + SUM_W'(block_q[head_q]) * distance_q[head_q]
       + (SUM_W'(beat_q[head_q]) << 6);
+  assign head_next_start = SUM_W'(start_q[head_q])
+      + (SUM_W'(block_q[head_q]) + 1'b1) * distance_q[head_q];
   assign null_idx        = head_q + IDX_W'(rd_cmdq_release);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -170,6 +174,17 @@ module bmt_ccu_reader_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     accept |-> rd_cmdq_advance_block == (head_last_beat && !head_last_block))
   else $error("unread bound not moved to the next block's start exactly at a block's last beat");
+
+  a_reader_next_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && rd_cmdq_advance_block |-> rd_cmdq_next_start == DMEM_ADDR_W'(head_next_start))
+  else
+    $error(
+        "unread bound moved to 0x%0h after block %0d, expected 0x%0h",
+        rd_cmdq_next_start,
+        block_q[head_q],
+        head_next_start
+    );
 
   a_reader_release_last :
   assert property (@(posedge clk) disable iff (!rst_n)
