@@ -94,7 +94,7 @@ Command flow
 
 The unit registers the micro-op, and for ``vcupd`` both vector operands, at the end of the ID cycle. In the following cycle, EX1, it reports a fault for a ``ccmd`` whose length is above 65,535 (``COMMAND``) or whose start plus length is above ``DMEM_BYTES`` (``RANGE``). ``COMMAND`` takes precedence. The faults of ``vguard`` are given in its own section below. The pipeline raises the other slot-3 faults itself, using ``ccu_pipe_ctx_wide`` for a ``ccrcsum`` on a wide context.
 
-The end check is exact for any 32-bit operands, so a start near 2^32 cannot wrap into range. A single term of ``2 * DMEM_BYTES`` or more is out of range by itself, so the unit adds only the low ``log2(DMEM_BYTES) + 1`` bits of each term, in carry-save form for the guard command's five terms, and flags any higher bit separately.
+The end check is exact for any 32-bit operands, so a start near 2^32 cannot wrap into range. A single term of ``2 * DMEM_BYTES`` or more is out of range by itself, so the unit adds only the low ``log2(DMEM_BYTES) + 1`` bits of each term, in carry-save form for the guard command's five terms, and flags any higher bit separately. One parallel-prefix add of the two carry-save rows gives the end, which is compared with ``DMEM_BYTES`` for ``RANGE`` and kept in the queue as the end of the unread range.
 
 Nothing changes in the unit unless ``pipe_all_commit`` is set in EX1. On commit a ``ccmd`` or ``vguard`` enters the command queue, a ``cctx`` writes its field, and a ``vcupd`` computes and writes its result in the next cycle. EX1 never stalls.
 
@@ -354,12 +354,12 @@ Block walk
 
 The reader walks the blocks in order. Block *k* is read at ``A + k * D``, ``A + k * D + 64`` and so on, ``ceil(S / 64)`` reads, and the first read of block *k + 1* follows the last read of block *k* in the next cycle. Every block gets the first-block clear, the initial value and, when *S* is not a multiple of 64, the tail path, exactly as a ``ccrc`` of the block would. A run of guard commands therefore streams one 64-byte read per cycle across block and command boundaries.
 
-The load-store order check and the ring check apply to every read, as for ``ccrc``. The unread range of the command runs from the first read that the memory has not yet accepted to ``A + (N - 1) * D + S``. After the last read of a block is accepted, ``lo`` moves to the start of the next block, and the gaps between later blocks stay inside the range, so a younger store into a gap also waits until the run has been read.
+The load-store order check and the ring check apply to every read, as for ``ccrc``. The unread range of the command runs from the first read that the memory has not yet accepted to ``A + (N - 1) * D + S``. Each read carries the start of the next block from the reader's walk, and after the last read of a block is accepted, ``lo`` moves to that start. The gaps between later blocks stay inside the range, so a younger store into a gap also waits until the run has been read.
 
 Collector
 ~~~~~~~~~
 
-The reduction pipeline returns one result per block, in order, with the element number *k* and a flag on the last block. Guard results go to the collector instead of the scalar write ports. The collector holds eight 64-bit elements, element *k* being bytes ``8k`` to ``8k + 7`` of ``vd``. With *w* the context width, it places CRC *k* zero-extended and big-endian in the first ``ceil(w / 8)`` bytes of element *k* and sets the other bytes of the element to zero. Element 0 also clears elements 1 to 7, so elements *N* to 7 are zero.
+The reduction pipeline returns one result per block, in order, with the element number *k* and a flag on the last block. Guard results go to the collector instead of the scalar write ports. The collector holds eight 64-bit elements, element *k* being bytes ``8k`` to ``8k + 7`` of ``vd``. With *w* the context width, it places CRC *k* zero-extended and big-endian in the first ``ceil(w / 8)`` bytes of element *k* and sets the other bytes of the element to zero. The reduction pipeline hands it the CRC of the result register masked to *w* bits, so the collector only moves bytes. Element 0 also clears elements 1 to 7, so elements *N* to 7 are zero.
 
 .. list-table::
    :header-rows: 1
