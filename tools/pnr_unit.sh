@@ -74,10 +74,8 @@ for parameter in $parameters; do options+=(-G "$parameter"); done
 for lib in $libs; do options+=(--lib "$lib"); done
 gatesyn ref --top "$module" -D BMT_ASAP7=1 "${options[@]}" -o "$eq/in/ref.v" --findings "$eq/in/ref.found" \
   -f "$dir/files.f" > "$eq/ref.log" 2>&1
-golden_x=free
-if grep -qE "^(x|undriven|full_case|parallel_case) " "$eq/in/ref.found"; then
-  golden_x=dont_care
-fi
+# Take the reference's values as they are, and list what it reads as unknown
+grep -E "^(x|undriven|full_case|parallel_case) " "$eq/in/ref.found" || true
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
@@ -86,7 +84,7 @@ fi
   echo "verilog_design2_top: '$module'"
   echo "liberty_files: [$(printf "'%s', " $libs | sed 's/, $//')]"
   echo "mode: replace"
-  echo "golden_x: $golden_x"
+  echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: ['clk']"
   echo "hints: ['in/stages']"
@@ -98,10 +96,6 @@ tail -3 "$eq/run.log"
 fi
 end=$(date +%s)
 proof_text="proved"
-# Say so where the reference holds unknown values that the proof let go
-if [[ ${golden_x:-free} == dont_care ]]; then
-  proof_text="proved with the reference's unknown values taken as any value"
-fi
 if [[ $proof == skipped ]]; then
   proof_text="not run"
 elif [[ $proof -ne 0 ]]; then
