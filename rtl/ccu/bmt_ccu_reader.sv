@@ -79,7 +79,6 @@ module bmt_ccu_reader
   logic          [CCU_CMDQ_IDX_W-1:0]                  chk_idx_q;
   logic          [        ADDR_W-1:0]                  chk_addr_q;
   logic          [        ADDR_W-1:0]                  chk_end_last_q;
-  logic          [        ADDR_W-1:0]                  chk_next_start_q;
   logic          [    CCU_FILL_W-1:0]                  chk_fill_q;
   logic                                                chk_first_q;
   logic                                                chk_block_last_q;
@@ -201,7 +200,6 @@ module bmt_ccu_reader
       chk_idx_q        <= cand_ptr_q[CCU_CMDQ_IDX_W-1:0];
       chk_addr_q       <= gen_addr;
       chk_end_last_q   <= gen_end_last;
-      chk_next_start_q <= gen_block_next;
       chk_fill_q       <= gen_fill;
       chk_first_q      <= cand_fresh_q || cand_begin_q;
       chk_block_last_q <= gen_block_last;
@@ -251,15 +249,24 @@ module bmt_ccu_reader
       req_tag_q        <= '0;
       req_idx_q        <= '0;
       req_next_block_q <= 1'b0;
-      req_next_start_q <= '0;
       req_last_q       <= 1'b0;
     end else if (chk_req_load) begin
       req_addr_q       <= chk_addr_q;
       req_tag_q        <= rob_wr_q[ROB_IDX_W-1:0];
       req_idx_q        <= chk_idx_q;
       req_next_block_q <= chk_block_last_q && !chk_last_q;
-      req_next_start_q <= chk_next_start_q;
       req_last_q       <= chk_last_q;
+    end
+  end
+
+  // Take the next block's start from the walk, which holds it while the check
+  // stage holds a block's last read. The load follows the request register's
+  // room and not the check stage's move, which is late behind the ring check.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_next_start_q <= '0;
+    end else if (req_free) begin
+      req_next_start_q <= cand_block_q;
     end
   end
 
