@@ -93,7 +93,7 @@ Configuration
 Results
 -------
 
-The table gives the run of each unit by ``make pnr-BUILD-UNIT`` on the RTL and constraints of this release, as ``check.py`` printed it, with the result of its proof. Minutes are those of synthesis and layout on a machine that other jobs shared, among them a run of ``.ci/run`` on two cores, and each proof took up to three minutes more. ``core-ldm`` ran with ``NUM_CORES=4``, the units laid out again on this release's RTL (``lookaside-arb``, both hosts, ``core-dma``, ``inline-pkt`` and ``lookaside-job``) one after another with ``NUM_CORES=3``, and the units whose RTL did not change keep the rows of their runs on the previous release, ``lookaside-job`` then with ``NUM_CORES=4`` and the others with ``NUM_CORES=2``. ``core-ccu`` and ``core-pipe`` were laid out again on the RTL of the guard command with ``NUM_CORES=2``, each beside other jobs. No other reference of a proof holds an unknown value, so those proofs ran with the reference's values as they are (``golden_x: free``). The reference of ``core-ccu`` holds one, because synthesis reads the guard collector's element registers, which load a block's CRC or zero under two conditions, as a select whose case with neither condition is unknown, and the register's enable never takes that case. Its proof therefore took the reference's unknown values as any value.
+The table gives the run of each unit by ``make pnr-BUILD-UNIT`` on the RTL and constraints of this release, as ``check.py`` printed it, with the result of its proof. Minutes are those of synthesis and layout on a machine that other jobs shared, among them a run of ``.ci/run`` on two cores, and each proof took up to three minutes more. ``core-ldm`` ran with ``NUM_CORES=4``, the units laid out again on this release's RTL (``lookaside-arb``, both hosts, ``core-dma``, ``inline-pkt`` and ``lookaside-job``) one after another with ``NUM_CORES=3``, and the units whose RTL did not change keep the rows of their runs on the previous release, ``lookaside-job`` then with ``NUM_CORES=4`` and the others with ``NUM_CORES=2``. ``core-ccu`` and ``core-pipe`` were laid out again on the RTL of the guard command with ``NUM_CORES=2``, each beside other jobs. No reference of a proof holds an unknown value, so every proof ran with the reference's values as they are (``golden_x: free``).
 
 Every unit but ``core-ldm`` passes. The layouts of ``core-ldm`` on the present RTL did not finish, so its row gives the figures after global routing of its last run (see Misses). The thinnest setup margin at the slow corner is the 101.39 ps of ``core-vrf``. The thinnest hold margin at the fast corner is the 14.37 ps of ``core-lsu``, above zero but below the 20 ps that the repairs aim for.
 
@@ -197,16 +197,16 @@ Every unit but ``core-ldm`` passes. The layouts of ``core-ldm`` on the present R
      - proved
      - pass
    * - ``core-ccu``
-     - 285,658
+     - 281,288
      - 12
-     - 34,068
-     - 364.72 / 0.00
-     - 1043.12 / 0.00
-     - 41.94 / 0.00
-     - 15.04 / 0.00
+     - 33,720
+     - 372.81 / 0.00
+     - 1049.46 / 0.00
+     - 16.62 / 0.00
+     - 12.98 / 0.00
      - 0
-     - 8
-     - proved, unknown values of the reference taken as any value
+     - 11
+     - proved
      - pass
    * - ``inline-pkt``
      - 283,558
