@@ -37,6 +37,11 @@ module bmt_ccu
 
   localparam int unsigned LOW_W = $clog2(DMEM_BYTES) + 1;
   localparam int unsigned SUM_W = LOW_W + 4;
+  localparam logic [SUM_W-1:0] END_LIMIT = SUM_W'(DMEM_BYTES);
+
+  if ((2 ** $clog2(DMEM_BYTES)) != DMEM_BYTES) begin : g_size_check
+    $error("bmt_ccu: DMEM_BYTES must be a power of two for the range check");
+  end
 
   // Carries out of every bit of a + b + carry_in by a parallel prefix
   function automatic logic [XLEN-1:0] prefix_carries(
@@ -78,7 +83,10 @@ module bmt_ccu
   logic          [          SUM_W-1:0] csa_sum_ex1;
   logic          [          SUM_W-1:0] csa_carry_ex1;
   logic          [          SUM_W-1:0] end_carries_ex1;
-  logic          [          SUM_W-1:0] end_ex1;
+  logic          [          LOW_W-1:0] end_ex1;
+  logic                                end_below_ex1;
+  logic          [          SUM_W-1:0] limit_carries_ex1;
+  logic                                end_at_limit_ex1;
   logic          [           XLEN-1:0] distance_carries_ex1;
   logic                                push_ex1;
   ccu_cmd_t                            cmd_entry_ex1;
@@ -204,12 +212,21 @@ module bmt_ccu
     end
   end
 
-  // Add the two rows once by a parallel prefix, for the unread range's end and
-  // its compare with DMEM_BYTES. A plain add mapped to a ripple chain that
-  // missed the clock on the fault output.
+  // Add the two rows once by a parallel prefix for the unread range's end. A
+  // plain add mapped to a ripple chain that missed the clock on the fault output.
   assign end_carries_ex1 = SUM_W'(prefix_carries(XLEN'(csa_sum_ex1), XLEN'(csa_carry_ex1), 1'b0));
-  assign end_ex1         = csa_sum_ex1 ^ csa_carry_ex1 ^ (end_carries_ex1 << 1);
-  assign range_bad_ex1   = high_bad_ex1 || (end_ex1 > SUM_W'(DMEM_BYTES));
+  assign end_ex1         = LOW_W'(csa_sum_ex1 ^ csa_carry_ex1 ^ (end_carries_ex1 << 1));
+
+  // Check the end against DMEM_BYTES beside the sum, not behind it. The end is
+  // below the limit when no row reaches its bit and no carry enters it, and
+  // equals the limit when every sum bit matches the carry that the limit needs.
+  assign end_below_ex1     = (csa_sum_ex1[SUM_W-1:LOW_W-1] == '0)
+                             && (csa_carry_ex1[SUM_W-1:LOW_W-1] == '0)
+                             && !end_carries_ex1[LOW_W-2];
+  assign limit_carries_ex1 = (END_LIMIT & csa_sum_ex1 & csa_carry_ex1)
+                             | (~END_LIMIT & (csa_sum_ex1 | csa_carry_ex1));
+  assign end_at_limit_ex1  = (csa_sum_ex1 ^ csa_carry_ex1 ^ END_LIMIT) == (limit_carries_ex1 << 1);
+  assign range_bad_ex1     = high_bad_ex1 || !(end_below_ex1 || end_at_limit_ex1);
 
   // Refuse a CRC on a context whose width is not 1 to 64
   assign width_bad_ex1 = crc_ex1
