@@ -94,7 +94,7 @@ Command flow
 
 The unit registers the micro-op, and for ``vcupd`` both vector operands, at the end of the ID cycle. In the following cycle, EX1, it reports a fault for a ``ccmd`` whose length is above 65,535 (``COMMAND``) or whose start plus length is above ``DMEM_BYTES`` (``RANGE``). ``COMMAND`` takes precedence. The faults of ``vguard`` are given in its own section below. The pipeline raises the other slot-3 faults itself, using ``ccu_pipe_ctx_wide`` for a ``ccrcsum`` on a wide context.
 
-The end check is exact for any 32-bit operands, so a start near 2^32 cannot wrap into range. A single term of ``2 * DMEM_BYTES`` or more is out of range by itself, so the unit adds only the low ``log2(DMEM_BYTES) + 1`` bits of each term, in carry-save form for the guard command's five terms, and flags any higher bit separately. One parallel-prefix add of the two carry-save rows gives the end, which is compared with ``DMEM_BYTES`` for ``RANGE`` and kept in the queue as the end of the unread range.
+The end check is exact for any 32-bit operands, so a start near 2^32 cannot wrap into range. A single term of ``2 * DMEM_BYTES`` or more is out of range by itself, so the unit adds only the low ``log2(DMEM_BYTES) + 1`` bits of each term, in carry-save form for the guard command's five terms, and flags any higher bit separately. One parallel-prefix add of the two carry-save rows gives the end, which the queue keeps as the end of the unread range. The ``RANGE`` check does not wait for the sum. The end is below ``DMEM_BYTES`` when neither row has a bit at or above it and the add carries nothing into that bit, and it equals ``DMEM_BYTES`` when every bit of the rows and the limit matches the carry that the limit needs there, a test without carry propagation.
 
 Nothing changes in the unit unless ``pipe_all_commit`` is set in EX1. On commit a ``ccmd`` or ``vguard`` enters the command queue, a ``cctx`` writes its field, and a ``vcupd`` computes and writes its result in the next cycle. EX1 never stalls.
 
