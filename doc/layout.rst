@@ -197,15 +197,15 @@ Every unit but ``core-ldm`` passes. The layouts of ``core-ldm`` on the present R
      - proved
      - pass
    * - ``core-ccu``
-     - 281,288
+     - 284,240
      - 12
-     - 33,720
-     - 372.81 / 0.00
-     - 1049.46 / 0.00
-     - 16.62 / 0.00
-     - 12.98 / 0.00
+     - 33,994
+     - 421.20 / 0.00
+     - 1066.25 / 0.00
+     - 29.53 / 0.00
+     - 12.42 / 0.00
      - 0
-     - 11
+     - 17
      - proved
      - pass
    * - ``inline-pkt``
