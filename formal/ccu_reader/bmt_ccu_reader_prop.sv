@@ -88,6 +88,7 @@ module bmt_ccu_reader_prop
   logic [       2:0] track_block_q;
   logic [BEAT_W-1:0] track_beat_q;
   logic              track_here;
+  logic [ SUM_W-1:0] track_start;
   logic [ IDX_W-1:0] head_q;
   logic [   IDX_W:0] queued_q;
   logic [       1:0] release_count;
@@ -251,7 +252,8 @@ module bmt_ccu_reader_prop
 
   // Pick one beat, or one empty command, at its push. Its place in the stream
   // is the number of beats still owed ahead of it.
-  assign track_here = track_wait_q && accept && (track_ahead_q == '0);
+  assign track_here  = track_wait_q && accept && (track_ahead_q == '0);
+  assign track_start = SUM_W'(push_start) + SUM_W'(track_block) * SUM_W'(push_distance);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,9 +281,8 @@ module bmt_ccu_reader_prop
       track_idx_q   <= cmdq_rd_wr_ptr[IDX_W-1:0];
       track_ahead_q <= owed_q - OWED_W'(accept) + ((push_beats == '0) ? '0
           : OWED_W'(track_block) * OWED_W'(push_block_beats) + OWED_W'(track_beat));
-      track_addr_q  <= SUM_W'(push_start) + SUM_W'(track_block) * SUM_W'(push_distance)
-          + (SUM_W'(track_beat) << 6);
-      track_next_q  <= SUM_W'(push_start) + (SUM_W'(track_block) + 1'b1) * SUM_W'(push_distance);
+      track_addr_q  <= track_start + (SUM_W'(track_beat) << 6);
+      track_next_q  <= track_start + SUM_W'(push_distance);
       track_block_q <= track_block;
       track_beat_q  <= track_beat;
     end else if (track_wait_q) begin
