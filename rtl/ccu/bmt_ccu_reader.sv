@@ -14,6 +14,7 @@ module bmt_ccu_reader
   output logic                          rd_cmdq_advance,
   output logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_advance_idx,
   output logic                          rd_cmdq_advance_block,
+  output logic     [   DMEM_ADDR_W-1:0] rd_cmdq_next_start,
   output logic                          rd_cmdq_release,
   output logic     [CCU_CMDQ_IDX_W-1:0] rd_cmdq_release_idx,
   output logic                          rd_cmdq_null_release,
@@ -104,6 +105,7 @@ module bmt_ccu_reader
   logic          [     LDM_TAG_W-1:0]                  req_tag_q;
   logic          [CCU_CMDQ_IDX_W-1:0]                  req_idx_q;
   logic                                                req_next_block_q;
+  logic          [        ADDR_W-1:0]                  req_next_start_q;
   logic                                                req_last_q;
   logic                                                req_accept;
   logic                                                req_free;
@@ -257,6 +259,17 @@ module bmt_ccu_reader
     end
   end
 
+  // Take the next block's start from the walk, which holds it while the check
+  // stage holds a block's last read. The load follows the request register's
+  // room and not the check stage's move, which is late behind the ring check.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_next_start_q <= '0;
+    end else if (req_free) begin
+      req_next_start_q <= cand_block_q;
+    end
+  end
+
   always_comb begin
     ccu_ldm_req       = '0;
     ccu_ldm_req.kind  = LDM_BLOCK;
@@ -267,10 +280,12 @@ module bmt_ccu_reader
 
   assign ccu_ldm_req_valid    = req_valid_q;
 
-  // Move the unread bound and release the command after its last block
+  // Move the unread bound, to the next block's start after a block's last
+  // read, and release the command after its last block
   assign rd_cmdq_advance      = req_accept;
   assign rd_cmdq_advance_idx  = req_idx_q;
   assign rd_cmdq_advance_block = req_next_block_q;
+  assign rd_cmdq_next_start   = req_next_start_q;
   assign rd_cmdq_release      = req_accept && req_last_q;
   assign rd_cmdq_release_idx  = req_idx_q;
   assign rd_cmdq_null_release = chk_null_move;
