@@ -49,16 +49,18 @@ module bmt_ldm_issue
         issue_write[sb] = 1'b1;
       end else begin
         for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
-          if (window_issue_grant_q[sb].block[slot]) begin
-            issue_word[sb] |= window_issue_words[slot][sb];
+          if (window_issue_grant_q[sb].slot == WINDOW_SLOT_W'(slot)) begin
             issue_write[sb] |= window_issue_write[slot];
+            if (!window_issue_grant_q[sb].lane) begin
+              issue_word[sb] |= window_issue_words[slot][sb];
+            end
           end
         end
         for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
           for (int unsigned access = 0; access < NUM_ACCESSES; access ++) begin
-            if (window_issue_grant_q[sb].lane[slot][access]) begin
+            if (window_issue_grant_q[sb].lane && window_issue_grant_q[sb].slot == WINDOW_SLOT_W'(slot)
+                && window_issue_grant_q[sb].access == ACCESS_W'(access)) begin
               issue_word[sb] |= window_issue_lane_words[slot][access];
-              issue_write[sb] |= window_issue_write[slot];
               if (window_issue_grant_q[sb].merge_write) begin
                 issue_keep[sb] |= ~window_issue_merge_bits[slot][access];
               end

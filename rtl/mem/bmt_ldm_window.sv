@@ -132,7 +132,7 @@ module bmt_ldm_window
   logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    merge_read;
   logic        [  NUM_LANE_SLOTS-1:0][NUM_ACCESSES-1:0]                    merge_write;
   logic        [    NUM_SUBBANKS-1:0]                                      merge_read_sb;
-  logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0][NUM_ACCESSES-1:0] lane_access_sb;
+  logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0][ACCESS_W-1:0]     lane_access_sb;
   logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_ready_sb;
   logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_read_sb;
   logic        [  NUM_LANE_SLOTS-1:0][NUM_SUBBANKS-1:0]                    lane_write_sb;
@@ -274,7 +274,7 @@ module bmt_ldm_window
         lane_write_sb[slot][sb] = 1'b0;
         for (int unsigned access = 0; access < NUM_ACCESSES; access ++) begin
           if (lane_first_q[slot][access] && lane_hot[slot][access][sb]) begin
-            lane_access_sb[slot][sb][access] = 1'b1;
+            lane_access_sb[slot][sb] |= ACCESS_W'(access);
             lane_ready_sb[slot][sb] |= lane_pend_q[slot][access] || merge_held_q[sb];
             lane_read_sb[slot][sb] |= lane_pend_q[slot][access] && lane_slot_q[slot].lane_merge[access];
             lane_write_sb[slot][sb] |= merge_pend_q[slot][access];
@@ -295,15 +295,17 @@ module bmt_ldm_window
         for (int unsigned slot = 0; slot < NUM_WINDOW_SLOTS; slot++) begin
           if (block_grant[slot][sb]) begin
             grant[sb].en |= 1'b1;
-            grant[sb].block[slot] = 1'b1;
+            grant[sb].slot |= WINDOW_SLOT_W'(slot);
           end
         end
         for (int unsigned slot = 0; slot < NUM_LANE_SLOTS; slot++) begin
           if (slot_grant[slot][sb] && lane_ready_sb[slot][sb]) begin
             grant[sb].en |= 1'b1;
+            grant[sb].lane |= 1'b1;
             grant[sb].merge_read |= lane_read_sb[slot][sb];
             grant[sb].merge_write |= lane_write_sb[slot][sb];
-            grant[sb].lane[slot][NUM_ACCESSES-1:0] = lane_access_sb[slot][sb];
+            grant[sb].slot |= WINDOW_SLOT_W'(slot);
+            grant[sb].access |= lane_access_sb[slot][sb];
           end
         end
       end
