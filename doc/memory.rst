@@ -180,7 +180,7 @@ Every cycle, each sub-bank grants one access: the ingress write if ingress takes
 Grant and issue
 ~~~~~~~~~~~~~~~
 
-The path from the window to the macros has two registered stages, so that every wire across the unit starts and ends at a flop. The grant stage is the window, which reads only flops: in every cycle each sub-bank picks the ingress write or its oldest candidate slot, and for a lane slot the access that it serves, and the pending state, the registered copies and the retirement are updated from that pick. The pick is registered per sub-bank, with the slot and the access one-hot, so that in the issue stage each grant bit selects one word and no decoder stands between the grant register and the select. In the next cycle the issue stage (``bmt_ldm_issue``) selects the granted access next to the window, from the slot's flops or the registered ingress word: its row, write enable, byte enables, write data and merge keep bits. Only that word and its controls travel point to point to the RAM input register of the sub-bank, which is placed beside its column of macros. The issue stage arbitrates nothing, and no slot state is sent to the columns.
+The path from the window to the macros has two registered stages, so that every wire across the unit starts and ends at a flop. The grant stage is the window, which reads only flops: in every cycle each sub-bank picks the ingress write or its oldest candidate slot, and for a lane slot the access that it serves, and the pending state, the registered copies and the retirement are updated from that pick. The pick is registered per sub-bank. In the next cycle the issue stage (``bmt_ldm_issue``) selects the granted access next to the window, from the slot's flops or the registered ingress word: its row, write enable, byte enables, write data and merge keep bits. Only that word and its controls travel point to point to the RAM input register of the sub-bank, which is placed beside its column of macros. The issue stage arbitrates nothing, and no slot state is sent to the columns.
 
 .. list-table::
    :header-rows: 1
@@ -190,7 +190,7 @@ The path from the window to the macros has two registered stages, so that every 
      - Holds, per sub-bank
    * - ``window_issue_grant_q``
      - ``bmt_ldm_window``
-     - the winner, as ingress or one bit per block slot, the slot and access of a lane access as one bit per access of each lane slot, and whether the access is a plain access, the read of a merge or the write of a merge
+     - the winner (ingress or a slot), the access index of a lane slot, and whether the access is a plain access, the read of a merge or the write of a merge
    * - ``issue_ram_en_q``
      - ``bmt_ldm_issue``
      - the RAM enable of the issued access
