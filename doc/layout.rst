@@ -95,7 +95,7 @@ Results
 
 The table gives the run of each unit by ``make pnr-BUILD-UNIT`` on the RTL and constraints of this release, as ``check.py`` printed it, with the result of its proof. Minutes are those of synthesis and layout on a machine that other jobs shared, among them a run of ``.ci/run`` on two cores, and each proof took up to three minutes more. ``core-ldm`` ran with ``NUM_CORES=4``, the units laid out again on this release's RTL (``lookaside-arb``, both hosts, ``core-dma``, ``inline-pkt`` and ``lookaside-job``) one after another with ``NUM_CORES=3``, and the units whose RTL did not change keep the rows of their runs on the previous release, ``lookaside-job`` then with ``NUM_CORES=4`` and the others with ``NUM_CORES=2``. ``core-ccu`` and ``core-pipe`` were laid out again on the RTL of the guard command with ``NUM_CORES=2``, each beside other jobs. No reference of a proof holds an unknown value, so every proof ran with the reference's values as they are (``golden_x: free``).
 
-Every unit but ``core-ldm`` passes. The layouts of ``core-ldm`` on the present RTL did not finish, so its row gives the figures after global routing of its last run (see Misses). The thinnest setup margin at the slow corner is the 101.39 ps of ``core-vrf``. The thinnest hold margin at the fast corner is the 14.37 ps of ``core-lsu``, above zero but below the 20 ps that the repairs aim for.
+Every unit but ``core-ldm`` passes. The row of ``core-ldm`` is its first run with the access pipeline, on the RTL before the window's slots loaded their payload from flops (see Misses), so it is not a run of this release's RTL. The thinnest setup margin at the slow corner is the 101.39 ps of ``core-vrf``. The thinnest hold margin at the fast corner is the 12.42 ps of ``core-ccu``, above zero but below the 20 ps that the repairs aim for.
 
 .. list-table::
    :header-rows: 1
@@ -269,17 +269,17 @@ Every unit but ``core-ldm`` passes. The layouts of ``core-ldm`` on the present R
      - proved
      - pass
    * - ``core-ldm``
-     - not reached
+     - 745,652
      - 128
-     - not reached
-     - -341.75 / -24218.22 after global routing
-     - not reached
-     - not reached
-     - 5.10 / 0.00 after global routing
-     - not reached
-     - over 65
-     - not run
-     - fail (setup after global routing)
+     - 110,711
+     - -192.28 / -8724.53
+     - 535.70 / 0.00
+     - 2.87 / 0.00
+     - 9.49 / 0.00
+     - 0
+     - 56
+     - not run on its RTL
+     - fail (setup)
 
 Misses
 ------
@@ -298,6 +298,14 @@ The window now registers each lane slot's first owed accesses and candidate sub-
 The fourth run, on the present RTL with ``NUM_CORES=3``, synthesized the unit with 89.27 ps to spare (454,237 cells), against 182.52 ps before, its worst path now from the request port into ``u_window.lane_cand_q``. After the clock tree and its repairs, on placement parasitics, setup was met with 74.38 ps at the slow corner (from the request port into ``u_window.lane_first_q``) and 98.15 ps from register to register (``u_window.lane_first_q`` into ``window_ram_word_q``), and no hold violation was left after 72,757 hold buffers. Global routing then failed with congestion: 28.9 % of the die asked for more than detailed routing can fill, up to 157 % near (51.3, 314.6) um, where 1,415 nets must cross an edge of 1,768 tracks beside the macros of sub-banks 12 and 21. The run took 89 minutes to that point (global placement alone 30 minutes on a machine with a load of about 13 on 8 cores), so no second run fitted. The hold repair after the clock tree found 40,304 endpoints with hold violations at its 20 ps margin, and the skew report of that step gives 484.78 ps of clock latency at a macro's clock pin against 426.77 ps at a register of the return buffer.
 
 The fifth run, on the same RTL with ``NUM_CORES=4``, gave the data memory's macros a halo of 4 um instead of 2 um (``MACRO_PLACE_HALO`` in ``syn/pnr/config.mk``), so that the channels between the macro columns hold twice the tracks. Synthesis met the clock with 89.27 ps to spare again, and after the clock tree setup was met with 81.46 ps on placement parasitics after 69,307 hold buffers. Global routing then completed, with 182 gcell edges still short of tracks after its last pass against 2,010 in the run before. On its parasitics, after the repairs of that step, setup missed at the slow corner by 341.75 ps (total -24,218.22 ps), on the path from ``u_window.lane_first_q`` through each sub-bank's lane word select and grant into ``window_ram_word_q``, whose wires now cross the wider die from the lane slot registers to the registers beside each sub-bank's macros. Hold at the fast corner was met after global routing (worst +5.10 ps, at ``u_window.lane_first_q``), with no violation at a macro pin, although no setting was changed for the hold miss of the third run. Detailed routing was still running when this release was made, so the routed setup and hold figures of the present RTL are not measured. The best routed figure of the unit stays that of the third run, on the RTL before the registered candidates.
+
+The data memory now cuts its access path into a grant stage and an issue stage (the memory guide, Grant and issue), and its macros are placed by sub-bank around the window (Settings). Two runs were made on it with ``NUM_CORES=4``.
+
+The first, on the RTL with the grant registered as slot and access index, synthesized with 54.30 ps to spare and reached 140.66 ps of setup slack after the clock tree, against 81.46 ps in the fifth run. Global routing completed with one gcell edge short of tracks, and its timing after the repairs of that step missed by 575.97 ps, from the grant registers (``u_window.grant_q``) through the decode and buffer trees of each sub-bank's issue select into ``u_issue.issue_ram_word_q``. The routed layout has no rule violation and no unrouted net, meets hold at both corners (+2.87 ps slow, +9.49 ps fast, with no violation at a macro pin) and misses setup at the slow corner by 192.28 ps (total -8,724.53 ps over 198 endpoints): 179 of them in the issue registers, the rest from the request port into the lane slots' payload (``lane_slot_q``) and registered copies (``lane_first_q``, ``lane_cand_q``). That is the best routed figure of the unit. Its proof was run against a later RTL by mistake and did not conclude, so it was not run on its own RTL. The hold miss of the third run at a macro write data pin did not recur: each RAM input register now sits beside its own columns, and the repairs padded those paths like any other, with no change to the settings. No setting or RTL change was made for it, so its cause is not shown to be removed.
+
+The second run added two RTL changes. The grant was registered one-hot (one bit per block slot and per access of each lane slot), so that no decoder stood between the grant register and the issue select, and a slot's payload was loaded in every cycle in which the slot would take its requester's next request, so that the request valid, which arrives late from the port, no longer drove the enable of some 14,000 payload flops. After the clock tree, setup missed by 105.71 ps on the request port's data into ``lane_slot_q`` across the die. Global routing then stopped on congestion: 36,963 nets had to cross the band from x = 191.5 um to 299.2 um, where the router counted 34,482 tracks. The one-hot grant sent 116 bits per sub-bank, 3,712 in all, from the window to issue selects that the placer had pulled toward the columns, against 13 bits per sub-bank before. The one-hot grant was therefore taken out of the RTL again, and the payload load was kept. The RTL of this release, with the grant as slot and access index and the payload loaded from flops, was not laid out.
+
+The next step is to shorten the issue select's fan-out tree: a copy of each sub-bank's grant register for each byte of the selected word, so that each copy drives the select of 8 data bits, with the selects held next to the window by a placement region so that only the selected word crosses the die, and a layout of the present RTL with it.
 
 Closing the unit needs the next step in the window's RTL: each lane slot registers, a cycle ahead, the word it would offer each sub-bank (the select by ``lane_first_q`` and the lane's sub-bank), so that the path into ``window_ram_word_q`` holds only the grant and the slot select, and the word registers can be duplicated beside each column of macros. ``make pnr`` does not pass.
 
