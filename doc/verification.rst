@@ -705,17 +705,13 @@ Rows 96 to 100 cover the data memory window's registered first accesses, candida
      - Fault
      - Failed in the second run
    * - 96
-     - the lane word that a lane slot offers a sub-bank
+     - the access that a lane slot offers a sub-bank
      - taken from any first access or any access of the sub-bank
      - ``ldm_lane_conflicts``, wrong read data
    * - 97
      - the first owed access of a sub-bank, computed for the next cycle
      - any owed access, or any access with nothing owed before it
      - ``ldm_smoke``, 26 failures of ``a_first_registered``
-   * - 98
-     - the bits of a merge kept from the RAM read data
-     - the inserted bits kept instead of the others
-     - ``ldm_field_sweep``, ``ldm_field_latency`` and ``ldm_field_race``, wrong read data
    * - 99
      - the decoded accesses of a lane request that count for its first accesses and sub-banks
      - an access counted when it is enabled, belongs to a read or has a byte enable
@@ -724,6 +720,66 @@ Rows 96 to 100 cover the data memory window's registered first accesses, candida
      - the decoded first access of a sub-bank
      - any pending access, or any access with nothing pending before it
      - ``ldm_smoke``, ``a_decode_first``, ``a_first_registered``, ``a_window_lane_owed`` and nine failures of ``a_one_lane``
+
+Row 98 left the table when the issue stage replaced its line. Rows 109 to 117 cover the data memory's grant register, its issue stage and the ingress issue path, row 131 the payload load of the window slots, and rows 136 to 139 the grant's slot and access selects. Rows 108, 115, 130 and 132 left the table, the first two when the grant was registered one-hot for a layout run and the last two when it was registered as slot and access index again. Every row of the data memory that moved and every new row was run with ``python3 mutants/run.py --ids ... --build-jobs 1`` against the whole data memory testbench, and the table gives the tests that failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Result
+   * - 109
+     - the bits of a merge kept from the RAM read data, in the issue stage
+     - the inserted bits kept instead of the others
+     - ``ldm_field_sweep``, ``ldm_field_latency`` and ``ldm_field_race``, wrong read data
+   * - 110
+     - the merge of the held read data into the issued write data
+     - the kept mask ORed in instead of masking the read data
+     - ``ldm_lane_conflicts``, wrong read data
+   * - 111
+     - the grant enable of an ingress write
+     - ingress takes a sub-bank without an access
+     - ``ldm_ingress_stream``, wrong read data
+   * - 112
+     - the busy term of the ingress register and the RAM input registers
+     - both needed instead of either
+     - ``ldm_ingress_meet``, ``ldm_merge_distance`` and ``ldm_reset_mid_traffic``, eight assertion failures
+   * - 113
+     - the merge write flag of a lane slot in a sub-bank
+     - set for every lane slot
+     - ``ldm_lane_conflicts``, wrong read data
+   * - 116
+     - the padding of an ingress beat
+     - the unused seventeenth word filled with ones
+     - proved equivalent with ``python3 mutants/sby/prove.py 116``
+   * - 117
+     - the merge read flag of a lane slot in a sub-bank
+     - set for any pending access or any merge
+     - ``ldm_lane_conflicts``, wrong read data
+   * - 131
+     - the slot that loads the next request's payload
+     - no slot ever loads
+     - ``ldm_smoke``, wrong read data
+   * - 136
+     - the block word of a granted slot in the issue stage
+     - taken for lane accesses instead of block accesses
+     - every stream rate test, ``ldm_lane_conflicts`` and the field tests
+   * - 137
+     - the slot compare of a grant in the issue stage
+     - every other slot selected
+     - the stream rate tests, ``ldm_lane_conflicts``, ``ldm_field_race`` and ``ldm_field_sweep``
+   * - 138
+     - the lane flag of a sub-bank's grant
+     - never set
+     - ``ldm_lane_conflicts``, the field tests and ``ldm_gather_rate``
+   * - 139
+     - the access compare of a lane grant in the issue stage
+     - every other access selected
+     - ``ldm_lane_conflicts``, the field tests and ``ldm_gather_rate``
+
+Rows 43, 109, 110, 131 and 136 to 139 ran three at once in 478 s, and row 112 alone in 113 s, on the shared machine. Rows 133 and 135, over the CRC unit's shared end add and the guard's element clear, were killed by ``ccu_faults`` and ``ccu_guard_faults``, and by ``ccu_guard_counts`` and ``ccu_guard_widths``, in 34 s. Row 134, the guard CRC's mask to its context's width, survives the guard tests and ``ccu_random_poly`` and waits in ``mutants/pending.txt`` for a test with a context whose constants leave remainder bits above its width.
 
 Row 95 reads the tx queue bank of the entry behind the head also while the queue holds one entry. It was added after a trial run in which it survived the ``txq`` group of ``test-pkt``. The extra read changes the descriptor output only in the cycle after the last entry leaves and until the next push, while ``txq_egr_valid`` is low, and egress acts on no descriptor then, so no test can kill it. An eqy run on the queue left the descriptor undecided, because its partitions cut the head, count and bypass registers apart. The row is instead proved equivalent by a SymbiYosys miter of the queue and its mutant copy, which compares the valid and free outputs in every cycle and the descriptor while it is valid (Mutants, section Equivalence proofs), and its test column reads ``proof-sby``, so ``make mutants`` runs the proof. That egress ignores the descriptor while it is not valid was reasoned from the egress reader's code. Two more faults survived trial runs and are not rows, because ``relocate.py`` allows one row per line and their lines hold rows 86 and 89. The first reads every register file of the RAM wrapper's padded form on each read, and eqy proved it equivalent on the 256 x 64 shape with the read enables left unmatched, while the same setup failed on row 86. The second reloads the load-store queue's side payload register from EX1 while the queue holds one entry and EX1 writes nothing, which changes only the payload fields of an empty queue. It survived ``ldst`` and ``vldst`` and was not proved.
 
@@ -1021,13 +1077,13 @@ Each property is also written as concurrent SVA in a checker bound into the unit
      - package sizes, all inputs free
    * - ``formal-ldm`` ``window``, ``window_a6``
      - data memory window
-     - oldest first among slots that need one sub-bank, the lanes of a slot in lane order within a sub-bank, each access granted once, none lost, one user per sub-bank with ingress first, no sub-bank left idle that a slot needs and ingress leaves free, every access granted within the bound N below, retirement within two cycles of the last grant, and return ports that show exactly the grants of reads
+     - oldest first among slots that need one sub-bank, the lanes of a slot in lane order within a sub-bank, each access granted once, none lost, one user per sub-bank with ingress first, no sub-bank left idle that a slot needs and ingress leaves free, every access granted within the bound N below, retirement within two cycles of the last grant, return ports that show exactly the grants of reads, and every grant brought to the RAM input register two cycles later with its own request's row, write flag, byte enables and data
      - induction, depth 4; cover task ``window_cover`` reaches a sub-bank conflict resolved by age by cycle 5 and a wait of N - 1 cycles ended by the grant at cycle 14
      - four slots of two requesters (two load-store slots, two block slots); ``window`` with 4 sub-banks and 4 lane accesses (N = 10), ``window_a6`` with 2 sub-banks and 6 lane accesses (N = 14); reads and writes without field inserts; lane requests from the first requester only, one access per word, in the decoder's lane order, with the first pending accesses and pending sub-banks that the decoder gives; ``rst_n`` free after the first cycle; the grants are taken from the window's ``slot_grant``, ``block_grant`` and ``lane_grant``
    * - ``formal-ldm`` ``insert``
      - data memory window with writes and field inserts
      - the properties of the ``window`` tasks with the insert bound below, and a field insert keeps its sub-bank from its read to its write against every other slot and every other access of its own slot, is written only once its read data is held and is never dropped at retirement
-     - induction, depth 4; cover task ``insert_cover`` reaches an insert written while another slot needs its sub-bank by cycle 6 and a wait of N - 1 cycles ended by the grant at cycle 30
+     - induction, depth 4; cover task ``insert_cover`` reaches an insert written while another slot needs its sub-bank by cycle 6, an insert write that reaches the RAM input register with the held read data by cycle 8, and a wait of N - 1 cycles ended by the grant at cycle 30
      - the harness and slots of the ``window`` tasks with 2 sub-banks and 4 lane accesses (N = 26); field inserts allowed, each on a pending lane write; the window's ``merge_write`` gives the insert writes
    * - ``formal-rob`` ``d2w3``, ``d4w2``, ``d16w2``
      - reorder buffer RAM of the CRC reader and the DMA write path, with the RAM as flops
@@ -1041,7 +1097,9 @@ The release queue of the job DMA has one entry for each job of the frame-order q
 
 The window takes its size from parameters whose defaults are the package sizes (16 slots, of which three are load-store slots, 32 sub-banks, 32 lane accesses), so the built design keeps these sizes, and the proof builds a window of four slots. In every cycle that ingress leaves a sub-bank free, the window grants it to the oldest slot that needs it, and a load-store slot makes one access there. An access therefore waits only for the accesses that older slots and its own slot owe in its sub-bank, because every slot that enters later is younger. With L load-store slots of A lane accesses and S slots in all, an access is granted by the last of N = L x A + S - L cycles that ingress leaves its sub-bank free, counted from the cycle after its slot is allocated and including the cycle of the grant. N is 109 at the package sizes. The ``window`` tasks prove the bound at their two sizes, and ``window_cover`` reaches it at the first one, so the bound is exact there. At the package sizes the bound follows from the same argument and is checked only in simulation. A field insert holds its sub-bank for its read, the cycle that the read data takes and its write, so an access in a sub-bank where an insert was pending during its wait may take up to 3 x L x A + S - L cycles (301 at the package sizes). The ``insert`` task proves this bound at its size, and its cover task reaches it there. The checker assertion ``a_window_grant_bound`` of ``bmt_window_order_chk`` checks both bounds in every simulation, and ``a_starvation`` of ``bmt_ldm_window_chk`` checks a looser bound per slot that counts only cycles without any ingress write.
 
-``make formal-ldm`` ran its five tasks one after another in 229 s of wall time on a machine shared with other jobs, and sby reports processor times of 31 s for ``window``, 28 s for ``window_a6``, 21 s for ``window_cover``, 29 s for ``insert`` and 92 s for ``insert_cover``. The decoder's rule for the first pending accesses and sub-banks of a lane request is not proved: a bounded check of ``bmt_ldm_decode`` alone did not finish within the 600 s limit, so the rule is checked in simulation only (``a_decode_first``, ``a_decode_cand``). The run of ``make -j2 formal`` above was made before the window tasks joined the target.
+The proof builds the issue stage beside the window and keeps its own copy of every request, taken when the request's slot is allocated. The window loads a free slot's payload in every cycle in which that slot would take its requester's next request, whether or not a request comes, so the copies follow allocation and not the payload enable, and the proof asserts that a valid slot's payload equals its copy. The ingress words of a take and the RAM output are free inputs of the harness. ``make formal-ldm`` ran its five tasks one after another on the released RTL, on a machine shared with other jobs, in 20 s for ``window``, 15 s for ``window_a6``, 11 s for ``window_cover``, 33 s for ``insert`` and 58 s for ``insert_cover``. Without the OR of the held read data in the issue stage, ``insert`` failed induction, and with the lane access compare inverted, ``window`` failed it. The decoder's rule for the first pending accesses and sub-banks of a lane request is not proved: a bounded check of ``bmt_ldm_decode`` alone did not finish within the 600 s limit, so the rule is checked in simulation only (``a_decode_first``, ``a_decode_cand``).
+
+The window checker asserts ``a_slot_payload_stable`` in every simulation of ``make test-ldm``: a valid slot's payload must not change in the next cycle, which includes the cycle after its last grant, when the issue stage reads the slot's words. On a copy of the tree in which every slot loaded its payload in every cycle, ``ldm_smoke`` passed, and 16 of the 18 tests of the flop build failed, with the assertion firing in load-store and block slots from ``ldm_random_mix`` on. The data memory checker's ``a_issue_word_granted`` compares each sub-bank's RAM input register with the access granted two cycles before, taken from the checker's own copy of each request made at allocation, and ``a_return_fields_at_grant`` and ``a_return_lane_at_grant`` compare what the return network captures for a finished slot with that copy. On copies of the tree, dropping the OR of the held read data fired the first, taking the return metadata a cycle late fired the second, and taking every slot's lane sub-banks from slot 0 fired the third.
 
 ``make formal-rob`` ran its four tasks one after another in 3 s of wall time on a machine shared with other jobs, and sby reports under 1 s of processor time for each. A task of 16 entries of 64 bits, run once by hand, also passed, in 98 s of wall time, and is left out of the target for its time. The reorder buffer's checker states its properties with implications, which the proof's front end does not read, so the ``formal-rob`` harness keeps its own copy of every fill and asserts ``a_rob_head_data`` and ``a_rob_one_source`` of ``bmt_rob_ram_chk`` as immediate assertions. The checker's ``a_rob_fill_free`` and ``a_rob_pop_filled`` are assumptions of the harness. The proof also covers the head's bypass flag, which stays set when the head moves onto an entry that is not yet filled. Its data is never given while the entry holds a fill, because the entry's fill sets the bypass register again. The harness reads the unit's ``read`` and ``capture`` and the RAM wrapper's ports by name, so it breaks when they are renamed. The macro form of the RAM wrapper (``BMT_ASAP7``) is not proved.
 

@@ -41,7 +41,7 @@ Bometa-DSP is a four-slot VLIW packet DSP core for the packet engines of a 400 G
 | Vector register file 32 x 512 bits, 8 byte-granular masks, 6 reads and 3 writes | built |
 | Vector ALU: 8-, 16-, 32-bit arithmetic, compares into masks, shuffle, compress, byte funnel shift | built |
 | Load-store slot: scalar, unaligned 64-byte, 16-lane gathers and scatters | built |
-| Data memory 256 KB, 32 sub-banks, oldest-first arbitration | built |
+| Data memory 256 KB, 32 sub-banks, oldest-first arbitration, a registered grant stage and an issue stage beside the macros, 6 cycles for a lone access | built |
 | CRC and checksum unit: 512-bit fold, Barrett reduction, 4 contexts, checksum tree, incremental update | built |
 | Protection information guards: `vguard` computes the CRCs of one to eight logical blocks in one command into a vector register, in the guard field's byte order, with PI verify and generate programs for types 1 to 3 in both layouts | built |
 | Host port: AXI4 slave, posted-write and prefetching read buffers, doorbells, debug | built |
@@ -79,16 +79,16 @@ Each figure names the make target that printed it. Unit-level figures come from 
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| CRC-32C and checksum loop, scalar descriptor loads and result stores, 512 / 1,500 / 4,096 / 9,216 bytes | at least 60 bytes per cycle | 63.47 / 62.00 / 63.47 / 63.53 | `make test-crc` (`crc.rate_*`) |
-| same loop, random mix of 512 to 9,216 bytes | at least 60 | 63.07 | `make test-crc` (`crc.rate_mix`) |
-| CRC-32C and checksum loop with descriptors and results moved by vector loads and stores, 512 / 1,500 / 4,096 / 9,216 bytes / mix | at least 60 | 62.86 / 61.68 / 63.18 / 63.30 / 62.88 | `make test-crc` (`crc.rate_batched_*`) |
+| CRC-32C and checksum loop, scalar descriptor loads and result stores, 512 / 1,500 / 4,096 / 9,216 bytes | at least 60 bytes per cycle | 63.44 / 61.97 / 63.44 / 63.50 | `make test-crc` (`crc.rate_*`) |
+| same loop, random mix of 512 to 9,216 bytes | at least 60 | 63.05 | `make test-crc` (`crc.rate_mix`) |
+| CRC-32C and checksum loop with descriptors and results moved by vector loads and stores, 512 / 1,500 / 4,096 / 9,216 bytes / mix | at least 60 | 62.82 / 61.64 / 63.14 / 63.26 / 62.84 | `make test-crc` (`crc.rate_batched_*`) |
 | CRC unit streaming, back-to-back commands, 512 / 1,500 / 4,096 / 9,216 bytes | at least 60 | 63.66 / 62.18 / 63.66 / 63.66 | `make test-ccu` |
 | CRC unit streaming, lengths 513 to 576 | reported | 56.73 to 63.66 | `make test-ccu` |
-| PI verify and generate programs over 64 blocks in back-to-back runs of eight, extended layout and separate metadata, 512-byte blocks (verify / generate) | at least 60 bytes of block data per cycle | 60.24 / 61.48 in each layout | `make test-pi` (`rate_verify_512_*`, `rate_generate_512_*`) |
-| same, 4,096-byte blocks, as four passes over 16 blocks because 64 blocks with tuples do not fit in data memory (verify / generate) | at least 60 | 63.50 / 63.67 in each layout | `make test-pi` (`rate_verify_4096_*`, `rate_generate_4096_*`) |
+| PI verify and generate programs over 64 blocks in back-to-back runs of eight, extended layout and separate metadata, 512-byte blocks (verify / generate) | at least 60 bytes of block data per cycle | 60.24 / 61.36 in each layout | `make test-pi` (`rate_verify_512_*`, `rate_generate_512_*`) |
+| same, 4,096-byte blocks, as four passes over 16 blocks because 64 blocks with tuples do not fit in data memory (verify / generate) | at least 60 | 63.50 / 63.66 in each layout | `make test-pi` (`rate_verify_4096_*`, `rate_generate_4096_*`) |
 | guard commands of 8 blocks back to back, CRC unit alone, 512 bytes 528 apart / 4,096 bytes 4,112 apart | reported | 63.50 / 63.69 bytes of block data per cycle; 83 / 531 cycles from issue to the guard write | `make test-ccu` (`ccu_guard_rate_512`, `ccu_guard_rate_4096`) |
-| parse and rewrite, 16 packets per batch, two scapy corpora | at most 4.0 cycles per packet | 3.78 / 3.80 | `make test-parse` (`parse_51`, `parse_52`) |
-| 16-lane gather to random words, back to back, whole build | at most 3 cycles | 1.51; all lanes in one bank 17 cycles, in one sub-bank 25 | `make test-parse` (`gather_rate`) |
+| parse and rewrite, 16 packets per batch, two scapy corpora | at most 4.0 cycles per packet | 3.87 / 3.89 | `make test-parse` (`parse_51`, `parse_52`) |
+| 16-lane gather to random words, back to back, whole build | at most 3 cycles | 1.64; all lanes in one bank 18 cycles, in one sub-bank 26 | `make test-parse` (`gather_rate`) |
 | 16-lane gather to random words, back to back, data memory alone | at most 3 cycles | 1.31 | `make test-ldm` |
 | 16-lane field extract of one field of 16 frames at the ring placement | one per cycle | 1.00 | `make test-parse` (`extract_ring`), `make test-ldm` (`ldm_field_rate`) |
 | 128-byte frames offered one every 4.74 cycles, packet port alone | ingress never backpressured | tready never fell | `make test-pkt` (`pkt_line_rate`) |
@@ -97,7 +97,7 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | same traffic, egress ready in 80 % of cycles | no loss, order kept | no loss, order kept, `rx_tready` never fell | `make test-fwd` (`fwd_backpressure`) |
 | forwarded egress checked by tshark (FCS, IPv4, TCP, UDP checksums) | no bad checksum or FCS | 10,000 good frames, 15,000 checksums good, 0 bad | `make test-fwd` (`fwd_line_rate`) |
 | DMA block read and write, whole inline build, each alone | one beat per cycle each way | 1.000 / 1.000 | `make test-top` (`dma_rate`) |
-| DMA block read and write at the same time, whole inline build | one beat per cycle each way | 0.883 / 0.988 (known issue) | `make test-top` (`dma_rate_both`) |
+| DMA block read and write at the same time, whole inline build | one beat per cycle each way | 0.880 read (known issue) | `make test-top` (`dma_rate_both`) |
 | DMA 16-lane table read, whole inline build | lane requests within about 16 cycles | 16 requests in 16 cycles, last beat 55 cycles after the first request with a 24-cycle memory | `make test-top` (`dma_table_span`) |
 | DMA 16-lane table read | lane requests within about 16 cycles | 16 cycles; complete 70 to 86 cycles after commit with a 40-cycle memory | `make test-dma` (`dma_rate_table`) |
 | DMA reads outstanding, whole inline build | 32 | 32 | `make test-top` (`random_dma_3`, `random_dma_6`, `random_dma_9`) |
@@ -111,7 +111,7 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.6 % of 1,052 line points and 99.4 % of 1,333 branch points; lookaside 99.5 % of 1,142 and 99.1 % of 1,531; every cover point of the test plan hit in each build that requires it | `make coverage` |
 | formal proofs | every task passes | 33 of 33 tasks passed in one run of the target, in 153 s, tasks side by side on eight cores (within the eight-core run of `.ci/run` described above) | `make formal` |
 
-A packet pays for its partly filled last 64-byte block, so a stream of single lengths just above a multiple of 64 runs below 60 bytes per cycle (513 bytes: 56.7 in `make test-ccu`; `crc.rate_sweep_512_576` in `make test-crc` reports the same sweep on the whole build). This follows from one block per cycle and is expected. The rate figures count from the first descriptor load to the last result store, including the fill and drain of the loop.
+A packet pays for its partly filled last 64-byte block, so a stream of single lengths just above a multiple of 64 runs below 60 bytes per cycle (513 bytes: 56.7 in `make test-ccu` and 55.27 in `make test-crc`; `crc.rate_sweep_512_576` in `make test-crc` reports the same sweep on the whole build). This follows from one block per cycle and is expected. The rate figures count from the first descriptor load to the last result store, including the fill and drain of the loop.
 
 Synthesis maps the design for a 2,200 ps period and every report times it against the 2,500 ps clock of `syn/bmt_dsp.sdc`, because the synthesis estimate of a path runs up to about 300 ps shorter than its own path report (see tools/).
 
@@ -119,13 +119,13 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 
 | Item | Reason |
 | --- | --- |
-| DMA block read and write at the same time | move 0.883 read and 0.988 write beats per cycle in the whole build (0.887 read in the lookaside build) (`dma_rate_both`, listed in `dv/known_issues.txt`), because read beats of interleaved IDs and the write path's reads meet on sub-banks; each direction alone moves one beat per cycle |
+| DMA block read and write at the same time | move 0.880 read beats per cycle in the whole build (0.865 in the lookaside build) (`dma_rate_both`, listed in `dv/known_issues.txt`), because read beats of interleaved IDs and the write path's reads meet on sub-banks; each direction alone moves one beat per cycle |
 | DMA and ring space not yet written | a DMA read or write whose data memory range lies in free ring space waits until a frame arrives there, with no time limit, and a release does not wait for an older `dmrd` or `dmtrd` into the frames it frees, so a program waits with `dmwait` before it releases them. A release in the bundle after a `dmwr`, a CRC or a vector load of the freed frame is tested at the top level (`pkt_release_*`) and not proved. The DMA's one-cycle-late view of the ring state is reached by no legal command and is neither tested nor proved. A CRC in the same bundle as the release of its frame is younger than the release, so its outcome is not defined, and it is not tested |
 | Queue instruction rate | `rxpop`, `rxstat` and `rxmeta` run one every 3 cycles, and a bundle with a slot-1 syllable waits in ID while four queue instructions wait for the port |
 | Load-store tags | are freed in issue order, so an answer that arrives early keeps its tag until the older ones are answered |
 | `dmwait` | its result is not forwarded, so a reader right behind it waits one cycle |
 | Forwarding program | the lane-0 digest (a CRC over bytes not yet written) is off in the line-rate tests, where its operands delay the `txpush` and the rate drops to about 5.2 cycles per frame; the program assumes frames of at least 64 bytes, does not pad a frame that a tag pop shortens below 64 bytes, and trusts lane 0's IPv4 total length for the digest (doc/programs.rst) |
-| Frames before a core reset | the core reset drops every frame accepted before it (doc/interface.rst, Packet port, Resets), so an ingress write in the two cycles before the reset that is lost belongs to a dropped frame; no test shows a loss after the reset |
+| Frames before a core reset | the core reset drops every frame accepted before it (doc/interface.rst, Packet port, Resets), so an ingress write in the three cycles before the reset that is lost belongs to a dropped frame; no test shows a loss after the reset |
 | Memory master through a core reset | one request can still rise on the port in the first cycle of a core reset, from the register that drives the port, which took it in the cycle before (doc/interface.rst, Memory master); removing it would need the core reset announced a cycle ahead. In the lookaside build each master waits for the other's requests from before the reset, because the arbiter drains the port as a whole. The drop mode of the shared drain module is covered by simulation only, since the `axi` proof covers its inline setting |
 | Job results | the slot generation has two bits, so a result held back while its slot passes through four more jobs is taken as a later job's result (doc/interface.rst, Job DMA, Results); the first beat of a result waits while a release queued ahead of its descriptor is still pending in the port, a wait that is not measured at the top level. The release queue has an entry for each of the 64 queued jobs, so it cannot overflow; `make formal` proves that bound with 8 of each (`release_queue_d8`), and the proof at 16 and 64 did not finish within 15 and 25 minutes. That proof assumes that the port takes only releases of rising frames of started jobs, and the write length proof (`wlen`) that the memory side takes write data only for bursts whose address it took; both are checked in simulation and not proved on the port and the arbiter |
 | Timing margin | `make synth` meets the 2,500 ps clock in both builds (+104.2 ps inline, +63.2 ps lookaside). The lookaside worst path moved from the job result writer (+5.9 ps in the previous release) to the DMA's write walker, with no change to either unit, because synthesis moves paths that an RTL change did not touch by up to about 330 ps between runs, so a margin of this size can be lost by an unrelated change. The CRC unit alone, synthesized for its layout, estimates -3.95 ps on its input path from the ring state through the reader's ring check into the check stage, which the routed layout of `core-ccu` meets. Routing adds delay that synthesis does not see |
@@ -138,14 +138,14 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Ring protocol model | `make model` is not in CI. It finishes within its 300 s limit (561,480 states, doc/protocol_model.rst), does not check livelock, and its issue hold is tighter than the design's. It works on words, has no FCS, error frames, rx queue limit, reset or multi-frame release, and its DMA reads only a frame's first word, so the DMA's wait for ring bytes not yet written, the EX1 cycle of a command and the DMA's late view of the ring are not in it |
 | Unperformed-access tracker | the CRC read ages that set the release age are a conservative snapshot, with no formal proof |
 | Untested corners | a queue instruction in exactly the first cycle after a core reset, which no program can place, because the core leaves the reset halted and its first bundle commits 11 cycles after the reset at the earliest (`pkt_reset_txpush`); the packet port's unit testbench does not check the cycle in which the port takes its first command after a core reset. Overlapping table-lane destinations (`dma_table_overlap`) and staged words across a core reset (`pkt_staged_reset`) are tested in `make test-top`. Overlapping host destinations of a `dmtwr` are not tested |
-| Parse-and-rewrite program | does not check IPv4 fragments, an IHL below 5 or the IPv4 total length (stated in doc/programs.rst); its figure rests on a schedule for the measured latencies, with slot 2 in 51 of 58 bundles per batch and every mask register in use |
+| Parse-and-rewrite program | does not check IPv4 fragments, an IHL below 5 or the IPv4 total length (stated in doc/programs.rst); its figure rests on a schedule for a load and extract latency of 11 cycles (12 for extracts whose lanes start at different offsets), with slot 2 in 49 of 60 bundles per batch and every mask register in use. It meets the target by about 3 % (3.87 and 3.89 cycles per packet), a schedule with one more cycle of conflict slack gives 4.02, and the list scheduler does not model dependencies carried across loop passes |
 | Path switch cost | a switch to a second path costs two bundles instead of one when the bundle just ahead of the join is a `dpop`, a reconvergence step or a divergent branch that can push |
 | Divergence stack proof | the restore-mask proof of `make formal` is bounded at 20 cycles |
 | Vector ALU operand registers | the EX1 registers (over a thousand flops, with both 512-bit operands) load in every cycle that slot 2 of ID holds an operation, issued or not and also while ID is empty, because the issue valid settles too late to be their enable (doc/design_review.rst, CR-17); the power this costs is not measured |
 | Insert with a partly covered byte | holds the sub-banks of its merged words for three cycles, so 16 lanes inserting into one such word take 48 cycles |
 | Lane writes to one word | lanes of one scatter or insert that write the same word are served one after the other rather than merged |
 | Mutants 16 and 28 | survive and are waived in `mutants/waived.txt`, with reasons that were reasoned from the code and not proved (eqy did not complete on the issue stage) |
-| Mutant rows | rows 71 to 95 cover the RAM FIFO, the shared drain module, the release order, the tx queue, the queue instruction buffer, the reorder buffer RAM, the RAM wrapper's register file rows and the load-store queue's payload read-ahead; rows 96 to 100 the data memory window's registered first accesses, candidate sub-banks and merge mask and the decoder's copies of them. Rows 71 and 95 are proved equivalent rather than killed, and rows 69, 72, 75, 78, 80, 97, 99, 100 and most of 81 to 94 are killed by assertions before any result check is reached, and row 66 by the watchdog of `field_free_wrap`. Row 95 (the tx queue's read of the entry behind the head) changes the descriptor only while the queue is empty, and a SymbiYosys miter of the queue and its faulty copy, which `make mutants` runs, proves the outputs equal; that egress ignores the descriptor of an empty queue was reasoned from its code. Two more faults survived and are not in the table, because their lines hold rows already: reading every register file of the wrapper's padded form on each read (proved equivalent with eqy on the 256 x 64 shape) and reloading the load-store queue's side payload register with one entry queued (reasoned only). The wrapper's flop form and the load-store queue's entry split and join functions have no line that the mutant operators apply to |
+| Mutant rows | rows 109 to 117, 131 and 136 to 139 cover the data memory's grant register and select, its issue stage, the ingress issue path and the payload load of the window slots; rows 108, 115, 130 and 132 left the table when their lines were rewritten, and row 116 (the unused seventeenth word of an ingress beat) is proved equivalent by a SymbiYosys miter of `bmt_ldm`, which `make mutants` runs. Rows 133 to 135 cover the CRC unit's shared end add and the guard's width mask and element clear; rows 104 and 107 left the table with the command queue's own block walk and the collector's own CRC formatting. Row 134 (the guard CRC's mask to its context's width) survives and waits in `mutants/pending.txt`, because it changes a guard only for a context whose constants leave remainder bits above its width, which no test builds. Rows 71 to 95 cover the RAM FIFO, the shared drain module, the release order, the tx queue, the queue instruction buffer, the reorder buffer RAM, the RAM wrapper's register file rows and the load-store queue's payload read-ahead; rows 96 to 100 the data memory window's registered first accesses, candidate sub-banks and merge mask and the decoder's copies of them. Rows 71 and 95 are proved equivalent rather than killed, and rows 69, 72, 75, 78, 80, 97, 99, 100 and most of 81 to 94 are killed by assertions before any result check is reached, and row 66 by the watchdog of `field_free_wrap`. Row 95 (the tx queue's read of the entry behind the head) changes the descriptor only while the queue is empty, and a SymbiYosys miter of the queue and its faulty copy, which `make mutants` runs, proves the outputs equal; that egress ignores the descriptor of an empty queue was reasoned from its code. Two more faults survived and are not in the table, because their lines hold rows already: reading every register file of the wrapper's padded form on each read (proved equivalent with eqy on the 256 x 64 shape) and reloading the load-store queue's side payload register with one entry queued (reasoned only). The wrapper's flop form and the load-store queue's entry split and join functions have no line that the mutant operators apply to |
 | Shared mutant copy | each top-level row's guard is shown to be its fault by parsing the guarded expression from the row's new line, with the same bounds and parent as in the old one, not by elaboration, so a fault that changed the width or signedness of its expression would not be exact inside the guard (no operator of the table does). The unit rows still build a copy each |
 | Formal proofs | the window proof runs at four slots with two requesters and two or four sub-banks, where it proves the grant bound of L×A + S − L cycles (3×L×A + S − L with field inserts); at the package sizes (109 and 301 cycles) the bounds are derived and checked in simulation only, and the proof assumes that no two lanes read the same word. The host order proof is bounded at 8 cycles and the ring release proof at 12; the arbiter's 32-read proof assumes that the job DMA never reuses an open ID, which the design does; the job DMA proofs cover the slot table, the FIFOs, the release queue at 8 entries and the write length FIFO beside the result writer, and the RAM FIFO proofs take the RAM as flops. The host slot proof assumes that the pipe returns an instruction memory read in the next cycle, which `a_imem_next_cycle` checks in simulation only. The data memory decoder's rule for the first accesses and sub-banks of a lane request, taken from the lane enables, is checked in simulation only (`a_decode_first`, `a_decode_cand`), because its bounded proof did not finish in 600 s |
 | CRC unit sweep | the unit testbench's memory keeps up to 16 blocks outstanding, one per reorder-buffer tag, where the data memory gives the reader three window slots; the reference model's CRCs are compared with the expected values before each simulation, not inside it |
@@ -157,3 +157,5 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Gate level | the checks run on synthesized netlists at zero delay, not on routed ones. The reset check sees only unreset flops that show at idle or in four register accesses (a planted missing reset of `rx_drop_q` passed it). The forwarding program runs on both netlists, on frames in the inline build and on two rounds of eight jobs in the lookaside build, and the core reset between rounds comes only with no frame or job in flight. The lookaside run neither wraps nor fills a ring and answers memory in order at a fixed latency, and the table DMA, the CRC commands, a completion write error and a stray result are not run at gate level |
 | Formatter version | the Verible build on the machine reports version `head` and is not pinned, so another build may format differently and fail `make lint` |
 | Cycle-by-cycle protocol model of the load-store queue and window | not written; the ring model covers the messages only |
+| Data memory merge and ingress | a byte that an insert merges, met by an ingress write presented after the insert was accepted, holds neither order's value (doc/memory.rst, Ordering). The ring protocol keeps ingress away from bytes that a request still touches, so no program meets it, and it is not tested |
+| Data memory payload loading | a free window slot loads the decoded request of its port in every cycle in which it would take the next one, so that the late request valid drives no payload enable; these flops toggle while requests wait, and the power this costs is not measured |
