@@ -261,7 +261,7 @@ The change that cuts the data memory's access path into a grant stage and an iss
      - Only the slot and the access index are registered at the grant, so every column selects its access from all 32 accesses of the three load-store slots. About 7,400 bits fan out to 32 sites across the macro field, with a 96-way select in the same cycle as the wire across the die, and the layout that the stage is for fails on congestion and on that path.
      - high
      - The issue stage selects the granted access next to the window. Only that access, one word and its controls, travels point to point to the RAM input register beside its column (``issue_ram_en_q``, ``issue_ram_word_q``).
-     - ``make pnr-core-ldm`` (the routed layout of the data memory at the layout size); the data memory checker's assertion ``a_issue_word_granted`` (the word in each RAM input register is the granted request's own word) and the same property in the ``window`` tasks of ``make formal-ldm``
+     - ``make pnr-core-ldm`` (the routed layout of the data memory at the layout size, which still misses setup on the issue select, see the layout guide, Misses); the data memory checker's assertion ``a_issue_word_granted`` (the word in each RAM input register is the granted request's own word) and the same property in the ``window`` tasks of ``make formal-ldm``
    * - LR-02
      - An insert's read is granted in cycle *g* and its write in *g* + 2, and both are registered as the same slot and access. In the issue stage the slot's pending state has moved on and cannot tell the read from the write, so a read issued as a write ORs in another request's held data. Holding the sub-bank until the write has passed the issue stage would make a merge cost four cycles, against the three of the specification and the starvation bound.
      - medium
@@ -271,4 +271,4 @@ The change that cuts the data memory's access path into a grant stage and an iss
      - A CRC reader slot ends block R1 at grant *g* and takes block R2 at *g* + 1. If R1's tag, response mask or rotation were copied from the slot at the RAM access (*g* + 2), R1 would answer with R2's tag, the reader's reorder buffer would fill the wrong entry, and the CRC would be wrong and the reader would then hang.
      - medium
      - Everything that the return path needs from a slot leaves it no later than the issue stage (*g* + 1), and in this design at the grant.
-     - ``make test-ldm`` (``ldm_slot_reuse``: on every requester a slot that retires and takes a new request in the next cycle, with distinct tags, each response's tag and data checked); the checker assertion ``a_return_fields_at_grant``
+     - ``make test-ldm`` (``ldm_slot_reuse``: on every requester a slot that retires and takes a new request in the next cycle, with distinct tags, each response's tag and data checked); the checker assertions ``a_return_fields_at_grant`` and ``a_return_lane_at_grant``
