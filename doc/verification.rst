@@ -665,7 +665,7 @@ Coverage, formal proofs and mutants
 
 CI runs the formal proofs with ``make formal`` after the coverage report. The proof of one CRC fold step is in ``formal/ccu_fold`` and the proofs of the divergence stack and the masked-lane write enables are in ``formal/lane``; both run with ``make formal``. The mutant table in ``mutants/table.csv`` lists deliberate test bugs that are applied to copies of the tree, never to the product. CI runs the rows of every unit listed in ``mutants/ci_units.txt`` with ``make mutants``. A row of a unit with its own testbench runs that testbench, and a row of a unit tested at the top level runs the one or two top-level tests named in its test column on a build with the flags of the test build. Each row holds the exact text of its line, so an edit or a formatting run that moves or respaces a drawn line is followed by ``mutants/relocate.py``, which finds the line again and drops a row only when its text is gone. New code gets rows from ``draw.py --areas``, which draws over the areas listed in ``mutants/areas.txt`` with the operators and random source of the earlier draws (Mutants, sections Moving rows after an edit and Drawing rows for new code).
 
-The CRC reader's block requests are proved in ``formal/ccu_reader`` with ``make formal-ccu_reader``. The harness drives the command queue with free CRC and guard commands that have passed the unit's fault checks, at most four queued, with a data memory of 4 KB. It picks one beat of one pushed command, or one empty command, and counts the beats owed ahead of it. The assertions require that every accepted request is owed, that the picked beat (beat *i* of block *k*) is requested exactly once, after every beat ahead of it, at ``A + k*D + 64*i`` and with its own queue entry, that the unread bound moves to the next block with a block's last beat, and that commands are released with their last beat and in queue order. A block's beats therefore start at the block's own first byte, not at its 64-byte row. Responses, memory ready, load-store order, the ring state and the reset are free, and reads are answered only for open tags. The liveness task also requires every read to be answered within four cycles. It counts only cycles in which the memory is ready, no older load-store access is pending and the ring has no unwritten bytes, and asserts that no more than two such cycles pass without a request while a beat is owed, and that a beat whose predecessor in the same command was taken in the cycle before is taken at once, across block boundaries too.
+The CRC reader's block requests are proved in ``formal/ccu_reader`` with ``make formal-ccu_reader``. The harness drives the command queue with free CRC and guard commands that have passed the unit's fault checks, at most four queued, with a data memory of 4 KB. It picks one beat of one pushed command, or one empty command, and counts the beats owed ahead of it. The assertions require that every accepted request is owed, that the picked beat (beat *i* of block *k*) is requested exactly once, after every beat ahead of it, at ``A + k*D + 64*i`` and with its own queue entry, that the unread bound moves with a block's last beat to the next block's start (``A + (k+1)*D``), which the reader now hands to the queue, and that commands are released with their last beat and in queue order. A block's beats therefore start at the block's own first byte, not at its 64-byte row. Responses, memory ready, load-store order, the ring state and the reset are free, and reads are answered only for open tags. The liveness task also requires every read to be answered within four cycles. It counts only cycles in which the memory is ready, no older load-store access is pending and the ring has no unwritten bytes, and asserts that no more than two such cycles pass without a request while a beat is owed, and that a beat whose predecessor in the same command was taken in the cycle before is taken at once, across block boundaries too.
 
 .. list-table::
    :header-rows: 1
