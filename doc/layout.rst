@@ -93,7 +93,7 @@ Configuration
 Results
 -------
 
-The table gives the run of each unit by ``make pnr-BUILD-UNIT`` on the RTL and constraints of this release, as ``check.py`` printed it, with the result of its proof. Minutes are those of synthesis and layout on a machine that other jobs shared, among them a run of ``.ci/run`` on two cores, and each proof took up to three minutes more. ``core-ldm`` ran with ``NUM_CORES=4``, the units laid out again on this release's RTL (``lookaside-arb``, both hosts, ``core-dma``, ``inline-pkt`` and ``lookaside-job``) one after another with ``NUM_CORES=3``, and the units whose RTL did not change keep the rows of their runs on the previous release, ``lookaside-job`` then with ``NUM_CORES=4`` and the others with ``NUM_CORES=2``. ``core-ccu`` and ``core-pipe`` were laid out again on the RTL of the guard command with ``NUM_CORES=2``, each beside other jobs. No reference of a proof holds an unknown value, so every proof ran with the reference's values as they are (``golden_x: free``).
+The table gives the run of each unit by ``make pnr-BUILD-UNIT`` on the RTL and constraints of this release, as ``check.py`` printed it, with the result of its proof. Minutes are those of synthesis and layout on a machine that other jobs shared, among them a run of ``.ci/run`` on two cores, and each proof took up to three minutes more. The earlier runs of ``core-ldm`` ran with ``NUM_CORES=4``, the units laid out again on this release's RTL (``lookaside-arb``, both hosts, ``core-dma``, ``inline-pkt`` and ``lookaside-job``) one after another with ``NUM_CORES=3``, and the units whose RTL did not change keep the rows of their runs on the previous release, ``lookaside-job`` then with ``NUM_CORES=4`` and the others with ``NUM_CORES=2``. ``core-pipe`` was laid out again on the RTL of the guard command, and ``core-ccu`` on its RTL without the guard twins of this release, each with ``NUM_CORES=2`` beside other jobs. The two runs of ``core-ldm`` on its access pipeline ran with ``NUM_CORES=4`` (see Misses). No reference of a proof holds an unknown value, so every proof ran with the reference's values as they are (``golden_x: free``).
 
 Every unit but ``core-ldm`` passes. The row of ``core-ldm`` is its first run with the access pipeline, on the RTL before the window's slots loaded their payload from flops (see Misses), so it is not a run of this release's RTL. The thinnest setup margin at the slow corner is the 101.39 ps of ``core-vrf``. The thinnest hold margin at the fast corner is the 12.42 ps of ``core-ccu``, above zero but below the 20 ps that the repairs aim for.
 

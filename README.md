@@ -71,7 +71,7 @@ The instruction set is in [doc/isa.rst](doc/isa.rst), the ports, registers and o
 | `make test-top-macros`, `make test-top-lookaside-macros` | top-level tests on builds with the PDK macro models behind every RAM wrapper, outside CI |
 | `make model` | the Murphi ring model, outside CI |
 
-The commands of the synthesis, layout, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint` and `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, each step to its end, and fails if any step failed. The last run of `.ci/run` was made on a clean clone of main at commit 2e3cdab, which differs from this main in documents only, with an empty HOME, on all eight cores of a machine where nothing else heavy ran. Every step passed in 21.1 minutes (1,268 s): lint and elab in 14 s, test in 12.4 minutes (1,158 results passed and the two listed `dma_rate_both` failures), coverage in 12 s, formal in 153 s for 33 tasks and mutants in 5.6 minutes for 100 rows. The guard command adds to `make test` about 5 minutes of one core in the CRC unit's guard sweep and 2 minutes in `make test-pi`, and four proof tasks of about 4 minutes of one core to `make formal`. `.ci/run` was not run on two cores for this landing. Its last two-core run, on the previous release (commit 7e1ace4), passed in 83.3 minutes (4,995 s), above the aim of 80 minutes, and an eight-core run of that release took 32.2 minutes (see Known issues).
+The commands of the synthesis, layout, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint` and `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, each step to its end, and fails if any step failed. Two runs of `.ci/run` were made on clean clones of main at commit 8066cc6, which differs from this main in documents only, each with an empty HOME and at the same time on one machine: one limited to six cores (2 to 7) and one to two cores (0 and 1), with nothing else heavy running beside them. The six-core run passed every step in 28.5 minutes (1,710 s): lint and elab in 22 s, test in 17.1 minutes (1,164 results passed and the two listed `dma_rate_both` failures), coverage in 11 s, formal in 181 s for 33 tasks and mutants in 7.8 minutes for 112 rows. TWO_CORE_RESULT
 
 ## Measured results
 
@@ -97,19 +97,19 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | same traffic, egress ready in 80 % of cycles | no loss, order kept | no loss, order kept, `rx_tready` never fell | `make test-fwd` (`fwd_backpressure`) |
 | forwarded egress checked by tshark (FCS, IPv4, TCP, UDP checksums) | no bad checksum or FCS | 10,000 good frames, 15,000 checksums good, 0 bad | `make test-fwd` (`fwd_line_rate`) |
 | DMA block read and write, whole inline build, each alone | one beat per cycle each way | 1.000 / 1.000 | `make test-top` (`dma_rate`) |
-| DMA block read and write at the same time, whole inline build | one beat per cycle each way | 0.880 read (known issue) | `make test-top` (`dma_rate_both`) |
+| DMA block read and write at the same time, whole inline build | one beat per cycle each way | 0.880 / 0.992 (known issue) | `make test-top` (`dma_rate_both`) |
 | DMA 16-lane table read, whole inline build | lane requests within about 16 cycles | 16 requests in 16 cycles, last beat 55 cycles after the first request with a 24-cycle memory | `make test-top` (`dma_table_span`) |
 | DMA 16-lane table read | lane requests within about 16 cycles | 16 cycles; complete 70 to 86 cycles after commit with a 40-cycle memory | `make test-dma` (`dma_rate_table`) |
 | DMA reads outstanding, whole inline build | 32 | 32 | `make test-top` (`random_dma_3`, `random_dma_6`, `random_dma_9`) |
 | reads outstanding across the table DMA and the job DMA, lookaside build | at most 32 | 32 at most, 32 reached while both read | `make test-top-lookaside` (`job_dma_both`) |
 | job rate, job DMA alone, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 3.34 / 44.00 cycles per job (122.8 / 109.1 Gb/s) | `make test-job` (`job_rate_128_alone`, `job_rate_1500_alone`) |
 | job rate, job DMA through the memory arbiter beside the table DMA's port, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 5.92 / 44.40 cycles per job (69.2 / 108.1 Gb/s); the 32-read limit of the arbiter bounds the 128-byte rate | `make test-job` (`job_rate_128`, `job_rate_1500`) |
-| job rate through the forwarding program, whole lookaside build, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 6.38 / 44.37 cycles per job (64.2 / 108.2 Gb/s) | `make test-top-lookaside` (`job_stream_rate`) |
-| jobs streamed while the program runs, with drops, errors on every transfer kind and completions taken on the interrupt and by polling, checked against the job model | 10,000 per program | 10,000 through the forwarding program (473 ended with `NO_RESULT`) and 10,000 through the CRC and checksum program, every completion as the model's | `make test-top-lookaside` (`job_stream_fwd`, `job_stream_crc`) |
-| worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | +104.2 ps, no failing endpoint, worst path in the vector ALU's result (byte controls of EX1 into the EX2 result); 1,268,469 cells, 145,437 registers, 11,885 register bits constant | `make synth-inline` |
-| worst setup slack, lookaside build | no negative slack | +63.2 ps, no failing endpoint, worst path from `mem_awready` into the select register of the DMA's write walker; 1,336,266 cells, 168,681 registers, 13,027 register bits constant | `make synth-lookaside` |
-| line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.6 % of 1,052 line points and 99.4 % of 1,333 branch points; lookaside 99.5 % of 1,142 and 99.1 % of 1,531; every cover point of the test plan hit in each build that requires it | `make coverage` |
-| formal proofs | every task passes | 33 of 33 tasks passed in one run of the target, in 153 s, tasks side by side on eight cores (within the eight-core run of `.ci/run` described above) | `make formal` |
+| job rate through the forwarding program, whole lookaside build, 100-cycle memory, 128-byte / 1,500-byte jobs | reported | 6.38 / 44.54 cycles per job (64.2 / 107.8 Gb/s) | `make test-top-lookaside` (`job_stream_rate`) |
+| jobs streamed while the program runs, with drops, errors on every transfer kind and completions taken on the interrupt and by polling, checked against the job model | 10,000 per program | 10,000 through the forwarding program (524 ended with `NO_RESULT`) and 10,000 through the CRC and checksum program, every completion as the model's | `make test-top-lookaside` (`job_stream_fwd`, `job_stream_crc`) |
+| worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | +154.9 ps, no failing endpoint, worst path in the load-store queue (head select into the tag sequence registers); 1,280,081 cells, 148,491 registers, 13,637 register bits constant | `make synth-inline` |
+| worst setup slack, lookaside build | no negative slack | +118.3 ps, no failing endpoint, worst path in the vector ALU's result (byte controls of EX1 into the EX2 result); 1,346,007 cells, 171,739 registers, 14,780 register bits constant | `make synth-lookaside` |
+| line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.6 % of 1,070 line points and 99.4 % of 1,351 branch points; lookaside 99.5 % of 1,160 and 99.1 % of 1,549; every cover point of the test plan hit in each build that requires it | `make coverage` |
+| formal proofs | every task passes | 33 of 33 tasks passed in one run of the target, in 181 s, tasks side by side on six cores (within the six-core run of `.ci/run` described above) | `make formal` |
 
 A packet pays for its partly filled last 64-byte block, so a stream of single lengths just above a multiple of 64 runs below 60 bytes per cycle (513 bytes: 56.7 in `make test-ccu` and 55.27 in `make test-crc`; `crc.rate_sweep_512_576` in `make test-crc` reports the same sweep on the whole build). This follows from one block per cycle and is expected. The rate figures count from the first descriptor load to the last result store, including the fill and drain of the loop.
 
@@ -119,7 +119,7 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 
 | Item | Reason |
 | --- | --- |
-| DMA block read and write at the same time | move 0.880 read beats per cycle in the whole build (0.865 in the lookaside build) (`dma_rate_both`, listed in `dv/known_issues.txt`), because read beats of interleaved IDs and the write path's reads meet on sub-banks; each direction alone moves one beat per cycle |
+| DMA block read and write at the same time | move 0.880 read and 0.992 write beats per cycle in the whole build (0.865 read in the lookaside build) (`dma_rate_both`, listed in `dv/known_issues.txt`), because read beats of interleaved IDs and the write path's reads meet on sub-banks; each direction alone moves one beat per cycle |
 | DMA and ring space not yet written | a DMA read or write whose data memory range lies in free ring space waits until a frame arrives there, with no time limit, and a release does not wait for an older `dmrd` or `dmtrd` into the frames it frees, so a program waits with `dmwait` before it releases them. A release in the bundle after a `dmwr`, a CRC or a vector load of the freed frame is tested at the top level (`pkt_release_*`) and not proved. The DMA's one-cycle-late view of the ring state is reached by no legal command and is neither tested nor proved. A CRC in the same bundle as the release of its frame is younger than the release, so its outcome is not defined, and it is not tested |
 | Queue instruction rate | `rxpop`, `rxstat` and `rxmeta` run one every 3 cycles, and a bundle with a slot-1 syllable waits in ID while four queue instructions wait for the port |
 | Load-store tags | are freed in issue order, so an answer that arrives early keeps its tag until the older ones are answered |
@@ -128,7 +128,7 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Frames before a core reset | the core reset drops every frame accepted before it (doc/interface.rst, Packet port, Resets), so an ingress write in the three cycles before the reset that is lost belongs to a dropped frame; no test shows a loss after the reset |
 | Memory master through a core reset | one request can still rise on the port in the first cycle of a core reset, from the register that drives the port, which took it in the cycle before (doc/interface.rst, Memory master); removing it would need the core reset announced a cycle ahead. In the lookaside build each master waits for the other's requests from before the reset, because the arbiter drains the port as a whole. The drop mode of the shared drain module is covered by simulation only, since the `axi` proof covers its inline setting |
 | Job results | the slot generation has two bits, so a result held back while its slot passes through four more jobs is taken as a later job's result (doc/interface.rst, Job DMA, Results); the first beat of a result waits while a release queued ahead of its descriptor is still pending in the port, a wait that is not measured at the top level. The release queue has an entry for each of the 64 queued jobs, so it cannot overflow; `make formal` proves that bound with 8 of each (`release_queue_d8`), and the proof at 16 and 64 did not finish within 15 and 25 minutes. That proof assumes that the port takes only releases of rising frames of started jobs, and the write length proof (`wlen`) that the memory side takes write data only for bursts whose address it took; both are checked in simulation and not proved on the port and the arbiter |
-| Timing margin | `make synth` meets the 2,500 ps clock in both builds (+104.2 ps inline, +63.2 ps lookaside). The lookaside worst path moved from the job result writer (+5.9 ps in the previous release) to the DMA's write walker, with no change to either unit, because synthesis moves paths that an RTL change did not touch by up to about 330 ps between runs, so a margin of this size can be lost by an unrelated change. The CRC unit alone, synthesized for its layout, estimates -3.95 ps on its input path from the ring state through the reader's ring check into the check stage, which the routed layout of `core-ccu` meets. Routing adds delay that synthesis does not see |
+| Timing margin | `make synth` meets the 2,500 ps clock in both builds (+154.9 ps inline, +118.3 ps lookaside). Synthesis moves paths that an RTL change did not touch by up to about 330 ps between runs (the same RTL with the one-hot grant gave +18.2 ps inline, in the DMA's write queue), so a margin of this size can be lost by an unrelated change. The CRC unit alone, synthesized for its layout, estimates -54.25 ps on its input path from the ring state through the reader's ring check into the block walk's registers (`u_reader.cand_rem_q`), which the routed layout of `core-ccu` meets with 421.20 ps at the slow corner. The data memory alone, synthesized for its layout, meets the clock by 24.79 ps, its worst path from the registered ingress take into the age matrix; its earlier syntheses on the same logic ranged from -27.19 ps to +54.30 ps, with the request port's paths into the lane slots worst, and those paths miss in its layouts (doc/layout.rst). Routing adds delay that synthesis does not see |
 | Lookaside programs | job packets carry no FCS, so end kind 2 sends the whole packet and end kind 1 drops four bytes; a program that stages metadata with `txmeta` must copy the job tag in bits 15:8 |
 | Arrays over 4,096 bits | every such array that is a RAM is behind `bmt_ram_1r1w`; the job DMA's three arrays and the two reorder buffers map to 51 register files (the job DMA's write response FIFO is now 3,360 bits and stays flops), and the tx queue banks, the queue instruction buffer and the load-store queue's payload stay flops under the wrapper's shape rule (fewer than 16 words). The data memory's return buffer (16,384 data and 8,640 metadata bits) and window slots (20,583) stay flops, because up to 32 sub-banks write or read them in one cycle (doc/memory.rst). The 16-word reorder buffers use half the rows of their register files |
 | Lookaside tests | the job stream tests do not check the table DMA region after resets, a completion write error while other jobs are in flight, a full completion ring (which `cov_job_results` checks apart from the stream) or a result held back through four generations; the job model accepts any generation for the first job of a slot after a reset, which the gate-level job run checks (generation 1, doc/interface.rst, Job DMA) |
@@ -147,13 +147,13 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Mutants 16 and 28 | survive and are waived in `mutants/waived.txt`, with reasons that were reasoned from the code and not proved (eqy did not complete on the issue stage) |
 | Mutant rows | rows 109 to 117, 131 and 136 to 139 cover the data memory's grant register and select, its issue stage, the ingress issue path and the payload load of the window slots; rows 108, 115, 130 and 132 left the table when their lines were rewritten, and row 116 (the unused seventeenth word of an ingress beat) is proved equivalent by a SymbiYosys miter of `bmt_ldm`, which `make mutants` runs. Rows 133 to 135 cover the CRC unit's shared end add and the guard's width mask and element clear; rows 104 and 107 left the table with the command queue's own block walk and the collector's own CRC formatting. Row 134 (the guard CRC's mask to its context's width) survives and waits in `mutants/pending.txt`, because it changes a guard only for a context whose constants leave remainder bits above its width, which no test builds. Rows 71 to 95 cover the RAM FIFO, the shared drain module, the release order, the tx queue, the queue instruction buffer, the reorder buffer RAM, the RAM wrapper's register file rows and the load-store queue's payload read-ahead; rows 96 to 100 the data memory window's registered first accesses, candidate sub-banks and merge mask and the decoder's copies of them. Rows 71 and 95 are proved equivalent rather than killed, and rows 69, 72, 75, 78, 80, 97, 99, 100 and most of 81 to 94 are killed by assertions before any result check is reached, and row 66 by the watchdog of `field_free_wrap`. Row 95 (the tx queue's read of the entry behind the head) changes the descriptor only while the queue is empty, and a SymbiYosys miter of the queue and its faulty copy, which `make mutants` runs, proves the outputs equal; that egress ignores the descriptor of an empty queue was reasoned from its code. Two more faults survived and are not in the table, because their lines hold rows already: reading every register file of the wrapper's padded form on each read (proved equivalent with eqy on the 256 x 64 shape) and reloading the load-store queue's side payload register with one entry queued (reasoned only). The wrapper's flop form and the load-store queue's entry split and join functions have no line that the mutant operators apply to |
 | Shared mutant copy | each top-level row's guard is shown to be its fault by parsing the guarded expression from the row's new line, with the same bounds and parent as in the old one, not by elaboration, so a fault that changed the width or signedness of its expression would not be exact inside the guard (no operator of the table does). The unit rows still build a copy each |
-| Formal proofs | the window proof runs at four slots with two requesters and two or four sub-banks, where it proves the grant bound of L×A + S − L cycles (3×L×A + S − L with field inserts); at the package sizes (109 and 301 cycles) the bounds are derived and checked in simulation only, and the proof assumes that no two lanes read the same word. The host order proof is bounded at 8 cycles and the ring release proof at 12; the arbiter's 32-read proof assumes that the job DMA never reuses an open ID, which the design does; the job DMA proofs cover the slot table, the FIFOs, the release queue at 8 entries and the write length FIFO beside the result writer, and the RAM FIFO proofs take the RAM as flops. The host slot proof assumes that the pipe returns an instruction memory read in the next cycle, which `a_imem_next_cycle` checks in simulation only. The data memory decoder's rule for the first accesses and sub-banks of a lane request, taken from the lane enables, is checked in simulation only (`a_decode_first`, `a_decode_cand`), because its bounded proof did not finish in 600 s |
+| Formal proofs | the window proof runs at four slots with two requesters and two or four sub-banks, with the issue stage beside the window and the ingress words and RAM output free, where it proves the grant bound of L×A + S − L cycles (3×L×A + S − L with field inserts) and, by induction at depth 4, that each grant reaches the RAM input register two cycles later with its own request's word; at the package sizes (109 and 301 cycles) the bounds are derived and checked in simulation only, and the proof assumes that no two lanes read the same word. The host order proof is bounded at 8 cycles and the ring release proof at 12; the arbiter's 32-read proof assumes that the job DMA never reuses an open ID, which the design does; the job DMA proofs cover the slot table, the FIFOs, the release queue at 8 entries and the write length FIFO beside the result writer, and the RAM FIFO proofs take the RAM as flops. The host slot proof assumes that the pipe returns an instruction memory read in the next cycle, which `a_imem_next_cycle` checks in simulation only. The data memory decoder's rule for the first accesses and sub-banks of a lane request, taken from the lane enables, is checked in simulation only (`a_decode_first`, `a_decode_cand`), because its bounded proof did not finish in 600 s |
 | CRC unit sweep | the unit testbench's memory keeps up to 16 blocks outstanding, one per reorder-buffer tag, where the data memory gives the reader three window slots; the reference model's CRCs are compared with the expected values before each simulation, not inside it |
 | CI time | `.ci/run` took 83.3 minutes on two cores of an otherwise idle machine in the previous release, above the aim of 80 minutes, and was not timed on two cores with the guard command, which adds about 11 minutes of one-core work (see Using the repository). Most of it is the top-level simulations of `make test` (40.5 minutes of suites after a 16.1-minute build): their random DMA programs, job streams and reset sweeps were not shortened, and each top-level test runs on both builds. The unit mutant rows still build a copy each. On eight cores it took 21.1 minutes with the guard command, within the aim of 30, on a machine where nothing else heavy ran (32.2 minutes in the previous release). Mutant rows 52 and 54 failed to build once while the three job DMA builds of a row ran side by side, for a reason not found, and these builds now run one after another |
 | RAM read-ahead tests | the queues moved behind the wrapper are checked against flop copies in their bound checkers, and some faults are seen only there: a wrong tx queue head in the cycle after a pop reaches only the age output (`pkt_txq_stream` fails on the checker alone), the load-store queue's payload read while its head waits is reached only by tests whose head waits for ring bytes (`pkt_cut_through`), `a_queue_payload_read_not_written` has not been seen to fire, the DMA write path's reorder buffer has no cover point, and a push and pop in the same cycle is not measured for any queue. `bmt_rob_ram` is proved (`make formal`, task `rob`) in its flop form only, with 2 or 3 bits a word, and the checker's fill and pop rules are assumptions there. The CRC unit's register file build runs 21 tests without the every-length sweep, and the DMA's runs at 64 KB only |
 | Macro model runs | `make test-top-macros` (39 top-level, 1 forwarding and 3 parse tests) and `make test-top-lookaside-macros` (20 tests) are outside CI. On this release's RTL they passed 43 of 43 and 20 of 20 (doc/verification.rst, Runs outside CI) |
 | Second simulator | `make test-top-sim2` is outside CI. Its harness releases the two reset synchronizers through VPI, because that simulator has no scope table, and the VPI path runs in that build only. On this release's RTL 259 of the 260 tests passed and `dma_rate_both` failed as listed, in 95 minutes on two shared cores; its `dma_resets` and `mreset_dm*` tests took 7 to 9 minutes each, close to the runner's 600 s limit |
-| Layout | `make pnr` lays out the builds unit by unit (doc/layout.rst), with the port delays counted from the clock at a register of each unit. Thirteen of the fourteen units pass every check with their equivalence proofs, the CRC unit and the pipeline laid out again on the RTL of the guard command, the thinnest at 101.39 ps of setup (vector register file) and 14.37 ps of hold at the fast corner (load-store unit). The CRC unit's proof took the unknown values of its reference as any value, because synthesis reads the guard collector's element registers as a select with an unknown default that their enable never reaches (doc/layout.rst). The data memory (`core-ldm`) misses. Its best routed run, on the RTL before the window registered its first accesses and candidate sub-banks, missed setup by 151.70 ps inside the window and hold by 10.48 ps at one macro pin. On this release's RTL one run stopped in global routing on congestion, and a second with wider macro channels missed setup by 341.75 ps after global routing (from the registered first accesses into the sub-bank word registers, across the wider die) and had not finished detailed routing; hold at the fast corner was met after global routing (+5.10 ps), with no change made for the earlier hold miss, and is not measured on a routed layout. The next step is to register each lane slot's word for each sub-bank a cycle ahead. So `make pnr` does not pass and release 1.0 is not reached. The glue logic between units and the wires between them are not laid out |
+| Layout | `make pnr` lays out the builds unit by unit (doc/layout.rst), with the port delays counted from the clock at a register of each unit. Thirteen of the fourteen units pass every check with their equivalence proofs, every proof now on the reference's values as they are, the CRC unit laid out again on its RTL without the guard twins, the thinnest at 101.39 ps of setup (vector register file) and 12.42 ps of hold at the fast corner (CRC unit). The data memory (`core-ldm`) misses, after two runs with the access pipeline and its macros placed by sub-bank around the window. The first, on the RTL with the grant registered as slot and access index and the payload loaded on allocation, routed with no rule violation, met hold at both corners with no violation at a macro pin, and missed setup by 192.28 ps (198 endpoints, 179 of them in the issue registers, the rest on the request port's paths into the lane slots); its proof was run against a later RTL by mistake and is not counted. The second, with a one-hot grant and the payload loaded from flops, stopped in global routing on congestion, because the one-hot grant sent 3,712 bits across the die. The one-hot grant was taken out again, so the released RTL (grant as slot and access index, payload loaded from flops) was not laid out. The earlier hold miss at a macro write data pin did not recur, with no setting or RTL change made for it, so its cause is not shown to be removed. The next step is a copy of each sub-bank's grant register for each byte of the issued word, with the issue selects held next to the window by a placement region. So `make pnr` does not pass and release 1.0 is not reached. The glue logic between units and the wires between them are not laid out |
 | Gate level | the checks run on synthesized netlists at zero delay, not on routed ones. The reset check sees only unreset flops that show at idle or in four register accesses (a planted missing reset of `rx_drop_q` passed it). The forwarding program runs on both netlists, on frames in the inline build and on two rounds of eight jobs in the lookaside build, and the core reset between rounds comes only with no frame or job in flight. The lookaside run neither wraps nor fills a ring and answers memory in order at a fixed latency, and the table DMA, the CRC commands, a completion write error and a stray result are not run at gate level |
 | Formatter version | the Verible build on the machine reports version `head` and is not pinned, so another build may format differently and fail `make lint` |
 | Cycle-by-cycle protocol model of the load-store queue and window | not written; the ring model covers the messages only |
