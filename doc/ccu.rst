@@ -268,7 +268,7 @@ All constants are remainders of degree below 64 and are held with the coefficien
 
 Fields 1 to 3 belong to the architectural context and are written by ``cctx`` like the others, but the unit takes everything it needs from ``CONFIG`` and ``K0`` to ``K11`` and does not store them. The assembler's library (``bmt_crcctx``) computes all sixteen fields with carry-less polynomial arithmetic. Running the library as a script checks its folded arithmetic against a bitwise CRC and against the catalogue check values of CRC-32, CRC-32C, CRC-64/NVME, CRC-64/ECMA-182, CRC-64/WE and four narrower CRCs.
 
-A context that was never loaded is all zeros after reset. Its width of zero is not a valid CRC, and a command that uses it returns an unspecified value without a fault.
+A context that was never loaded is all zeros after reset. Its width of zero is not a valid CRC, and a command that uses it raises ``COMMAND``.
 
 Preparation
 ~~~~~~~~~~~

@@ -109,7 +109,7 @@ The core reset is started by writing ``CTRL.CORE_RESET``. It resets everything b
 Host register map
 -----------------
 
-Every host beat is taken as 8 bytes at the 8-byte aligned address below it, with ``wstrb`` selecting the bytes written, whatever ``awsize`` says. INCR and FIXED bursts are served. A WRAP burst gets ``SLVERR`` on every beat. Registers are 64 bits wide at 8-byte aligned offsets. Within an INCR burst to registers the address advances by 8 per beat. A write updates only the bytes enabled by ``wstrb``. A read or write outside the map, a write to a read-only register, or an aperture access to instruction memory while the core runs gets ``SLVERR``; the write has no effect and the read returns zero. Every register write takes effect, and is answered, only after every earlier aperture write has been performed, so a doorbell, a run or a pointer load never overtakes data written before it.
+Every host beat is taken as 8 bytes at the 8-byte aligned address below it, with ``wstrb`` selecting the bytes written, whatever ``awsize`` says. INCR and FIXED bursts are served. A WRAP burst gets ``SLVERR`` on every beat. Registers are 64 bits wide at 8-byte aligned offsets. Within an INCR burst to registers the address advances by 8 per beat. A write updates only the bytes enabled by ``wstrb``. A read or write outside the map, a write to a read-only register, or a refused aperture beat (see Data aperture) gets ``SLVERR``; the write has no effect and the read returns zero. Every register write takes effect, and is answered, only after every earlier aperture write has been performed, so a doorbell, a run or a pointer load never overtakes data written before it.
 
 .. list-table::
    :header-rows: 1
@@ -129,7 +129,7 @@ Every host beat is taken as 8 bytes at the 8-byte aligned address below it, with
    * - 0x0010
      - ``STATUS``
      - RO
-     - 0 ``HALTED``, 1 ``BUSY``, 2 ``FAULTED``, 3 ``BP_HIT``, 4 ``CORE_RESET``, 5 ``WBUF_EMPTY``, 7:6 breakpoint that hit
+     - 0 ``HALTED``, 1 ``BUSY``, 2 ``FAULTED``, 3 ``BP_HIT``, 4 ``CORE_RESET``, 5 ``WBUF_EMPTY``, 7:6 breakpoint that hit; ``FAULTED``, ``BP_HIT`` and bits 7:6 hold until the next ``RUN`` or ``STEP``
    * - 0x0018
      - ``PC``
      - RW
@@ -225,11 +225,13 @@ Every host beat is taken as 8 bytes at the 8-byte aligned address below it, with
 
 The registers marked lookaside exist only in the lookaside build, and the job DMA section describes them. In the inline build their offsets get ``SLVERR``. A write to a job register waits until a core reset has ended.
 
-``DBG_DATA`` with the mask class and an index above 7 is an error: the read returns zero with ``SLVERR``, and the write gets ``SLVERR`` and changes nothing.
+A write of ``PC``, ``RUN`` or ``STEP`` while the core runs is answered OKAY and ignored.
+
+``DBG_DATA`` with the mask class and an index above 7 is an error: the read returns zero with ``SLVERR``, and the write gets ``SLVERR`` and changes nothing. Index 0 of the mask class reads as all ones and ignores writes.
 
 ``STATUS.BUSY`` is set while any operation of the core is in flight, and also while a host aperture access is being performed in data memory. 
 
-The loop class of ``DBG_SEL`` reads index 0 and 1 as the inner and outer loop: bits 11:0 start, 27:16 end, 63:32 remaining count, and index 2 as the number of active loops. A debug read of a register that waits for an earlier result waits for it, so the read data is delayed.
+The loop class of ``DBG_SEL`` reads index 0 and 1 as the inner and outer loop: bits 11:0 start, 27:16 end, 63:32 remaining count, and index 2 as the number of active loops. With one loop active, index 0 holds it. A debug read of a register that waits for an earlier result waits for it, so the read data is delayed.
 
 Divergence stack access
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -272,7 +274,7 @@ Data aperture
 
 Each beat written to the aperture, whatever its address inside the aperture, is stored at ``WPTR`` and advances ``WPTR`` by 8. Each beat read returns the 8 bytes at ``RPTR`` and advances ``RPTR`` by 8. The two pointers move independently. Writes enter an 8-entry posted-write buffer and are answered when they enter it. Reads are served from an 8-entry buffer that prefetches ahead of ``RPTR``. A full write buffer holds ``wready`` low, and an empty read buffer holds ``rvalid`` low; neither condition is an error. An aperture write discards read-buffer entries that it overlaps, so a read after a write to the same address returns the written data.
 
-Pointer bit 32 selects instruction memory, where bundle *p* occupies bytes ``16p`` to ``16p+15`` and syllable 0 is the low word. Instruction memory is reachable only while the core is halted. A data pointer beyond ``DMEM_BYTES`` makes the access get ``SLVERR``.
+Pointer bit 32 selects instruction memory, where bundle *p* occupies bytes ``16p`` to ``16p+15`` and syllable 0 is the low word. A beat whose pointer is at or beyond ``DMEM_BYTES``, or in instruction memory at or beyond 65,536 or while the core runs, gets ``SLVERR``, is not performed and leaves its pointer unchanged. The other beats of its burst are performed. In a read burst they get OKAY, and a write burst with such a beat gets ``SLVERR``.
 
 Ordering where requests meet
 ----------------------------
@@ -419,7 +421,7 @@ Ingress and placement
 
 Frame *k* starts at the first 128-byte boundary at or above the end of frame *k-1*, rounded up to a word, plus a skew of 64 x ((*k* / 8) mod 2) + 8 x (*k* mod 8) bytes. Frame 0 starts at the ring base. When fewer than 9,216 bytes would remain from that start to the end of the ring, the frame starts at the ring base plus its skew instead, so a frame never wraps. Beat *j* of a frame is written at its start plus 64 *j*, and every word that holds a kept byte is written whole.
 
-Ingress holds ``rx_tready`` low before the first beat of a frame while the rx queue holds 64 frames, or while the 9,216 bytes from the frame's start hold a byte of a frame that is not yet released. Once a first beat is taken, ``rx_tready`` stays high up to ``tlast``. Every frame that the program can see can therefore finish.
+Ingress holds ``rx_tready`` low before the first beat of a frame while the rx queue holds 64 frames, or while the 9,216 bytes from the frame's start hold a byte of a frame that is not yet released. Once a first beat is taken, ``rx_tready`` stays high up to ``tlast``, except during a core reset and the cycle after it. Every frame that the program can see can therefore finish.
 
 The FCS is checked in line with CRC-32 over every byte of the frame, the FCS included. A frame longer than 9,216 bytes keeps its first 9,216 bytes, and the rest is not written. The record of a frame holds the following.
 
@@ -544,7 +546,7 @@ The load-store unit hands the queue instructions of slot 1 to the port as a ``pk
    * - 3
      - no ring segment
 
-The rx queue holds 64 frames and the tx queue 32 descriptors.
+The rx queue holds each frame from its first beat until its release, 64 frames at most, and the tx queue 32 descriptors.
 
 Egress
 ~~~~~~
@@ -599,7 +601,7 @@ Ordering where requests meet
 Resets
 ~~~~~~
 
-The core reset empties both queues, resets the ring to frame 0 at the ring base and drops every read in flight. Two trackers and the egress output register run on ``rst_n`` only. The ingress tracker remembers whether the upstream is inside a frame; if a core reset hits one, ingress keeps ``rx_tready`` high after the reset and drops the frame's remaining beats up to its ``tlast``. The egress tracker remembers whether a frame is open on ``tx``; a beat already valid on ``tx`` is held until it is taken. When that beat is the frame's last, the frame ends whole. Otherwise the frame is closed after the reset with a last beat of one zero byte (``tkeep`` 0x1) and bit 0 of ``tuser`` set. ``rst_n`` resets the trackers too, and the stream peers must be reset with it.
+The core reset empties both queues, resets the ring to frame 0 at the ring base and drops every read in flight. Two trackers and the egress output register run on ``rst_n`` only. The ingress tracker remembers whether the upstream is inside a frame. ``rx_tready`` is low during the core reset and the cycle after it, also inside a frame. When the reset hits a frame, ingress then keeps ``rx_tready`` high and drops the frame's remaining beats up to its ``tlast``. The egress tracker remembers whether a frame is open on ``tx``; a beat already valid on ``tx`` is held until it is taken. When that beat is the frame's last, the frame ends whole. Otherwise the frame is closed after the reset with a last beat of one zero byte (``tkeep`` 0x1) and bit 0 of ``tuser`` set. ``rst_n`` resets the trackers too, and the stream peers must be reset with it.
 
 .. list-table::
    :header-rows: 1
