@@ -223,7 +223,7 @@ Every host beat is taken as 8 bytes at the 8-byte aligned address below it, with
      - RW
      - data aperture
 
-The registers marked lookaside exist only in the lookaside build, and the job DMA section describes them. In the inline build their offsets get ``SLVERR``. A write to a job register waits until a core reset has ended.
+The RW registers read zero after ``rst_n``, except ``DATA`` and ``DBG_DATA``, which read data memory and the selected register. The registers marked lookaside exist only in the lookaside build, and the job DMA section describes them. In the inline build their offsets get ``SLVERR``. A write to a job register waits until a core reset has ended.
 
 A write of ``PC``, ``RUN`` or ``STEP`` while the core runs is answered OKAY and ignored.
 
