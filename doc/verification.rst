@@ -301,10 +301,10 @@ Data memory is compared in the regions that ``;! check`` names. At the end of ev
      - random block and table commands with random tags, lengths, alignments, lane masks and host pages, with stores, loads and waits between them, in lockstep (``dv/tests/dma/gen_dma.py``); seeds 3, 6 and 9 keep the reads deep and must reach 32 outstanding, odd seeds inject errors at 2 %; seed 4 runs single-stepped and seed 7 is halted and resumed at random
    * - ``dma_rate``
      - ``test-top``
-     - a 32 KB block read and a 32 KB block write with the ``fast`` profile; prints the beats per cycle of each direction from its first beat to its last and requires the target of one
+     - a 32 KB block read and a 32 KB block write with the ``fast`` profile; prints the beats per cycle of each direction from its first beat to its last and requires the target of one on its rate line
    * - ``dma_rate_both``
      - ``test-top``
-     - a 32 KB block read and a 32 KB block write at the same time with the ``fast`` profile; prints the beats per cycle of each direction and requires one in each
+     - a 32 KB block read and a 32 KB block write at the same time with the ``fast`` profile; prints the beats per cycle of each direction and requires one in each on its rate line, which is a listed known issue
    * - ``dma_table_span``
      - ``test-top``
      - one 16-lane table read with the ``fast`` profile; prints the cycles from the first lane request to the last, and to the last beat, and requires 16 cycles at most
@@ -314,7 +314,7 @@ Data memory is compared in the regions that ``;! check`` names. At the end of ev
 
 The reset sweeps (``dv/tb/bmt_reset_scenarios.cpp``) place every core reset by cycle. The first reset of a sweep is written when the transfer is seen to start, which measures the cycles from the trigger (``RUN``, or the ``JQ_PROD`` write of the job sweeps) to that start and from the ``CTRL.CORE_RESET`` write to the first cycle of the reset. Each later reset is written that much ahead of its offset, and the sweep fails unless a reset started at every offset of its window. An offset that would need the reset written before the trigger is left out, and the test prints it. The sweep with ready held low must find a request held valid at the port at one reset at least, and the sweep with slow ready must find requests outstanding. Before the address registers ahead of the arbiter dropped their requests at a core reset, every sweep failed, because a request rose on the port up to the sixth cycle of a core reset.
 
-Every program with a DMA opcode prints the slave's counts, among them the largest number of reads outstanding. With ``make test-top`` the block transfers move 1.000 read and 1.000 write beats per cycle each alone (``dma_rate``) and 0.883 read and 0.988 write beats per cycle at the same time (``dma_rate_both``, a known issue: the read path's writes of interleaved beats and the write path's reads meet on sub-banks), the 16 lane requests of a table read take 16 cycles and its last beat arrives 55 cycles after its first request with a 24-cycle memory (``dma_table_span``), and ``random_dma_3``, ``random_dma_6`` and ``random_dma_9`` reach 32 reads outstanding. The model's DMA instructions, faults, statuses and reset are checked in ``test-model`` (``dma_block_commands``, ``dma_error_responses``, ``dma_table_lanes``, ``dma_faults``).
+Every program with a DMA opcode prints the slave's counts, among them the largest number of reads outstanding. A test whose program sets ``;! expect_beat_rate read|write RATE`` prints a rate line of its own (for example ``top.dma_rate.rate``) before the test's line. The rate line fails when a rate falls short of its target or was never measured, and every other check of the test stays on the test's line. With ``make test-top`` the block transfers move 1.000 read and 1.000 write beats per cycle each alone (``dma_rate``) and 0.883 read and 0.988 write beats per cycle at the same time (``dma_rate_both``, whose rate line is a known issue because the read path's writes of interleaved beats and the write path's reads meet on sub-banks), the 16 lane requests of a table read take 16 cycles and its last beat arrives 55 cycles after its first request with a 24-cycle memory (``dma_table_span``), and ``random_dma_3``, ``random_dma_6`` and ``random_dma_9`` reach 32 reads outstanding. The model's DMA instructions, faults, statuses and reset are checked in ``test-model`` (``dma_block_commands``, ``dma_error_responses``, ``dma_table_lanes``, ``dma_faults``).
 
 Packet port
 -----------
@@ -867,7 +867,7 @@ Continuous integration
 
 ``.ci/run`` installs its packages and then runs ``make lint`` and ``make elab`` side by side, ``make test``, ``make coverage``, ``make formal`` and ``make mutants``. A step that fails does not stop the later ones, and the run fails at the end with the names of the failed steps. Every step uses the cores that ``nproc`` reports, which is two under ``taskset -c 0,1``. The run must take at most 30 minutes on eight cores and at most 80 minutes on two, and lint, elab and test aim at ten minutes on eight cores. Two runs of ``.ci/run`` were made at the same time on clean clones with an empty HOME, on an 8-core machine that also ran a mutant survey, one under ``taskset -c 2-7`` and one under ``taskset -c 0,1``. On six cores the run took 42.2 minutes (test 18.5, formal 6.5 and mutants 17.0 minutes), and on two cores 92.9 minutes (test 41.7, formal 5.7 and mutants 45.3 minutes). The target on eight cores was not measured, and lint, elab and test took 19 minutes on six.
 
-``make test`` builds the programs of every suite first, so that the suites that share the inline testbench (``test-top``, ``test-crc``, ``test-parse``, ``test-fwd``) do not build it together. One ``make -j`` with as many job slots as there are cores runs every build, and Verilator's compile of each build takes its jobs from the same slots, so that a build in its single-threaded translation or link leaves its cores to the others. The two top-level testbenches start first, because they take longest. A build started by a make without ``-j`` compiles with ``JOBS`` jobs (``TB_BUILD_JOBS`` for a top-level testbench). ``dv/run_suites.py`` then runs the suites from one pool of simulation slots, as many as there are cores. It starts the suites longest first and starts the next one whenever fewer processes below the running suites are runnable than there are slots, so that the cores that a suite leaves in its last simulations go to the next suite. A started suite may use every slot through its jobs variable (``TB_JOBS``, ``CRC_JOBS``, ``PARSE_JOBS``, ``FWD_JOBS``, ``CCU_JOBS``), and a suite without one runs one simulation at a time. A suite that exits with an error or reports no test fails the run, as does a failed build.
+``make test`` builds the programs of every suite first, so that the suites that share the inline testbench (``test-top``, ``test-crc``, ``test-parse``, ``test-fwd``) do not build it together. One ``make -j`` with as many job slots as there are cores runs every build, and Verilator's compile of each build takes its jobs from the same slots, so that a build in its single-threaded translation or link leaves its cores to the others. The two top-level testbenches start first, because they take longest. A build started by a make without ``-j`` compiles with ``JOBS`` jobs (``TB_BUILD_JOBS`` for a top-level testbench). ``dv/run_suites.py`` then runs the suites from one pool of simulation slots, as many as there are cores. It starts the suites longest first and starts the next one whenever fewer processes below the running suites are runnable than there are slots, so that the cores that a suite leaves in its last simulations go to the next suite. A started suite may use every slot through its jobs variable (``TB_JOBS``, ``CRC_JOBS``, ``PARSE_JOBS``, ``FWD_JOBS``, ``CCU_JOBS``), and a suite without one runs one simulation at a time. A suite that exits with an error or reports no test fails the run, as does a failed build. A failed result is printed and does not fail the run when ``dv/known_issues.txt`` lists its exact name.
 
 Every Verilator build compiles through ccache, which ``.ci/run`` installs. The cache is kept in ``build/ccache`` with the tree as its base folder, so it needs nothing in the home folder, and ``.ci/run`` prints its hit counts at the end. The top-level testbenches compile each of Verilator's output files on its own (``--output-groups 0``). Verilator would otherwise join them into as many files as there are compile jobs, and a one-line change of the RTL would then recompile half the model. ``make mutants`` runs ``nproc`` mutants at once, the kinds of row that take longest first, each built with two compile jobs and with the flags of the test build, coverage counters included, so that only the files of the changed module miss the cache. The top-level rows share one copy in which each row's fault sits behind a selector that the simulation reads at start, so the whole design is translated and compiled once for all of them, and each row then runs only its tests on that build. Before any of them runs, the union of their tests must pass on the shared build with the selector at 0, or the step fails (Mutants, section Shared copy of the top-level rows). The selector adds a variable to every guarded module, so the shared build compiles most of the model again instead of taking it from the cache. A row whose line cannot take a guard, or whose guard fails to translate, is built on a copy of its own. The copy of a killed row is removed when the row ends.
 

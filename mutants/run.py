@@ -393,7 +393,7 @@ def build_shared(rows, guards, args):
     failed = [line for line in (output or "").splitlines() if line.startswith("FAIL ")]
     if output is None:
         info["failure"] = f"its check at selector 0 ran past the wall-clock limit of {args.timeout} s"
-    elif failed or passed != set(tests):
+    elif failed or set(tests) - passed:
         missing = sorted(set(tests) - passed)
         info["failure"] = f"its check at selector 0 did not pass ({(failed or ['no result for ' + ' '.join(missing)])[0][:200]})"
     else:
@@ -476,13 +476,14 @@ def main():
     say(f"mutants: {len(rows)} rows to run on {args.jobs} at once "
         f"(these are deliberate test bugs, applied to copies)")
 
-    # Refuse a row whose test fails without the fault
+    # Refuse a row whose test, or a figure line of it, fails without the fault
     bad = 0
     runnable = []
     for row in rows:
-        stale = [name for name in (top_tests(row) or []) if f"top.{name}" in known]
+        stale = [name for name in (top_tests(row) or [])
+                 if any(key == f"top.{name}" or key.startswith(f"top.{name}.") for key in known)]
         if stale:
-            say(f"FAIL mutant{row['id']}: its test {' '.join(stale)} is a listed known issue, so it cannot judge")
+            say(f"FAIL mutant{row['id']}: its test {' '.join(stale)} has a listed known issue, so it cannot judge")
             bad += 1
         else:
             runnable.append(row)

@@ -189,6 +189,9 @@ void finish_host_memory(Testbench& tb, const Program& program) {
   check(mem.max_reads_outstanding >= want_outstanding,
         "largest number of reads outstanding " + std::to_string(mem.max_reads_outstanding) + ", at least " +
             std::to_string(want_outstanding) + " expected");
+
+  // Give a beat rate miss a result line of its own, so that a listed miss excuses no other check
+  std::string rate_miss;
   for (auto it = program.directives.equal_range("expect_beat_rate"); it.first != it.second; ++it.first) {
     const auto& args = it.first->second;
     check(args.size() == 2 && (args[0] == "read" || args[0] == "write"),
@@ -199,8 +202,13 @@ void finish_host_memory(Testbench& tb, const Program& program) {
     double rate = beats ? double(beats) / double(span) : 0.0;
     std::cout << "  " << args[0] << " beats per cycle: " << fixed3(rate) << " (" << beats << " beats in " << span
               << " cycles)\n";
-    check(rate >= std::stod(args[1]), args[0] + " beats per cycle " + fixed3(rate) + ", target " + args[1]);
+    if (rate < std::stod(args[1])) {
+      if (!rate_miss.empty()) rate_miss += "; ";
+      rate_miss += args[0] + " beats per cycle " + fixed3(rate) + ", target " + args[1];
+    }
   }
+  if (program.directives.count("expect_beat_rate")) tb.figures["rate"] = rate_miss;
+
   // ";! expect_first_beat_before_last_read FRAME": ingress took the frame's first
   // beat before the last read beat of the memory master arrived
   auto before_read = program.directive("expect_first_beat_before_last_read");

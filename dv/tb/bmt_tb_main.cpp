@@ -3,6 +3,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <iostream>
+#include <map>
 #include <string>
 
 #include "bmt_scenarios.h"
@@ -57,9 +58,11 @@ int main(int argc, char** argv) {
   }
 
   std::string result;
+  std::map<std::string, std::string> figures;
   uint64_t cycles = 0;
   try {
     Program program = load_program_files(options.program_hex, options.source);
+    if (program.directives.count("expect_beat_rate")) figures["rate"] = "not measured, the test failed before it";
     if (!scenario_given) {
       auto scenario = program.directive("scenario");
       if (!scenario.empty()) options.scenario = scenario[0];
@@ -77,6 +80,7 @@ int main(int argc, char** argv) {
     } catch (const TestFailure& failure) {
       result = failure.what();
     }
+    for (const auto& [name, miss] : tb.figures) figures[name] = miss;
     cycles = tb.cycle();
     if (!tb.first_error.empty()) {
       result = result.empty() ? tb.first_error : tb.first_error + ", then " + result;
@@ -89,13 +93,24 @@ int main(int argc, char** argv) {
     result = std::string("testbench error: ") + error.what();
   }
 
-  // One result line; keep the reason on one line
+  // Print a line per figure, then the test's own line last
+  bool figure_failed = false;
+  for (const auto& [name, miss] : figures) {
+    if (miss.empty()) {
+      std::cout << "PASS " << options.test << "." << name << std::endl;
+    } else {
+      std::cout << "FAIL " << options.test << "." << name << ": " << miss << std::endl;
+      figure_failed = true;
+    }
+  }
+
+  // Keep the reason on one line
   for (auto& ch : result) {
     if (ch == '\n') ch = ' ';
   }
   if (result.empty()) {
     std::cout << "PASS " << options.test << std::endl;
-    return 0;
+    return figure_failed ? 1 : 0;
   }
   std::cout << "FAIL " << options.test << ": " << result << std::endl;
   return 1;

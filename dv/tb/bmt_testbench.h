@@ -175,6 +175,8 @@ class Testbench {
   DutOutputs out;
   uint64_t watchdog;
   std::string first_error;  // first design assertion, reported with the result
+  // Figures with result lines of their own, by name, each with its miss or empty
+  std::map<std::string, std::string> figures;
   std::function<void()> on_tick;  // after each clock edge, before the checker takes its events
 
  private:

@@ -92,7 +92,8 @@ def run_one(test, binary, build, base_seed, prefix="top"):
         source, hex_path = prepare(test, build, base_seed)
     except (RuntimeError, subprocess.CalledProcessError, OSError) as error:
         detail = getattr(error, "stderr", "") or str(error)
-        return name, False, f"could not build the program: {detail.strip().splitlines()[-1] if detail.strip() else error}", 0.0
+        detail = detail.strip().splitlines()[-1] if detail.strip() else error
+        return [(name, False, f"could not build the program: {detail}", 0.0)]
     seed = test["seed"] if test["seed"] is not None else base_seed
     command = [str(binary), "--test", name, "--scenario", test["scenario"], "--seed", str(seed)]
     if hex_path:
@@ -109,16 +110,22 @@ def run_one(test, binary, build, base_seed, prefix="top"):
     log_path.write_text(" ".join(command) + "\n" + output)
     elapsed = time.time() - start
 
+    # Figure lines (NAME.rate) come first and the test's own line last
     verdict = [line for line in output.splitlines() if line.startswith(("PASS ", "FAIL "))]
+    figures = []
+    for line in verdict:
+        figure, _, reason = line[len("PASS "):].partition(": ")
+        if figure.startswith(name + "."):
+            figures.append((figure, line.startswith("PASS "), (reason or "failed")[:400], None))
+    figure_failed = any(not passed for _, passed, _, _ in figures)
     if code is None:
-        return name, False, f"wall-clock time-out after {TIMEOUT_SECONDS} s", elapsed
-    if code == 0 and verdict and verdict[-1].startswith("PASS "):
-        return name, True, "", elapsed
-    if verdict and verdict[-1].startswith("FAIL "):
-        reason = verdict[-1].split(": ", 1)[1] if ": " in verdict[-1] else "failed"
-        return name, False, reason[:400], elapsed
+        return [(name, False, f"wall-clock time-out after {TIMEOUT_SECONDS} s", elapsed)] + figures
+    if verdict and verdict[-1] == f"PASS {name}" and (code == 0 or (code == 1 and figure_failed)):
+        return [(name, True, "", elapsed)] + figures
+    if verdict and verdict[-1].startswith(f"FAIL {name}: "):
+        return [(name, False, verdict[-1].split(": ", 1)[1][:400], elapsed)] + figures
     tail = output.strip().splitlines()[-1] if output.strip() else "no output"
-    return name, False, f"testbench ended with code {code} and no result ({tail})", elapsed
+    return [(name, False, f"testbench ended with code {code} and no result ({tail})", elapsed)] + figures
 
 
 def main():
@@ -146,26 +153,29 @@ def main():
     label = "test-top" if args.prefix == "top" else f"test-top ({args.prefix})"
     print(f"{label}: {len(tests)} tests on {args.jobs} jobs, logs in {build / 'logs'}", flush=True)
 
+    results = 0
     failures = 0
     unlisted = []
     known = load_known()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(run_one, t, binary, build, args.seed, args.prefix): t for t in tests}
         for future in concurrent.futures.as_completed(futures):
-            name, passed, reason, elapsed = future.result()
-            # Print the wall time of each test, which the CI logs keep
-            if passed:
-                print(f"PASS {name} ({elapsed:.1f} s)", flush=True)
-            else:
-                failures += 1
-                if name not in known:
-                    unlisted.append(name)
-                print(f"FAIL {name}: {reason} ({elapsed:.1f} s)", flush=True)
-    print(f"{label}: {len(tests) - failures} passed, {failures} failed", flush=True)
+            for name, passed, reason, elapsed in future.result():
+                # Print the wall time of each test, which the CI logs keep, and none on a figure line
+                took = "" if elapsed is None else f" ({elapsed:.1f} s)"
+                if passed:
+                    print(f"PASS {name}{took}", flush=True)
+                else:
+                    failures += 1
+                    if name not in known:
+                        unlisted.append(name)
+                    print(f"FAIL {name}: {reason}{took}", flush=True)
+                results += 1
+    print(f"{label}: {results - failures} passed, {failures} failed", flush=True)
 
-    # Fail on a test that the known issues do not list
+    # Fail on a result that the known issues do not list
     if unlisted:
-        print(f"{label}: {len(unlisted)} failed tests not listed in {KNOWN_FILE.relative_to(ROOT)}", flush=True)
+        print(f"{label}: {len(unlisted)} failed results not listed in {KNOWN_FILE.relative_to(ROOT)}", flush=True)
         return 1
     return 0
 

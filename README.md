@@ -97,7 +97,7 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | same traffic, egress ready in 80 % of cycles | no loss, order kept | no loss, order kept, `rx_tready` never fell | `make test-fwd` (`fwd_backpressure`) |
 | forwarded egress checked by tshark (FCS, IPv4, TCP, UDP checksums) | no bad checksum or FCS | 10,000 good frames, 15,000 checksums good, 0 bad | `make test-fwd` (`fwd_line_rate`) |
 | DMA block read and write, whole inline build, each alone | one beat per cycle each way | 1.000 / 1.000 | `make test-top` (`dma_rate`) |
-| DMA block read and write at the same time, whole inline build | one beat per cycle each way | 0.880 / 0.992 (known issue) | `make test-top` (`dma_rate_both`) |
+| DMA block read and write at the same time, whole inline build | one beat per cycle each way | 0.880 / 0.992 (known issue) | `make test-top` (`dma_rate_both.rate`) |
 | DMA 16-lane table read, whole inline build | lane requests within about 16 cycles | 16 requests in 16 cycles, last beat 55 cycles after the first request with a 24-cycle memory | `make test-top` (`dma_table_span`) |
 | DMA 16-lane table read | lane requests within about 16 cycles | 16 cycles; complete 70 to 86 cycles after commit with a 40-cycle memory | `make test-dma` (`dma_rate_table`) |
 | DMA reads outstanding, whole inline build | 32 | 32 | `make test-top` (`random_dma_3`, `random_dma_6`, `random_dma_9`) |
@@ -119,7 +119,7 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 
 | Item | Reason |
 | --- | --- |
-| DMA block read and write at the same time | move 0.880 read and 0.992 write beats per cycle in the whole build (0.865 read in the lookaside build) (`dma_rate_both`, listed in `dv/known_issues.txt`), because read beats of interleaved IDs and the write path's reads meet on sub-banks; each direction alone moves one beat per cycle |
+| DMA block read and write at the same time | move 0.880 read and 0.992 write beats per cycle in the whole build (0.865 read in the lookaside build) (the `dma_rate_both.rate` result, listed in `dv/known_issues.txt`), because read beats of interleaved IDs and the write path's reads meet on sub-banks; each direction alone moves one beat per cycle |
 | DMA and ring space not yet written | a DMA read or write whose data memory range lies in free ring space waits until a frame arrives there, with no time limit, and a release does not wait for an older `dmrd` or `dmtrd` into the frames it frees, so a program waits with `dmwait` before it releases them. A release in the bundle after a `dmwr`, a CRC or a vector load of the freed frame is tested at the top level (`pkt_release_*`) and not proved. The DMA's one-cycle-late view of the ring state is reached by no legal command and is neither tested nor proved. A CRC in the same bundle as the release of its frame is younger than the release, so its outcome is not defined, and it is not tested |
 | Queue instruction rate | `rxpop`, `rxstat` and `rxmeta` run one every 3 cycles, and a bundle with a slot-1 syllable waits in ID while four queue instructions wait for the port |
 | Load-store tags | are freed in issue order, so an answer that arrives early keeps its tag until the older ones are answered |
