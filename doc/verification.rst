@@ -370,6 +370,9 @@ The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`
    * - ``pkt_staged_bad``
      - ``test-top``
      - descriptors with no ring segment and a staged segment naming bad frames, with and without an appended FCS, which leave as good frames
+   * - ``pkt_empty_second``, ``pkt_empty_first``
+     - ``test-top``
+     - descriptors whose second segment is empty, behind controls and ahead of a frame sent plain (known issues, see Egress of an empty second segment)
    * - ``pkt_random_1`` to ``pkt_random_8``
      - ``test-top``
      - 48 random frames of 60 to 1,600 bytes, some bad and some past 9,216 bytes, forwarded in batches with descriptors from random recipes (``;! frames_random``), random gaps inside ingress frames and egress ready 60 % of cycles
@@ -389,6 +392,45 @@ The stream peers (``dv/tb/bmt_stream_peers.cpp``) drive ingress from ``;! frame`
 Each counterexample of the ring protocol model has a test: ``START_FULL`` in ``pkt_drop`` and ``pkt_rxq_full``, ``RELEASE_ALL`` in the scatter before the drop of ``pkt_drop``, and ``LSU_WAITS`` and ``ENGINE_AGE`` in the two stores of ``pkt_cut_through``. ``DMA_AGE`` has ``pkt_dma_drain`` and the ``pkt_release_dmwr`` tests, and ``PERFORM_CRC`` has ``pkt_dr03`` and the ``pkt_release_crc`` tests. A queue instruction in the first cycle after a core reset is not tested, because no program can place one there. The core reset empties the queue of queue instructions in the load-store unit and releases the core halted, so the first queue instruction after it follows a host ``RUN``, the fetch of its bundle and the two cycles from issue to the port (pipeline specification, Packet queue instructions). With ``RUN`` in the first cycle after the reset, the first bundle commits 12 cycles after the reset ends in ``pkt_reset_rxpop`` and 11 cycles after in ``pkt_reset_txpush`` (``make test-top``). The packet port's unit testbench (``make test-pkt``) drives commands after a core reset without checking the cycle in which the port takes the first one.
 
 The ``packet_release`` scenario runs the release tests. Each source lists its variants as ``;! release_variant gap=G older=yes|no offer=before|CYCLES`` lines, and the seed of the test list line picks one, counting from 1. The testbench writes the gap and the older flag to the data memory word at ``;! release_select`` for the program, which branches to the matching code. In the older variant the command of the same kind over frame 13's last 64 bytes goes first, while frame 13 arrives with seven idle cycles between beats (``;! slow_frame``), so the command on frame 0 waits behind it. Otherwise the program waits for frame 13's ``tlast``, so that frame 14 waits at the port. Frames from ``;! release_hold`` on are offered with the others, or the given number of cycles after the first ``txpush`` commits. The offer times of the ``_offer`` tests were chosen from the runs with frame 14 offered early, so that the offer falls in the cycles around the first one in which ingress can take it. ``;! write_stall`` holds ``AWREADY`` and ``WREADY`` low from the start until that many cycles after the ``txpush``, and the profile of ``;! mem_profile`` applies after that (``fast`` in ``pkt_release_dmwr``). With a gap of 0 the ``txpush`` is in ID while the command is in EX1, before the command has an age at the DMA or the CRC unit. The scenario fails when the ``txpush`` commits other than the gap plus one cycle after the command, and, with frame 14 offered early, when frame 14 never waited for ring space. The ``txpush`` cannot share a bundle with a ``dmwr`` or a ``vld``, which are slot-1 syllables as it is. A CRC command in its bundle would be younger than the ``txpush`` (slot 1 comes before slot 3), and the interface specification does not allow a CRC younger than a releasing ``txpush`` to read the released frames, so no test places them together.
+
+Egress of an empty second segment
+---------------------------------
+
+A staged segment of length 0 and a ring segment of end kind 0 and length 0 are legal operands, and a ring segment of end kind 1 or 2 is empty when it starts where it ends. Egress must then send the other segment alone, with ``tlast`` on its last beat, and with the FCS after it when word A bit 28 is set, in one more beat when the last beat is full. The tests below queue such descriptors behind a control whose segment holds 60 or 100 bytes and ahead of a frame sent plain, so a frame that is never ended also shows as the frame behind it that never leaves. Each egress frame is compared byte for byte, with its metadata and error flag, against the frame expected from the descriptor, whose FCS comes from zlib in the unit testbenches and from the model at the top level. The stream checks of both testbenches require ``tkeep`` contiguous from byte 0, never empty and full before ``tlast``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Make target
+     - Descriptors
+   * - ``pkt_empty_second_64``, ``pkt_empty_second_64_fcs``, ``pkt_empty_second_128``, ``pkt_empty_second_128_fcs``
+     - ``test-pkt``
+     - a ring segment of 64 or 128 bytes (end kind 1 on a frame of 68 or 132 bytes) with an empty staged segment after it, without and with an FCS
+   * - ``pkt_empty_second_64_kind2_fcs``, ``pkt_empty_second_128_kind0``
+     - ``test-pkt``
+     - the same with end kind 2 on a frame of 64 bytes, and with end kind 0 and a length of 128
+   * - ``pkt_empty_first_64``, ``pkt_empty_first_64_fcs``, ``pkt_empty_first_128``, ``pkt_empty_first_128_fcs``
+     - ``test-pkt``
+     - a staged segment of 64 or 128 bytes placed first (word B bit 14) ahead of a ring segment of end kind 0 and length 0
+   * - ``pkt_empty_first_64_kind1``, ``pkt_empty_first_128_kind2_fcs``
+     - ``test-pkt``
+     - the same ahead of a ring segment of end kind 1 or 2 that starts where it ends
+   * - ``pkt_empty_second``
+     - ``test-top``, and ``test-top-lookaside`` as ``job_empty_second``
+     - one ``txpush`` of seven lanes, each releasing its own frame: controls of 60 bytes (end kind 2) and 100 bytes (end kind 1, FCS), then 64 and 128 bytes with end kind 1, without and with an FCS, 64 and 128 bytes with end kind 2, with and without an FCS, every one with an empty staged segment after it, and last a frame of 300 bytes sent with end kind 1 and an FCS
+   * - ``pkt_empty_first``
+     - ``test-top``, and ``test-top-lookaside`` as ``job_empty_first``
+     - the same seven lanes with staged segments of 60, 100, 64, 128, 64 and 128 bytes placed first ahead of a ring segment of end kind 0 and length 0, and the frame of 300 bytes last
+   * - ``job_empty_second``, ``job_empty_first``
+     - ``test-job``
+     - results of 60, 100, 64, 128, 64 and 128 bytes, sent whole ahead of an empty staged segment or as staged segments ahead of an empty ring segment, then a result sent plain and two more jobs
+
+Each unit test of the packet port takes three frames, pushes the control, the case and a frame of 300 bytes with end kind 1 in one ``txpush`` with egress always ready, and requires all three frames with the number of beats and the last ``tkeep`` that their lengths give, and the ring released. It fails when they are not sent within 4,000 cycles. ``make test-model`` (``packet_egress_empty_segment``) checks the model's frames for such descriptors, in both orders and with and without an FCS, against the segment bytes and zlib's CRC-32, because the top-level tests take their expected frames from the model. The top-level program source serves both builds: the inline build takes its ``;! frame`` lines, and the lookaside build takes jobs of the same lengths from ``;! job_lengths``, whose metadata carries each job's tag.
+
+Every one of these tests fails on the design of this release and is listed in ``dv/known_issues.txt``. The control leaves whole, and the case leaves its 64 or 128 bytes in full beats with ``tlast`` low, after which ``tx_tvalid`` stays low and no later descriptor is sent. With ``make test-pkt`` every unit test ends at its watchdog with egress open after 64 or 128 bytes. With ``make test-job`` both tests end at the 20,000-cycle watchdog with the two controls completed and five jobs not. At the top level ``pkt_empty_second`` and ``job_empty_second`` end with the core halted and ``STATUS.BUSY`` still set after 200,000 cycles, ``pkt_empty_first`` with a frame open on egress, and ``job_empty_first`` with two of seven completions. On a trial copy of the tests whose cases held 63 and 124 bytes (packet port unit), 63, 65, 127 and 129 bytes (job unit), and 63 and 127 bytes (top level, both builds), which this design sends, every test passed, so the checks themselves can pass.
+
+``make test-pkt`` and ``make test-job`` run each testbench through ``dv/run_known.py``, which passes every line on and fails the target only for a failed test that ``dv/known_issues.txt`` does not list, an exit status that the results do not explain, or a run that reports no test.
 
 Job DMA and the lookaside build
 -------------------------------
@@ -438,6 +480,8 @@ Expected values come from the interface specification, not from the design: fram
      - 300 jobs, every one dropped, far more than the 64 slots
    * - ``job_unanswered``
      - one job neither answered nor released while the 39 behind it complete; it ends with ``NO_RESULT`` at the release of a younger frame, and 40 more jobs follow
+   * - ``job_empty_second``, ``job_empty_first``
+     - results of 60, 100, 64, 128, 64 and 128 bytes whose second segment is empty, without and with an FCS: packets sent whole ahead of an empty staged segment, or staged segments placed first ahead of a ring segment of end kind 0 and length 0; a result sent plain follows in the same push, and two more jobs must complete after them (known issues, see Egress of an empty second segment)
    * - ``job_reset_desc_port``, ``job_reset_desc_inner``, ``job_reset_pkt_port``, ``job_reset_pkt_inner``, ``job_reset_result_port``, ``job_reset_result_inner``, ``job_reset_cpl_port``, ``job_reset_cpl_inner``, ``job_reset_table_rd_port``, ``job_reset_table_rd_inner``, ``job_reset_table_wr_port``, ``job_reset_table_wr_inner``
      - for each requester (descriptor, packet, result and completion transfers, table DMA reads and writes) the port's ready is held low until a request of that requester waits in the arbiter's register on the port (``_port``), or in the address register ahead of the arbiter with another request on the port (``_inner``), and then a core reset starts with ready low for three more cycles. The request on the port must be taken once and answered, the one ahead of the arbiter never, no request may rise on the port after the first cycle of the reset until every earlier one is answered, and every beat after the reset but one already valid on the port has zero strobes. New jobs or table transfers must then complete, which they cannot if a dropped request is still counted
 
@@ -478,6 +522,8 @@ The packet queue model hands the job model its egress frames and its releases in
      - the same program with the slow memory profile, a DECERR on the first beat of every fifth packet (``UPSTREAM``, ``READ_ERROR`` and ``FLAGGED``), a malformed job and a failed descriptor between them, and the DMA error cause and ``JOB_STATUS`` checked after the program
    * - ``job_forward``
      - the forwarding program of the programs guide on 16 jobs that are Ethernet frames with an IPv4 header and an FCS; the host halts the program once every result is in, and the halted state is compared with the model
+   * - ``job_empty_second``, ``job_empty_first``
+     - the programs of ``pkt_empty_second`` and ``pkt_empty_first`` on seven jobs whose lengths ``;! job_lengths`` gives, with every completion and result buffer compared with the job model (known issues, see Egress of an empty second segment)
 
 Job streams
 ~~~~~~~~~~~
@@ -850,7 +896,7 @@ The probes of ``dv/coverage`` are bound into the design and count ``cover proper
      - ``u_cover_depth8`` in ``bmt_lane_ctrl``
      - cycles with ``depth_q`` equal to ``DIV_DEPTH``
 
-The scenario ``host_imem_stream`` (top-level list, both builds) writes 512 random bundles into instruction memory at a random place, reads them back through the aperture with the host always ready, and compares every word with the model's instruction memory. The read buffer then prefetches from instruction memory in back-to-back cycles, which reaches the full point of the slot register. Three programs reach points that the other tests miss. ``cov_udp_zero`` (top-level list, both builds) takes checksums whose folded sum is 0xFFFF, with and without the zero option, and branches to a faulting load unless each result is the one the instruction set specification gives. ``cov_crc_rob`` (top-level list, both builds) holds sub-bank 0 with six gathers of 16 words and then issues a CRC block on that sub-bank followed by fifteen one-block CRCs on the other half of the banks, so the younger blocks are answered first and the reorder buffer fills. ``cov_job_results`` (lookaside list, ``job_program`` scenario) returns 32 short results and drops 32 jobs while the memory takes 3 % of write addresses, which fills the result address queue, the tx queue and the queue-instruction queue. At seed 7 it does not fill the completion queue, which ``job_backlog`` fills. The host takes no completion until the program halts, so 32 of the 64 entries find the 32-entry completion ring full. The test then requires ``CQ_FULL``, the DMA error cause, ``CQ_TAIL`` held at 32, the 32 entries in the ring matching the job model, every result buffer matching the model including those of the dropped entries, and two more jobs completing at the ring's next pass once ``CQ_HEAD`` moves. The ``job_program`` scenario takes its memory channels from ``;! mem_ready_pct AW W AR``, ``;! mem_resp_pct R B`` and ``;! mem_latency MIN MAX``, its job lengths from ``;! job_length MIN MAX`` and its completion ring size from ``;! cq_log2 N``.
+The scenario ``host_imem_stream`` (top-level list, both builds) writes 512 random bundles into instruction memory at a random place, reads them back through the aperture with the host always ready, and compares every word with the model's instruction memory. The read buffer then prefetches from instruction memory in back-to-back cycles, which reaches the full point of the slot register. Three programs reach points that the other tests miss. ``cov_udp_zero`` (top-level list, both builds) takes checksums whose folded sum is 0xFFFF, with and without the zero option, and branches to a faulting load unless each result is the one the instruction set specification gives. ``cov_crc_rob`` (top-level list, both builds) holds sub-bank 0 with six gathers of 16 words and then issues a CRC block on that sub-bank followed by fifteen one-block CRCs on the other half of the banks, so the younger blocks are answered first and the reorder buffer fills. ``cov_job_results`` (lookaside list, ``job_program`` scenario) returns 32 short results and drops 32 jobs while the memory takes 3 % of write addresses, which fills the result address queue, the tx queue and the queue-instruction queue. At seed 7 it does not fill the completion queue, which ``job_backlog`` fills. The host takes no completion until the program halts, so 32 of the 64 entries find the 32-entry completion ring full. The test then requires ``CQ_FULL``, the DMA error cause, ``CQ_TAIL`` held at 32, the 32 entries in the ring matching the job model, every result buffer matching the model including those of the dropped entries, and two more jobs completing at the ring's next pass once ``CQ_HEAD`` moves. The ``job_program`` scenario takes its memory channels from ``;! mem_ready_pct AW W AR``, ``;! mem_resp_pct R B`` and ``;! mem_latency MIN MAX``, its job lengths from ``;! job_length MIN MAX``, or each job's length in ring order from ``;! job_lengths L0 L1 ...``, and its completion ring size from ``;! cq_log2 N``.
 
 ``job_backlog`` (lookaside list, scenario of its own) fills the four job DMA buffers that no other test fills. The host posts 100 jobs of 4,097 bytes (65 beats, read as four bursts of 16 and one of 1) into a ring of 256 entries before it starts the program, with a memory that is always ready and answers after 24 cycles. The ingress ring stops taking frames at a frame's start once a largest frame no longer fits, after 29 frames at seed 7, so the next job's 65 beats fill the packet beat buffer, and descriptors pile up behind the stalled burst generator until the descriptor buffer holds 33. The host then starts ``job_backlog.s``, which sends every frame back whole with a release of its own, and the memory holds back every write response for 3,000 cycles, so 33 result bursts wait in the write response queue, five for each result. The test requires more than 32 write bursts outstanding at the memory. Then 24 jobs of 1 to 64 bytes arrive while the memory takes no write data for 3,000 cycles, so 16 one-beat result bursts wait in the write length queue of the memory side. Last, 40 malformed jobs arrive while the memory takes no write address for 3,000 cycles, so their completions fill the completion queue. Every result buffer and completion entry is compared with the job model, ``JOB_STATUS`` must hold ``MALFORMED`` alone, and the host halts the program and compares its state with the model. The directives ``;! jobs``, ``;! job_length``, ``;! short_jobs``, ``;! malformed_jobs`` and ``;! hold_cycles`` set the counts, the long jobs' length and the hold.
 

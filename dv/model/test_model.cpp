@@ -2305,6 +2305,59 @@ TEST(packet_egress) {
 }
 
 
+// An empty second segment: the other segment alone, with zlib's FCS when asked
+TEST(packet_egress_empty_segment) {
+  Core core;
+  auto& port = core.model.packet_queue();
+  const size_t lengths[] = {68, 132, 64, 128};
+  uint32_t starts[4];
+  for (unsigned k = 0; k < 4; ++k) {
+    starts[k] = port.next_start();
+    port.arrive(good_frame(lengths[k], uint8_t(20 + k), 0x100 * (k + 1)), 1 + k);
+    port.finish(1 + k);
+  }
+  std::vector<uint8_t> staged(128);
+  for (unsigned index = 0; index < staged.size(); ++index) staged[index] = static_cast<uint8_t>(3 * index + 1);
+  core.poke(0x201, staged);
+
+  // Lanes 0 and 1: end kind 1 with an empty staged segment second, FCS on lane 1
+  // Lanes 2 and 3: staged segments of 64 and 128 bytes first, ring end kind 0 of length 0, FCS on lane 2
+  Vec a{}, b{}, seg{};
+  for (unsigned lane = 0; lane < 4; ++lane) {
+    const bool fcs = lane == 1 || lane == 2;
+    const uint32_t kind = lane < 2 ? 1u : 0u;
+    bmt::set_lane(a, lane, starts[lane] | (lane << 18) | (kind << 26) | (fcs ? 1u << 28 : 0) | (1u << 29) | (1u << 31));
+    bmt::set_lane(b, lane, lane < 2 ? 0 : 1u << 14);
+    bmt::set_lane(seg, lane, lane < 2 ? 0x6000 : 0x201 | (uint32_t(lengths[lane]) << 18));
+  }
+  core.model.set_vreg(1, seg);
+  core.model.set_vreg(4, a);
+  core.model.set_vreg(5, b);
+  core.model.set_mreg(1, 0x1111);
+  core.one(B(0, queue(0x13, 0, 1, 0, 1)));
+  core.one(B(0, queue(0x15, 0, 4, 5, 1)));
+
+  EXPECT_EQ(port.egress.size(), 4);
+  if (port.egress.size() != 4) return;
+  for (unsigned lane = 0; lane < 4; ++lane) {
+    std::vector<uint8_t> expect;
+    if (lane < 2) {
+      expect.resize(lengths[lane] - 4);
+      core.model.read_dmem(starts[lane], expect.data(), expect.size());
+    } else {
+      expect.assign(staged.begin(), staged.begin() + static_cast<long>(lengths[lane]));
+    }
+    if (lane == 1 || lane == 2) {
+      const uint32_t fcs = static_cast<uint32_t>(crc32(0, expect.data(), static_cast<uInt>(expect.size())));
+      for (unsigned byte = 0; byte < 4; ++byte) expect.push_back(static_cast<uint8_t>(fcs >> (8 * byte)));
+    }
+    EXPECT(port.egress[lane].bytes == expect);
+    EXPECT_EQ(port.egress[lane].meta, 0x100u * (lane + 1));
+    EXPECT(!port.egress[lane].error);
+  }
+  EXPECT_EQ(port.frames_held(), 0);
+}
+
 // The rx window: answers allowed by the arrival times inside it pass, others leave a note
 TEST(packet_window) {
   Core core;

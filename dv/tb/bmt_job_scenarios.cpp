@@ -441,9 +441,12 @@ void run_job_program(Testbench& tb, const Program& program, bool errors, bool fo
   // errors, every fifth job fails a packet beat and a job that does not run follows every sixth
   tb.mem.profile = MemProfile::named(tb.options.seed % 2 ? "random" : "slow");
   apply_memory_directives(tb, program);
-  const unsigned count = static_cast<unsigned>(program.number("jobs", 16));
+  // ";! job_lengths L0 L1 ..." gives every job its length, in ring order
+  const auto exact = program.directive("job_lengths");
+  const unsigned count = exact.empty() ? static_cast<unsigned>(program.number("jobs", 16)) : static_cast<unsigned>(exact.size());
   const auto lengths = program.directive("job_length");
   check(lengths.empty() || lengths.size() == 2, "testbench: ;! job_length needs the shortest and longest length");
+  check(lengths.empty() || exact.empty(), "testbench: ;! job_length and ;! job_lengths exclude each other");
   const uint32_t shortest = lengths.empty() ? 1 : static_cast<uint32_t>(parse_number(lengths[0]));
   const uint32_t longest = lengths.empty() ? 1500 : static_cast<uint32_t>(parse_number(lengths[1]));
   const unsigned cq_log2 = static_cast<unsigned>(program.number("cq_log2", 5));
@@ -455,7 +458,9 @@ void run_job_program(Testbench& tb, const Program& program, bool errors, bool fo
       jobs.add(0, static_cast<uint32_t>(frame.size()), &frame);
       continue;
     }
-    jobs.add(errors && k % 5 == 4 ? 3 : 0, shortest + static_cast<uint32_t>(tb.rng.below(longest - shortest + 1)));
+    const uint32_t length = exact.empty() ? shortest + static_cast<uint32_t>(tb.rng.below(longest - shortest + 1))
+                                          : static_cast<uint32_t>(parse_number(exact[k]));
+    jobs.add(errors && k % 5 == 4 ? 3 : 0, length);
     if (errors && k % 6 == 5) {
       jobs.add(1 + extra % 2, 100);
       ++extra;

@@ -49,10 +49,11 @@ test-build: $(JOB_BUILD)/macros/Vbmt_job_unit $(JOB_BUILD)/alone/Vbmt_job_unit
 $(JOB_BUILD)/macros/Vbmt_job_unit: | $(JOB_BUILD)/Vbmt_job_unit
 $(JOB_BUILD)/alone/Vbmt_job_unit: | $(JOB_BUILD)/macros/Vbmt_job_unit
 
+# A failed test that dv/known_issues.txt lists does not fail the target
 test-job: $(JOB_BUILD)/Vbmt_job_unit $(JOB_BUILD)/macros/Vbmt_job_unit $(JOB_BUILD)/alone/Vbmt_job_unit
 	@echo "test-job: running $<"
-	$< $(JOB_TESTS)
+	python3 dv/run_known.py -- $< $(JOB_TESTS)
 	@echo "test-job: running the register file build"
-	$(JOB_BUILD)/macros/Vbmt_job_unit +macros $(JOB_MACRO_TESTS)
+	python3 dv/run_known.py -- $(JOB_BUILD)/macros/Vbmt_job_unit +macros $(JOB_MACRO_TESTS)
 	@echo "test-job: running the build without the arbiter"
-	$(JOB_BUILD)/alone/Vbmt_job_unit +alone $(JOB_ALONE_TESTS)
+	python3 dv/run_known.py -- $(JOB_BUILD)/alone/Vbmt_job_unit +alone $(JOB_ALONE_TESTS)

@@ -1407,6 +1407,18 @@ class Bench {
   bool pending_head_ = false;
 };
 
+// A result form that a test chooses for a job
+struct Recipe {
+  int end_kind = kEndFrame;
+  uint32_t offset = 0;
+  uint32_t length = 0;  // ring segment length for end kind 0
+  bool fcs = false;
+  bool segment = false;  // add the staged segment
+  bool segment_first = false;
+  uint32_t segment_addr = 0;
+  uint32_t segment_len = 0;
+};
+
 // The core's side: takes frames, checks them, and sends one result per job
 class Program {
  public:
@@ -1425,6 +1437,7 @@ class Program {
   int wrong_gen_percent = 0;    // results whose tag names another generation
   std::function<bool(const Job&)> drop_job;  // jobs left without a result, chosen by the test
   std::function<void(Job&)> on_frame;
+  std::function<Recipe(const Job&)> recipe;  // result forms chosen by the test, in place of vary_results
 
   void tick() {
     if (!b_.commands_idle()) {
@@ -1610,6 +1623,8 @@ class Program {
       }
     }
 
+    Command segment;
+    segment.op = kTxSeg;
     Command meta;
     meta.op = kTxMeta;
     Command push;
@@ -1624,7 +1639,13 @@ class Program {
       uint32_t length = 0;
       bool fcs = false;
       bool staged = false;
-      if (vary_results) {
+      const Recipe form = recipe ? recipe(j) : Recipe();
+      if (recipe) {
+        offset = form.offset;
+        end_kind = form.end_kind;
+        length = form.length;
+        fcs = form.fcs;
+      } else if (vary_results) {
         const int pick = static_cast<int>(rng_() % 4);
         if (pick == 1 && j.pkt_len > 8) {
           end_kind = kEndLessFcs;
@@ -1651,6 +1672,14 @@ class Program {
         end = offset + length;
       }
       std::vector<uint8_t> result(b_.dmem().begin() + j.start + offset, b_.dmem().begin() + j.start + end);
+      if (form.segment) {
+        // Join the staged bytes ahead of the ring bytes or behind them
+        const auto first = b_.dmem().begin() + form.segment_addr;
+        const std::vector<uint8_t> bytes(first, first + form.segment_len);
+        result.insert(form.segment_first ? result.begin() : result.end(), bytes.begin(), bytes.end());
+        segment.lanes |= 1u << i;
+        segment.word_a[i] = (form.segment_addr & 0x3FFFF) | (form.segment_len << 18);
+      }
       if (fcs) {
         uint32_t value = crc32_of(result.data(), result.size());
         if (j.read_error) {
@@ -1674,8 +1703,8 @@ class Program {
       const bool release = release_batches && !own_release && static_cast<int>(i) == newest;
       push.word_a[i] = ((j.start + offset) & 0x3FFFF) | (static_cast<uint32_t>(j.serial & 0xFF) << 18) |
                        (static_cast<uint32_t>(end_kind) << 26) | (fcs ? 1u << 28 : 0) | (release ? 1u << 29 : 0) |
-                       (staged ? 1u << 30 : 0);
-      push.word_b[i] = length & 0x3FFF;
+                       (staged ? 1u << 30 : 0) | (form.segment ? 1u << 31 : 0);
+      push.word_b[i] = (length & 0x3FFF) | (form.segment_first ? 1u << 14 : 0);
       if (b_.queue_result(j, true)) {
         j.result = result;
         j.egress_meta = egress_meta;
@@ -1683,6 +1712,9 @@ class Program {
       if (release) {
         b_.queue_release(j.serial);
       }
+    }
+    if (segment.lanes) {
+      b_.command(segment);
     }
     if (meta.lanes) {
       b_.command(meta);
@@ -1830,6 +1862,59 @@ void test_basic(Bench& b, Program& p) {
   run_jobs(b, 100000, "six jobs");
   expect_quiet(b, 0);
 }
+
+// Results whose second segment is empty, behind results of 60 and 100 bytes:
+// packets of 64 and 128 bytes sent whole ahead of an empty staged segment, or
+// staged segments of 64 and 128 bytes ahead of a ring segment of end kind 0
+// and length 0, without and with an FCS. A plain result follows in the same
+// batch, and two more jobs must complete after them.
+void empty_results(Bench& b, Program& p, bool staged_first) {
+  const uint32_t lengths[] = {60, 100, 64, 128, 64, 128, 300};
+  const bool fcs[] = {false, true, false, true, true, false, true};
+  const int count = static_cast<int>(sizeof lengths / sizeof lengths[0]);
+  p.vary_results = false;
+  p.rewrite = false;
+  p.recipe = [&](const Job& j) {
+    Recipe r;
+    const int k = j.index;
+    r.fcs = k < count ? fcs[k] : false;
+    if (k >= count - 1) {
+      return r;
+    }
+    r.segment = true;
+    r.segment_first = staged_first;
+    if (staged_first) {
+      r.end_kind = kEndLength;
+      r.segment_addr = 0x101 + 0x100 * static_cast<uint32_t>(k);
+      r.segment_len = lengths[k];
+    } else {
+      r.segment_addr = 0x6000;
+    }
+    return r;
+  };
+  b.setup_rings(4, 4);
+  for (int k = 0; k < count; k++) {
+    b.add_job(lengths[k], 512);
+  }
+  b.submit(static_cast<size_t>(count));
+  if (!run_jobs(b, 60000, "the jobs with empty second segments")) {
+    int done = 0;
+    while (done < count && b.jobs[static_cast<size_t>(done)].completed) {
+      done++;
+    }
+    std::printf("  jobs completed in ring order: %d of %d (control results: %d of 2)\n", done, count,
+                std::min(done, 2));
+    return;
+  }
+  b.add_job(200, 512);
+  b.add_job(64, 512);
+  b.submit(2);
+  run_jobs(b, 40000, "two jobs after them");
+  expect_quiet(b, 0);
+}
+
+void test_empty_second(Bench& b, Program& p) { empty_results(b, p, false); }
+void test_empty_first(Bench& b, Program& p) { empty_results(b, p, true); }
 
 void test_random(Bench& b, Program&) {
   b.setup_rings(5, 6);
@@ -2475,6 +2560,8 @@ const TestCase kTests[] = {
     {"job_reset_table_rd_inner", test_reset_table_rd_inner, 200000},
     {"job_reset_table_wr_port", test_reset_table_wr_port, 200000},
     {"job_reset_table_wr_inner", test_reset_table_wr_inner, 200000},
+    {"job_empty_second", test_empty_second, 200000},
+    {"job_empty_first", test_empty_first, 200000},
 };
 
 }  // namespace

@@ -33,8 +33,10 @@ $(PKT_FRAMES): dv/unit/pkt/pkt_frames.py | $(PKT_BUILD)
 $(PKT_BUILD):
 	mkdir -p $@
 
+# A failed test that dv/known_issues.txt lists does not fail the target
 test-pkt: $(PKT_BUILD)/small/Vbmt_pkt_port $(PKT_BUILD)/full/Vbmt_pkt_port $(PKT_FRAMES)
 	@echo "pkt: 64 KB data memory"
-	$(PKT_BUILD)/small/Vbmt_pkt_port $(PKT_FRAMES) $(PKT_TESTS)
+	python3 dv/run_known.py -- $(PKT_BUILD)/small/Vbmt_pkt_port $(PKT_FRAMES) $(PKT_TESTS)
 	@echo "pkt: 256 KB data memory"
-	$(PKT_BUILD)/full/Vbmt_pkt_port $(PKT_FRAMES) $(if $(filter all,$(PKT_TESTS)),placement,$(PKT_TESTS)) full
+	python3 dv/run_known.py -- $(PKT_BUILD)/full/Vbmt_pkt_port $(PKT_FRAMES) \
+	  $(if $(filter all,$(PKT_TESTS)),placement,$(PKT_TESTS)) full

@@ -767,6 +767,9 @@ class Bench {
     if (n < 64 && (keep >> n) != 0) {
       error("egress tkeep 0x%016llx is not contiguous", static_cast<unsigned long long>(keep));
     }
+    if (n == 0) {
+      error("egress beat keeps no byte%s", dut_->tx_tlast ? ", with tlast" : "");
+    }
     if (!out_open_) {
       cur_out_ = OutFrame();
       cur_out_.first_user = dut_->tx_tuser;
@@ -828,6 +831,7 @@ class Bench {
  public:
   void mark_core_up() { core_up_cycle_ = cycle_; }
   bool out_open() const { return out_open_; }
+  const OutFrame& open_frame() const { return cur_out_; }
   bool rx_open() const { return rx_open_; }
   Vbmt_pkt_port* dut() { return dut_.get(); }
 };
@@ -1032,7 +1036,9 @@ class Program {
       if (d.release) {
         b_.released_upto = std::max(b_.released_upto, d.serial);
       }
-      const uint64_t want_meta = d.meta_staged ? d.meta : f.wire.meta;
+      // Ingress reads metadata bit 0 as zero on a frame of one beat
+      const uint64_t rx_meta = f.wire.bytes.size() <= static_cast<size_t>(kBeat) ? (f.wire.meta & ~1ull) : f.wire.meta;
+      const uint64_t want_meta = d.meta_staged ? d.meta : rx_meta;
       const bool one_beat = got.beats == 1;
       const uint64_t meta_mask = one_beat ? ~1ull : ~0ull;
       if (got.bytes != want) {
@@ -1807,6 +1813,163 @@ void test_txq_stream(const char* name, uint32_t seed) {
              std::to_string(pushes) + " pushes");
 }
 
+// A wire frame of the given length cut from a longer one, with zlib's FCS
+WireFrame sized_frame(const WireFrame& from, size_t total) {
+  WireFrame f = from;
+  f.bytes.resize(total - 4);
+  const uint32_t fcs = fcs_of(f.bytes.data(), f.bytes.size());
+  for (int k = 0; k < 4; k++) {
+    f.bytes.push_back(static_cast<uint8_t>(fcs >> (8 * k)));
+  }
+  return f;
+}
+
+// One descriptor form whose second segment holds no byte
+struct EmptyCase {
+  const char* name;
+  bool staged_first;  // else the ring segment holds the bytes and the staged one is empty
+  uint32_t bytes;     // bytes of the segment that is not empty
+  bool fcs;
+  int end_kind;
+};
+
+// Frame length, ring segment start and length of a case with the given bytes
+struct EmptyLayout {
+  uint32_t frame_len;
+  uint32_t ring_offset;
+  uint32_t ring_len;
+};
+
+EmptyLayout empty_layout(const EmptyCase& c, uint32_t bytes) {
+  if (!c.staged_first) {
+    // The ring segment holds every byte: less the FCS, the whole frame, or a length
+    if (c.end_kind == kEndLessFcs) {
+      return {bytes + 4, 0, 0};
+    }
+    if (c.end_kind == kEndFrame) {
+      return {bytes, 0, 0};
+    }
+    return {bytes + 40, 0, bytes};
+  }
+  // The ring segment starts where it ends
+  const uint32_t frame_len = bytes + 4;
+  if (c.end_kind == kEndLessFcs) {
+    return {frame_len, frame_len - 4, 0};
+  }
+  if (c.end_kind == kEndFrame) {
+    return {frame_len, frame_len, 0};
+  }
+  return {frame_len, 0, 0};
+}
+
+// A control of 60 or 100 bytes, the case, and a frame sent with end kind 1
+// behind it, queued by one push of three lanes with egress always ready
+void test_empty_segment(const EmptyCase& c, uint32_t seed) {
+  Bench b(seed);
+  Program p(b, seed + 1);
+  const uint32_t control = c.bytes == 64 ? 60 : 100;
+  auto mix = frames_of("mix");
+  std::vector<WireFrame> wire;
+  for (const auto& f : mix) {
+    if (f.bytes.size() >= 400 && wire.size() < 3) {
+      wire.push_back(f);
+    }
+  }
+  const EmptyLayout layouts[2] = {empty_layout(c, control), empty_layout(c, c.bytes)};
+  b.offer(sized_frame(wire[0], layouts[0].frame_len));
+  b.offer(sized_frame(wire[1], layouts[1].frame_len));
+  b.offer(sized_frame(wire[2], 300));
+  b.run_until([&] { return b.rx_idle_now() && b.rx().size() == 3 && b.rx()[2].done; }, 4000, "frames taken");
+  if (b.errors() != 0) {
+    report(c.name, b);
+    return;
+  }
+
+  // Stage the segments and push the three descriptors at once
+  Command stage;
+  stage.op = kTxSeg;
+  stage.lanes = 0x3;
+  Command push;
+  push.op = kTxPush;
+  push.lanes = 0x7;
+  push.seq = 1;
+  std::vector<uint32_t> sizes;
+  for (int k = 0; k < 3; k++) {
+    TxDesc d = forward_in_place(b, k);
+    d.seq = 1;
+    d.serial = k;
+    if (k < 2) {
+      const uint32_t bytes = k == 0 ? control : c.bytes;
+      d.end_kind = c.end_kind;
+      d.seg1_addr = b.rx()[k].start + layouts[k].ring_offset;
+      d.seg1_len = layouts[k].ring_len;
+      d.fcs = c.fcs;
+      d.seg2 = true;
+      d.seg2_first = c.staged_first;
+      d.seg2_addr = c.staged_first ? 0x101 + 0x100 * static_cast<uint32_t>(k) : 0x6000;
+      d.seg2_len = c.staged_first ? bytes : 0;
+      sizes.push_back(bytes + (c.fcs ? 4 : 0));
+      stage.word_a[k] = (d.seg2_addr & 0x3FFFF) | (d.seg2_len << 18);
+    } else {
+      sizes.push_back(300);
+    }
+    push.word_a[k] = tx_word_a(d, b.rx()[k].fid);
+    push.word_b[k] = tx_word_b(d);
+    b.push_tx(d);
+  }
+  b.command(stage);
+  b.command(push);
+
+  // Every frame out, compared with the descriptor; beats and the last tkeep from the length
+  std::vector<OutFrame> sent;
+  b.run_until(
+      [&] {
+        for (const auto& o : b.out()) {
+          sent.push_back(o);
+        }
+        p.check_outputs();
+        return p.completed == 3;
+      },
+      4000, "the three frames sent");
+  for (size_t k = 0; k < sent.size() && k < sizes.size(); k++) {
+    const int beats = static_cast<int>((sizes[k] + kBeat - 1) / kBeat);
+    const int last_keep = static_cast<int>(sizes[k]) - kBeat * (beats - 1);
+    if (sent[k].beats != beats || sent[k].last_keep != last_keep) {
+      b.error("frame %zu left in %d beats with %d bytes in the last, expected %d beats and %d", k, sent[k].beats,
+              sent[k].last_keep, beats, last_keep);
+    }
+  }
+  b.run_until([&] { return !b.out_open() && b.commands_idle() && b.ring_free == b.ring_wr; }, 2000,
+              "egress idle and the ring released");
+  if (!b.out().empty()) {
+    b.error("%zu egress frames without a descriptor", b.out().size());
+  }
+  const char* outcome[] = {"not sent", "sent"};
+  char note[240];
+  int used = std::snprintf(note, sizeof note, "control of %u bytes %s, case %s, frame behind %s", control,
+                           outcome[sent.size() > 0], outcome[sent.size() > 1], outcome[sent.size() > 2]);
+  if (b.out_open()) {
+    std::snprintf(note + used, sizeof note - static_cast<size_t>(used), ", egress open with %zu bytes and no tlast",
+                  b.open_frame().bytes.size());
+  }
+  report(c.name, b, sent.size() == 3, note);
+}
+
+const EmptyCase kEmptyCases[] = {
+    {"pkt_empty_second_64", false, 64, false, kEndLessFcs},
+    {"pkt_empty_second_64_fcs", false, 64, true, kEndLessFcs},
+    {"pkt_empty_second_128", false, 128, false, kEndLessFcs},
+    {"pkt_empty_second_128_fcs", false, 128, true, kEndLessFcs},
+    {"pkt_empty_second_64_kind2_fcs", false, 64, true, kEndFrame},
+    {"pkt_empty_second_128_kind0", false, 128, false, kEndLength},
+    {"pkt_empty_first_64", true, 64, false, kEndLength},
+    {"pkt_empty_first_64_fcs", true, 64, true, kEndLength},
+    {"pkt_empty_first_128", true, 128, false, kEndLength},
+    {"pkt_empty_first_128_fcs", true, 128, true, kEndLength},
+    {"pkt_empty_first_64_kind1", true, 64, false, kEndLessFcs},
+    {"pkt_empty_first_128_kind2_fcs", true, 128, true, kEndFrame},
+};
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1865,6 +2028,12 @@ int main(int argc, char** argv) {
   if (want("reset")) {
     test_resets("pkt_core_reset", 21, false, 6);
     test_resets("pkt_block_reset", 22, true, 3);
+  }
+  if (want("empty")) {
+    uint32_t seed = 40;
+    for (const auto& c : kEmptyCases) {
+      test_empty_segment(c, seed++);
+    }
   }
   std::printf("pkt unit testbench: %d failed\n", failures);
   return failures == 0 ? 0 : 1;
