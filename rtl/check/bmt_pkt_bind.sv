@@ -40,5 +40,9 @@ bind bmt_pkt_port bmt_pkt_chk #(
   .rxq_release      (u_rxq.release_q),
   .ing_fid          (u_ingress.fid_q),
   .chunk_count      (u_egr_rd.chunk_count_q),
-  .release_count    (u_egr_rd.rel_count_q)
+  .release_count    (u_egr_rd.rel_count_q),
+  .asm_rd_pop       (asm_rd_pop),
+  .rd_asm_info      (rd_asm_info),
+  .asm_tail         (u_egr_asm.tail_q),
+  .asm_fill         (u_egr_asm.fill_q)
 );

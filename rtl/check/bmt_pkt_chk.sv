@@ -49,14 +49,25 @@ module bmt_pkt_chk
   input logic         [      PKT_FID_W-1:0] rxq_release,
   input logic         [      PKT_FID_W-1:0] ing_fid,
   input logic         [  PKT_CHUNK_IDX_W:0] chunk_count,
-  input logic         [PKT_RELEASE_IDX_W:0] release_count
+  input logic         [PKT_RELEASE_IDX_W:0] release_count,
+  input logic                               asm_rd_pop,
+  input chunk_info_t                        rd_asm_info,
+  input logic                               asm_tail,
+  input logic         [        PKT_CNT_W:0] asm_fill
 );
 
   localparam int unsigned RING_BASE = DMEM_BYTES - RING_BYTES;
   localparam int unsigned ADDR_W = DMEM_ADDR_W + 1;
+  localparam int unsigned TAIL_CYCLES = 16;
+  localparam int unsigned TAIL_W = $clog2(TAIL_CYCLES) + 1;
 
   logic [PKT_FID_W-1:0] held;
   logic [PKT_FID_W-1:0] handed;
+
+  logic                 tail_take;
+  logic                 tail_sent;
+  logic [          2:0] tail_frames_q;
+  logic [   TAIL_W-1:0] tail_wait_q;
 
   assign held   = rxq_alloc - rxq_release;
   assign handed = rxq_pop - rxq_release;
@@ -184,5 +195,33 @@ module bmt_pkt_chk
     (chunk_count <= (PKT_CHUNK_IDX_W + 1)'(PKT_CHUNKS))
     && (release_count <= (PKT_RELEASE_IDX_W + 1)'(PKT_RELEASES)))
   else $error("bmt_pkt_chk: egress buffers over full");
+
+  // Count the ready cycles from the take of a frame's last chunk to its tlast
+  // beat, which must leave within a bound
+  assign tail_take = asm_rd_pop && rd_asm_info.last;
+  assign tail_sent = tx_tvalid && tx_tready && tx_tlast && (tail_frames_q != '0);
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      tail_frames_q <= '0;
+      tail_wait_q   <= '0;
+    end else begin
+      tail_frames_q <= tail_frames_q + 3'(tail_take) - 3'(tail_sent);
+      if (tail_sent || (tail_frames_q == '0)) begin
+        tail_wait_q <= '0;
+      end else if (tx_tready && (tail_wait_q != TAIL_W'(TAIL_CYCLES))) begin
+        tail_wait_q <= tail_wait_q + 1'b1;
+      end
+    end
+  end
+
+  a_egr_frame_ends :
+  assert property (@(posedge clk) disable iff (!core_rst_n) tail_wait_q != TAIL_W'(TAIL_CYCLES))
+  else $error("bmt_pkt_chk: egress frame left open after its last chunk");
+
+  // A frame's last chunk leaves bytes for its tlast beat
+  a_egr_tail_bytes :
+  assert property (@(posedge clk) disable iff (!core_rst_n) asm_tail |-> asm_fill != '0)
+  else $error("bmt_pkt_chk: egress frame ends with no byte left for its tlast beat");
 
 endmodule

@@ -11,6 +11,7 @@ module bmt_pkt_egr_asm
   input  logic                   rd_asm_valid,
   input  chunk_info_t            rd_asm_info,
   input  logic        [VLEN-1:0] rd_asm_data,
+  input  logic                   rd_asm_more,
   output logic                   asm_rd_pop,
 
   // Beats to the egress tracker
@@ -33,6 +34,7 @@ module bmt_pkt_egr_asm
   logic                        fcs_q;
   logic      [           63:0] meta_q;
 
+  logic                        hold_full;
   logic                        emit_avail;
   logic                        emit;
   egr_beat_t                   emit_beat;
@@ -65,8 +67,12 @@ module bmt_pkt_egr_asm
   logic                        skid_valid_q;
   stream_beat_t                skid_beat_q;
 
-  // Emit a full beat, or the tail of a frame whose last chunk is in
-  assign emit_avail = (fill_q >= FILL_W'(PKT_BEAT_BYTES)) || (tail_q && (fill_q != '0));
+  // Emit a full beat, or the tail of a frame whose last chunk is in. A frame
+  // can end only on a beat that carries bytes, so a beat that empties the
+  // accumulator waits until the reader shows that more bytes follow or the
+  // last chunk is in.
+  assign hold_full = !tail_q && !rd_asm_more && (fill_q == FILL_W'(PKT_BEAT_BYTES));
+  assign emit_avail = ((fill_q >= FILL_W'(PKT_BEAT_BYTES)) && !hold_full) || (tail_q && (fill_q != '0));
   assign emit = emit_avail && f_ready;
   assign emit_count = (fill_q >= FILL_W'(PKT_BEAT_BYTES)) ? FILL_W'(PKT_BEAT_BYTES) : fill_q;
 

@@ -32,6 +32,7 @@ module bmt_pkt_egr_rd
   output logic                   rd_asm_valid,
   output chunk_info_t            rd_asm_info,
   output logic        [VLEN-1:0] rd_asm_data,
+  output logic                   rd_asm_more,
   input  logic                   asm_rd_pop,
 
   // Oldest descriptor whose age is still compared
@@ -61,6 +62,7 @@ module bmt_pkt_egr_rd
   logic         [                  1:0]                seg_ring_q;
   seg_end_e     [                  1:0]                seg_end_q;
   logic         [           ADDR_W-1:0]                second_addr_q;
+  logic                                                second_bytes_q;
   logic         [                  1:0][   ADDR_W-1:0] seg_limit_q;
   logic                                                seg_idx_q;
   logic         [           ADDR_W-1:0]                cur_q;
@@ -96,6 +98,8 @@ module bmt_pkt_egr_rd
   logic                                                seg_step;
   logic                                                finish;
   logic                                                start;
+  logic                                                seg_more;
+  logic                                                more_q;
 
   // Request register
   logic                                                req_valid_q;
@@ -173,6 +177,7 @@ module bmt_pkt_egr_rd
       seg_ring_q[!ring_second] <= 1'b0;
       seg_end_q[!ring_second] <= SEG_END_LENGTH;
       second_addr_q <= ring_second ? ADDR_W'(txq_egr_desc.seg1_addr) : ADDR_W'(txq_egr_desc.seg2_addr);
+      second_bytes_q <= !ring_second && txq_egr_desc.seg2 && (txq_egr_desc.seg2_len != '0);
       seg_limit_q[!ring_second] <= ADDR_W'(txq_egr_desc.seg2_addr) + ADDR_W'(txq_egr_desc.seg2_len);
     end
   end
@@ -381,6 +386,24 @@ module bmt_pkt_egr_rd
                       && (!chunk_info_q[chunk_head_q].need_data || chunk_filled_q[chunk_head_q]);
   assign rd_asm_info = chunk_info_q[chunk_head_q];
   assign rd_asm_data = chunk_data_q[chunk_head_q];
+
+  // Tell the assembler whether its open frame has bytes still to come, so
+  // that it never sends a full beat whose frame then ends with no byte left.
+  // A ring segment whose end is not yet known has more bytes once ingress has
+  // written past the read pointer. The flag is one cycle old, which is safe
+  // because it is used only while no chunk is buffered, and a read issued in
+  // that cycle leaves its chunk in the buffer.
+  assign seg_more = !seg_over && (end_known || (frame_open && (cur_q < written_limit)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      more_q <= 1'b0;
+    end else begin
+      more_q <= act_q && (seg_more || (!last_seg && second_bytes_q));
+    end
+  end
+
+  assign rd_asm_more = (chunk_count_q != '0) ? chunk_info_q[chunk_head_q].need_data : more_q;
 
   // Count reads answered in request order: a scan pointer steps over the
   // chunks in buffer order once their data is in

@@ -94,6 +94,7 @@ module bmt_pkt_port
   logic                                           rd_asm_valid;
   chunk_info_t                                    rd_asm_info;
   logic         [       VLEN-1:0]                 rd_asm_data;
+  logic                                           rd_asm_more;
   logic                                           asm_rd_pop;
   logic                                           asm_track_valid;
   stream_beat_t                                   asm_track_beat;
@@ -270,6 +271,7 @@ module bmt_pkt_port
     .rd_asm_valid    (rd_asm_valid),
     .rd_asm_info     (rd_asm_info),
     .rd_asm_data     (rd_asm_data),
+    .rd_asm_more     (rd_asm_more),
     .asm_rd_pop      (asm_rd_pop),
     .rd_age_valid    (rd_age_valid),
     .rd_age_seq      (rd_age_seq),
@@ -284,6 +286,7 @@ module bmt_pkt_port
     .rd_asm_valid   (rd_asm_valid),
     .rd_asm_info    (rd_asm_info),
     .rd_asm_data    (rd_asm_data),
+    .rd_asm_more    (rd_asm_more),
     .asm_rd_pop     (asm_rd_pop),
     .asm_track_valid(asm_track_valid),
     .asm_track_beat (asm_track_beat),
