@@ -620,7 +620,7 @@ The core reset empties both queues, resets the ring to frame 0 at the ring base 
 Checker
 ~~~~~~~
 
-``bmt_pkt_chk`` is bound into ``bmt_pkt_port`` by ``rtl/check/bmt_pkt_bind.sv`` and listed in ``rtl/check/pkt_chk.f``. It checks that both stream beats and the egress read are held until taken, that tkeep is full before ``tlast``, that no stream transfer happens in reset, that ingress stays ready inside a frame, that every command is answered in the cycle after it acts, that ring writes and ring pointers stay in the ring and the write pointer never moves back inside a frame, and that the queue and buffer levels stay within their depths.
+``bmt_pkt_chk`` is bound into ``bmt_pkt_port`` by ``rtl/check/bmt_pkt_bind.sv`` and listed in ``rtl/check/pkt_chk.f``. It checks that both stream beats and the egress read are held until taken, that tkeep is full before ``tlast``, that no stream transfer happens in reset, that ingress stays ready inside a frame, that every command is answered in the cycle after it acts, that ring writes and ring pointers stay in the ring and the write pointer never moves back inside a frame, that the queue and buffer levels stay within their depths, and that a frame whose last chunk is taken still holds bytes for its last beat and sends ``tlast`` within 16 cycles in which ``tx_tready`` is high.
 
 Job DMA
 -------

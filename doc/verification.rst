@@ -428,7 +428,7 @@ A staged segment of length 0 and a ring segment of end kind 0 and length 0 are l
 
 Each unit test of the packet port takes three frames, pushes the control, the case and a frame of 300 bytes with end kind 1 in one ``txpush`` with egress always ready, and requires all three frames with the number of beats and the last ``tkeep`` that their lengths give, and the ring released. It fails when they are not sent within 4,000 cycles. ``make test-model`` (``packet_egress_empty_segment``) checks the model's frames for such descriptors, in both orders and with and without an FCS, against the segment bytes and zlib's CRC-32, because the top-level tests take their expected frames from the model. The top-level program source serves both builds: the inline build takes its ``;! frame`` lines, and the lookaside build takes jobs of the same lengths from ``;! job_lengths``, whose metadata carries each job's tag.
 
-Every one of these tests fails on the design of this release and is listed in ``dv/known_issues.txt``. The control leaves whole, and the case leaves its 64 or 128 bytes in full beats with ``tlast`` low, after which ``tx_tvalid`` stays low and no later descriptor is sent. With ``make test-pkt`` every unit test ends at its watchdog with egress open after 64 or 128 bytes. With ``make test-job`` both tests end at the 20,000-cycle watchdog with the two controls completed and five jobs not. At the top level ``pkt_empty_second`` and ``job_empty_second`` end with the core halted and ``STATUS.BUSY`` still set after 200,000 cycles, ``pkt_empty_first`` with a frame open on egress, and ``job_empty_first`` with two of seven completions. On a trial copy of the tests whose cases held 63 and 124 bytes (packet port unit), 63, 65, 127 and 129 bytes (job unit), and 63 and 127 bytes (top level, both builds), which this design sends, every test passed, so the checks themselves can pass.
+A design that sends the 64 or 128 bytes in full beats with ``tlast`` low, and then waits for a beat to carry the end of the empty segment, fails every one of these tests: the unit tests at their watchdog with egress open, ``job_empty_second`` and ``job_empty_first`` of ``make test-job`` at the 20,000-cycle watchdog, and the top-level tests with a frame open on egress, with the core not halted after 200,000 cycles or with two of seven completions. The same tests with cases of 63, 65, 124, 127 and 129 bytes pass on that design, so only the multiples of a beat reach the fault.
 
 ``make test-pkt`` and ``make test-job`` run each testbench through ``dv/run_known.py``, which passes every line on and fails the target only for a failed test that ``dv/known_issues.txt`` does not list, an exit status that the results do not explain, or a run that reports no test.
 

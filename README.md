@@ -129,7 +129,8 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Memory master through a core reset | one request can still rise on the port in the first cycle of a core reset, from the register that drives the port, which took it in the cycle before (doc/interface.rst, Memory master); removing it would need the core reset announced a cycle ahead. In the lookaside build each master waits for the other's requests from before the reset, because the arbiter drains the port as a whole. The drop mode of the shared drain module is covered by simulation only, since the `axi` proof covers its inline setting |
 | Job results | the slot generation has two bits, so a result held back while its slot passes through four more jobs is taken as a later job's result (doc/interface.rst, Job DMA, Results); the first beat of a result waits while a release queued ahead of its descriptor is still pending in the port, a wait that is not measured at the top level. The release queue has an entry for each of the 64 queued jobs, so it cannot overflow; `make formal` proves that bound with 8 of each (`release_queue_d8`), and the proof at 16 and 64 did not finish within 15 and 25 minutes. That proof assumes that the port takes only releases of rising frames of started jobs, and the write length proof (`wlen`) that the memory side takes write data only for bursts whose address it took; both are checked in simulation and not proved on the port and the arbiter |
 | Timing margin | `make synth` meets the 2,500 ps clock in both builds (+154.9 ps inline, +118.3 ps lookaside). Synthesis moves paths that an RTL change did not touch by up to about 330 ps between runs (the same RTL with the one-hot grant gave +18.2 ps inline, in the DMA's write queue), so a margin of this size can be lost by an unrelated change. The CRC unit alone, synthesized for its layout, estimates -54.25 ps on its input path from the ring state through the reader's ring check into the block walk's registers (`u_reader.cand_rem_q`), which the routed layout of `core-ccu` meets with 421.20 ps at the slow corner. The data memory alone, synthesized for its layout, meets the clock by 24.79 ps, its worst path from the registered ingress take into the age matrix; its earlier syntheses on the same logic ranged from -27.19 ps to +54.30 ps, with the request port's paths into the lane slots worst, and those paths miss in its layouts (doc/layout.rst). Routing adds delay that synthesis does not see |
-| Egress of an empty second segment | a descriptor whose first segment holds 64 or 128 bytes and whose second segment is empty (a staged segment of length 0, or a ring segment of end kind 0 and length 0 or that starts where it ends) leaves its bytes without `tlast`, so the frame stays open on `tx` and every later descriptor, or job in the lookaside build, waits. Segments of 60, 63, 65, 100, 124, 127 and 129 bytes are sent correctly. The tests `pkt_empty_*` (`make test-pkt`), `pkt_empty_second` and `pkt_empty_first` (`make test-top`), `job_empty_second` and `job_empty_first` (`make test-top-lookaside` and `make test-job`) fail and are listed in `dv/known_issues.txt` (doc/verification.rst, Egress of an empty second segment) |
+| Open points of the interface specification | it does not say whether a ring segment of end kind 0 and length 0 counts as a ring segment for the FCS of a bad frame and for the wait for `tlast` (the model counts it), whether a tx descriptor waiting to be sent keeps `STATUS.BUSY` set, or when the core counts as running for the host port: from the accepted `RUN` or `STEP` write on, `PC` writes are ignored and instruction memory and `DBG_DATA` get `SLVERR`, while `STATUS.HALTED` clears a few cycles later. In the cycle in which the core starts, a read beat already fetched ahead from instruction memory can still be answered OKAY. The CRC unit specification (Command flow) says that the pipeline raises the slot-3 faults other than the unit's own, but the unit raises the context width fault of a `ccrc` itself |
+| Egress beat hold | the egress assembler holds a full beat that would empty it until the reader shows that more bytes of the frame follow or its last chunk is in, so that the beat can carry `tlast` when the second segment is empty. In cut-through with end kind 2 such a beat waits one more ingress beat, a staged first segment of a multiple of 64 bytes ahead of a ring segment waits until ring bytes are known, and a frame with an empty second segment ends one cycle later. A ring segment alone whose end becomes known only after its last full read is handled by the same hold but reached by no test, because ingress ends a frame's progress at `tlast`. The checker's `a_egr_frame_ends` (16 cycles with `tx_tready` high from a frame's last chunk to its `tlast`) does not check a frame that starts right after a core reset |
 | Lookaside programs | job packets carry no FCS, so end kind 2 sends the whole packet and end kind 1 drops four bytes; a program that stages metadata with `txmeta` must copy the job tag in bits 15:8 |
 | Arrays over 4,096 bits | every such array that is a RAM is behind `bmt_ram_1r1w`; the job DMA's three arrays and the two reorder buffers map to 51 register files (the job DMA's write response FIFO is now 3,360 bits and stays flops), and the tx queue banks, the queue instruction buffer and the load-store queue's payload stay flops under the wrapper's shape rule (fewer than 16 words). The data memory's return buffer (16,384 data and 8,640 metadata bits) and window slots (20,583) stay flops, because up to 32 sub-banks write or read them in one cycle (doc/memory.rst). The 16-word reorder buffers use half the rows of their register files |
 | Lookaside tests | the job stream tests do not check the table DMA region after resets, a completion write error while other jobs are in flight, a full completion ring (which `cov_job_results` checks apart from the stream) or a result held back through four generations; the job model accepts any generation for the first job of a slot after a reset, which the gate-level job run checks (generation 1, doc/interface.rst, Job DMA) |
