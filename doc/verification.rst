@@ -684,7 +684,7 @@ Runs outside CI
 
 Three top-level runs are not part of ``make test``: the two macro model targets of the section above and ``make test-top-sim2``, which builds the top-level harness with the second simulator (Tools, section Second simulator) and runs the whole top-level list on the inline build. That simulator's model has no scope table, so its build defines ``BMT_TB_VPI``, and the harness then releases the two reset synchronizers through VPI. The Verilator builds still set them through the scope table. As in ``make test-top``, a failing test that ``dv/known_issues.txt`` does not list fails the target, and a listed one is printed only.
 
-The runs of this release were made on two cores of the shared 8-core machine with ``taskset -c 5,6 make TB_JOBS=2 JOBS=2 TB_BUILD_JOBS=2 TARGET``, while other jobs loaded the remaining cores. The macro model testbenches were built first with ``make tb-build-macros`` and ``make tb-build-lookaside-macros`` (314.6 s and 323.8 s of processor time), so the times below leave the builds out. The macro model runs shared their two cores with the second simulator's run, which also makes its time longer than the simulator alone needs.
+The runs below were made on the RTL of commit 6a4c048, before the egress beat hold, and were not repeated on this release's RTL. They ran on two cores of the shared 8-core machine with ``taskset -c 5,6 make TB_JOBS=2 JOBS=2 TB_BUILD_JOBS=2 TARGET``, while other jobs loaded the remaining cores. The macro model testbenches were built first with ``make tb-build-macros`` and ``make tb-build-lookaside-macros`` (314.6 s and 323.8 s of processor time), so the times below leave the builds out. The macro model runs shared their two cores with the second simulator's run, which also makes its time longer than the simulator alone needs.
 
 .. list-table::
    :header-rows: 1
@@ -1350,29 +1350,29 @@ The runs below were made on the netlists of this release, on a shared 8-core mac
      - Wall time (processor time)
      - Peak memory
      - Make target
-   * - synthesis of the inline build, 1,253,044 cells
+   * - synthesis of the inline build, 1,275,585 cells
      - netlist written
-     - not timed
-     - not measured
-     - ``make synth-inline SYNTH_THREADS=3``
-   * - synthesis of the lookaside build, 1,321,311 cells
+     - 152 s
+     - 4.3 GB
+     - ``make synth-inline SYNTH_THREADS=4``
+   * - synthesis of the lookaside build, 1,348,032 cells
      - netlist written
-     - not timed
-     - not measured
-     - ``make synth-lookaside SYNTH_THREADS=3``
+     - 156 s
+     - 5.2 GB
+     - ``make synth-lookaside SYNTH_THREADS=6``
    * - reset, inline netlist
      - passed, with 640 of 1,280 data output bits unknown after the release and the register accesses done by cycle 216
-     - 13.2 s (16.5 s)
+     - 5.2 s (10.2 s)
      - 1.8 GB
      - ``make gate-reset-inline``
    * - reset, lookaside netlist
      - passed, with 576 of 704 data output bits unknown after the release and the register accesses done by cycle 216
-     - 13.4 s (17.7 s)
+     - 4.8 s (10.3 s)
      - 1.8 GB
      - ``make gate-reset-lookaside``
    * - forwarding program, inline netlist
-     - passed, 17 frames in and 15 out as expected in each of two rounds, with the core reset between them, halted after 2,400 cycles
-     - 59.6 s (66.9 s)
+     - passed, 17 frames in and 15 out as expected in each of two rounds, with the core reset between them, halted after 2,399 cycles
+     - 18.7 s (39.9 s)
      - 2.4 GB
      - ``make gate-program-inline``
    * - the same with two other patterns of ``tx_tready``, on the netlist of the previous release
@@ -1382,13 +1382,13 @@ The runs below were made on the netlists of this release, on a shared 8-core mac
      - ``make gate-program GATE_SEED=2``, ``GATE_SEED=3``, when that target ran the inline build only
    * - job stream, lookaside netlist
      - passed, two rounds of eight jobs with the core reset between them, every completion and result as the model's, halted after 2,519 cycles
-     - 81.7 s (79.9 s)
-     - 3.0 GB
+     - 20.9 s (48.2 s)
+     - 2.7 GB
      - ``make gate-program-lookaside``
    * - the four runs on the RTL
-     - passed, and the program runs also took 2,400 and 2,519 cycles, the job run with the same tags as on the netlist
-     - 2.2 to 6.0 s each
-     - 0.1 to 0.3 GB
+     - passed, and the program runs also took 2,399 and 2,519 cycles, the job run with the same tags as on the netlist
+     - 1.0 to 1.6 s each
+     - 0.3 GB
      - ``make gate-rtl``
 
 No control output was unknown on a netlist in any cycle that was checked, so no flop without a reset was traced. Each check was also run once on a deliberate fault, on a copy of its inputs:
