@@ -4,6 +4,10 @@ export PLATFORM    = asap7
 export DESIGN_NAME ?= bmt_rst_sync
 export SDC_FILE    = $(abspath $(dir $(DESIGN_CONFIG))../bmt_dsp.sdc)
 
+# Constraints that the port budget hooks read again, because the flow drops
+# SDC_FILE after floorplan
+export PORT_BUDGET_SDC = $(SDC_FILE)
+
 # RAM macros behind the wrappers
 MACRO_NAMES = fakeram_512x8 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
@@ -37,6 +41,12 @@ export CORE_UTILIZATION      ?= 45
 ifeq ($(DESIGN_NAME),bmt_ldm)
 export CORE_UTILIZATION      = 30
 endif
+
+# Give the memory master arbiter room for the hold buffers of its port to
+# port paths, because at 45 % its rows filled before hold was mended
+ifeq ($(DESIGN_NAME),bmt_mem_arb)
+export CORE_UTILIZATION      = 25
+endif
 export CORE_ASPECT_RATIO     = 1
 export CORE_MARGIN           = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.20
@@ -53,8 +63,11 @@ export TNS_END_PERCENT    = 100
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN  = 20
 
-# Hold repair beyond the buffer limit of the flow's own step
-export POST_CTS_TCL = $(abspath $(dir $(DESIGN_CONFIG))hold.tcl)
+# Repair after the clock tree in the hook, because the port budgets must
+# first be set on the built tree, and pad hold beyond the buffer limit of the
+# flow's own step
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(abspath $(dir $(DESIGN_CONFIG))cts_repair.tcl)
 
 # Worst endpoints after global routing, beside the sign-off figures
 export POST_GLOBAL_ROUTE_TCL = $(abspath $(dir $(DESIGN_CONFIG))grt_report.tcl)

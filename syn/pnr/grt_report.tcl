@@ -1,5 +1,9 @@
 # Timing after the repairs of global routing
 
+# Set the port budgets on the extracted tree
+source [file join [file dirname [info script]] port_budget.tcl]
+set_port_budgets
+
 # Write the worst endpoints of each corner on global route parasitics, to
 # set beside the sign-off figures of the routed layout
 foreach corner $::env(CORNERS) {

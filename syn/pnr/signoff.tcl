@@ -1,5 +1,9 @@
 # Sign-off figures of the finished layout
 
+# Set the port budgets on the extracted tree
+source [file join [file dirname [info script]] port_budget.tcl]
+set_port_budgets
+
 set signoff_dir $::env(REPORTS_DIR)
 set summary [open $signoff_dir/6_signoff.rpt w]
 
