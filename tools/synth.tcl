@@ -21,6 +21,7 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_thread_count $threads
 read_rtl -top $top -define BMT_ASAP7=1 -parameter DMEM_BYTES=$dmem_bytes {*}$sources
 read_sdc syn/bmt_dsp.sdc
+read_sdc syn/bmt_dsp_top.sdc
 file mkdir $out_dir
 
 # Build for a period 300 ps shorter than the clock of the constraints
