@@ -37,8 +37,11 @@ if [[ $steps == *" layout "* ]]; then
 echo "pnr $name: layout with $cores cores"
 layout_start=$(date +%s)
 rm -rf "$dir/flow"
+# Bound the tree's skew to 50 ps, because every port budget counts from its
+# earliest or its latest leaf, and the tree builder otherwise spends up to a
+# tenth of the period on skew
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" WORK_HOME="$dir/flow" \
-  DESIGN_NAME="$module" SYNTH_NETLIST_FILES="$dir/synth/$module.v" \
+  DESIGN_NAME="$module" SYNTH_NETLIST_FILES="$dir/synth/$module.v" CTS_ARGS="-max_skew 50" \
   OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" finish > "$dir/flow.log" 2>&1 || {
   echo "pnr $name: layout failed, see $dir/flow.log"
   tail -20 "$dir/flow.log"
