@@ -97,7 +97,7 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | same traffic, egress ready in 80 % of cycles | no loss, order kept | no loss, order kept, `rx_tready` never fell | `make test-fwd` (`fwd_backpressure`) |
 | forwarded egress checked by tshark (FCS, IPv4, TCP, UDP checksums) | no bad checksum or FCS | 10,000 good frames, 15,000 checksums good, 0 bad | `make test-fwd` (`fwd_line_rate`) |
 | DMA block read and write, whole inline build, each alone | one beat per cycle each way | 1.000 / 1.000 | `make test-top` (`dma_rate`) |
-| DMA block read and write at the same time, whole inline build | one beat per cycle each way | 0.880 / 0.992 (known issue) | `make test-top` (`dma_rate_both`) |
+| DMA block read and write at the same time, whole inline build | one beat per cycle each way | 0.880 / 0.992 (known issue) | `make test-top` (`dma_rate_both.rate`) |
 | DMA 16-lane table read, whole inline build | lane requests within about 16 cycles | 16 requests in 16 cycles, last beat 55 cycles after the first request with a 24-cycle memory | `make test-top` (`dma_table_span`) |
 | DMA 16-lane table read | lane requests within about 16 cycles | 16 cycles; complete 70 to 86 cycles after commit with a 40-cycle memory | `make test-dma` (`dma_rate_table`) |
 | DMA reads outstanding, whole inline build | 32 | 32 | `make test-top` (`random_dma_3`, `random_dma_6`, `random_dma_9`) |
@@ -119,7 +119,7 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 
 | Item | Reason |
 | --- | --- |
-| DMA block read and write at the same time | move 0.880 read and 0.992 write beats per cycle in the whole build (0.865 read in the lookaside build) (`dma_rate_both`, listed in `dv/known_issues.txt`), because read beats of interleaved IDs and the write path's reads meet on sub-banks; each direction alone moves one beat per cycle |
+| DMA block read and write at the same time | move 0.880 read and 0.992 write beats per cycle in the whole build (0.865 read in the lookaside build) (the `dma_rate_both.rate` result, listed in `dv/known_issues.txt`), because read beats of interleaved IDs and the write path's reads meet on sub-banks; each direction alone moves one beat per cycle |
 | DMA and ring space not yet written | a DMA read or write whose data memory range lies in free ring space waits until a frame arrives there, with no time limit, and a release does not wait for an older `dmrd` or `dmtrd` into the frames it frees, so a program waits with `dmwait` before it releases them. A release in the bundle after a `dmwr`, a CRC or a vector load of the freed frame is tested at the top level (`pkt_release_*`) and not proved. The DMA's one-cycle-late view of the ring state is reached by no legal command and is neither tested nor proved. A CRC in the same bundle as the release of its frame is younger than the release, so its outcome is not defined, and it is not tested |
 | Queue instruction rate | `rxpop`, `rxstat` and `rxmeta` run one every 3 cycles, and a bundle with a slot-1 syllable waits in ID while four queue instructions wait for the port |
 | Load-store tags | are freed in issue order, so an answer that arrives early keeps its tag until the older ones are answered |
@@ -129,6 +129,7 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Memory master through a core reset | one request can still rise on the port in the first cycle of a core reset, from the register that drives the port, which took it in the cycle before (doc/interface.rst, Memory master); removing it would need the core reset announced a cycle ahead. In the lookaside build each master waits for the other's requests from before the reset, because the arbiter drains the port as a whole. The drop mode of the shared drain module is covered by simulation only, since the `axi` proof covers its inline setting |
 | Job results | the slot generation has two bits, so a result held back while its slot passes through four more jobs is taken as a later job's result (doc/interface.rst, Job DMA, Results); the first beat of a result waits while a release queued ahead of its descriptor is still pending in the port, a wait that is not measured at the top level. The release queue has an entry for each of the 64 queued jobs, so it cannot overflow; `make formal` proves that bound with 8 of each (`release_queue_d8`), and the proof at 16 and 64 did not finish within 15 and 25 minutes. That proof assumes that the port takes only releases of rising frames of started jobs, and the write length proof (`wlen`) that the memory side takes write data only for bursts whose address it took; both are checked in simulation and not proved on the port and the arbiter |
 | Timing margin | `make synth` meets the 2,500 ps clock in both builds (+154.9 ps inline, +118.3 ps lookaside). Synthesis moves paths that an RTL change did not touch by up to about 330 ps between runs (the same RTL with the one-hot grant gave +18.2 ps inline, in the DMA's write queue), so a margin of this size can be lost by an unrelated change. The CRC unit alone, synthesized for its layout, estimates -54.25 ps on its input path from the ring state through the reader's ring check into the block walk's registers (`u_reader.cand_rem_q`), which the routed layout of `core-ccu` meets with 421.20 ps at the slow corner. The data memory alone, synthesized for its layout, meets the clock by 24.79 ps, its worst path from the registered ingress take into the age matrix; its earlier syntheses on the same logic ranged from -27.19 ps to +54.30 ps, with the request port's paths into the lane slots worst, and those paths miss in its layouts (doc/layout.rst). Routing adds delay that synthesis does not see |
+| Egress of an empty second segment | a descriptor whose first segment holds 64 or 128 bytes and whose second segment is empty (a staged segment of length 0, or a ring segment of end kind 0 and length 0 or that starts where it ends) leaves its bytes without `tlast`, so the frame stays open on `tx` and every later descriptor, or job in the lookaside build, waits. Segments of 60, 63, 65, 100, 124, 127 and 129 bytes are sent correctly. The tests `pkt_empty_*` (`make test-pkt`), `pkt_empty_second` and `pkt_empty_first` (`make test-top`), `job_empty_second` and `job_empty_first` (`make test-top-lookaside` and `make test-job`) fail and are listed in `dv/known_issues.txt` (doc/verification.rst, Egress of an empty second segment) |
 | Lookaside programs | job packets carry no FCS, so end kind 2 sends the whole packet and end kind 1 drops four bytes; a program that stages metadata with `txmeta` must copy the job tag in bits 15:8 |
 | Arrays over 4,096 bits | every such array that is a RAM is behind `bmt_ram_1r1w`; the job DMA's three arrays and the two reorder buffers map to 51 register files (the job DMA's write response FIFO is now 3,360 bits and stays flops), and the tx queue banks, the queue instruction buffer and the load-store queue's payload stay flops under the wrapper's shape rule (fewer than 16 words). The data memory's return buffer (16,384 data and 8,640 metadata bits) and window slots (20,583) stay flops, because up to 32 sub-banks write or read them in one cycle (doc/memory.rst). The 16-word reorder buffers use half the rows of their register files |
 | Lookaside tests | the job stream tests do not check the table DMA region after resets, a completion write error while other jobs are in flight, a full completion ring (which `cov_job_results` checks apart from the stream) or a result held back through four generations; the job model accepts any generation for the first job of a slot after a reset, which the gate-level job run checks (generation 1, doc/interface.rst, Job DMA) |
