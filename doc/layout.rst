@@ -3,18 +3,16 @@ Layout
 
 Both builds are laid out on ASAP7 at the layout size, with 64 KB of data memory and a 32 KB ingress ring (``DMEM_BYTES`` = 65,536 and ``RING_BYTES`` = 32,768, see the interface specification, Parameters). The layout runs under the stock OpenROAD flow scripts, at the 2,500 ps clock of ``syn/bmt_dsp.sdc``, with the slow corner (WC) for setup and both the slow and the fast corner (BC) timed for setup and hold.
 
-Each build is laid out unit by unit, not whole. A build at the layout size is over a million cells. On two cores of this machine, shared with other jobs, the flow took 6 minutes for the 82,796 cells of the vector ALU and 13 minutes for the 189,100 cells of the vector register file, and the data memory's 128 macros and wide window took 30 minutes on four cores to reach global routing, so the time grows faster than the cell count. A whole build would need hours and more memory than the machine's 24 GB, which several users share.
+Each build is laid out unit by unit, not whole. A build at the layout size is over a million cells. On two cores of this machine, shared with other jobs, synthesis and layout took 3 minutes for the 83,909 cells of the vector ALU and 13 minutes for the 205,394 cells of the vector register file, and the data memory's 128 macros and wide window took 39 minutes on three cores, alone on the machine, so the time grows faster than the cell count. A whole build would need hours and more memory than the machine's 24 GB, which several users share.
 
 Units
 -----
 
 The units are the first-level instances of ``bmt_core`` and the first-level instances of each top beside the core, listed in ``syn/pnr/units.txt`` with the parameters that the core passes to them. A unit of the core that does not depend on the build is laid out once (build ``core``). The host port differs between the builds (``LOOKASIDE``) and is laid out for each. The reset synchronizer ``bmt_rst_sync`` of the tops is left out: its two flops give a core too narrow for the power grid.
 
-What the unit layouts do not cover:
+Every unit is laid out against the same port budget, the one of the tops (see Port timing), although inside the core many of its ports meet flops. The reset input ``rst_n`` of a unit is timed like any other input, so the layout checks recovery and removal at every flop and the delay of the reset tree, and a routed unit that passes leaves reset in one cycle. This holds for both kinds of unit reset: the core reset, which one flop of the host port releases (``bmt_pipe``, ``bmt_vrf``, ``bmt_valu``, ``bmt_lsu``, ``bmt_ccu``, ``bmt_ldm``, ``bmt_lsu_order`` and ``bmt_age_guard``), and the output of the block reset synchronizer (``bmt_host``, ``bmt_dma``, ``bmt_pkt_port``, ``bmt_job_dma`` and ``bmt_mem_arb``). The host port's ``rst_async_n``, which is the tops' raw reset, is timed too. Only the synthesis of the two tops takes the raw ``rst_n`` pin as asynchronous (``syn/bmt_dsp_top.sdc``), because there it reaches nothing but the two reset synchronizers.
 
-* the logic of ``bmt_core`` and of the tops between the units, and the wires between the units;
-* the port budget of each unit, which is the one of the tops: every input arrives between 50 ps and 750 ps after the clock and every output must leave 750 ps before it and hold for 50 ps after it, although inside the core many of these ports meet flops;
-* reset recovery and removal, because ``rst_n`` of every unit is a false path, as at the top.
+The unit layouts do not cover the logic of ``bmt_core`` and of the tops between the units, or the wires between the units.
 
 Running the layout
 ------------------
@@ -31,9 +29,11 @@ Running the layout
 Port timing
 -----------
 
-The port delays of ``syn/bmt_dsp.sdc`` count from the clock's arrival at one register of the block (``-reference_pin``, the first clock pin of ``all_registers``), because the registers on the other side of each port hang from the same clock tree as the block's own. Until the clock tree is built the clock is ideal, and the delays count from the clock edge. From the clock tree step on, they count from the tree's arrival at that register, at each corner on its own, so an input is launched and a register captures on trees of the same corner. Synthesis reads the reference pin as the clock ``clk`` itself.
+The port budget of ``syn/bmt_dsp.sdc`` is a bound on the clock tree that the registers on both sides of a port hang from. An input arrives by 750 ps after the latest leaf of the tree and not before 50 ps after its earliest leaf. An output must be valid 750 ps before the earliest leaf's next edge and hold until 50 ps after the latest leaf, so the output's minimum delay is -50 ps. The 50 ps of clock uncertainty counts on top of both checks. A unit that meets this budget therefore meets the 50 ps that its neighbour assumes, wherever on the tree the neighbour's registers sit.
 
-Before this, every input arrived 50 ps after the ideal clock edge while the trees of the large units reach their registers 150 ps to 570 ps later (fast and slow corner), and the hold repairs padded every input path by the depth of the tree (see Misses). A virtual clock that took the tree's arrival as its latency was tried too. It has one latency for both corners, so a path from an input straight to an output was charged the difference between the slow corner's latest arrival and the fast corner's soonest one, and ``core-vrf`` missed setup by 31.47 ps at the slow corner on such paths of its debug read port.
+Until the clock tree is built the clock is ideal, every register sees the same edge, and the delays count from it. Synthesis reads the reference pin as the clock ``clk`` itself. After the tree is built, the hook ``syn/pnr/port_budget.tcl`` reads the clock's early and late arrival at every register clock pin at both corners. It takes the register whose arrival is earliest and the one whose arrival is latest, reads the SDC again with the minimum input delay and the maximum output delay counted from the first (``-reference_pin``) and the maximum input delay and the minimum output delay counted from the second, and widens each by the amount by which its register misses the earliest or latest arrival at the other corner. It prints the leaves and margins into the flow's log (``port budget:``). The hook runs before the repairs after the clock tree, after those of global routing, and before the sign-off reports, so that each sees the bound of its own parasitics.
+
+Every unit's clock tree is built with a skew limit of 50 ps (see the tools guide, Layout), because the budget of each port counts from the tree's earliest or latest leaf, so every picosecond of the tree's own skew is taken from the paths through its ports. The bound assumes that the neighbour's registers hang from a tree with the same earliest and latest arrival as the unit's own. Where a neighbour's tree is faster or slower, the difference must come out of the 50 ps or the 750 ps, which the layouts of the units alone do not check.
 
 Sign-off check
 --------------
@@ -72,30 +72,30 @@ Configuration
      - ``fake.*``
      - the macros have no layout in the PDK
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY_LB_ADDON``
-     - 45 (30 for ``bmt_ldm``), 0.20
-     - room for the repairs and the router; at 45 % the global routes of the data memory could not cross the middle of its die (33,204 nets against 29,912 tracks)
+     - 45 (30 for ``bmt_ldm``, 25 for ``bmt_mem_arb``), 0.20
+     - room for the repairs and the router; at 45 % the global routes of the data memory could not cross the middle of its die (33,204 nets against 29,912 tracks), and the rows of the memory master arbiter filled with the hold buffers of its port to port paths before hold was met (-21.70 ps at the fast corner)
    * - ``IO_PLACER_H``, ``IO_PLACER_V``, ``PLACE_PINS_ARGS``
      - M4 M6, M5 M7, every track
      - the units have more pins than one layer pair holds at their size
    * - ``TNS_END_PERCENT``, ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
      - 100, 20, 20
      - every failing endpoint is repaired, with room for the change from estimated to extracted wires
-   * - ``POST_CTS_TCL``
-     - ``syn/pnr/hold.tcl``
-     - hold repair after the clock tree with a buffer limit of 60 % of the cells
+   * - ``SKIP_CTS_REPAIR_TIMING``, ``POST_CTS_TCL``
+     - 1, ``syn/pnr/cts_repair.tcl``
+     - the port budgets on the built tree (see Port timing), then the flow's setup and hold repair, then a hold repair with a buffer limit of 60 % of the cells
    * - ``POST_GLOBAL_ROUTE_TCL``
      - ``syn/pnr/grt_report.tcl``
-     - the worst endpoints of each corner and the worst path from the RAM read data after the repairs of global routing, to set beside the sign-off figures
+     - the port budgets on global route parasitics, then the worst endpoints of each corner and the worst path from the RAM read data after the repairs of global routing, to set beside the sign-off figures
    * - ``POST_FINAL_REPORT_TCL``
      - ``syn/pnr/signoff.tcl``
-     - the reports of the sign-off check
+     - the port budgets on the extracted parasitics, then the reports of the sign-off check
 
 Results
 -------
 
-The table gives the run of each unit by ``make pnr-BUILD-UNIT`` on the RTL and constraints of this release, as ``check.py`` printed it, with the result of its proof. Minutes are those of synthesis and layout on a machine that other jobs shared, among them a run of ``.ci/run`` on two cores, and each proof took up to three minutes more. The earlier runs of ``core-ldm`` ran with ``NUM_CORES=4``, the units laid out again on this release's RTL (``lookaside-arb``, both hosts, ``core-dma``, ``inline-pkt`` and ``lookaside-job``) one after another with ``NUM_CORES=3``, and the units whose RTL did not change keep the rows of their runs on the previous release, ``lookaside-job`` then with ``NUM_CORES=4`` and the others with ``NUM_CORES=2``. ``core-pipe`` was laid out again on the RTL of the guard command, and ``core-ccu`` on its RTL without the guard twins of this release, each with ``NUM_CORES=2`` beside other jobs. The two runs of ``core-ldm`` on its access pipeline ran with ``NUM_CORES=4`` (see Misses). No reference of a proof holds an unknown value, so every proof ran with the reference's values as they are (``golden_x: free``).
+The table gives the run of each unit by ``make pnr-BUILD-UNIT`` on the RTL and constraints of this release, as ``check.py`` printed it, with the result of its proof. Minutes are those of synthesis and layout on a machine that other jobs shared, and each proof took up to three minutes more. The units up to ``core-vrf`` in the order of ``syn/pnr/units.txt`` and ``core-ccu`` ran with ``NUM_CORES=2``, and ``inline-pkt``, ``lookaside-job`` and ``core-ldm`` with ``NUM_CORES=3``. The first start of ``core-ldm`` was stopped in detailed routing when the machine ran out of memory (the router's peak was 21.1 GB of the 24 GB). The flow was started again in the same folder, with the same settings and netlist, and ran every stage from placement to the end alone on the machine, and the check and the proof then ran on that layout. Its minutes are those of that second start and of the synthesis. Every proof ran with the reference's values as they are (``golden_x: free``).
 
-Every unit but ``core-ldm`` passes. The row of ``core-ldm`` is its first run with the access pipeline, on the RTL before the window's slots loaded their payload from flops (see Misses), so it is not a run of this release's RTL. The thinnest setup margin at the slow corner is the 101.39 ps of ``core-vrf``. The thinnest hold margin at the fast corner is the 12.42 ps of ``core-ccu``, above zero but below the 20 ps that the repairs aim for.
+Every unit but ``core-ldm`` passes. The thinnest setup margin at the slow corner is the 58.21 ps of ``core-vrf``, and the thinnest hold margin at the fast corner the 8.25 ps of ``core-pipe``, above zero but below the 20 ps that the repairs aim for. ``core-ldm`` meets setup at both corners and hold at the slow corner, and misses hold at the fast corner (see Misses).
 
 .. list-table::
    :header-rows: 1
@@ -113,200 +113,175 @@ Every unit but ``core-ldm`` passes. The row of ``core-ldm`` is its first run wit
      - Equivalence
      - Result
    * - ``lookaside-arb``
-     - 4,834
+     - 7,550
      - 0
-     - 499
-     - 681.71 / 0.00
-     - 815.84 / 0.00
-     - 42.96 / 0.00
-     - 19.62 / 0.00
+     - 741
+     - 510.49 / 0.00
+     - 737.47 / 0.00
+     - 48.53 / 0.00
+     - 17.26 / 0.00
      - 0
      - 1
      - proved
      - pass
    * - ``core-age_guard``
-     - 312
+     - 321
      - 0
-     - 33
-     - 1035.77 / 0.00
-     - 1387.61 / 0.00
-     - 78.96 / 0.00
-     - 37.01 / 0.00
+     - 34
+     - 1065.03 / 0.00
+     - 1402.67 / 0.00
+     - 45.28 / 0.00
+     - 20.39 / 0.00
      - 0
      - 1
      - proved
      - pass
    * - ``core-order``
-     - 2,667
+     - 2,765
      - 0
-     - 316
-     - 155.64 / 0.00
-     - 953.38 / 0.00
-     - 46.69 / 0.00
-     - 19.71 / 0.00
+     - 328
+     - 108.35 / 0.00
+     - 935.62 / 0.00
+     - 47.05 / 0.00
+     - 20.10 / 0.00
      - 0
      - 1
      - proved
      - pass
+   * - ``core-pipe``
+     - 45,472
+     - 128
+     - 27,941
+     - 108.05 / 0.00
+     - 518.31 / 0.00
+     - 37.46 / 0.00
+     - 8.25 / 0.00
+     - 0
+     - 3
+     - proved
+     - pass
    * - ``inline-host``
-     - 15,867
+     - 18,213
      - 0
-     - 1,930
-     - 647.21 / 0.00
-     - 805.99 / 0.00
-     - 50.19 / 0.00
-     - 18.64 / 0.00
+     - 2,124
+     - 584.39 / 0.00
+     - 771.57 / 0.00
+     - 39.60 / 0.00
+     - 17.64 / 0.00
      - 0
-     - 2
+     - 1
      - proved
      - pass
    * - ``lookaside-host``
-     - 16,052
+     - 18,255
      - 0
-     - 1,941
-     - 642.31 / 0.00
-     - 795.98 / 0.00
-     - 43.94 / 0.00
-     - 18.11 / 0.00
+     - 2,119
+     - 556.28 / 0.00
+     - 753.00 / 0.00
+     - 42.93 / 0.00
+     - 8.70 / 0.00
      - 0
-     - 2
-     - proved
-     - pass
-   * - ``core-pipe``
-     - 36,451
-     - 128
-     - 27,125
-     - 290.96 / 0.00
-     - 612.05 / 0.00
-     - 27.01 / 0.00
-     - 16.99 / 0.00
-     - 0
-     - 2
+     - 1
      - proved
      - pass
    * - ``core-dma``
-     - 113,582
+     - 125,136
      - 12
-     - 15,022
-     - 375.88 / 0.00
-     - 1059.69 / 0.00
-     - 32.82 / 0.00
-     - 15.78 / 0.00
+     - 15,959
+     - 137.20 / 0.00
+     - 948.72 / 0.00
+     - 24.06 / 0.00
+     - 14.30 / 0.00
      - 0
-     - 5
+     - 3
      - proved
      - pass
    * - ``core-ccu``
-     - 284,240
+     - 290,578
      - 12
-     - 33,994
-     - 421.20 / 0.00
-     - 1066.25 / 0.00
-     - 29.53 / 0.00
-     - 12.42 / 0.00
+     - 34,474
+     - 285.59 / 0.00
+     - 1041.82 / 0.00
+     - 52.76 / 0.00
+     - 10.22 / 0.00
      - 0
-     - 17
+     - 9
      - proved
      - pass
    * - ``inline-pkt``
-     - 283,558
+     - 296,692
      - 0
-     - 34,395
-     - 343.34 / 0.00
-     - 669.18 / 0.00
-     - 23.63 / 0.00
-     - 15.22 / 0.00
+     - 35,502
+     - 232.43 / 0.00
+     - 607.88 / 0.00
+     - 26.54 / 0.00
+     - 14.63 / 0.00
      - 0
-     - 21
+     - 9
+     - proved
+     - pass
+   * - ``lookaside-job``
+     - 415,556
+     - 27
+     - 54,834
+     - 159.65 / 0.00
+     - 542.54 / 0.00
+     - 45.36 / 0.00
+     - 15.01 / 0.00
+     - 0
+     - 12
      - proved
      - pass
    * - ``core-lsu``
-     - 117,340
+     - 129,608
      - 0
-     - 14,315
-     - 202.27 / 0.00
-     - 969.06 / 0.00
-     - 28.68 / 0.00
-     - 14.37 / 0.00
+     - 15,368
+     - 195.26 / 0.00
+     - 967.79 / 0.00
+     - 29.23 / 0.00
+     - 12.07 / 0.00
      - 0
-     - 5
+     - 3
      - proved
      - pass
    * - ``core-valu``
-     - 82,796
+     - 83,909
      - 0
-     - 9,817
-     - 452.68 / 0.00
-     - 1094.88 / 0.00
-     - 46.77 / 0.00
-     - 16.46 / 0.00
+     - 9,910
+     - 394.33 / 0.00
+     - 1079.97 / 0.00
+     - 49.71 / 0.00
+     - 15.69 / 0.00
      - 0
-     - 6
+     - 3
      - proved
      - pass
    * - ``core-vrf``
-     - 189,100
+     - 205,394
      - 0
-     - 24,633
-     - 101.39 / 0.00
-     - 472.70 / 0.00
-     - 35.28 / 0.00
-     - 17.94 / 0.00
+     - 26,043
+     - 58.21 / 0.00
+     - 428.96 / 0.00
+     - 52.35 / 0.00
+     - 13.04 / 0.00
      - 0
      - 13
      - proved
      - pass
-   * - ``lookaside-job``
-     - 396,714
-     - 27
-     - 53,451
-     - 299.24 / 0.00
-     - 640.01 / 0.00
-     - 35.81 / 0.00
-     - 15.91 / 0.00
-     - 0
-     - 27
-     - proved
-     - pass
    * - ``core-ldm``
-     - 745,652
+     - 764,363
      - 128
-     - 110,711
-     - -192.28 / -8724.53
-     - 535.70 / 0.00
-     - 2.87 / 0.00
-     - 9.49 / 0.00
+     - 112,329
+     - 67.07 / 0.00
+     - 831.19 / 0.00
+     - 5.54 / 0.00
+     - -13.77 / -632.93
      - 0
-     - 56
-     - not run on its RTL
-     - fail (setup)
+     - 39
+     - proved
+     - fail
 
 Misses
 ------
 
-Earlier runs, with the port delays counted from the ideal clock edge, missed in these units:
-
-* ``core-pipe`` missed by 12.26 ps of setup at the slow corner on input paths into the scalar registers and by 3.12 ps of hold at the fast corner, and two later runs stopped in the power grid step, because the macro placer had pushed an instruction memory macro to within 0.5 um of the core edge. The macro fence of ``syn/pnr/macro_place.tcl`` was added for this, and the RTL of ``bmt_pipe`` was not changed for the layout.
-* ``lookaside-job`` passed the sign-off check with 4.41 ps of setup slack, but its proof ended without an answer, because synthesis had removed a register file column that no logic read while the reference kept it. The unit synthesis now keeps such macros (see the tools guide, Layout), and the column itself is gone from the RTL. A second run missed setup by 13.96 ps from the input ``core_rst_n`` through 56 hold buffers (1,720.88 ps) into ``u_feed.u_beat_fifo.bypass_data_q[490]``. The hold repairs of that run added 163,348 buffers, because every input arrived 50 ps after the ideal edge while the unit's tree reached its registers up to 572 ps later.
-* ``core-ldm`` was stopped after 43 minutes in the repairs after global routing, with 147,953 hold buffers added after the clock tree.
-* ``inline-host`` and ``lookaside-host`` missed hold at both corners (worst -54.63 ps and -42.02 ps at WC), because the flow's hold repair stopped at its buffer limit. The hold step after the clock tree (``syn/pnr/hold.tcl``) was added for this.
-
-``core-ldm`` missed in its third run, on the RTL before the window registered its first accesses and candidate sub-banks. Its second run, at 45 % utilization and with the present port timing, stopped in global routing: 33,204 nets had to cross a band in the middle of the die where the router counted 29,912 tracks, and 57 % of the die asked for more than detailed routing can fill. At 30 % the third run routed with no rule violation and no unrouted net, but missed setup at the slow corner by 151.70 ps (total -10,182.84 ps over 239 endpoints), all inside the window from the merge state (``u_window.merge_pend_q``) into the word and slot registers (``window_ram_word_q``, ``lane_slot_q``) on the longer wires of the larger die, and missed hold at the fast corner by 10.48 ps at one macro write data pin. The synthesis of the unit met the clock by 182.52 ps.
-
-The window now registers each lane slot's first owed accesses and candidate sub-banks a cycle ahead (the memory guide, Arbitration), so that the grant starts at flops, and merges the RAM read data last. A first run on this change, with the copies of a new request computed inside the window from the decoded pending accesses, was stopped after its synthesis, which missed the clock by 147.33 ps from the request port through the decoder's word compares into ``u_window.lane_cand_q``. The decoder now gives these copies from the lane enables.
-
-The fourth run, on the present RTL with ``NUM_CORES=3``, synthesized the unit with 89.27 ps to spare (454,237 cells), against 182.52 ps before, its worst path now from the request port into ``u_window.lane_cand_q``. After the clock tree and its repairs, on placement parasitics, setup was met with 74.38 ps at the slow corner (from the request port into ``u_window.lane_first_q``) and 98.15 ps from register to register (``u_window.lane_first_q`` into ``window_ram_word_q``), and no hold violation was left after 72,757 hold buffers. Global routing then failed with congestion: 28.9 % of the die asked for more than detailed routing can fill, up to 157 % near (51.3, 314.6) um, where 1,415 nets must cross an edge of 1,768 tracks beside the macros of sub-banks 12 and 21. The run took 89 minutes to that point (global placement alone 30 minutes on a machine with a load of about 13 on 8 cores), so no second run fitted. The hold repair after the clock tree found 40,304 endpoints with hold violations at its 20 ps margin, and the skew report of that step gives 484.78 ps of clock latency at a macro's clock pin against 426.77 ps at a register of the return buffer.
-
-The fifth run, on the same RTL with ``NUM_CORES=4``, gave the data memory's macros a halo of 4 um instead of 2 um (``MACRO_PLACE_HALO`` in ``syn/pnr/config.mk``), so that the channels between the macro columns hold twice the tracks. Synthesis met the clock with 89.27 ps to spare again, and after the clock tree setup was met with 81.46 ps on placement parasitics after 69,307 hold buffers. Global routing then completed, with 182 gcell edges still short of tracks after its last pass against 2,010 in the run before. On its parasitics, after the repairs of that step, setup missed at the slow corner by 341.75 ps (total -24,218.22 ps), on the path from ``u_window.lane_first_q`` through each sub-bank's lane word select and grant into ``window_ram_word_q``, whose wires now cross the wider die from the lane slot registers to the registers beside each sub-bank's macros. Hold at the fast corner was met after global routing (worst +5.10 ps, at ``u_window.lane_first_q``), with no violation at a macro pin, although no setting was changed for the hold miss of the third run. Detailed routing was still running when this release was made, so the routed setup and hold figures of the present RTL are not measured. The best routed figure of the unit stays that of the third run, on the RTL before the registered candidates.
-
-The data memory now cuts its access path into a grant stage and an issue stage (the memory guide, Grant and issue), and its macros are placed by sub-bank around the window (Settings). Two runs were made on it with ``NUM_CORES=4``.
-
-The first, on the RTL with the grant registered as slot and access index, synthesized with 54.30 ps to spare and reached 140.66 ps of setup slack after the clock tree, against 81.46 ps in the fifth run. Global routing completed with one gcell edge short of tracks, and its timing after the repairs of that step missed by 575.97 ps, from the grant registers (``u_window.grant_q``) through the decode and buffer trees of each sub-bank's issue select into ``u_issue.issue_ram_word_q``. The routed layout has no rule violation and no unrouted net, meets hold at both corners (+2.87 ps slow, +9.49 ps fast, with no violation at a macro pin) and misses setup at the slow corner by 192.28 ps (total -8,724.53 ps over 198 endpoints): 179 of them in the issue registers, the rest from the request port into the lane slots' payload (``lane_slot_q``) and registered copies (``lane_first_q``, ``lane_cand_q``). That is the best routed figure of the unit. Its proof was run against a later RTL by mistake and did not conclude, so it was not run on its own RTL. The hold miss of the third run at a macro write data pin did not recur: each RAM input register now sits beside its own columns, and the repairs padded those paths like any other, with no change to the settings. No setting or RTL change was made for it, so its cause is not shown to be removed.
-
-The second run added two RTL changes. The grant was registered one-hot (one bit per block slot and per access of each lane slot), so that no decoder stood between the grant register and the issue select, and a slot's payload was loaded in every cycle in which the slot would take its requester's next request, so that the request valid, which arrives late from the port, no longer drove the enable of some 14,000 payload flops. After the clock tree, setup missed by 105.71 ps on the request port's data into ``lane_slot_q`` across the die. Global routing then stopped on congestion: 36,963 nets had to cross the band from x = 191.5 um to 299.2 um, where the router counted 34,482 tracks. The one-hot grant sent 116 bits per sub-bank, 3,712 in all, from the window to issue selects that the placer had pulled toward the columns, against 13 bits per sub-bank before. The one-hot grant was therefore taken out of the RTL again, and the payload load was kept. The RTL of this release, with the grant as slot and access index and the payload loaded from flops, was not laid out.
-
-The next step is to shorten the issue select's fan-out tree: a copy of each sub-bank's grant register for each byte of the selected word, so that each copy drives the select of 8 data bits, with the selects held next to the window by a placement region so that only the selected word crosses the die, and a layout of the present RTL with it.
-
-Closing the unit needs the next step in the window's RTL: each lane slot registers, a cycle ahead, the word it would offer each sub-bank (the select by ``lane_first_q`` and the lane's sub-bank), so that the path into ``window_ram_word_q`` holds only the grant and the slot select, and the word registers can be duplicated beside each column of macros. ``make pnr`` does not pass.
-
-Counting the port delays from a register's clock pin (see Port timing) removed most of the input padding. Hold padding is still needed where a unit's own tree has skew: the tree of ``lookaside-job`` reaches its registers between 245 ps and 471 ps after the clock edge at the slow corner, and its hold repairs added about 90,000 buffers, against 163,348 before.
+``core-ldm`` misses hold at the fast corner by 13.77 ps (total -632.93 ps over 104 endpoints): 103 of them are data outputs of the return network (``ldm_all_rsp``), which the clock of their registers reaches up to 55 ps before the tree's latest leaf, from which the output hold budget counts, and one is a write data pin of a RAM macro (``wd_in`` of a column of sub-bank 4, -4.27 ps). After the repairs of global routing the same outputs still missed by 8.21 ps on global route parasitics, and the extracted wires of the routed layout took 5.56 ps more. Setup is met with 67.07 ps at the slow corner, the layout has no rule violation and no unrouted net, and the proof passes. This is the best routed figure of the unit. The next step is a hold margin for the data memory above the 20 ps of the other units (``HOLD_SLACK_MARGIN``), or a hold repair on the routed layout, and a layout with it. ``make pnr`` therefore does not pass.
