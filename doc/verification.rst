@@ -1352,28 +1352,28 @@ The runs below were made on the netlists of this release, on a shared 8-core mac
      - Make target
    * - synthesis of the inline build, 1,275,585 cells
      - netlist written
-     - 152 s
+     - 276 s
      - 4.3 GB
-     - ``make synth-inline SYNTH_THREADS=4``
+     - ``make synth-inline SYNTH_THREADS=3``
    * - synthesis of the lookaside build, 1,348,032 cells
      - netlist written
-     - 156 s
-     - 5.2 GB
-     - ``make synth-lookaside SYNTH_THREADS=6``
+     - 246 s
+     - 4.2 GB
+     - ``make synth-lookaside SYNTH_THREADS=3``
    * - reset, inline netlist
      - passed, with 640 of 1,280 data output bits unknown after the release and the register accesses done by cycle 216
-     - 5.2 s (10.2 s)
+     - 5.9 s (8.5 s)
      - 1.8 GB
      - ``make gate-reset-inline``
    * - reset, lookaside netlist
      - passed, with 576 of 704 data output bits unknown after the release and the register accesses done by cycle 216
-     - 4.8 s (10.3 s)
+     - 7.7 s (10.5 s)
      - 1.8 GB
      - ``make gate-reset-lookaside``
    * - forwarding program, inline netlist
      - passed, 17 frames in and 15 out as expected in each of two rounds, with the core reset between them, halted after 2,399 cycles
-     - 18.7 s (39.9 s)
-     - 2.4 GB
+     - 26.9 s (46.8 s)
+     - 2.6 GB
      - ``make gate-program-inline``
    * - the same with two other patterns of ``tx_tready``, on the netlist of the previous release
      - passed in 2,402 and 2,398 cycles
@@ -1382,7 +1382,7 @@ The runs below were made on the netlists of this release, on a shared 8-core mac
      - ``make gate-program GATE_SEED=2``, ``GATE_SEED=3``, when that target ran the inline build only
    * - job stream, lookaside netlist
      - passed, two rounds of eight jobs with the core reset between them, every completion and result as the model's, halted after 2,519 cycles
-     - 20.9 s (48.2 s)
+     - 20.1 s (39.5 s)
      - 2.7 GB
      - ``make gate-program-lookaside``
    * - the four runs on the RTL
