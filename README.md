@@ -71,7 +71,7 @@ The instruction set is in [doc/isa.rst](doc/isa.rst), the ports, registers and o
 | `make test-top-macros`, `make test-top-lookaside-macros` | top-level tests on builds with the PDK macro models behind every RAM wrapper, outside CI |
 | `make model` | the Murphi ring model, outside CI |
 
-The commands of the synthesis, layout, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint` and `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, each step to its end, and fails if any step failed. Two runs of `.ci/run` were made on clean clones of main at commit 8066cc6, which differs from this main in documents only, each with an empty HOME and started together on one machine: one limited to six cores (2 to 7) and one to two cores (0 and 1). Nothing else ran on cores 0 and 1, and after the six-core run had ended, a synthesis of both builds and the gate-level checks used cores 2 to 7. The six-core run passed every step in 28.5 minutes (1,710 s): lint and elab in 22 s, test in 17.1 minutes (1,164 results passed and the two listed `dma_rate_both` failures), coverage in 11 s, formal in 181 s for 33 tasks and mutants in 7.8 minutes for 112 rows. The two-core run passed every step in 75.8 minutes (4,549 s): lint and elab in 22 s, test in 48.0 minutes (the same 1,164 results and two listed failures, after a 10.2-minute build), coverage in 12 s, formal in 374 s and mutants in 21.0 minutes. Both are within the aims of 80 minutes on two cores and 30 minutes on eight.
+The commands of the synthesis, layout, simulation and equivalence tools live in [tools/](tools/README.rst), which also says which tool runs each step. CI runs `.ci/run`, which installs its packages and runs `make lint` and `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, each step to its end, and fails if any step failed. One run of `.ci/run` was made on a clean clone of main at commit de3f85e, which differs from this main in the layout constraints and scripts, the tools folder and documents only, none of which a CI step reads. It ran with an empty HOME, limited to seven cores (1 to 7) of the eight-core machine, and for about a third of its time beside a synthesis of both builds and the gate-level checks. It passed every step in 26.5 minutes (1,589 s): lint and elab in 19 s, test in 15.9 minutes (1,187 results passed and the two listed `dma_rate_both.rate` failures), coverage in 12 s, formal in 182 s for 33 tasks and mutants in 7.0 minutes for 112 rows. No run on two cores was made for this main; the last one, on commit 8066cc6 with fewer tests, took 75.8 minutes against the aim of 80.
 
 ## Measured results
 
@@ -108,8 +108,8 @@ Each figure names the make target that printed it. Unit-level figures come from 
 | jobs streamed while the program runs, with drops, errors on every transfer kind and completions taken on the interrupt and by polling, checked against the job model | 10,000 per program | 10,000 through the forwarding program (524 ended with `NO_RESULT`) and 10,000 through the CRC and checksum program, every completion as the model's | `make test-top-lookaside` (`job_stream_fwd`, `job_stream_crc`) |
 | worst setup slack, slow corner, 2,500 ps clock, inline build | no negative slack | +80.8 ps, no failing endpoint, worst path in the load-store queue (EX1 payload into the queue's hit register); 1,275,585 cells, 148,493 registers, 11,112 register bits found constant | `make synth-inline` |
 | worst setup slack, lookaside build | no negative slack | +101.9 ps, no failing endpoint, worst path in the job DMA (the rx queue's release count into the release order registers); 1,348,032 cells, 171,741 registers, 11,601 register bits found constant | `make synth-lookaside` |
-| line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.6 % of 1,070 line points and 99.4 % of 1,351 branch points; lookaside 99.5 % of 1,160 and 99.1 % of 1,549; every cover point of the test plan hit in each build that requires it | `make coverage` |
-| formal proofs | every task passes | 33 of 33 tasks passed in one run of the target, in 181 s, tasks side by side on six cores (within the six-core run of `.ci/run` described above) | `make formal` |
+| line and branch points hit, RTL of each build, from the runs of `make test` | at least 90 % each | inline 99.6 % of 1,071 line points and 99.4 % of 1,355 branch points; lookaside 99.5 % of 1,161 and 99.2 % of 1,553; every cover point of the test plan hit in each build that requires it | `make coverage` |
+| formal proofs | every task passes | 33 of 33 tasks passed in one run of the target, in 182 s, tasks side by side on seven cores (within the run of `.ci/run` described above) | `make formal` |
 
 A packet pays for its partly filled last 64-byte block, so a stream of single lengths just above a multiple of 64 runs below 60 bytes per cycle (513 bytes: 56.7 in `make test-ccu` and 55.27 in `make test-crc`; `crc.rate_sweep_512_576` in `make test-crc` reports the same sweep on the whole build). This follows from one block per cycle and is expected. The rate figures count from the first descriptor load to the last result store, including the fill and drain of the loop.
 
@@ -151,7 +151,7 @@ Synthesis maps the design for a 2,200 ps period and every report times it agains
 | Shared mutant copy | each top-level row's guard is shown to be its fault by parsing the guarded expression from the row's new line, with the same bounds and parent as in the old one, not by elaboration, so a fault that changed the width or signedness of its expression would not be exact inside the guard (no operator of the table does). The unit rows still build a copy each |
 | Formal proofs | the window proof runs at four slots with two requesters and two or four sub-banks, with the issue stage beside the window and the ingress words and RAM output free, where it proves the grant bound of L×A + S − L cycles (3×L×A + S − L with field inserts) and, by induction at depth 4, that each grant reaches the RAM input register two cycles later with its own request's word; at the package sizes (109 and 301 cycles) the bounds are derived and checked in simulation only, and the proof assumes that no two lanes read the same word. The host order proof is bounded at 8 cycles and the ring release proof at 12; the arbiter's 32-read proof assumes that the job DMA never reuses an open ID, which the design does; the job DMA proofs cover the slot table, the FIFOs, the release queue at 8 entries and the write length FIFO beside the result writer, and the RAM FIFO proofs take the RAM as flops. The host slot proof assumes that the pipe returns an instruction memory read in the next cycle, which `a_imem_next_cycle` checks in simulation only. The data memory decoder's rule for the first accesses and sub-banks of a lane request, taken from the lane enables, is checked in simulation only (`a_decode_first`, `a_decode_cand`), because its bounded proof did not finish in 600 s |
 | CRC unit sweep | the unit testbench's memory keeps up to 16 blocks outstanding, one per reorder-buffer tag, where the data memory gives the reader three window slots; the reference model's CRCs are compared with the expected values before each simulation, not inside it |
-| CI time | `.ci/run` took 75.8 minutes on two cores and 28.5 minutes on six, for this release's RTL (see Using the repository), within the aims of 80 and 30 minutes but with only 4.2 minutes to spare on two cores, so the next tests or mutant rows may pass the aim. Most of it is the top-level simulations of `make test` (about 38 minutes of suites after a 10.2-minute build on two cores): their random DMA programs, job streams and reset sweeps were not shortened, and each top-level test runs on both builds. The unit mutant rows still build a copy each. The six-core run was not repeated on all eight cores. Mutant rows 52 and 54 failed to build once while the three job DMA builds of a row ran side by side, for a reason not found, and these builds now run one after another |
+| CI time | `.ci/run` took 26.5 minutes on seven shared cores for this main (see Using the repository), within the aim of 30 minutes. It was not timed on two cores for this main. The last two-core run, on commit 8066cc6, took 75.8 minutes, 4.2 minutes inside the aim of 80, and this main adds 23 test results (the egress tests and the rate lines of the DMA tests), so a two-core run may now pass that aim. Most of the time is the top-level simulations of `make test`, and each top-level test runs on both builds. The unit mutant rows still build a copy each. Mutant rows 52 and 54 failed to build once while the three job DMA builds of a row ran side by side, for a reason not found, and these builds now run one after another |
 | RAM read-ahead tests | the queues moved behind the wrapper are checked against flop copies in their bound checkers, and some faults are seen only there: a wrong tx queue head in the cycle after a pop reaches only the age output (`pkt_txq_stream` fails on the checker alone), the load-store queue's payload read while its head waits is reached only by tests whose head waits for ring bytes (`pkt_cut_through`), `a_queue_payload_read_not_written` has not been seen to fire, the DMA write path's reorder buffer has no cover point, and a push and pop in the same cycle is not measured for any queue. `bmt_rob_ram` is proved (`make formal`, task `rob`) in its flop form only, with 2 or 3 bits a word, and the checker's fill and pop rules are assumptions there. The CRC unit's register file build runs 21 tests without the every-length sweep, and the DMA's runs at 64 KB only |
 | Macro model runs | `make test-top-macros` (39 top-level, 1 forwarding and 3 parse tests) and `make test-top-lookaside-macros` (20 tests) are outside CI. On the RTL of commit 6a4c048, before the egress beat hold, they passed 43 of 43 and 20 of 20 (doc/verification.rst, Runs outside CI), and they were not run on this release's RTL |
 | Second simulator | `make test-top-sim2` is outside CI. Its harness releases the two reset synchronizers through VPI, because that simulator has no scope table, and the VPI path runs in that build only. On the RTL of commit 6a4c048, before the egress beat hold, 259 of the 260 tests passed and `dma_rate_both` failed as listed, in 95 minutes on two shared cores; its `dma_resets` and `mreset_dm*` tests took 7 to 9 minutes each, close to the runner's 600 s limit. It was not run on this release's RTL |
