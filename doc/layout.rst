@@ -93,7 +93,7 @@ Configuration
 Results
 -------
 
-The table gives the run of each unit by ``make pnr-BUILD-UNIT`` on the RTL and constraints of this release, as ``check.py`` printed it, with the result of its proof. Minutes are those of synthesis and layout on a machine that other jobs shared, and each proof took up to three minutes more. The units up to ``core-vrf`` in the order of ``syn/pnr/units.txt`` and ``core-ccu`` ran with ``NUM_CORES=2``, and ``inline-pkt``, ``lookaside-job`` and ``core-ldm`` with ``NUM_CORES=3``. The first start of ``core-ldm`` was stopped in detailed routing when the machine ran out of memory (the router's peak was 21.1 GB of the 24 GB). The flow was started again in the same folder, with the same settings and netlist, and ran every stage from placement to the end alone on the machine, and the check and the proof then ran on that layout. Its minutes are those of that second start and of the synthesis. Every proof ran with the reference's values as they are (``golden_x: free``).
+The table gives the run of each unit by ``make pnr-BUILD-UNIT`` on the RTL and constraints of this release, as ``check.py`` printed it, with the result of its proof. Minutes are those of synthesis and layout on a machine that other jobs shared, and each proof took up to three minutes more. ``inline-pkt``, ``lookaside-job`` and ``core-ldm`` ran with ``NUM_CORES=3``, and every other unit with ``NUM_CORES=2``. The first start of ``core-ldm`` was stopped in detailed routing when the machine ran out of memory (in the second start the router peaked at 21.1 GB of the machine's 24 GB). The flow was started again in the same folder, with the same settings and netlist, and ran every stage from global placement to the end alone on the machine, and the check and the proof then ran on that layout. Its minutes are those of that second start and of the synthesis. Every proof ran with the reference's values as they are (``golden_x: free``).
 
 Every unit but ``core-ldm`` passes. The thinnest setup margin at the slow corner is the 58.21 ps of ``core-vrf``, and the thinnest hold margin at the fast corner the 8.25 ps of ``core-pipe``, above zero but below the 20 ps that the repairs aim for. ``core-ldm`` meets setup at both corners and hold at the slow corner, and misses hold at the fast corner (see Misses).
 
